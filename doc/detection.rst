@@ -1,0 +1,341 @@
+Detection arithmetic
+====================
+
+This page defines every value that the detection path computes, bit for bit, so
+that the fixed-point reference model and the RTL give identical LLRs. All
+arithmetic is on integers. Intermediate results are exact unless a step names a
+rounding, a shift or a saturation. The RTL may reorder or pipeline any step as
+long as the result is the same.
+
+Notation
+--------
+
+The following helpers are used throughout.
+
+=================  ===========================================================
+Name               Meaning
+=================  ===========================================================
+``rnd(x, s)``      ``floor((x + 2^(s-1)) / 2^s)`` for ``s >= 1``, and ``x``
+                   for ``s = 0``. This is round half up, done in hardware as an
+                   add and an arithmetic right shift.
+``x >> s``         ``floor(x / 2^s)``
+``sat(x, n)``      ``x`` clamped to ``[-2^(n-1), 2^(n-1) - 1]``
+``msb(x)``         ``floor(log2(x))`` for ``x > 0``
+``conj(a)``        complex conjugate
+=================  ===========================================================
+
+A complex value ``a`` has parts ``Re a`` and ``Im a``, each an integer. A
+complex product ``a * b`` is ``(Re a Re b - Im a Im b) + j (Re a Im b + Im a Re b)``
+with both parts exact.
+
+Constellations and bit labels
+-----------------------------
+
+Every layer carries QPSK, 16-QAM, 64-QAM or 256-QAM, chosen per layer by the
+job. The block works on the odd-integer grid. A symbol is ``x = (v_re + j v_im) / sqrt(E)``
+with ``v_re`` and ``v_im`` taken from the PAM set ``{-(P-1), ..., -3, -1, 1, 3, ..., P-1}``.
+
+==========  ======  ===  ======  ==========================
+Modulation  Qm      P    E       ``C = round(2^16 / sqrt(E))``
+==========  ======  ===  ======  ==========================
+QPSK        2       2    2       46341
+16-QAM      4       4    10      20724
+64-QAM      6       8    42      10112
+256-QAM     8       16   170     5026
+==========  ======  ===  ======  ==========================
+
+Bits follow 38.211 section 5.1. Of a symbol's bits ``b0 ... b(Qm-1)``, the even
+ones label the real part and the odd ones the imaginary part. With the
+dimension's label bits ``c0, c1, ...`` (``c_i = b_(2i)`` for the real part and
+``b_(2i+1)`` for the imaginary part), the PAM value is
+
+* QPSK: ``v = 1 - 2 c0``
+* 16-QAM: ``v = (1 - 2 c0) (2 - (1 - 2 c1))``
+* 64-QAM: ``v = (1 - 2 c0) (4 - (1 - 2 c1) (2 - (1 - 2 c2)))``
+* 256-QAM: ``v = (1 - 2 c0) (8 - (1 - 2 c1) (4 - (1 - 2 c2) (2 - (1 - 2 c3))))``
+
+For example a 16-QAM real part of 3 has ``c0 = 0`` and ``c1 = 1``, so ``b0 = 0``
+and ``b2 = 1``.
+
+Input formats
+-------------
+
+Received samples ``y[a]`` (antenna ``a``) and channel estimates ``H[a][l]``
+(antenna ``a``, layer ``l``) are complex with signed 16-bit parts. The inverse
+noise variance of a group is ``NVI_M * 2^(-NVI_E)`` per unit of ``|y|^2``, with
+``NVI_M`` unsigned 16 bits and ``NVI_E`` unsigned 6 bits. ``NVI_M`` is expected
+to be normalized (bit 15 set) or zero, for precision, but any value is legal.
+
+When the job uses two receive antennas, ``H[2][l]``, ``H[3][l]``, ``y[2]`` and
+``y[3]`` are replaced by zero before any other step.
+
+Channel scaling and the group shift
+-----------------------------------
+
+The active layers are ``l < rank`` (in SFBC mode, layers 0 and 1). Each active
+column is scaled onto the odd-integer grid:
+
+``A'[a][l] = H[a][l] * C(mod(l))``
+
+both parts exact (at most 31 bits with sign). In SFBC mode both columns use the
+modulation of layer 0. The group shift is
+
+``g = min(20, max(1, msb(m) - 10))`` where ``m`` is the largest ``|Re A'|`` or
+``|Im A'|`` over the active columns, and ``g = 1`` when ``m = 0``.
+
+The scaled channel is ``A[a][l] = rnd(A'[a][l], g)`` for both parts. Its parts
+stay below ``2^11`` in magnitude. R and the rotated vector are both expressed in
+units of ``2^(16-g)`` times the received sample scale, and ``g`` travels with the
+group to the LLR step.
+
+Layer ordering
+--------------
+
+The QR works on columns ``v_l = A[.][l]`` and places them at tree positions
+``0 ... rank-1``. Position ``rank-1`` is the top of the tree, searched first,
+and position 0 is detected last. At step ``k`` (``k = 0 ... rank-1``) the norm of
+every remaining column is
+
+``n_l = sum over a of (Re v_l[a])^2 + (Im v_l[a])^2``
+
+computed from the column as projected by the steps before ``k``. Ties in every
+rule below go to the lowest layer index.
+
+================================  ================================================
+Job                               Rule
+================================  ================================================
+Single-user, full expansion       At step 0 the column of smallest ``n_l`` is set
+                                  aside for the top position. Every step
+                                  ``k < rank-1`` takes the remaining column of
+                                  smallest ``n_l`` among the others. The set-aside
+                                  column is placed last.
+Single-user, partial expansion    Every step takes the remaining column of
+                                  smallest ``n_l`` (sorted QR). The strongest
+                                  column therefore ends on top.
+Multi-user                        The wanted layer is set aside for the top
+                                  position. The others follow sorted QR.
+SFBC                              No sorting, see the SFBC section.
+Rank 1                            Layer 0 at position 0.
+================================  ================================================
+
+A single-user job is full expansion when, for every active layer, the L vector
+of that layer's modulation sums to ``P^2`` (so it expands its top symbol
+completely). Only QPSK and 16-QAM can meet this, because every sum is at most 24.
+We put the weakest column on top only then, because with a partial expansion the
+list misses the transmitted top symbol about three times as often when the
+weakest column is on top.
+
+QR decomposition
+----------------
+
+The QR is a complex modified Gram-Schmidt. This equals the QR of the orthogonal
+real-valued decomposition of equation (3) of *A Unified Multi-Mode Signal
+Detector for LTE-A MIMO* (section II), so ``R(2k-1,2k) = 0`` and the diagonal
+comes in equal pairs. At step ``k`` with the column ``v`` chosen for position
+``k`` and its norm ``n``:
+
+1. Inverse square root ``Y = isqrt(n)`` (next section), a 16-bit unsigned value
+   with 14 fraction bits, and its exponent ``e``.
+2. Q column: ``q_k[a] = sat(rnd(v[a] * Y, e), 16)``, both parts, a signed Q1.15
+   value.
+3. For every column ``w`` not yet placed, including ``v`` itself, the projection
+   ``rho = sum over a of conj(q_k[a]) * w[a]`` (exact), then
+   ``c = sat(rnd(rho, 15), 16)`` for both parts.
+4. For ``w = v``, ``R(k,k) = Re c``. Its imaginary part is dropped.
+5. For every other column ``w`` not yet placed, ``c`` is the R entry in row ``k``
+   and in the column of the position that ``w`` takes later. The column is then
+   updated: ``w[a] = sat(w[a] - rnd(q_k[a] * c, 15), 16)`` for both parts.
+
+``R(k,k)`` is never negative, because each term of ``Re(conj(q) v)`` is a
+product of two numbers of the same sign. A column with ``n = 0`` gives
+``Y = 0``, hence a zero Q column and a zero row of R. The QR keeps Q (positions
+by antennas) and the upper triangle of R, with ``R(k,j)`` for ``k < j``.
+
+Inverse square root
+-------------------
+
+For ``n > 0``: ``e = floor(msb(n) / 2)`` and ``N = n * 2^(28 - 2e)``, which
+lies in ``[2^28, 2^30)``. The projected columns stay below ``2^12`` in
+magnitude, so ``n < 2^27``, ``e <= 13`` and the shift is a left shift.
+
+The seed is ``Y0 = SEED[N >> 24]``, with the 48-entry table
+
+``SEED[i] = round(2^14 / sqrt((i + 0.5) / 64))`` for ``i = 16 ... 63``
+
+(round half up; ``SEED[16] = 32265`` and ``SEED[63] = 16448``). Two Newton steps
+follow, each computing from ``Y``:
+
+* ``U = N >> 14``
+* ``p = (Y * Y) >> 14``
+* ``w = (p * U) >> 16``
+* ``t = max(0, 49152 - w)``
+* ``Y' = (Y * t) >> 15``
+
+The result after the second step is ``Y``. It approximates ``2^14 / sqrt(N / 2^30)``
+and never exceeds ``2^15``. For ``n = 0``: ``Y = 0`` and ``e = 0``.
+
+Rotation
+--------
+
+Each RE's rotated vector at position ``k`` is
+
+``S_k = sum over a of conj(q_k[a]) * y[a]`` (exact), then
+``z_k = sat(rnd(S_k, g - 1), 20)`` for both parts.
+
+Positions at or above the rank give ``z = 0``.
+
+Search
+------
+
+Distances and metrics are the same in every stage:
+
+* A partial Euclidean distance of a difference ``d`` is
+  ``PED(d) = (sat(d, 16))^2 >> 6``, at most ``2^24``.
+* A metric is a sum of PEDs, saturated at ``MET_MAX = 2^26 - 1``. Because every
+  term is non-negative, the order of the additions does not matter.
+* The cancelled observation at position ``k`` for a path ``x`` is
+  ``e_k = z_k - sum over j > k of R(k,j) * x_j`` (exact), with ``x_j = v_re + j v_im``.
+* Slicing one dimension with observation ``E`` and diagonal ``R = R(k,k)`` picks
+  the PAM value ``s`` that minimizes ``|E - R s|``, ties to the smaller ``s``.
+  Equivalently ``s = -(P-1) + 2 * count`` of the levels ``t`` in
+  ``{-(P-2), ..., -2, 0, 2, ..., P-2}`` with ``E > R t``. The distance is exact,
+  never saturated.
+* A position's PED is ``PED(Re e_k - R v_re) + PED(Im e_k - R v_im)``.
+
+Top stage. The top position is ``t = rank - 1``, with ``P`` from its modulation
+and ``L`` the job's L vector for that modulation. With ``E = Re z_t``,
+``F = Im z_t`` and ``R = R(t,t)``, the parent order ranks the PAM values by
+``(|E - R s|, s)`` ascending, giving ``p_0, p_1, ...``, and the child order ranks
+them by ``(|F - R s|, s)``, giving ``c_0, c_1, ...``. Slot numbers run over
+``m = 0 ... P-1`` and, within each, ``j = 0 ... L[m]-1``, in that order. Slot
+``i`` holds the candidate with ``v_re = p_m``, ``v_im = c_j`` and metric
+``PED(E - R p_m) + PED(F - R c_j)``. It travels on lane ``i mod 8`` in phase
+``floor(i / 8)``. Slots from ``sum(L)`` to 23 are empty. For example the 64-QAM
+default ``[5,5,3,3,2,2,0,0]`` fills slots 0 to 19: five children of each of the
+two nearest real values, three of the next two and two of the two after.
+
+Lower stages. For positions ``k = t-1`` down to 0, each candidate computes
+``e_k`` from its own symbols above ``k``, slices both dimensions and adds the
+position's PED to its metric.
+
+The list is the set of filled slots with their symbol vectors and metrics.
+
+Counter-hypotheses
+------------------
+
+The list minimum ``M`` is the candidate of smallest metric, ties to the lowest
+slot. Its cancelled observations ``e_k(M)`` are computed with its own symbols.
+
+A flip path exists for every sent bit (position ``k``, dimension and label bit
+``c_i``). It takes ``M``'s symbols above ``k``. At position ``k`` it keeps
+``M``'s value in the other dimension and replaces the flipped dimension's value
+by the PAM value whose bit ``c_i`` differs from ``M``'s, minimizing
+``|E - R(k,k) s|`` over those values with ``E`` the dimension's part of
+``e_k(M)``, ties to the smaller ``s``. Below ``k`` it slices every position again
+from its own cancelled observations, as the lower stages do. Its metric is the
+saturated sum of all its position PEDs, the ones above ``k`` being ``M``'s.
+
+The hypothesis set is the list and the flip paths. The decision ``D`` is the
+member of smallest metric. Ties go to the list first, lowest slot first, then to
+flip paths in the order: position from ``rank-1`` down to 0, real before
+imaginary, label bit ``c0`` first. For every sent bit, ``lambda_D`` is ``D``'s
+metric and ``lambda_C`` the smallest metric among the members whose bit differs
+from ``D``'s, read from each member's own symbols. Such a member always exists:
+if ``D = M`` it is the bit's own flip path, and otherwise either ``M`` or that
+flip path differs from ``D``. The bit's metric difference is
+``delta = lambda_C - lambda_D``, which is never negative.
+
+Sent bits are every bit of every layer in single-user mode and the wanted
+layer's bits in multi-user mode. In multi-user mode only the wanted layer has
+flip paths.
+
+Rank 1
+------
+
+Single-user rank 1 uses maximal-ratio combining and no search. With ``E`` one
+part of ``z_0`` and ``R = R(0,0)``, each PAM value has the metric
+``m(s) = PED(E - R s)``. The dimension's decision is the value of smallest
+``(m(s), s)``, and each of its label bits gets ``delta`` as the smallest ``m(s)``
+over the values whose bit differs from the decision's, minus ``m(decision)``.
+
+SFBC
+----
+
+SFBC jobs carry two transmit ports with the Alamouti code of equation (6) of the
+first reference document. Consecutive REs ``2i`` (even) and ``2i+1`` (odd) of a
+job form a pair and share one channel group, because the group size is even.
+Both symbols use the modulation of layer 0.
+
+The QR makes two factorizations per group from the same scaled columns ``A``,
+with the group shift computed over columns 0 and 1 and without sorting:
+``F_even`` of ``[A_0 A_1]`` and ``F_odd`` of ``[A_1 A_0]``, as in equation (7).
+Each RE is rotated with its own factorization. The even RE's unknowns at
+positions 0 and 1 are ``x1`` and ``-conj(x2)``, and the odd RE's are ``conj(x1)``
+and ``x2``. With ``z``, ``R`` the even RE's values and ``z'``, ``R'`` the odd
+RE's:
+
+* ``x2``, real part ``s``: ``m(s) = PED(Re z_1 + R(1,1) s) + PED(Re z'_1 - R'(1,1) s)``
+* ``x2``, imaginary part ``s``: ``m(s) = PED(Im z_1 - R(1,1) s) + PED(Im z'_1 - R'(1,1) s)``
+
+Each sum saturates at ``MET_MAX``. The decision ``x2`` takes the smallest
+``(m(s), s)`` per part. Cancellation follows equation (12):
+``u = z_0 - R(0,1) * (-conj(x2))`` and ``u' = z'_0 - R'(0,1) * x2``, exact. Then
+
+* ``x1``, real part ``s``: ``m(s) = PED(Re u - R(0,0) s) + PED(Re u' - R'(0,0) s)``
+* ``x1``, imaginary part ``s``: ``m(s) = PED(Im u - R(0,0) s) + PED(Im u' + R'(0,0) s)``
+
+and ``x1`` is decided the same way. The deltas of each part's bits are formed as
+for rank 1 from these summed metrics. This keeps the order of the successive
+cancellation of equations (11) to (13) but replaces their equal-gain sums by
+squared Euclidean distances. The even RE sends ``x1``'s bits and the odd RE
+sends ``x2``'s.
+
+When a pair has no odd RE (the job ends on an even RE), or its odd RE is a fill
+RE, the odd RE's ``z'`` and ``R'`` are taken as zero. Its terms are then zero and
+the even RE is detected alone.
+
+LLRs
+----
+
+For every sent bit with metric difference ``delta``:
+
+* ``G = min(65535, rnd(NVI_M * LLR_SCALE, 16))``, per group and job, with
+  ``LLR_SCALE`` the job's unsigned scale with 8 fraction bits.
+* ``T = NVI_E + 18 - 2 g``.
+* ``v = rnd(delta * G, T)`` for ``T >= 1``, and ``delta * G * 2^(-T)`` for
+  ``T <= 0``.
+* The magnitude is ``min(LLR_CLIP, max(1, v))``.
+* The LLR is the magnitude when the decision's bit is 0 and its negative when it
+  is 1, as a signed 8-bit value.
+
+The result approximates ``LLR_SCALE / 256`` times the max-log LLR
+``(lambda_C - lambda_D) / sigma^2``. An LLR is never zero and its sign always
+matches the decision, so an exact tie, an all-zero channel or a zero noise
+weight gives magnitude 1.
+
+Derivation of ``T``: a metric unit is ``2^(6 - 2 (16 - g))`` units of ``|y|^2``.
+Multiplying by ``NVI_M 2^(-NVI_E)`` and ``LLR_SCALE 2^(-8)`` and folding the
+``2^16`` of ``G`` gives ``delta G 2^(2g - 18 - NVI_E)``.
+
+Fill REs
+--------
+
+A fill RE is a slot that the input aligner inserts to close a job that its
+stream cut short. It has no received vector and no factorization. Its rotated
+vector and R are zero, so it goes through its job's normal detection and every
+LLR it sends has magnitude 1.
+
+Default L vectors
+-----------------
+
+Each entry is at most ``P`` and each vector sums to at most 24. The reset values
+of the descriptor registers are:
+
+==========  =====================================================
+Modulation  L
+==========  =====================================================
+QPSK        [2, 2]
+16-QAM      [4, 4, 4, 4]
+64-QAM      [5, 5, 3, 3, 2, 2, 0, 0]
+256-QAM     [5, 4, 4, 3, 3, 2, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0]
+==========  =====================================================

@@ -1,0 +1,354 @@
+Interface
+=========
+
+Longclaw-MIMO takes received vectors and channel groups on two AXI4-Stream
+inputs, detects one resource element (RE) per slot of three cycles, and sends
+8-bit max-log LLRs on one AXI4-Stream output. Software configures it through an
+AXI4-Lite port. Everything runs on one clock, ``i_clk``, with one synchronous
+active-low reset, ``i_rst_n``. The arithmetic behind the LLRs is in
+``detection.rst``.
+
+A job is a run of REs under one descriptor. An RE is one 4-antenna received
+vector. A channel group is one channel estimate and one inverse noise variance
+shared by a run of consecutive REs of a job (the group size). Software commits a
+descriptor, then sends the job's channel groups and REs on the two inputs, which
+may run independently of each other.
+
+Ports
+-----
+
+==================  =====  =====  ===============================================
+Port                Dir    Bits   Meaning
+==================  =====  =====  ===============================================
+i_clk               in     1      Clock, 400 MHz
+i_rst_n             in     1      Synchronous reset, active low
+i_s_axil_aw*        in     12     AXI4-Lite write address (awvalid, awready, awaddr)
+i_s_axil_w*         in     32     AXI4-Lite write data (wvalid, wready, wdata, wstrb)
+o_s_axil_b*         out    2      AXI4-Lite write response (bvalid, bready, bresp)
+i_s_axil_ar*        in     12     AXI4-Lite read address (arvalid, arready, araddr)
+o_s_axil_r*         out    32     AXI4-Lite read data (rvalid, rready, rdata, rresp)
+i_rx_tvalid         in     1      Received vector stream
+o_rx_tready         out    1
+i_rx_tdata          in     128
+i_rx_tuser          in     9
+i_rx_tlast          in     1
+i_ch_tvalid         in     1      Channel group stream
+o_ch_tready         out    1
+i_ch_tdata          in     256
+i_ch_tuser          in     10
+i_ch_tlast          in     1
+o_llr_tvalid        out    1      LLR stream
+i_llr_tready        in     1
+o_llr_tdata         out    128
+o_llr_tkeep         out    16
+o_llr_tuser         out    27
+o_llr_tlast         out    1
+o_irq               out    1      Interrupt, active high, level
+==================  =====  =====  ===============================================
+
+The AXI4-Lite port has no PROT signals. All streams follow the AXI4-Stream
+rules: a beat transfers in a cycle with TVALID and TREADY high, and a presented
+output beat holds its TVALID and every other signal until it is taken.
+
+Received vectors
+----------------
+
+One beat is one RE. Antenna ``a`` (0 to 3) sits at ``tdata[32a+15:32a]`` (real)
+and ``tdata[32a+31:32a+16]`` (imaginary), signed 16 bits.
+
+========  =========  ===================================================
+TUSER     Bits       Meaning
+========  =========  ===================================================
+start     [0]        First RE of a job
+tag       [8:1]      Job tag, checked when start is set
+========  =========  ===================================================
+
+TLAST marks the job's last RE.
+
+Channel groups
+--------------
+
+A group is three beats. Beat 0 holds layers 0 and 1 and beat 1 layers 2 and 3,
+with ``H[a][l]`` at ``tdata[128c+32a+15:128c+32a]`` (real) and
+``tdata[128c+32a+31:128c+32a+16]`` (imaginary), where ``c`` is ``l`` for beat 0
+and ``l-2`` for beat 1. Beat 2 holds ``NVI_M`` in ``tdata[15:0]`` and ``NVI_E``
+in ``tdata[21:16]``. Other bits are ignored. TLAST is set on beat 2.
+
+========  =========  ===================================================
+TUSER     Bits       Meaning
+========  =========  ===================================================
+start     [0]        First beat of a job's first group
+end       [1]        Set on the beats of the job's last group
+tag       [9:2]      Job tag, checked when start is set
+========  =========  ===================================================
+
+Channel entries of layers at or above the rank are ignored, and so are antennas
+2 and 3 of a two-antenna job.
+
+LLR groups
+----------
+
+Each RE gives one LLR group of ``n`` LLRs, one byte each, sent as one beat when
+``n <= 16`` and as two beats otherwise. LLR ``i`` is in byte ``i mod 16`` of beat
+``floor(i / 16)``, and TKEEP marks bytes ``0 ... n-1`` of the first beat and
+``0 ... n-17`` of the second. The LLRs are in transmitted layer order, each
+layer's bits ``b0, b1, ...`` in the order of 38.211 section 5.1. A positive LLR
+means bit 0.
+
+============================  ================================================
+Mode                          LLRs per RE
+============================  ================================================
+Single-user, rank ``r``       ``Qm`` of layers ``0 ... r-1``, in layer order
+Multi-user                    ``Qm`` of the wanted layer only
+SFBC                          ``Qm`` of layer 0's modulation: ``x1`` on even
+                              REs, ``x2`` on odd REs
+============================  ================================================
+
+========  =========  ===================================================
+TUSER     Bits       Meaning
+========  =========  ===================================================
+tag       [7:0]      Job tag
+re        [23:8]     RE index within the job, from 0
+eog       [24]       Last beat of the RE's group
+error     [25]       The group was affected by an input error
+flush     [26]       The beat closes a packet cut by a flush
+========  =========  ===================================================
+
+TLAST is set on the last beat of a job's last group, and on the closing beat
+after a flush. Groups leave in the order their REs were taken, and jobs in the
+order they were committed.
+
+Jobs and framing
+----------------
+
+A job is framed by count: ``RE_COUNT`` REs on the RX stream and
+``ceil(RE_COUNT / GROUP_SIZE)`` groups on the channel stream. RE ``i`` uses group
+``floor(i / GROUP_SIZE)``. The start flag, the tag, TLAST and the end flag are
+checks. Each input holds a queue of the committed jobs whose data it has not
+started, in commit order.
+
+An input that expects a job start treats a beat as follows.
+
+=============================================  =======================================
+Beat                                           Action
+=============================================  =======================================
+Start flag, tag of the oldest queued job       The job starts with this beat
+Start flag, tag of a later queued job          Every job ahead of it ends with an
+                                               error, then this job starts
+Start flag, tag of no queued job, queue        Dropped, error flag
+not empty
+Start flag and the queue is empty              Not taken until a job is committed
+No start flag                                  Dropped. Error flag while the queue
+                                               is not empty
+=============================================  =======================================
+
+Inside a job, a beat with the start flag ends the job in progress with an error
+and is then handled as above. After reset or a flush each input is expecting a
+job start.
+
+A job that ends with an error on the RX stream before all its REs were taken
+gets one fill RE: an RE slot with the next RE index, no received data, the job's
+last-RE mark and the error flag. It produces one LLR group with the error flag
+and TLAST, so every committed job ends with TLAST on the output. The detection
+of a fill RE is defined in ``detection.rst``.
+
+A job whose channel groups end early is given all-zero channel groups for the
+rest, flagged, so that its REs still find their groups. A job whose REs end
+early has its remaining channel groups discarded, including any already taken.
+
+Errors
+------
+
+Every row sets its bit in ``ERR_STATUS``. The beats and groups named as flagged
+carry the error flag on the output.
+
+=============================  =================================================  ============
+Case                           Action                                             Bit
+=============================  =================================================  ============
+Descriptor fails a check       Commit refused with SLVERR, no job                 DESC
+Descriptor write or commit     SLVERR, write ignored                              BUSY
+while the shadow is pending
+RX TLAST before the RE count   The job ends at that RE, whose group is flagged.   RX_SHORT
+                               Its remaining channel groups are discarded
+No RX TLAST at the RE count    The job ends at the RE count. Later beats are      RX_LONG
+                               dropped up to the next job start
+RX start missing, or tag of    See the framing table. A job that ended before     RX_START
+no queued job                  all its REs gets a fill RE
+RX start inside a job          The job ends, with a fill RE                       JOB_CUT
+Channel packet under 3 beats   Missing beats read as zero, group flagged          CH_SHORT
+Channel packet over 3 beats    Extra beats dropped through TLAST, group flagged   CH_LONG
+Channel start missing, or tag  See the framing table. Jobs skipped get zero       CH_START
+of no queued job               groups, flagged
+End flag before the last       Remaining groups all-zero, flagged                 CH_END_EARLY
+group, or start inside a job
+No end flag on the last group  Later beats dropped up to the next job start,      CH_END_MISSING
+                               the group flagged
+SFBC job ends on an even RE    That RE is detected alone, its group flagged       SFBC_LONE
+=============================  =================================================  ============
+
+Rank-deficient and all-zero channels, saturated samples and tiny noise variances
+are normal inputs. The arithmetic saturates and the LLRs clip.
+
+Admission and latency
+---------------------
+
+The block takes at most one RE per slot of three cycles. It raises
+``o_rx_tready`` for one cycle, from a register, when the RE's group is factored
+and loaded for rotation, its job is active and an output buffer entry is free.
+The RX handshake is the admission.
+
+With the output not back-pressured, the last beat of every RE's LLR group is
+transferred exactly ``LAT = 137`` cycles after the RE's handshake (the beat's
+handshake cycle minus the RE's handshake cycle), in every mode. A two-beat group
+sends its first beat in the cycle before. The one exception is an SFBC pair
+whose odd RE is taken later than the slot after the even RE: the even RE's group
+then leaves 134 cycles after the odd RE's handshake, because its LLRs depend on
+the odd RE, and the odd RE keeps ``LAT``.
+
+A channel group is usable at most 200 cycles after its last beat is taken, and
+the QR unit takes a new group every 18 cycles. The factorization store holds 16
+groups, so the channel stream may run up to 16 groups ahead of the REs.
+
+The block runs at one RE per slot when the average group size is at least six
+REs, so that the QR rate keeps up, and the jobs are at least 12 REs long, so that
+the eight job contexts keep up (a context lives about ``110 + 3N + 137`` cycles
+for a job of ``N`` REs).
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses in a 4 KiB window. Writes honour
+WSTRB per byte. Reads and writes to an address not in the table get SLVERR, and
+reads of it return 0. Fields not in the table read 0 and ignore writes.
+
+=========  ===============  ======  ================================================
+Address    Name             Access  Contents
+=========  ===============  ======  ================================================
+0x000      ID               RO      0x4C435731
+0x004      VERSION          RO      0x00010000
+0x008      CTRL             RW      [0] FLUSH: write 1 to flush, reads 1 until done
+0x00C      STATUS           RO      [0] SHADOW_PENDING, [1] FLUSHING, [2] BUSY,
+                                    [7:4] contexts in use
+0x010      IRQ_STATUS       W1C     [0] JOB_DONE, [1] SHADOW_FREE, [2] ERROR,
+                                    [3] FLUSH_DONE
+0x014      IRQ_ENABLE       RW      Same bits as IRQ_STATUS, reset 0
+0x018      ERR_STATUS       W1C     One sticky bit per error, see below
+0x01C      ERR_JOB          RO      [7:0] tag of the first error's job, [31] valid
+0x020      DONE_JOB         RO      [7:0] tag of the last finished job,
+                                    [31:16] count of finished jobs, wrapping
+0x040      DESC_CFG         RW      Mode, rank, antennas, wanted layer, tag,
+                                    modulations
+0x044      DESC_SIZE        RW      [15:0] RE_COUNT, [23:16] GROUP_SIZE
+0x048      DESC_LLR         RW      [15:0] LLR_SCALE, [22:16] LLR_CLIP
+0x050      DESC_L_QPSK      RW      L entries 0 and 1
+0x054      DESC_L_QAM16     RW      L entries 0 to 3
+0x058      DESC_L_QAM64     RW      L entries 0 to 3, then 4 to 7 at 0x05C
+0x060      DESC_L_QAM256    RW      L entries 0 to 3, then 4 to 15 at 0x064,
+                                    0x068 and 0x06C
+0x070      COMMIT           WO      [0] write 1 to commit the descriptor
+=========  ===============  ======  ================================================
+
+Each L register holds four entries of 5 bits at bits ``[8i+4:8i]``, entry ``i``
+of the register. The descriptor registers reset to a single-user rank-1 QPSK job
+with the default L vectors of ``detection.rst``.
+
+=============  =======  ============  ===========================================
+DESC_CFG       Bits     Reset         Meaning
+=============  =======  ============  ===========================================
+MODE           [1:0]    0             0 single-user, 1 multi-user, 2 SFBC
+RANK           [3:2]    0             Rank minus one
+ANT2           [4]      0             1: two receive antennas
+WANTED         [7:6]    0             Wanted layer in multi-user mode
+TAG            [15:8]   0             Job tag
+MOD0 to MOD3   [23:16]  0             Two bits per layer, layer 0 lowest:
+                                      0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+=============  =======  ============  ===========================================
+
+DESC_SIZE resets to 1 RE in groups of 1, and DESC_LLR to scale 0x0100 (1.0)
+and clip 127.
+
+=============  =====================================================
+ERR_STATUS     Bit
+=============  =====================================================
+DESC           0
+BUSY           1
+RX_SHORT       2
+RX_LONG        3
+RX_START       4
+CH_SHORT       5
+CH_LONG        6
+CH_START       7
+CH_END_EARLY   8
+CH_END_MISSING 9
+SFBC_LONE      10
+JOB_CUT        11
+=============  =====================================================
+
+Commit
+------
+
+A write of 1 to COMMIT checks the descriptor. It is refused, with SLVERR and
+the DESC error, when:
+
+* MODE is 3, or
+* RE_COUNT or GROUP_SIZE is 0, or LLR_CLIP is 0, or
+* ANT2 is set and the rank is above 2, or
+* the job is multi-user with rank 1 or with WANTED not below the rank, or
+* the job is SFBC with a rank other than 2, an odd GROUP_SIZE or an odd
+  RE_COUNT, or
+* an L vector has an entry above ``P``, a sum above 24 or a zero entry 0.
+
+Every L vector is checked, used by the job or not. An accepted descriptor sets
+SHADOW_PENDING and is copied into a free job context, at the earliest in the
+cycle after the commit. The copy clears SHADOW_PENDING and sets SHADOW_FREE. The
+descriptor registers keep their values, so the next job only writes what
+differs. While SHADOW_PENDING is set, every write to a descriptor register or to
+COMMIT gets SLVERR, changes nothing and sets the BUSY error.
+
+A context is freed when its job's last LLR group is written to the output
+buffer. That sets JOB_DONE, updates DONE_JOB and copies a pending descriptor.
+
+Requests that meet
+------------------
+
+===========================================  =======================================
+Case                                         Outcome
+===========================================  =======================================
+Read and write of one address in one cycle   The read returns the value before the
+                                             write
+W1C of a bit in the cycle hardware sets it   The bit stays set
+Two error events in one cycle                Both bits set. ERR_JOB takes the tag of
+                                             the lower bit when it was not valid
+Commit while SHADOW_PENDING                  SLVERR, BUSY error, no effect
+Descriptor write in the cycle after a        SLVERR if SHADOW_PENDING is still set
+commit                                       in the write's cycle, else written
+Job done and commit in one cycle             The freed context is free for the copy
+                                             in the next cycle
+FLUSH written while a flush runs             Ignored, OKAY
+===========================================  =======================================
+
+The write address and write data channels are independent: the write takes
+place when both have arrived, and its response follows. Reads and writes are
+independent of each other, and each is answered in order.
+
+ERR_JOB is cleared when ERR_STATUS becomes zero. ``o_irq`` is high while any
+bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. ERROR is set with every new error bit.
+
+Reset and flush
+---------------
+
+Reset returns every register and every piece of control state to its reset
+value. While ``i_rst_n`` is low and in the cycle after it rises, no port accepts
+a transfer, and ``o_llr_tvalid`` and ``o_irq`` are low. A request presented in
+the first cycle after reset is taken in a later cycle.
+
+A flush is a write of 1 to CTRL.FLUSH. It clears the pipeline, the job
+contexts, a pending commit, the SFBC pair store, partial input and the output
+buffer, and keeps the registers and the sticky status. It starts in the cycle
+after the write's handshake and lasts 8 cycles, during which no input stream and
+no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
+stream stays until it is taken. If the packet of the job at the output is still
+open after that (its TLAST not yet sent), one closing beat follows with TKEEP
+zero, TLAST, the flush flag and the job's tag. FLUSH_DONE is set when the flush
+ends. After a reset or a flush each input drops beats up to the next job start,
+as in the framing table.

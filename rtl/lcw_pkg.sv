@@ -1,0 +1,331 @@
+// Longclaw-MIMO shared types, widths and schedule
+package lcw_pkg;
+
+  // Block identity
+  localparam logic [31:0] LCW_ID = 32'h4C43_5731;
+  localparam logic [31:0] LCW_VERSION = 32'h0001_0000;
+
+  // Array sizes
+  localparam int unsigned ANT_N = 4;
+  localparam int unsigned LAYER_N = 4;
+  localparam int unsigned POS_N = 4;
+  localparam int unsigned DIM_N = 2;
+  localparam int unsigned LANE_N = 8;
+  localparam int unsigned PHASE_N = 3;
+  localparam int unsigned SLOT_N = LANE_N * PHASE_N;
+  localparam int unsigned BIT_N = 8;
+  localparam int unsigned LLR_N = POS_N * BIT_N;
+  localparam int unsigned OFF_N = 6;
+
+  // Job contexts, factorization records and output credits
+  localparam int unsigned CTX_N = 8;
+  localparam int unsigned CTX_W = $clog2(CTX_N);
+  localparam int unsigned REC_N = 16;
+  localparam int unsigned REC_PTR_W = $clog2(REC_N) + 1;
+  localparam int unsigned REC_WORDS = 4;
+  localparam int unsigned STORE_DEPTH = REC_N * REC_WORDS;
+  localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int unsigned WORD_W = 256;
+  localparam int unsigned OUTBUF_N = 64;
+  localparam int unsigned OUTBUF_ADDR_W = $clog2(OUTBUF_N);
+  localparam int unsigned CREDIT_W = $clog2(OUTBUF_N) + 1;
+
+  // Stream widths
+  localparam int unsigned RX_DATA_W = 128;
+  localparam int unsigned CH_DATA_W = 256;
+  localparam int unsigned LLR_DATA_W = 128;
+  localparam int unsigned LLR_KEEP_W = LLR_DATA_W / 8;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned RX_USER_W = 1 + TAG_W;
+  localparam int unsigned CH_USER_W = 2 + TAG_W;
+  localparam int unsigned RE_W = 16;
+  localparam int unsigned LLR_USER_W = TAG_W + RE_W + 3;
+  localparam int unsigned GS_W = 8;
+
+  // TUSER bit positions
+  localparam int unsigned RX_USER_START = 0;
+  localparam int unsigned RX_USER_TAG = 1;
+  localparam int unsigned CH_USER_START = 0;
+  localparam int unsigned CH_USER_END = 1;
+  localparam int unsigned CH_USER_TAG = 2;
+  localparam int unsigned LLR_USER_TAG = 0;
+  localparam int unsigned LLR_USER_RE = TAG_W;
+  localparam int unsigned LLR_USER_EOG = TAG_W + RE_W;
+  localparam int unsigned LLR_USER_ERR = TAG_W + RE_W + 1;
+  localparam int unsigned LLR_USER_FLUSH = TAG_W + RE_W + 2;
+
+  // AXI4-Lite
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+
+  // Number formats
+  localparam int unsigned Y_W = 16;
+  localparam int unsigned H_W = 16;
+  localparam int unsigned Q_W = 16;
+  localparam int unsigned R_W = 16;
+  localparam int unsigned Z_W = 20;
+  localparam int unsigned SYM_W = 5;
+  localparam int unsigned MET_W = 26;
+  localparam int unsigned PED_SHIFT = 6;
+  localparam int unsigned DIST_SAT_W = 16;
+  localparam int unsigned LLR_W = 8;
+  localparam int unsigned CLIP_W = 7;
+  localparam int unsigned SCALE_W = 16;
+  localparam int unsigned NVI_M_W = 16;
+  localparam int unsigned NVI_E_W = 6;
+  localparam int unsigned GSH_W = 5;
+  localparam int unsigned LVAL_W = 5;
+  localparam int unsigned LSUM_MAX = 24;
+  localparam logic [MET_W-1:0] MET_MAX = '1;
+
+  // Modulation scaling onto the odd-integer grid, round(2^16 / sqrt(E))
+  localparam int unsigned CSCALE_W = 16;
+  localparam logic [CSCALE_W-1:0] CSCALE_QPSK = 16'd46341;
+  localparam logic [CSCALE_W-1:0] CSCALE_QAM16 = 16'd20724;
+  localparam logic [CSCALE_W-1:0] CSCALE_QAM64 = 16'd10112;
+  localparam logic [CSCALE_W-1:0] CSCALE_QAM256 = 16'd5026;
+
+  // Unit latencies in cycles and tap offsets from the RX handshake
+  localparam int unsigned LAT_IN = 3;
+  localparam int unsigned LAT_ROT = 10;
+  localparam int unsigned LAT_TOP = 14;
+  localparam int unsigned LAT_LOWER = 12;
+  localparam int unsigned LAT_CHYP = 54;
+  localparam int unsigned LAT_LLR = 14;
+  localparam int unsigned LAT_PACK = 6;
+  localparam int unsigned OFS_ROT = LAT_IN;
+  localparam int unsigned OFS_TOP = OFS_ROT + LAT_ROT;
+  localparam int unsigned OFS_LOW1 = OFS_TOP + LAT_TOP;
+  localparam int unsigned OFS_LOW2 = OFS_LOW1 + LAT_LOWER;
+  localparam int unsigned OFS_LOW3 = OFS_LOW2 + LAT_LOWER;
+  localparam int unsigned OFS_CHYP = OFS_LOW3 + LAT_LOWER;
+  localparam int unsigned OFS_LLR = OFS_CHYP + LAT_CHYP;
+  localparam int unsigned OFS_PACK = OFS_LLR + LAT_LLR;
+  localparam int unsigned LAT = OFS_PACK + LAT_PACK;
+  localparam int unsigned LAT_LIMIT = 160;
+  localparam int unsigned QR_II = 18;
+  localparam int unsigned QR_LAT_LIMIT = 200;
+
+  // Register map (byte addresses)
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_STATUS = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_JOB = 12'h01C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DONE_JOB = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_CFG = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_SIZE = 12'h044;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_LLR = 12'h048;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QPSK = 12'h050;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM16 = 12'h054;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM64 = 12'h058;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM256 = 12'h060;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT = 12'h070;
+
+  // Error status bits
+  localparam int unsigned ERR_N = 12;
+  localparam int unsigned ERR_DESC = 0;
+  localparam int unsigned ERR_BUSY = 1;
+  localparam int unsigned ERR_RX_SHORT = 2;
+  localparam int unsigned ERR_RX_LONG = 3;
+  localparam int unsigned ERR_RX_START = 4;
+  localparam int unsigned ERR_CH_SHORT = 5;
+  localparam int unsigned ERR_CH_LONG = 6;
+  localparam int unsigned ERR_CH_START = 7;
+  localparam int unsigned ERR_CH_END_EARLY = 8;
+  localparam int unsigned ERR_CH_END_MISSING = 9;
+  localparam int unsigned ERR_SFBC_LONE = 10;
+  localparam int unsigned ERR_JOB_CUT = 11;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_N = 4;
+  localparam int unsigned IRQ_JOB_DONE = 0;
+  localparam int unsigned IRQ_SHADOW_FREE = 1;
+  localparam int unsigned IRQ_ERROR = 2;
+  localparam int unsigned IRQ_FLUSH_DONE = 3;
+
+  typedef enum logic [1:0] {
+    MODE_SU   = 2'd0,
+    MODE_MU   = 2'd1,
+    MODE_SFBC = 2'd2
+  } lcw_mode_e;
+
+  typedef enum logic [1:0] {
+    MOD_QPSK   = 2'd0,
+    MOD_QAM16  = 2'd1,
+    MOD_QAM64  = 2'd2,
+    MOD_QAM256 = 2'd3
+  } lcw_mod_e;
+
+  typedef logic signed [Y_W-1:0] lcw_y_t;
+  typedef logic signed [H_W-1:0] lcw_h_t;
+  typedef logic signed [Q_W-1:0] lcw_q_t;
+  typedef logic signed [R_W-1:0] lcw_r_t;
+  typedef logic signed [Z_W-1:0] lcw_z_t;
+  typedef logic signed [SYM_W-1:0] lcw_sym_t;
+  typedef logic [MET_W-1:0] lcw_met_t;
+  typedef logic signed [LLR_W-1:0] lcw_llr_t;
+  typedef logic [LVAL_W-1:0] lcw_lval_t;
+
+  // L vectors, one per modulation order
+  typedef struct packed {
+    lcw_lval_t [15:0] qam256;
+    lcw_lval_t [7:0]  qam64;
+    lcw_lval_t [3:0]  qam16;
+    lcw_lval_t [1:0]  qpsk;
+  } lcw_lvec_t;
+
+  // Job descriptor, as committed and as held in a context
+  typedef struct packed {
+    lcw_mode_e mode;
+    logic [1:0] rank_m1;
+    logic ant2;
+    logic [1:0] wanted;
+    lcw_mod_e [LAYER_N-1:0] mods;
+    logic [TAG_W-1:0] tag;
+    logic [RE_W-1:0] re_count;
+    logic [GS_W-1:0] group_size;
+    logic [SCALE_W-1:0] llr_scale;
+    logic [CLIP_W-1:0] llr_clip;
+    lcw_lvec_t lvec;
+  } lcw_desc_t;
+
+  // One admitted RE, as recorded in the controller's slot line
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+    logic [RE_W-1:0] re_index;
+    logic job_last;
+    logic parity;
+    logic err;
+    logic fill;
+    logic [REC_PTR_W-1:0] rec;
+    logic rec_last;
+  } lcw_slot_t;
+
+  // Channel group from the aligner to the QR unit
+  typedef struct packed {
+    lcw_h_t [LAYER_N-1:0][ANT_N-1:0][DIM_N-1:0] h;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+    logic [CTX_W-1:0] ctx;
+    logic err;
+  } lcw_grp_t;
+
+  // Factorization record, four store words
+  typedef struct packed {
+    lcw_q_t [POS_N-1:0][ANT_N-1:0][DIM_N-1:0] q;
+    lcw_r_t [POS_N-1:0] r_diag;
+    lcw_r_t [OFF_N-1:0][DIM_N-1:0] r_off;
+    logic [POS_N-1:0][1:0] layer;
+    lcw_mod_e [POS_N-1:0] mods;
+    logic [GSH_W-1:0] gsh;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+    logic [CTX_W-1:0] ctx;
+    logic err;
+  } lcw_rec_t;
+  localparam int unsigned REC_W = $bits(lcw_rec_t);
+  localparam int unsigned REC_PAD_W = REC_WORDS * WORD_W - REC_W;
+
+  // Per-RE sideband from the rotation unit onwards
+  typedef struct packed {
+    lcw_z_t [POS_N-1:0][DIM_N-1:0] z;
+    lcw_r_t [POS_N-1:0] r_diag;
+    lcw_r_t [OFF_N-1:0][DIM_N-1:0] r_off;
+    logic [POS_N-1:0][1:0] layer;
+    lcw_mod_e [POS_N-1:0] mods;
+    logic [GSH_W-1:0] gsh;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+  } lcw_sb_t;
+
+  // One candidate on one lane
+  typedef struct packed {
+    logic valid;
+    lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym;
+    lcw_met_t metric;
+  } lcw_lane_t;
+
+  // Counter-hypothesis results per position and bit
+  typedef struct packed {
+    logic [POS_N-1:0][BIT_N-1:0] valid;
+    logic [POS_N-1:0][BIT_N-1:0] dec;
+    lcw_met_t [POS_N-1:0][BIT_N-1:0] delta;
+  } lcw_soft_t;
+
+  // LLRs per position and bit, with what the packer needs to reorder them
+  typedef struct packed {
+    lcw_llr_t [POS_N-1:0][BIT_N-1:0] llr;
+    logic [POS_N-1:0][1:0] layer;
+    lcw_mod_e [POS_N-1:0] mods;
+  } lcw_llrs_t;
+
+  // Off-diagonal R index of position pair (row, col), row < col
+  function automatic int unsigned off_index(int unsigned row, int unsigned col);
+    case ({
+      row[1:0], col[1:0]
+    })
+      4'b00_01: off_index = 0;
+      4'b00_10: off_index = 1;
+      4'b00_11: off_index = 2;
+      4'b01_10: off_index = 3;
+      4'b01_11: off_index = 4;
+      default:  off_index = 5;
+    endcase
+  endfunction
+
+  // PAM values per dimension and bits per symbol
+  function automatic int unsigned pam_size(lcw_mod_e mod);
+    case (mod)
+      MOD_QPSK:  pam_size = 2;
+      MOD_QAM16: pam_size = 4;
+      MOD_QAM64: pam_size = 8;
+      default:   pam_size = 16;
+    endcase
+  endfunction
+
+  function automatic int unsigned mod_bits(lcw_mod_e mod);
+    mod_bits = 2 * (int'(mod) + 1);
+  endfunction
+
+  function automatic logic [CSCALE_W-1:0] mod_scale(lcw_mod_e mod);
+    case (mod)
+      MOD_QPSK:  mod_scale = CSCALE_QPSK;
+      MOD_QAM16: mod_scale = CSCALE_QAM16;
+      MOD_QAM64: mod_scale = CSCALE_QAM64;
+      default:   mod_scale = CSCALE_QAM256;
+    endcase
+  endfunction
+
+  // Default L vectors
+  localparam lcw_lvec_t LVEC_DEFAULT = '{
+      qam256: '{
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd1,
+          5'd2,
+          5'd2,
+          5'd3,
+          5'd3,
+          5'd4,
+          5'd4,
+          5'd5
+      },
+      qam64: '{5'd0, 5'd0, 5'd2, 5'd2, 5'd3, 5'd3, 5'd5, 5'd5},
+      qam16: '{5'd4, 5'd4, 5'd4, 5'd4},
+      qpsk: '{5'd2, 5'd2}
+  };
+
+endpackage
