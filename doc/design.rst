@@ -40,7 +40,9 @@ clock gates through ``lcw_clock_gate``.
 Schedule
 --------
 
-Cycle 0 is the RX handshake. The aligner presents the admission record
+Cycle 0 is the RX handshake. Handshakes fall on a grid of three cycles that
+runs freely from reset, so any two admissions are a multiple of three cycles
+apart. A flush does not move the grid. The aligner presents the admission record
 (``lcw_slot_t``) to the controller in cycle 1. The controller keeps a line of
 slot records and gives each unit the record at the cycle its input is due. A
 unit's input at offset ``OFS`` is the record, its sideband and the lanes of

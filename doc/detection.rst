@@ -162,7 +162,7 @@ The seed is ``Y0 = SEED[N >> 24]``, with the 48-entry table
 
 ``SEED[i] = round(2^14 / sqrt((i + 0.5) / 64))`` for ``i = 16 ... 63``
 
-(round half up; ``SEED[16] = 32265`` and ``SEED[63] = 16448``). Two Newton steps
+(round half up; ``SEED[16] = 32268`` and ``SEED[63] = 16448``). Two Newton steps
 follow, each computing from ``Y``:
 
 * ``U = N >> 14``
@@ -237,8 +237,8 @@ saturated sum of all its position PEDs, the ones above ``k`` being ``M``'s.
 
 The hypothesis set is the list and the flip paths. The decision ``D`` is the
 member of smallest metric. Ties go to the list first, lowest slot first, then to
-flip paths in the order: position from ``rank-1`` down to 0, real before
-imaginary, label bit ``c0`` first. For every sent bit, ``lambda_D`` is ``D``'s
+flip paths in the order: position from ``rank-1`` down to 0, then the real
+dimension's label bits ``c0, c1, ...``, then the imaginary dimension's. For every sent bit, ``lambda_D`` is ``D``'s
 metric and ``lambda_C`` the smallest metric among the members whose bit differs
 from ``D``'s, read from each member's own symbols. Such a member always exists:
 if ``D = M`` it is the bit's own flip path, and otherwise either ``M`` or that
