@@ -1,0 +1,14 @@
+# Simulator and synthesis commands
+
+SIM_DEFAULT := poppy
+FLOW_TOOLS := poppy gatesyn
+
+# $(call sim_run,FILE_LIST,TOP,SEED)
+sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
+
+# Elaboration check, with the clock gate and the macros (given by their models) as black boxes
+# $(call synth_lint,TOP,PARAMETERS,FILE_LIST,MACRO_MODELS)
+synth_lint = gatesyn lint --top $(1) $(addprefix -G ,$(2)) --rules chip --no-latches \
+  --blackbox lcw_clock_gate \
+  $(foreach model,$(4),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+  -f $(3)
