@@ -1,0 +1,102 @@
+# Longclaw-MIMO checks
+TOP := lcw_top_mimo
+RTL_LIST := rtl/lcw.f
+SIM_LIST := rtl/lcw_sim.f
+MACRO_MODELS := $(wildcard rtl/asap7/*.sv)
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+
+include tools/tools.mk
+
+SIM ?= $(SIM_DEFAULT)
+
+add_test = $(eval TESTS += $(1))$(eval $(1)_TOP := $(2))$(eval $(1)_FILES := $(3))$(eval $(1)_SEEDS := $(4))
+include dv/tests.mk
+
+# Builds written as TOP or TOP:PARAMETER=VALUE:..., the wrappers alone until the top is listed
+ifneq ($(filter rtl/$(TOP).sv,$(file < $(RTL_LIST))),)
+ELAB_BUILDS := $(TOP)
+LINT_BUILDS := $(TOP)
+LINT_FILES := -f $(SIM_LIST)
+else
+ELAB_BUILDS := lcw_ram_1r1w lcw_ram_1p lcw_ram_1r1w:DEPTH=16:WIDTH=32 lcw_ram_1p:DEPTH=16:WIDTH=32
+LINT_BUILDS := $(ELAB_BUILDS) lcw_clock_gate
+LINT_FILES := $(MACRO_MODELS) rtl/lcw_ram_1r1w.sv rtl/lcw_ram_1p.sv rtl/lcw_clock_gate.sv
+endif
+build_top = $(firstword $(subst :, ,$(1)))
+build_parameters = $(wordlist 2,99,$(subst :, ,$(1)))
+build_name = $(subst =,_,$(subst :,_,$(1)))
+
+.PHONY: all lint elab test test-runs test-verilator check-tools clean FORCE
+all: lint test elab
+
+lint:
+	@$(foreach build,$(LINT_BUILDS),echo "lint $(build)" && \
+	  verilator --lint-only --quiet -Wall $(LINT_FILES) --top-module $(call build_top,$(build)) \
+	    $(addprefix -G,$(call build_parameters,$(build))) && \
+	  slang --quiet -Werror $(LINT_FILES) --top $(call build_top,$(build)) \
+	    $(addprefix -G ,$(call build_parameters,$(build))) && ) true
+
+elab:
+	@mkdir -p build/elab
+	@$(foreach build,$(ELAB_BUILDS),echo "elab $(build)" && \
+	  { $(call synth_lint,$(call build_top,$(build)),$(call build_parameters,$(build)),$(RTL_LIST),$(MACRO_MODELS)) \
+	    > build/elab/$(call build_name,$(build)).log 2>&1 || \
+	    { cat build/elab/$(call build_name,$(build)).log; false; }; } && ) true
+
+# Tests: a run passes when the simulator exits 0 and the testbench printed TEST PASSED
+ifeq ($(SIM),verilator)
+TEST_DIR := build/test-verilator
+else
+TEST_DIR := build/test
+endif
+TEST_RUNS := $(foreach test,$(TESTS),$(addprefix $(test).s,$($(test)_SEEDS)))
+TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_RUNS)))
+test_name = $(basename $(1))
+test_seed = $(patsubst .s%,%,$(suffix $(1)))
+
+test:
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_DIR)/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) test-runs
+	@passed=$$(cat $(TEST_RESULTS) 2> /dev/null | grep -cx pass); \
+	  failed=$$(( $(words $(TEST_RUNS)) - passed )); \
+	  echo "$$passed passed, $$failed failed"; \
+	  test $$failed -eq 0 && test $$passed -gt 0
+
+test-runs: $(TEST_RESULTS)
+
+test-verilator:
+	@$(MAKE) --no-print-directory test SIM=verilator
+
+ifeq ($(SIM),verilator)
+VERILATOR_TEST_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique
+
+$(TEST_DIR)/%/sim: FORCE
+	@mkdir -p $(@D)
+	@verilator $(VERILATOR_TEST_FLAGS) -f $($*_FILES) --top-module $($*_TOP) -Mdir $(@D) -o sim -j $(JOBS) \
+	  > $(@D)/build.log 2>&1 || rm -f $@
+
+.SECONDEXPANSION:
+$(TEST_DIR)/%.result: $(TEST_DIR)/$$(basename $$*)/sim FORCE
+	@log=$(TEST_DIR)/$*.log; \
+	  test -x $< || echo "TEST FAILED: no binary, see $(<D)/build.log" > $$log; \
+	  if test -x $< && timeout $(TEST_TIMEOUT) $< +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
+	    > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
+else
+$(TEST_DIR)/%.result: FORCE
+	@log=$(TEST_DIR)/$*.log; \
+	  if timeout $(TEST_TIMEOUT) $(call sim_run,$($(call test_name,$*)_FILES),$($(call test_name,$*)_TOP),$(call test_seed,$*)) \
+	    > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
+endif
+
+check-tools:
+	@for tool in verilator slang $(FLOW_TOOLS) timeout python3; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+clean:
+	rm -rf build
+
+FORCE:
