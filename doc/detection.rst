@@ -190,16 +190,18 @@ Search
 Distances and metrics are the same in every stage:
 
 * A partial Euclidean distance of a difference ``d`` is
-  ``PED(d) = (sat(d, 16))^2 >> 6``, at most ``2^24``.
+  ``PED(d) = (sat(d, 16))^2 >> 6``, at most ``2^24``, so a position's PED is at
+  most ``2^25``.
 * A metric is a sum of PEDs, saturated at ``MET_MAX = 2^26 - 1``. Because every
   term is non-negative, the order of the additions does not matter.
 * The cancelled observation at position ``k`` for a path ``x`` is
   ``e_k = z_k - sum over j > k of R(k,j) * x_j`` (exact), with ``x_j = v_re + j v_im``.
-* Slicing one dimension with observation ``E`` and diagonal ``R = R(k,k)`` picks
-  the PAM value ``s`` that minimizes ``|E - R s|``, ties to the smaller ``s``.
-  Equivalently ``s = -(P-1) + 2 * count`` of the levels ``t`` in
-  ``{-(P-2), ..., -2, 0, 2, ..., P-2}`` with ``E > R t``. The distance is exact,
-  never saturated.
+* Slicing one dimension with observation ``E`` and diagonal ``R = R(k,k)`` gives
+  ``s = -(P-1) + 2 * count`` of the levels ``t`` in
+  ``{-(P-2), ..., -2, 0, 2, ..., P-2}`` with ``E > R t``. For ``R > 0`` this is
+  the PAM value that minimizes ``|E - R s|``, ties to the smaller ``s``. Note
+  that ``R`` can round to 0 while ``E`` is not 0, and the count rule then gives
+  ``P-1`` for ``E > 0``. The comparisons are exact, never saturated.
 * A position's PED is ``PED(Re e_k - R v_re) + PED(Im e_k - R v_im)``.
 
 Top stage. The top position is ``t = rank - 1``, with ``P`` from its modulation
@@ -238,7 +240,8 @@ saturated sum of all its position PEDs, the ones above ``k`` being ``M``'s.
 The hypothesis set is the list and the flip paths. The decision ``D`` is the
 member of smallest metric. Ties go to the list first, lowest slot first, then to
 flip paths in the order: position from ``rank-1`` down to 0, then the real
-dimension's label bits ``c0, c1, ...``, then the imaginary dimension's. For every sent bit, ``lambda_D`` is ``D``'s
+dimension's label bits ``c0, c1, ...``, then the imaginary dimension's. For
+every sent bit, ``lambda_D`` is ``D``'s
 metric and ``lambda_C`` the smallest metric among the members whose bit differs
 from ``D``'s, read from each member's own symbols. Such a member always exists:
 if ``D = M`` it is the bit's own flip path, and otherwise either ``M`` or that

@@ -2,3 +2,8 @@ rtl/lcw_pkg.sv
 rtl/lcw_ram_1r1w.sv
 rtl/lcw_ram_1p.sv
 rtl/lcw_clock_gate.sv
+rtl/lcw_lane_pos.sv
+rtl/lcw_top_rank.sv
+rtl/lcw_top_slot_map.sv
+rtl/lcw_top.sv
+rtl/lcw_lower.sv

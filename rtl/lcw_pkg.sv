@@ -1,6 +1,9 @@
 // Longclaw-MIMO shared types, widths and schedule
 package lcw_pkg;
 
+  // The package holds every figure of the specification, and a build need not use them all
+  /* verilator lint_off UNUSEDPARAM */
+
   // Block identity
   localparam logic [31:0] LCW_ID = 32'h4C43_5731;
   localparam logic [31:0] LCW_VERSION = 32'h0001_0000;
@@ -270,6 +273,8 @@ package lcw_pkg;
   } lcw_llrs_t;
 
   // Off-diagonal R index of position pair (row, col), row < col
+  // Positions are below four, so only the two low bits of each argument are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned off_index(int unsigned row, int unsigned col);
     case ({
       row[1:0], col[1:0]
@@ -282,6 +287,7 @@ package lcw_pkg;
       default:  off_index = 5;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PAM values per dimension and bits per symbol
   function automatic int unsigned pam_size(lcw_mod_e mod);
@@ -330,5 +336,7 @@ package lcw_pkg;
       qam16: '{5'd4, 5'd4, 5'd4, 5'd4},
       qpsk: '{5'd2, 5'd2}
   };
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,225 @@
+// One tree position for one candidate lane
+//
+// We cancel the interference of the positions above from the rotated value,
+// slice both dimensions on the position's PAM grid and form the position's
+// PED. The pipeline takes a new candidate every cycle and has no control
+// state, so the user qualifies the outputs with its own valid line.
+module lcw_lane_pos
+  import lcw_pkg::*;
+(
+    input  logic                            i_clk,
+    input  lcw_z_t   [DIM_N-1:0]            i_z,
+    input  lcw_r_t                          i_r_diag,
+    input  lcw_r_t   [POS_N-1:0][DIM_N-1:0] i_r_row,
+    input  lcw_sym_t [POS_N-1:0][DIM_N-1:0] i_sym,
+    input  lcw_mod_e                        i_mod,
+    output lcw_e_t   [DIM_N-1:0]            o_e,
+    output lcw_sym_t [DIM_N-1:0]            o_sym,
+    output lcw_met_t                        o_ped
+);
+
+  // R times a PAM value stays below 2^19 in magnitude, and e below 2^23
+  localparam int unsigned PROD_W = R_W + SYM_W - 1;
+  localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned TERM_N = 2 * POS_N;
+  localparam int unsigned GROUP_N = 3;
+  localparam int unsigned LEVEL_N = 7;
+  localparam int unsigned THR_N = 2 * LEVEL_N + 1;
+  localparam int unsigned COUNT_W = $clog2(THR_N + 1);
+  localparam int unsigned SQ_W = 2 * DIST_SAT_W;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [DIST_SAT_W-1:0] dist_t;
+  typedef logic [SQ_W-1:0] sq_t;
+  typedef logic signed [SQ_W-1:0] sq_signed_t;
+
+  // Signed R times a signed symbol, one shifted copy of R per symbol bit
+  function automatic prod_t pam_mul(lcw_r_t r, lcw_sym_t s);
+    prod_t r_wide;
+    prod_t sum;
+    r_wide = prod_t'(r);
+    sum = '0;
+    for (int unsigned b = 0; b < SYM_W - 1; b++) begin
+      if (s[b]) begin
+        sum = sum + (r_wide <<< b);
+      end
+    end
+    if (s[SYM_W-1]) begin
+      sum = sum - (r_wide <<< (SYM_W - 1));
+    end
+    return sum;
+  endfunction
+
+  function automatic lcw_sym_t negate_sym(lcw_sym_t s);
+    return -s;
+  endfunction
+
+  function automatic dist_t saturate(sum_t d);
+    if (d > sum_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
+      return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
+    end else if (d < -sum_t'(2 ** (DIST_SAT_W - 1))) begin
+      return dist_t'(-(2 ** (DIST_SAT_W - 1)));
+    end
+    return dist_t'(d);
+  endfunction
+
+  // Threshold t is active on a grid of P levels when |t| <= P - 2
+  function automatic logic [THR_N-1:0] active_thresholds(lcw_mod_e mod);
+    logic [THR_N-1:0] mask;
+    int unsigned half;
+    half = pam_size(mod) / 2 - 1;
+    for (int unsigned i = 0; i < THR_N; i++) begin
+      mask[i] = (i >= LEVEL_N - half) && (i <= LEVEL_N + half);
+    end
+    return mask;
+  endfunction
+
+  // Stage 1: products R(k,j) x_j with the cancellation sign folded in
+  prod_t [DIM_N-1:0][TERM_N-1:0] term_r;
+  lcw_z_t [DIM_N-1:0] z_r1;
+  lcw_r_t r_diag_r1;
+  lcw_mod_e mod_r1;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < POS_N; j++) begin
+      term_r[0][2*j]   <= pam_mul(i_r_row[j][0], negate_sym(i_sym[j][0]));
+      term_r[0][2*j+1] <= pam_mul(i_r_row[j][1], i_sym[j][1]);
+      term_r[1][2*j]   <= pam_mul(i_r_row[j][0], negate_sym(i_sym[j][1]));
+      term_r[1][2*j+1] <= pam_mul(i_r_row[j][1], negate_sym(i_sym[j][0]));
+    end
+    z_r1      <= i_z;
+    r_diag_r1 <= i_r_diag;
+    mod_r1    <= i_mod;
+  end
+
+  // Stage 2: three partial sums per dimension
+  sum_t [DIM_N-1:0][GROUP_N-1:0] part_r;
+  lcw_r_t r_diag_r2;
+  lcw_mod_e mod_r2;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      part_r[d][0] <= sum_t'(z_r1[d]) + sum_t'(term_r[d][0]) + sum_t'(term_r[d][1]);
+      part_r[d][1] <= sum_t'(term_r[d][2]) + sum_t'(term_r[d][3]) + sum_t'(term_r[d][4]);
+      part_r[d][2] <= sum_t'(term_r[d][5]) + sum_t'(term_r[d][6]) + sum_t'(term_r[d][7]);
+    end
+    r_diag_r2 <= r_diag_r1;
+    mod_r2    <= mod_r1;
+  end
+
+  // Stage 3: cancelled observation, and R times the positive levels 2 to 14
+  sum_t [DIM_N-1:0] e_r3;
+  prod_t [LEVEL_N-1:0] level_r3;
+  lcw_r_t r_diag_r3;
+  lcw_mod_e mod_r3;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      e_r3[d] <= part_r[d][0] + part_r[d][1] + part_r[d][2];
+    end
+    level_r3[0] <= prod_t'(r_diag_r2) <<< 1;
+    level_r3[1] <= prod_t'(r_diag_r2) <<< 2;
+    level_r3[2] <= (prod_t'(r_diag_r2) <<< 2) + (prod_t'(r_diag_r2) <<< 1);
+    level_r3[3] <= prod_t'(r_diag_r2) <<< 3;
+    level_r3[4] <= (prod_t'(r_diag_r2) <<< 3) + (prod_t'(r_diag_r2) <<< 1);
+    level_r3[5] <= (prod_t'(r_diag_r2) <<< 3) + (prod_t'(r_diag_r2) <<< 2);
+    level_r3[6] <= (prod_t'(r_diag_r2) <<< 4) - (prod_t'(r_diag_r2) <<< 1);
+    r_diag_r3 <= r_diag_r2;
+    mod_r3    <= mod_r2;
+  end
+
+  // Stage 4: compare against R times every decision level
+  logic [DIM_N-1:0][THR_N-1:0] above_r;
+  sum_t [DIM_N-1:0] e_r4;
+  lcw_r_t r_diag_r4;
+  lcw_mod_e mod_r4;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned i = 0; i < LEVEL_N; i++) begin
+        above_r[d][i] <= e_r3[d] + sum_t'(level_r3[LEVEL_N-1-i]) > 0;
+        above_r[d][LEVEL_N+1+i] <= e_r3[d] > sum_t'(level_r3[i]);
+      end
+      above_r[d][LEVEL_N] <= e_r3[d] > 0;
+    end
+    e_r4      <= e_r3;
+    r_diag_r4 <= r_diag_r3;
+    mod_r4    <= mod_r3;
+  end
+
+  // Stage 5: sliced value from the count of levels passed
+  logic [THR_N-1:0] active;
+  logic [DIM_N-1:0][COUNT_W-1:0] count;
+  lcw_sym_t [DIM_N-1:0] sym_r5;
+  sum_t [DIM_N-1:0] e_r5;
+  lcw_r_t r_diag_r5;
+
+  always_comb begin
+    active = active_thresholds(mod_r4);
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      count[d] = '0;
+      for (int unsigned i = 0; i < THR_N; i++) begin
+        count[d] = count[d] + COUNT_W'(above_r[d][i] && active[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      sym_r5[d] <= lcw_sym_t'(2 * count[d]) - lcw_sym_t'(pam_size(mod_r4) - 1);
+    end
+    e_r5      <= e_r4;
+    r_diag_r5 <= r_diag_r4;
+  end
+
+  // Stage 6: distance to the sliced point
+  dist_t [DIM_N-1:0] dist_r6;
+  lcw_sym_t [DIM_N-1:0] sym_r6;
+  sum_t [DIM_N-1:0] e_r6;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      dist_r6[d] <= saturate(e_r5[d] - sum_t'(pam_mul(r_diag_r5, sym_r5[d])));
+    end
+    sym_r6 <= sym_r5;
+    e_r6   <= e_r5;
+  end
+
+  // Stage 7: squares
+  sq_t [DIM_N-1:0] square_r7;
+  lcw_sym_t [DIM_N-1:0] sym_r7;
+  sum_t [DIM_N-1:0] e_r7;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      square_r7[d] <= sq_t'(sq_signed_t'(dist_r6[d]) * sq_signed_t'(dist_r6[d]));
+    end
+    sym_r7 <= sym_r6;
+    e_r7   <= e_r6;
+  end
+
+  // Stage 8: PED of both dimensions
+  always_ff @(posedge i_clk) begin
+    o_ped <= lcw_met_t'(square_r7[0] >> PED_SHIFT) + lcw_met_t'(square_r7[1] >> PED_SHIFT);
+    o_sym <= sym_r7;
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      o_e[d] <= lcw_e_t'(e_r7[d]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Once the pipeline has filled, every output comes from its own stages, so
+  // these hold for any input
+  a_sym_odd :
+  assert property (@(posedge i_clk) ##LAT_LANE_POS 1'b1 |-> $isunknown(
+      o_sym
+  ) || (o_sym[0][0] && o_sym[1][0]));
+
+  a_ped_range :
+  assert property (@(posedge i_clk) ##LAT_LANE_POS 1'b1 |-> $isunknown(
+      o_ped
+  ) || (o_ped <= lcw_met_t'(2 ** (2 * (DIST_SAT_W - 1) - PED_SHIFT + 1))));
+`endif
+
+endmodule

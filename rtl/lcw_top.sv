@@ -1,0 +1,387 @@
+// Top search stage: full expansion of the top position
+//
+// Both dimensions of the top position rank their PAM values by distance from
+// the rotated value, and the slot map of the top modulation's L vector pairs
+// parent ranks (real part) with child ranks (imaginary part). Slot i leaves on
+// lane i mod 8 in phase i / 8 with its symbol at the top position and the
+// PEDs of both dimensions as its metric. Rank-1 and SFBC jobs do not search,
+// so their lanes stay invalid while the sideband passes on.
+module lcw_top
+  import lcw_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  lcw_desc_t [ CTX_N-1:0] i_ctx,
+    // The stage reads only the valid bit and context of the slot record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lcw_slot_t              i_tap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lcw_sb_t                i_sb,
+    output lcw_sb_t                o_sb,
+    output lcw_lane_t [LANE_N-1:0] o_lane
+);
+
+  localparam int unsigned GRID_N = 2 ** (SYM_W - 1);
+  localparam int unsigned RANK_W = $clog2(GRID_N);
+  localparam int unsigned RANK_LAT = 5;
+  localparam int unsigned LANE_LAT = 3;
+  localparam int unsigned SEL_WAIT = LAT_TOP - 1 - RANK_LAT - LANE_LAT;
+  localparam int unsigned LOAD_AT = 1 + SEL_WAIT + RANK_LAT - 1;
+  localparam int unsigned PHASE_AT = LOAD_AT + 1;
+  localparam int unsigned SEL_DEPTH = (SEL_WAIT + PHASE_N - 1) / PHASE_N;
+  localparam int unsigned SEL_PTR_W = $clog2(SEL_DEPTH);
+  localparam int unsigned SB_READ_AT = LAT_TOP - 2;
+  localparam int unsigned SB_DEPTH = (SB_READ_AT + PHASE_N - 1) / PHASE_N;
+  localparam int unsigned SB_W = $bits(lcw_sb_t);
+  localparam int unsigned SB_PTR_W = $clog2(SB_DEPTH);
+  localparam int unsigned SQ_W = 2 * DIST_SAT_W;
+
+  typedef logic [$clog2(POS_N)-1:0] pos_t;
+  typedef logic signed [DIST_SAT_W-1:0] dist_t;
+  typedef logic [SQ_W-1:0] sq_t;
+  typedef logic signed [SQ_W-1:0] sq_signed_t;
+
+  typedef struct packed {
+    pos_t top;
+    lcw_z_t [DIM_N-1:0] obs;
+    lcw_r_t r_diag;
+    logic [GRID_N-1:0] level_ok;
+    lcw_lval_t [GRID_N-1:0] lvec;
+  } slot_sel_t;
+
+  // L vector of a modulation, padded with zeros to the full grid
+  function automatic lcw_lval_t [GRID_N-1:0] grid_lvec(lcw_lvec_t lvec, lcw_mod_e mod);
+    lcw_lval_t [GRID_N-1:0] out;
+    out = '0;
+    case (mod)
+      MOD_QPSK:  out[1:0] = lvec.qpsk;
+      MOD_QAM16: out[3:0] = lvec.qam16;
+      MOD_QAM64: out[7:0] = lvec.qam64;
+      default:   out = lvec.qam256;
+    endcase
+    return out;
+  endfunction
+
+  // A modulation of P levels uses the middle P values of the grid
+  function automatic logic [GRID_N-1:0] grid_levels(lcw_mod_e mod);
+    logic [GRID_N-1:0] ok;
+    int unsigned first;
+    first = (GRID_N - pam_size(mod)) / 2;
+    for (int unsigned b = 0; b < GRID_N; b++) begin
+      ok[b] = (b >= first) && (b < first + pam_size(mod));
+    end
+    return ok;
+  endfunction
+
+  // Slot values of the top position, from the context's mode, rank and L vectors
+  /* verilator lint_off UNUSEDSIGNAL */
+  lcw_desc_t desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lcw_mod_e top_mod;
+  logic search_nxt;
+  slot_sel_t sel_nxt;
+
+  always_comb begin
+    desc = i_ctx[i_tap.ctx];
+    search_nxt = i_tap.valid && (desc.mode != MODE_SFBC) && (desc.rank_m1 != '0);
+    sel_nxt.top = desc.rank_m1;
+    top_mod = i_sb.mods[desc.rank_m1];
+    sel_nxt.obs = i_sb.z[desc.rank_m1];
+    sel_nxt.r_diag = i_sb.r_diag[desc.rank_m1];
+    sel_nxt.level_ok = grid_levels(top_mod);
+    sel_nxt.lvec = grid_lvec(desc.lvec, top_mod);
+  end
+
+  // Valid line from the tap
+  logic [LAT_TOP-1:1] valid_d;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_d <= '0;
+    end else begin
+      valid_d <= {valid_d[LAT_TOP-2:1], i_tap.valid};
+    end
+  end
+
+  // Slot values wait in a small store until the ranking starts
+  localparam int unsigned SEL_W = $bits(slot_sel_t);
+
+  logic [SEL_WAIT:0] search_d;
+  logic [SEL_PTR_W-1:0] sel_wr_ptr_r;
+  logic [SEL_PTR_W-1:0] sel_rd_ptr_r;
+  logic [SEL_W-1:0] sel_rd_data;
+  slot_sel_t sel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_d     <= '0;
+      sel_wr_ptr_r <= '0;
+      sel_rd_ptr_r <= '0;
+    end else begin
+      search_d <= {search_d[SEL_WAIT-1:0], search_nxt};
+      if (i_tap.valid) begin
+        sel_wr_ptr_r <= (sel_wr_ptr_r == SEL_PTR_W'(SEL_DEPTH - 1)) ? '0 : sel_wr_ptr_r + 1'b1;
+      end
+      if (valid_d[SEL_WAIT]) begin
+        sel_rd_ptr_r <= (sel_rd_ptr_r == SEL_PTR_W'(SEL_DEPTH - 1)) ? '0 : sel_rd_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  lcw_ram_1r1w #(
+      .DEPTH(SEL_DEPTH),
+      .WIDTH(SEL_W)
+  ) u_sel_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_tap.valid),
+      .i_wr_addr(sel_wr_ptr_r),
+      .i_wr_data(sel_nxt),
+      .i_rd_en  (valid_d[SEL_WAIT]),
+      .i_rd_addr(sel_rd_ptr_r),
+      .o_rd_data(sel_rd_data)
+  );
+
+  assign sel = slot_sel_t'(sel_rd_data);
+
+  // Ranks of both dimensions and the slot map
+  logic [DIM_N-1:0][GRID_N-1:0][RANK_W-1:0] rank;
+  dist_t [DIM_N-1:0][GRID_N-1:0] rank_dist;
+  logic [SLOT_N-1:0][RANK_W-1:0] slot_parent;
+  lcw_lval_t [SLOT_N-1:0] slot_child;
+  logic [SLOT_N-1:0] slot_valid;
+
+  for (genvar d = 0; d < DIM_N; d++) begin : g_dim
+    lcw_top_rank u_rank (
+        .i_clk     (i_clk),
+        .i_load    (valid_d[LOAD_AT]),
+        .i_obs     (sel.obs[d]),
+        .i_r_diag  (sel.r_diag),
+        .i_level_ok(sel.level_ok),
+        .o_rank    (rank[d]),
+        .o_dist    (rank_dist[d])
+    );
+  end
+
+  lcw_top_slot_map u_slot_map (
+      .i_clk   (i_clk),
+      .i_load  (valid_d[LOAD_AT]),
+      .i_lvec  (sel.lvec),
+      .o_parent(slot_parent),
+      .o_child (slot_child),
+      .o_valid (slot_valid)
+  );
+
+  // Per-slot values that the ranking does not carry
+  localparam int unsigned HOLD_DELAY = RANK_LAT - 1;
+
+  logic [HOLD_DELAY:1] hold_search_d;
+  pos_t [HOLD_DELAY:1] hold_top_d;
+  logic [HOLD_DELAY:1][GRID_N-1:0] hold_ok_d;
+  logic search_r;
+  pos_t top_r;
+  logic [GRID_N-1:0] level_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_search_d <= '0;
+      search_r <= 1'b0;
+    end else begin
+      hold_search_d <= {hold_search_d[HOLD_DELAY-1:1], search_d[SEL_WAIT]};
+      if (valid_d[LOAD_AT]) begin
+        search_r <= hold_search_d[HOLD_DELAY];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_top_d <= {hold_top_d[HOLD_DELAY-1:1], sel.top};
+    hold_ok_d  <= {hold_ok_d[HOLD_DELAY-1:1], sel.level_ok};
+    if (valid_d[LOAD_AT]) begin
+      top_r      <= hold_top_d[HOLD_DELAY];
+      level_ok_r <= hold_ok_d[HOLD_DELAY];
+    end
+  end
+
+  // Lane choice: each lane takes slot 8p + lane in phase p
+  logic [PHASE_N-1:0] phase;
+  logic [LANE_N-1:0] choose_valid;
+  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] choose_sym;
+  dist_t [LANE_N-1:0][DIM_N-1:0] choose_dist;
+
+  assign phase = valid_d[PHASE_AT+PHASE_N-1:PHASE_AT];
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
+      logic [DIM_N-1:0][RANK_W-1:0] want;
+      logic slot_ok;
+      want = '0;
+      slot_ok = 1'b0;
+      for (int unsigned p = 0; p < PHASE_N; p++) begin
+        if (phase[p]) begin
+          want[0] = slot_parent[LANE_N*p+l];
+          want[1] = slot_child[LANE_N*p+l][RANK_W-1:0];
+          slot_ok = slot_valid[LANE_N*p+l] && (slot_child[LANE_N*p+l] < lcw_lval_t'(GRID_N));
+        end
+      end
+      choose_valid[l] = slot_ok && search_r;
+      for (int unsigned d = 0; d < DIM_N; d++) begin
+        choose_sym[l][d]  = '0;
+        choose_dist[l][d] = '0;
+        for (int unsigned b = 0; b < GRID_N; b++) begin
+          if (level_ok_r[b] && (rank[d][b] == want[d])) begin
+            choose_sym[l][d]  = choose_sym[l][d] | lcw_sym_t'(2 * b - (GRID_N - 1));
+            choose_dist[l][d] = choose_dist[l][d] | rank_dist[d][b];
+          end
+        end
+      end
+    end
+  end
+
+  // Lane stages: choice, squares, metric
+  logic [LANE_N-1:0] choose_valid_r;
+  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] choose_sym_r;
+  dist_t [LANE_N-1:0][DIM_N-1:0] choose_dist_r;
+  pos_t choose_top_r;
+  logic [LANE_N-1:0] square_valid_r;
+  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] square_sym_r;
+  sq_t [LANE_N-1:0][DIM_N-1:0] square_r;
+  pos_t square_top_r;
+  lcw_lane_t [LANE_N-1:0] lane_nxt;
+  lcw_lane_t [LANE_N-1:0] lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      choose_valid_r <= '0;
+      square_valid_r <= '0;
+    end else begin
+      choose_valid_r <= choose_valid;
+      square_valid_r <= choose_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    choose_sym_r  <= choose_sym;
+    choose_dist_r <= choose_dist;
+    choose_top_r  <= top_r;
+    square_sym_r  <= choose_sym_r;
+    square_top_r  <= choose_top_r;
+    for (int unsigned l = 0; l < LANE_N; l++) begin
+      for (int unsigned d = 0; d < DIM_N; d++) begin
+        square_r[l][d] <= sq_t'(sq_signed_t'(choose_dist_r[l][d]) * sq_signed_t'(choose_dist_r[l][d]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
+      lane_nxt[l].valid = square_valid_r[l];
+      lane_nxt[l].sym = '0;
+      lane_nxt[l].sym[square_top_r] = square_sym_r[l];
+      lane_nxt[l].metric = lcw_met_t'(square_r[l][0] >> PED_SHIFT)
+          + lcw_met_t'(square_r[l][1] >> PED_SHIFT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_r <= lane_nxt;
+    if (!i_rst_n) begin
+      for (int unsigned l = 0; l < LANE_N; l++) begin
+        lane_r[l].valid <= 1'b0;
+      end
+    end
+  end
+
+  assign o_lane = lane_r;
+
+  // Sideband store, read two cycles ahead of the output
+  logic [SB_PTR_W-1:0] sb_wr_ptr_r;
+  logic [SB_PTR_W-1:0] sb_rd_ptr_r;
+  logic [SB_W-1:0] sb_rd_data;
+  lcw_sb_t sb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sb_wr_ptr_r <= '0;
+      sb_rd_ptr_r <= '0;
+    end else begin
+      if (i_tap.valid) begin
+        sb_wr_ptr_r <= (sb_wr_ptr_r == SB_PTR_W'(SB_DEPTH - 1)) ? '0 : sb_wr_ptr_r + 1'b1;
+      end
+      if (valid_d[SB_READ_AT]) begin
+        sb_rd_ptr_r <= (sb_rd_ptr_r == SB_PTR_W'(SB_DEPTH - 1)) ? '0 : sb_rd_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  lcw_ram_1r1w #(
+      .DEPTH(SB_DEPTH),
+      .WIDTH(SB_W)
+  ) u_sb_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_tap.valid),
+      .i_wr_addr(sb_wr_ptr_r),
+      .i_wr_data(i_sb),
+      .i_rd_en  (valid_d[SB_READ_AT]),
+      .i_rd_addr(sb_rd_ptr_r),
+      .o_rd_data(sb_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (valid_d[SB_READ_AT+1]) begin
+      sb_r <= lcw_sb_t'(sb_rd_data);
+    end
+  end
+
+  assign o_sb = sb_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  logic [LANE_N-1:0] lane_valid_out;
+  for (genvar l = 0; l < LANE_N; l++) begin : g_valid_out
+    assign lane_valid_out[l] = o_lane[l].valid;
+  end
+
+  // Slots are at least one slot apart, which bounds the sideband store
+  a_tap_spacing :
+  assert property (i_tap.valid |=> !i_tap.valid ##1 !i_tap.valid);
+
+  // Candidates leave only in the three phases of a slot
+  a_lane_phase :
+  assert property (|lane_valid_out |-> $past(|phase, LANE_LAT));
+
+  // The allowed values of each dimension get distinct ranks 0 to P-1
+  function automatic logic ranks_are_order(logic [GRID_N-1:0][RANK_W-1:0] ranks,
+                                           logic [GRID_N-1:0] ok);
+    logic [GRID_N-1:0] seen;
+    int unsigned count;
+    seen  = '0;
+    count = $countones(ok);
+    for (int unsigned b = 0; b < GRID_N; b++) begin
+      if (ok[b]) begin
+        if (32'(ranks[b]) >= count || seen[ranks[b]]) begin
+          return 1'b0;
+        end
+        seen[ranks[b]] = 1'b1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  for (genvar d = 0; d < DIM_N; d++) begin : g_rank_checks
+    a_rank_order :
+    assert property ($past(valid_d[LOAD_AT]) |-> ranks_are_order(rank[d], level_ok_r));
+  end
+
+  // Filled slots run from slot 0 without a gap
+  a_slot_prefix :
+  assert property ($past(valid_d[LOAD_AT]) |-> (slot_valid & (slot_valid + 1'b1)) == '0);
+
+  // Slot 0 of a searching slot is never empty, because L[0] >= 1
+  a_slot0 :
+  assert property ($past(phase[0] && search_r, LANE_LAT) |-> o_lane[0].valid);
+`endif
+
+endmodule
