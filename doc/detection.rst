@@ -174,6 +174,20 @@ follow, each computing from ``Y``:
 The result after the second step is ``Y``. It approximates ``2^14 / sqrt(N / 2^30)``
 and never exceeds ``2^15``. For ``n = 0``: ``Y = 0`` and ``e = 0``.
 
+Factorization record
+--------------------
+
+The QR unit keeps, per group, Q and the upper triangle of R by position, the
+layer and modulation of each position, the group shift ``g``, ``NVI_M``,
+``NVI_E``, the context tag and the error flag (``lcw_rec_t``). Positions at or
+above the rank hold a zero Q column and zero R entries, the layer number equal
+to the position and that layer's modulation, so the layers always form a
+permutation of 0 to 3. In SFBC mode positions 0 and 1 hold ``F_even`` (layers 0
+and 1) and positions 2 and 3 hold ``F_odd`` (layers 1 and 0), every position has
+layer 0's modulation, and of the off-diagonal entries only ``R(0,1)`` and
+``R(2,3)`` are used. Off-diagonal entries are indexed by position pair in the
+order (0,1), (0,2), (0,3), (1,2), (1,3), (2,3).
+
 Rotation
 --------
 
