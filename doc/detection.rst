@@ -346,7 +346,10 @@ Default L vectors
 -----------------
 
 Each entry is at most ``P`` and each vector sums to at most 24. The reset values
-of the descriptor registers are:
+of the descriptor registers are below. The 256-QAM vector was chosen among
+eleven disc-shaped vectors of 24 extensions by the floating-point model on 2x2
+256-QAM: all were within 0.04 dB of exact max-log at a BER of 1e-2, and this one
+decided the fewest bits differently from exact max-log.
 
 ==========  =====================================================
 Modulation  L
@@ -354,5 +357,5 @@ Modulation  L
 QPSK        [2, 2]
 16-QAM      [4, 4, 4, 4]
 64-QAM      [5, 5, 3, 3, 2, 2, 0, 0]
-256-QAM     [5, 4, 4, 3, 3, 2, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0]
+256-QAM     [6, 5, 4, 3, 3, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0]
 ==========  =====================================================

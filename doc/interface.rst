@@ -324,12 +324,30 @@ Descriptor write in the cycle after a        SLVERR if SHADOW_PENDING is still s
 commit                                       in the write's cycle, else written
 Job done and commit in one cycle             The freed context is free for the copy
                                              in the next cycle
-FLUSH written while a flush runs             Ignored, OKAY
+FLUSH written while a flush runs             Cannot happen: the port is closed
 ===========================================  =======================================
 
-The write address and write data channels are independent: the write takes
-place when both have arrived, and its response follows. Reads and writes are
-independent of each other, and each is answered in order.
+The write address and write data channels are independent. A request takes
+effect exactly one cycle after its last handshake (the later of AW and W for a
+write), so requests act in handshake order, and a read and a write whose
+handshakes share a cycle read the old value. A channel is ready only when its
+response has room, so nothing waits after a handshake. Responses come in order.
+
+Address bits [1:0] are not decoded. Writes to read-only registers are ignored
+with OKAY, and COMMIT reads 0. A COMMIT write without bit 0 (or with WSTRB[0]
+clear) does nothing and gets OKAY. While SHADOW_PENDING is set, every write to
+COMMIT or a descriptor register gets SLVERR and the BUSY error, whatever its
+data and strobes.
+
+DESC and BUSY errors record the shadow's TAG in ERR_JOB. When a W1C clears every
+ERR_STATUS bit in the cycle a new error arrives, ERR_JOB takes the new error's
+tag. ERR_JOB reads 0 while ERR_STATUS is zero. ERROR is set on every error
+event, also one whose bit is already set.
+
+The controller copies a pending descriptor in the first cycle in which
+SHADOW_PENDING is set and a context is free, taking the lowest free context, and
+never during a flush. JOB_DONE and DONE_JOB are updated one cycle after the
+job's last group is written to the output buffer.
 
 ERR_JOB is cleared when ERR_STATUS becomes zero. ``o_irq`` is high while any
 bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. ERROR is set with every new error bit.
@@ -349,6 +367,10 @@ after the write's handshake and lasts 8 cycles, during which no input stream and
 no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
 stream stays until it is taken. If the packet of the job at the output is still
 open after that (its TLAST not yet sent), one closing beat follows with TKEEP
-zero, TLAST, the flush flag and the job's tag. FLUSH_DONE is set when the flush
-ends. After a reset or a flush each input drops beats up to the next job start,
+zero, TLAST, the flush flag and the job's tag. FLUSH_DONE is set in the flush's last
+cycle, so it can be read as soon as the port opens again, nine cycles after the
+FLUSH write's last handshake. A flush drops a pending descriptor without setting
+SHADOW_FREE. A descriptor copied in the FLUSH write's own cycle does set
+SHADOW_FREE, and the flush then clears its context. During a flush the output
+credits are reloaded from the real number of free output buffer entries. After a reset or a flush each input drops beats up to the next job start,
 as in the framing table.

@@ -7,3 +7,6 @@ rtl/lcw_top_rank.sv
 rtl/lcw_top_slot_map.sv
 rtl/lcw_top.sv
 rtl/lcw_lower.sv
+rtl/lcw_regs_queue.sv
+rtl/lcw_regs.sv
+rtl/lcw_ctrl.sv

@@ -112,6 +112,7 @@ package lcw_pkg;
   localparam int unsigned LAT_LIMIT = 160;
   localparam int unsigned QR_II = 18;
   localparam int unsigned QR_LAT_LIMIT = 200;
+  localparam int unsigned FLUSH_CYCLES = 8;
 
   // Register map (byte addresses)
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
@@ -323,14 +324,14 @@ package lcw_pkg;
           5'd0,
           5'd0,
           5'd0,
+          5'd0,
           5'd1,
           5'd2,
-          5'd2,
           5'd3,
           5'd3,
           5'd4,
-          5'd4,
-          5'd5
+          5'd5,
+          5'd6
       },
       qam64: '{5'd0, 5'd0, 5'd2, 5'd2, 5'd3, 5'd3, 5'd5, 5'd5},
       qam16: '{5'd4, 5'd4, 5'd4, 5'd4},

@@ -1,0 +1,5 @@
+rtl/lcw_pkg.sv
+rtl/lcw_regs_queue.sv
+rtl/lcw_regs.sv
+rtl/lcw_ctrl.sv
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,1547 @@
+// Register unit with the controller, against the register map and request rules
+module tb_regs;
+  import lcw_pkg::*;
+
+  // Register map and rules of the interface specification
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_VERSION = 12'h004;
+  localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_STATUS = 12'h00C;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] A_ERR_STATUS = 12'h018;
+  localparam logic [11:0] A_ERR_JOB = 12'h01C;
+  localparam logic [11:0] A_DONE_JOB = 12'h020;
+  localparam logic [11:0] A_DESC_CFG = 12'h040;
+  localparam logic [11:0] A_DESC_SIZE = 12'h044;
+  localparam logic [11:0] A_DESC_LLR = 12'h048;
+  localparam logic [11:0] A_L_QPSK = 12'h050;
+  localparam logic [11:0] A_L_QAM16 = 12'h054;
+  localparam logic [11:0] A_L_QAM64 = 12'h058;
+  localparam logic [11:0] A_L_QAM256 = 12'h060;
+  localparam logic [11:0] A_COMMIT = 12'h070;
+  localparam int OKAY = 0;
+  localparam int SLVERR = 2;
+  localparam int FLUSH_LEN = 8;
+  localparam int CONTEXTS = 8;
+  localparam int CREDIT_MAX = 64;
+  localparam int TAPS = 7;
+  localparam int TAP_OFFSET[TAPS] = '{3, 13, 27, 39, 51, 63, 117};
+  localparam int IRQ_JOB = 0;
+  localparam int IRQ_FREE = 1;
+  localparam int IRQ_ERR = 2;
+  localparam int IRQ_FLUSH = 3;
+  localparam int E_DESC = 0;
+  localparam int E_BUSY = 1;
+  localparam int ERRORS = 12;
+  localparam int DROPPED = -1;
+
+  typedef enum int {
+    R_NONE,
+    R_ID,
+    R_VERSION,
+    R_CTRL,
+    R_STATUS,
+    R_IRQ_STATUS,
+    R_IRQ_ENABLE,
+    R_ERR_STATUS,
+    R_ERR_JOB,
+    R_DONE_JOB,
+    R_CFG,
+    R_SIZE,
+    R_LLR,
+    R_L,
+    R_COMMIT
+  } reg_e;
+
+  // Clock, reset and the unit's ports
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int errors;
+  int checks;
+
+  logic awvalid;
+  logic awready;
+  logic [11:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [11:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+
+  logic desc_valid;
+  lcw_desc_t desc;
+  logic desc_take;
+  logic flush_req;
+  logic flush;
+  logic flush_busy;
+  lcw_desc_t [CTX_N-1:0] ctx;
+  logic [CTX_N-1:0] ctx_active;
+  logic alloc_valid;
+  logic [CTX_W-1:0] alloc_ctx;
+  logic [CTX_W:0] ctx_used;
+  logic busy;
+  logic job_done;
+  logic [TAG_W-1:0] job_done_tag;
+  logic [ERR_N-1:0] err_set;
+  logic [TAG_W-1:0] err_tag;
+  logic irq;
+  lcw_slot_t adm;
+  logic credit_ok;
+  logic credit_return;
+  logic [CREDIT_W-1:0] buf_free;
+  lcw_slot_t [TAPS-1:0] tap;
+  logic grp_written;
+  logic [CTX_W-1:0] grp_written_ctx;
+  logic grp_written_last;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  lcw_regs u_regs (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_awvalid     (awvalid),
+      .o_awready     (awready),
+      .i_awaddr      (awaddr),
+      .i_wvalid      (wvalid),
+      .o_wready      (wready),
+      .i_wdata       (wdata),
+      .i_wstrb       (wstrb),
+      .o_bvalid      (bvalid),
+      .i_bready      (bready),
+      .o_bresp       (bresp),
+      .i_arvalid     (arvalid),
+      .o_arready     (arready),
+      .i_araddr      (araddr),
+      .o_rvalid      (rvalid),
+      .i_rready      (rready),
+      .o_rdata       (rdata),
+      .o_rresp       (rresp),
+      .o_desc_valid  (desc_valid),
+      .o_desc        (desc),
+      .i_desc_take   (desc_take),
+      .o_flush_req   (flush_req),
+      .i_flush_busy  (flush_busy),
+      .i_job_done    (job_done),
+      .i_job_done_tag(job_done_tag),
+      .i_err_set     (err_set),
+      .i_err_tag     (err_tag),
+      .i_ctx_used    (ctx_used),
+      .i_busy        (busy),
+      .o_irq         (irq)
+  );
+
+  lcw_ctrl u_ctrl (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_desc_valid      (desc_valid),
+      .i_desc            (desc),
+      .o_desc_take       (desc_take),
+      .i_flush_req       (flush_req),
+      .o_flush           (flush),
+      .o_flush_busy      (flush_busy),
+      .o_ctx             (ctx),
+      .o_ctx_active      (ctx_active),
+      .o_alloc_valid     (alloc_valid),
+      .o_alloc_ctx       (alloc_ctx),
+      .o_ctx_used        (ctx_used),
+      .o_busy            (busy),
+      .i_adm             (adm),
+      .o_credit_ok       (credit_ok),
+      .i_credit_return   (credit_return),
+      .i_buf_free        (buf_free),
+      .o_tap_rot         (tap[0]),
+      .o_tap_top         (tap[1]),
+      .o_tap_low         (tap[4:2]),
+      .o_tap_chyp        (tap[5]),
+      .o_tap_llr         (tap[6]),
+      .i_grp_written     (grp_written),
+      .i_grp_written_ctx (grp_written_ctx),
+      .i_grp_written_last(grp_written_last),
+      .o_job_done        (job_done),
+      .o_job_done_tag    (job_done_tag)
+  );
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Host bus-functional model: one queue per request channel, random gaps and ready
+  typedef struct {
+    logic [11:0] addr;
+    int delay;
+  } addr_item_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic [3:0] strb;
+    int delay;
+  } data_item_t;
+
+  addr_item_t aw_q[$];
+  addr_item_t ar_q[$];
+  data_item_t w_q[$];
+  bit aw_taken;
+  bit w_taken;
+  bit ar_taken;
+  int bready_pct;
+  int rready_pct;
+  int wr_issued;
+  int rd_issued;
+  int aw_count;
+  int w_count;
+  int ar_count;
+  int b_count;
+  int r_count;
+  int b_log[int];
+  logic [33:0] r_log[int];
+  int aw_cycle[int];
+  int w_cycle[int];
+  int ar_cycle[int];
+  int exec_cycle[int];
+
+  initial begin
+    awvalid = 1'b0;
+    awaddr  = '0;
+    forever begin
+      @(negedge clk);
+      if (aw_taken) begin
+        awvalid  = 1'b0;
+        aw_taken = 1'b0;
+      end
+      if (!rst_n) begin
+        awvalid = 1'b0;
+      end else if (!awvalid && aw_q.size() > 0) begin
+        if (aw_q[0].delay > 0) begin
+          aw_q[0].delay--;
+        end else begin
+          awaddr  = aw_q[0].addr;
+          awvalid = 1'b1;
+          void'(aw_q.pop_front());
+        end
+      end
+    end
+  end
+
+  initial begin
+    wvalid = 1'b0;
+    wdata  = '0;
+    wstrb  = '0;
+    forever begin
+      @(negedge clk);
+      if (w_taken) begin
+        wvalid  = 1'b0;
+        w_taken = 1'b0;
+      end
+      if (!rst_n) begin
+        wvalid = 1'b0;
+      end else if (!wvalid && w_q.size() > 0) begin
+        if (w_q[0].delay > 0) begin
+          w_q[0].delay--;
+        end else begin
+          wdata  = w_q[0].data;
+          wstrb  = w_q[0].strb;
+          wvalid = 1'b1;
+          void'(w_q.pop_front());
+        end
+      end
+    end
+  end
+
+  initial begin
+    arvalid = 1'b0;
+    araddr  = '0;
+    forever begin
+      @(negedge clk);
+      if (ar_taken) begin
+        arvalid  = 1'b0;
+        ar_taken = 1'b0;
+      end
+      if (!rst_n) begin
+        arvalid = 1'b0;
+      end else if (!arvalid && ar_q.size() > 0) begin
+        if (ar_q[0].delay > 0) begin
+          ar_q[0].delay--;
+        end else begin
+          araddr  = ar_q[0].addr;
+          arvalid = 1'b1;
+          void'(ar_q.pop_front());
+        end
+      end
+    end
+  end
+
+  initial begin
+    bready = 1'b0;
+    rready = 1'b0;
+    forever begin
+      @(negedge clk);
+      bready = $urandom_range(0, 99) < bready_pct;
+      rready = $urandom_range(0, 99) < rready_pct;
+    end
+  end
+
+  function automatic int write_nb(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                                  int aw_delay, int w_delay);
+    aw_q.push_back('{addr: addr, delay: aw_delay});
+    w_q.push_back('{data: data, strb: strb, delay: w_delay});
+    return wr_issued++;
+  endfunction
+
+  function automatic int read_nb(logic [11:0] addr, int delay);
+    ar_q.push_back('{addr: addr, delay: delay});
+    return rd_issued++;
+  endfunction
+
+  task automatic wait_write(int id, output int resp);
+    wait (b_count > id);
+    resp = b_log[id];
+  endtask
+
+  task automatic wait_read(int id, output logic [31:0] data, output int resp);
+    wait (r_count > id);
+    data = r_log[id][31:0];
+    resp = (r_log[id] === 'x) ? DROPPED : int'(r_log[id][33:32]);
+  endtask
+
+  task automatic write(logic [11:0] addr, logic [31:0] data, output int resp);
+    int id;
+    id = write_nb(addr, data, 4'hF, 0, 0);
+    wait_write(id, resp);
+  endtask
+
+  task automatic read(logic [11:0] addr, output logic [31:0] data, output int resp);
+    int id;
+    id = read_nb(addr, 0);
+    wait_read(id, data, resp);
+  endtask
+
+  task automatic expect_write(logic [11:0] addr, logic [31:0] data, int expected, string what);
+    int resp;
+    write(addr, data, resp);
+    check(resp == expected, $sformatf(
+          "%s: write %03h got response %0d, expected %0d", what, addr, resp, expected));
+  endtask
+
+  task automatic expect_read(logic [11:0] addr, logic [31:0] expected, int expected_resp,
+                             string what);
+    logic [31:0] data;
+    int resp;
+    read(addr, data, resp);
+    check(data === expected && resp == expected_resp, $sformatf(
+          "%s: read %03h got %08h/%0d, expected %08h/%0d",
+          what,
+          addr,
+          data,
+          resp,
+          expected,
+          expected_resp
+          ));
+  endtask
+
+  // Reference register state
+  logic [1:0] m_mode;
+  logic [1:0] m_rank;
+  logic m_ant2;
+  logic [1:0] m_wanted;
+  logic [7:0] m_tag;
+  logic [7:0] m_mods;
+  logic [15:0] m_re_count;
+  logic [7:0] m_group_size;
+  logic [15:0] m_scale;
+  logic [6:0] m_clip;
+  logic [4:0] m_l[8][4];
+  bit m_pending;
+  logic [3:0] m_irq;
+  logic [3:0] m_irq_en;
+  logic [ERRORS-1:0] m_err;
+  bit m_err_job_valid;
+  logic [7:0] m_err_job_tag;
+  logic [7:0] m_done_tag;
+  logic [15:0] m_done_count;
+  int m_flush_left;
+  bit m_port_en;
+  int m_ctx_count;
+  int m_credits;
+  int m_last_flush;
+  lcw_slot_t m_adm_hist[int];
+  lcw_desc_t m_taken;
+  bit m_alloc_due;
+  bit m_job_due;
+  logic [7:0] m_job_due_tag;
+  logic [1:0] exp_b[$];
+  logic [33:0] exp_r[$];
+  logic [11:0] m_aw[$];
+  bit m_rd_due;
+  logic [11:0] m_rd_addr;
+  bit m_wr_due;
+  logic [11:0] m_wr_addr;
+  logic [31:0] m_wr_data;
+  logic [3:0] m_wr_strb;
+  logic [35:0] m_w[$];
+
+  // Pipeline side of the bench
+  int cover_taps;
+  int cover_flush;
+  int cover_take;
+  int cover_take_at_flush;
+  bit events_on;
+  bit traffic_on;
+  int active_ctx[$];
+  logic [7:0] ctx_tag[CTX_N];
+  int outstanding;
+  int reset_cycle;
+  int adm_pct;
+  int return_pct;
+  int retire_permille;
+  int flush_keep;
+
+  function automatic reg_e decode(logic [11:0] addr);
+    logic [11:0] word;
+    word = {addr[11:2], 2'b00};
+    case (word)
+      A_ID: return R_ID;
+      A_VERSION: return R_VERSION;
+      A_CTRL: return R_CTRL;
+      A_STATUS: return R_STATUS;
+      A_IRQ_STATUS: return R_IRQ_STATUS;
+      A_IRQ_ENABLE: return R_IRQ_ENABLE;
+      A_ERR_STATUS: return R_ERR_STATUS;
+      A_ERR_JOB: return R_ERR_JOB;
+      A_DONE_JOB: return R_DONE_JOB;
+      A_DESC_CFG: return R_CFG;
+      A_DESC_SIZE: return R_SIZE;
+      A_DESC_LLR: return R_LLR;
+      A_COMMIT: return R_COMMIT;
+      default: return (word >= A_L_QPSK && word <= 12'h06C) ? R_L : R_NONE;
+    endcase
+  endfunction
+
+  function automatic int l_index(logic [11:0] addr);
+    return (int'(addr[11:2]) - int'(A_L_QPSK[11:2]));
+  endfunction
+
+  function automatic void model_reset();
+    int defaults[8][4] = '{
+        '{2, 2, 0, 0},
+        '{4, 4, 4, 4},
+        '{5, 5, 3, 3},
+        '{2, 2, 0, 0},
+        '{6, 5, 4, 3},
+        '{3, 2, 1, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0}
+    };
+    m_mode = 0;
+    m_rank = 0;
+    m_ant2 = 0;
+    m_wanted = 0;
+    m_tag = 0;
+    m_mods = 0;
+    m_re_count = 1;
+    m_group_size = 1;
+    m_scale = 16'h0100;
+    m_clip = 127;
+    for (int r = 0; r < 8; r++) begin
+      for (int e = 0; e < 4; e++) begin
+        m_l[r][e] = 5'(defaults[r][e]);
+      end
+    end
+    m_pending = 0;
+    m_irq = 0;
+    m_irq_en = 0;
+    m_err = 0;
+    m_err_job_valid = 0;
+    m_err_job_tag = 0;
+    m_done_tag = 0;
+    m_done_count = 0;
+    m_flush_left = 0;
+    m_port_en = 0;
+    m_ctx_count = 0;
+    m_credits = CREDIT_MAX;
+    m_alloc_due = 0;
+    m_job_due = 0;
+  endfunction
+
+  function automatic logic [31:0] l_word(int r);
+    logic [31:0] word = '0;
+    for (int e = 0; e < 4; e++) begin
+      word[8*e+:5] = m_l[r][e];
+    end
+    return word;
+  endfunction
+
+  function automatic logic [33:0] model_read(logic [11:0] addr);
+    logic [31:0] data = '0;
+    case (decode(
+        addr
+    ))
+      R_ID: data = 32'h4C435731;
+      R_VERSION: data = 32'h00010000;
+      R_CTRL: data[0] = m_flush_left > 0;
+      R_STATUS: data = {24'b0, 4'(m_ctx_count), 1'b0, busy, 1'(m_flush_left > 0), m_pending};
+      R_IRQ_STATUS: data[3:0] = m_irq;
+      R_IRQ_ENABLE: data[3:0] = m_irq_en;
+      R_ERR_STATUS: data[ERRORS-1:0] = m_err;
+      R_ERR_JOB: data = {m_err_job_valid, 23'b0, m_err_job_tag};
+      R_DONE_JOB: data = {m_done_count, 8'b0, m_done_tag};
+      R_CFG: data = {8'b0, m_mods, m_tag, m_wanted, 1'b0, m_ant2, m_rank, m_mode};
+      R_SIZE: data = {8'b0, m_group_size, m_re_count};
+      R_LLR: data = {9'b0, m_clip, m_scale};
+      R_L: data = l_word(l_index(addr));
+      default: data = '0;
+    endcase
+    return {(decode(addr) == R_NONE) ? 2'(SLVERR) : 2'(OKAY), data};
+  endfunction
+
+  // Commit checks of the interface specification
+  function automatic bit model_desc_ok();
+    int pam[8] = '{2, 4, 8, 8, 16, 16, 16, 16};
+    int first[4] = '{0, 1, 2, 4};
+    int last[4] = '{0, 1, 3, 7};
+    int rank = int'(m_rank) + 1;
+    if (m_mode == 3) return 0;
+    if (m_re_count == 0 || m_group_size == 0 || m_clip == 0) return 0;
+    if (m_ant2 && rank > 2) return 0;
+    if (m_mode == 1 && (rank == 1 || int'(m_wanted) >= rank)) return 0;
+    if (m_mode == 2 && (rank != 2 || m_group_size[0] || m_re_count[0])) return 0;
+    for (int v = 0; v < 4; v++) begin
+      int sum = 0;
+      if (m_l[first[v]][0] == 0) return 0;
+      for (int r = first[v]; r <= last[v]; r++) begin
+        for (int e = 0; e < ((v == 0) ? 2 : 4); e++) begin
+          if (int'(m_l[r][e]) > pam[r]) return 0;
+          sum += int'(m_l[r][e]);
+        end
+      end
+      if (sum > 24) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic lcw_desc_t model_desc();
+    lcw_desc_t d;
+    d.mode = lcw_mode_e'(m_mode);
+    d.rank_m1 = m_rank;
+    d.ant2 = m_ant2;
+    d.wanted = m_wanted;
+    for (int layer = 0; layer < 4; layer++) begin
+      d.mods[layer] = lcw_mod_e'(m_mods[2*layer+:2]);
+    end
+    d.tag = m_tag;
+    d.re_count = m_re_count;
+    d.group_size = m_group_size;
+    d.llr_scale = m_scale;
+    d.llr_clip = m_clip;
+    for (int e = 0; e < 2; e++) d.lvec.qpsk[e] = m_l[0][e];
+    for (int e = 0; e < 4; e++) d.lvec.qam16[e] = m_l[1][e];
+    for (int e = 0; e < 8; e++) d.lvec.qam64[e] = m_l[2+e/4][e%4];
+    for (int e = 0; e < 16; e++) d.lvec.qam256[e] = m_l[4+e/4][e%4];
+    return d;
+  endfunction
+
+  // One write, as the specification describes it. Returns the response.
+  function automatic logic [1:0] model_write(
+      logic [11:0] addr, logic [31:0] data, logic [3:0] strb, inout logic [3:0] irq_clear,
+      inout logic [ERRORS-1:0] err_clear, inout logic [ERRORS-1:0] own_err, inout bit commit_ok);
+    reg_e sel = decode(addr);
+    bit   desc_reg = sel inside {R_CFG, R_SIZE, R_LLR, R_L, R_COMMIT};
+    if (sel == R_NONE) return 2'(SLVERR);
+    if (desc_reg && m_pending) begin
+      own_err[E_BUSY] = 1'b1;
+      return 2'(SLVERR);
+    end
+    case (sel)
+      R_IRQ_STATUS: if (strb[0]) irq_clear = data[3:0];
+      R_IRQ_ENABLE: if (strb[0]) m_irq_en = data[3:0];
+      R_ERR_STATUS: begin
+        for (int b = 0; b < ERRORS; b++) begin
+          if (strb[b/8] && data[b]) err_clear[b] = 1'b1;
+        end
+      end
+      R_CFG: begin
+        if (strb[0]) begin
+          m_mode   = data[1:0];
+          m_rank   = data[3:2];
+          m_ant2   = data[4];
+          m_wanted = data[7:6];
+        end
+        if (strb[1]) m_tag = data[15:8];
+        if (strb[2]) m_mods = data[23:16];
+      end
+      R_SIZE: begin
+        if (strb[0]) m_re_count[7:0] = data[7:0];
+        if (strb[1]) m_re_count[15:8] = data[15:8];
+        if (strb[2]) m_group_size = data[23:16];
+      end
+      R_LLR: begin
+        if (strb[0]) m_scale[7:0] = data[7:0];
+        if (strb[1]) m_scale[15:8] = data[15:8];
+        if (strb[2]) m_clip = data[22:16];
+      end
+      R_L: begin
+        for (int e = 0; e < ((l_index(addr) == 0) ? 2 : 4); e++) begin
+          if (strb[e]) m_l[l_index(addr)][e] = data[8*e+:5];
+        end
+      end
+      R_COMMIT: begin
+        if (strb[0] && data[0]) begin
+          if (model_desc_ok()) begin
+            commit_ok = 1'b1;
+          end else begin
+            own_err[E_DESC] = 1'b1;
+            return 2'(SLVERR);
+          end
+        end
+      end
+      default: ;
+    endcase
+    return 2'(OKAY);
+  endfunction
+
+  // Channel monitor and reference model, on the values of the cycle that ends at this edge
+  always @(posedge clk) begin
+    logic [3:0] irq_clear;
+    logic [ERRORS-1:0] err_clear;
+    logic [ERRORS-1:0] own_err;
+    logic [ERRORS-1:0] events;
+    logic [ERRORS-1:0] kept;
+    bit commit_ok;
+    bit flush_start;
+    bit flushing;
+    bit retire;
+    bit adm_taken;
+    logic [1:0] resp;
+    int admitted;
+    bit due;
+
+    cycle++;
+    if (!rst_n) begin
+      check(!awready && !wready && !arready && !bvalid && !rvalid && !irq,
+            "port active during reset");
+      model_reset();
+      exp_b.delete();
+      exp_r.delete();
+      m_aw.delete();
+      m_w.delete();
+      m_rd_due = 1'b0;
+      m_wr_due = 1'b0;
+      aw_q.delete();
+      w_q.delete();
+      ar_q.delete();
+      aw_taken = 1'b0;
+      w_taken  = 1'b0;
+      ar_taken = 1'b0;
+      for (int id = b_count; id < wr_issued; id++) b_log[id] = DROPPED;
+      for (int id = r_count; id < rd_issued; id++) r_log[id] = 'x;
+      aw_count = wr_issued;
+      w_count  = wr_issued;
+      b_count  = wr_issued;
+      ar_count = rd_issued;
+      r_count  = rd_issued;
+      active_ctx.delete();
+      outstanding = 0;
+      m_adm_hist.delete();
+      reset_cycle  = cycle;
+      m_last_flush = cycle;
+    end else begin
+      flushing = m_flush_left > 0;
+
+      // Ports closed in the first cycle after reset and during a flush
+      if (!m_port_en || flushing) begin
+        check(!awready && !wready && !arready, "request channel ready while closed");
+      end
+      check(irq == ((m_irq & m_irq_en) != 0), "o_irq differs from IRQ_STATUS & IRQ_ENABLE");
+      check(flush_busy == flushing && flush == flushing, "flush length or start");
+      check(credit_ok == (m_credits != 0), $sformatf("credit_ok with %0d credits", m_credits));
+      check(32'(ctx_used) == m_ctx_count, "contexts in use");
+      check(m_ctx_count == 0 || busy, "BUSY low with a context active");
+
+      // Controller: copy the pending descriptor as soon as a context is free
+      check(desc_take == (m_pending && m_ctx_count < CONTEXTS && !flushing),
+            "descriptor copy timing");
+      if (desc_take) begin
+        check(desc == model_desc(), "descriptor handed over differs from the registers");
+      end
+      check(alloc_valid == (m_alloc_due && !flushing), "alloc_valid timing");
+      if (alloc_valid) begin
+        check(ctx[alloc_ctx] == m_taken, "context contents differ from the commit");
+        active_ctx.push_back(int'(alloc_ctx));
+        ctx_tag[alloc_ctx] = m_taken.tag;
+      end
+      check(job_done == m_job_due && (!m_job_due || job_done_tag == m_job_due_tag),
+            "job done pulse or tag");
+
+      // Taps at their offsets
+      for (int t = 0; t < TAPS; t++) begin
+        admitted = cycle - int'(TAP_OFFSET[t]) + 1;
+        due = m_adm_hist.exists(admitted) && m_last_flush < admitted;
+        if (due) begin
+          check(tap[t] == m_adm_hist[admitted], $sformatf("tap %0d record", t));
+        end else begin
+          check(!tap[t].valid, $sformatf("tap %0d valid with no admission", t));
+        end
+      end
+
+      // Requests take effect in the cycle after their last handshake
+      irq_clear = '0;
+      err_clear = '0;
+      own_err = '0;
+      commit_ok = 1'b0;
+      flush_start = 1'b0;
+      if (m_rd_due) begin
+        exp_r.push_back(model_read(m_rd_addr));
+        m_rd_due = 1'b0;
+      end
+      if (m_wr_due) begin
+        exec_cycle[b_count+exp_b.size()] = cycle;
+        resp =
+            model_write(m_wr_addr, m_wr_data, m_wr_strb, irq_clear, err_clear, own_err, commit_ok);
+        exp_b.push_back(resp);
+        m_wr_due = 1'b0;
+      end
+      if (arvalid && arready) begin
+        m_rd_due = 1'b1;
+        m_rd_addr = araddr;
+        ar_cycle[ar_count++] = cycle;
+        ar_taken = 1'b1;
+      end
+      if (awvalid && awready) begin
+        m_aw.push_back(awaddr);
+        aw_cycle[aw_count++] = cycle;
+        aw_taken = 1'b1;
+      end
+      if (wvalid && wready) begin
+        m_w.push_back({wstrb, wdata});
+        w_cycle[w_count++] = cycle;
+        w_taken = 1'b1;
+      end
+      if (m_aw.size() > 0 && m_w.size() > 0) begin
+        m_wr_due = 1'b1;
+        m_wr_addr = m_aw.pop_front();
+        {m_wr_strb, m_wr_data} = m_w.pop_front();
+        // The flush starts in the cycle after the write's last handshake
+        flush_start = decode(m_wr_addr) == R_CTRL && m_wr_strb[0] && m_wr_data[0];
+        if (flush_start && desc_take) cover_take_at_flush++;
+      end
+
+      // Responses, in order
+      if (bvalid && bready) begin
+        check(exp_b.size() > 0, "write response with no write");
+        if (exp_b.size() > 0) begin
+          check(bresp == exp_b[0], $sformatf("write response %0d, expected %0d", bresp, exp_b[0]));
+          void'(exp_b.pop_front());
+        end
+        b_log[b_count++] = int'(bresp);
+      end
+      if (rvalid && rready) begin
+        check(exp_r.size() > 0, "read response with no read");
+        if (exp_r.size() > 0) begin
+          check({rresp, rdata} == exp_r[0], $sformatf(
+                "read %08h/%0d, expected %08h/%0d", rdata, rresp, exp_r[0][31:0], exp_r[0][33:32]));
+          void'(exp_r.pop_front());
+        end
+        r_log[r_count++] = {rresp, rdata};
+      end
+
+      // Hardware events, which win over a clear in the same cycle
+      events = own_err | err_set;
+      kept   = m_err & ~err_clear;
+      if (kept == 0 && events != 0) begin
+        m_err_job_tag = (own_err != 0) ? m_tag : err_tag;
+      end
+      m_err = kept | events;
+      m_err_job_valid = m_err != 0;
+      if (m_err == 0) m_err_job_tag = '0;
+      m_irq = m_irq & ~irq_clear;
+      if (job_done) begin
+        m_irq[IRQ_JOB] = 1'b1;
+        m_done_tag = job_done_tag;
+        m_done_count++;
+      end
+      if (desc_take) m_irq[IRQ_FREE] = 1'b1;
+      if (events != 0) m_irq[IRQ_ERR] = 1'b1;
+      if (m_flush_left == 1) m_irq[IRQ_FLUSH] = 1'b1;
+
+      // Shadow and contexts
+      if (desc_take) m_pending = 0;
+      if (commit_ok) m_pending = 1;
+      if (flush_start) m_pending = 0;
+      m_alloc_due = desc_take;
+      m_taken = desc;
+      retire = grp_written && grp_written_last && !flushing;
+      m_job_due = retire;
+      m_job_due_tag = ctx_tag[grp_written_ctx];
+      m_ctx_count = flushing ? 0 : m_ctx_count + int'(desc_take) - int'(retire);
+
+      // Credits and admissions
+      adm_taken = adm.valid && !flushing;
+      if (adm_taken) m_adm_hist[cycle] = adm;
+      if (flushing) begin
+        m_credits = int'(buf_free);
+        m_last_flush = cycle;
+      end else begin
+        m_credits = m_credits - int'(adm_taken) + int'(credit_return);
+      end
+      if (m_flush_left > 0) m_flush_left--;
+      if (flush_start) m_flush_left = FLUSH_LEN;
+      m_port_en = 1;
+      check(m_aw.size() <= 1 && m_w.size() <= 1, "more than one half write waiting");
+    end
+  end
+
+  // Pipeline stimulus: errors, admissions, credit returns, retired jobs
+  initial begin
+    int pick;
+    err_set = '0;
+    err_tag = '0;
+    adm = '0;
+    credit_return = 1'b0;
+    buf_free = 7'(CREDIT_MAX);
+    grp_written = 1'b0;
+    grp_written_ctx = '0;
+    grp_written_last = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (events_on) begin
+        err_set = '0;
+        if ($urandom_range(0, 29) == 0) begin
+          err_set = ERRORS'($urandom_range(1, 4095)) & ~ERRORS'(3);
+          err_tag = 8'($urandom());
+        end
+      end
+      if (traffic_on) begin
+        adm = '0;
+        credit_return = 1'b0;
+        grp_written = 1'b0;
+        grp_written_last = 1'b0;
+        if (rst_n && !flush) begin
+          if (active_ctx.size() > 0 && credit_ok && (cycle + 1 - reset_cycle) % 3 == 0 && $urandom_range(
+                  0, 99
+              ) < adm_pct) begin
+            adm.valid = 1'b1;
+            adm.ctx = CTX_W'(active_ctx[$urandom_range(0, active_ctx.size()-1)]);
+            adm.re_index = 16'($urandom());
+            adm.job_last = 1'($urandom());
+            adm.parity = 1'($urandom());
+            adm.err = 1'($urandom());
+            adm.fill = 1'($urandom());
+            adm.rec = 5'($urandom());
+            adm.rec_last = 1'($urandom());
+            outstanding++;
+          end
+          if (outstanding > 0 && $urandom_range(0, 99) < return_pct) begin
+            credit_return = 1'b1;
+            outstanding--;
+          end
+          if (active_ctx.size() > 0 && $urandom_range(0, 999) < retire_permille) begin
+            pick = $urandom_range(0, active_ctx.size() - 1);
+            grp_written = 1'b1;
+            grp_written_ctx = CTX_W'(active_ctx[pick]);
+            grp_written_last = $urandom_range(0, 2) != 0;
+            if (grp_written_last) active_ctx.delete(pick);
+          end
+        end
+        if (flush) begin
+          active_ctx.delete();
+          outstanding = (outstanding > flush_keep) ? flush_keep : outstanding;
+        end
+        buf_free = 7'(CREDIT_MAX - outstanding);
+      end
+    end
+  end
+
+  // Retire one context in this cycle, or every active one
+  task automatic retire_ctx(int pick);
+    @(negedge clk);
+    grp_written = 1'b1;
+    grp_written_ctx = CTX_W'(active_ctx[pick]);
+    grp_written_last = 1'b1;
+    active_ctx.delete(pick);
+    @(negedge clk);
+    grp_written = 1'b0;
+    grp_written_last = 1'b0;
+  endtask
+
+  task automatic retire_all();
+    repeat (3) @(negedge clk);
+    while (active_ctx.size() > 0) begin
+      retire_ctx(0);
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic reset_for(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic settle();
+    wait (aw_q.size() == 0 && w_q.size() == 0 && ar_q.size() == 0);
+    wait (b_count == wr_issued && r_count == rd_issued);
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Tests
+  task automatic test_reset_values();
+    logic [11:0] addrs[21] = '{
+        A_ID,
+        A_VERSION,
+        A_CTRL,
+        A_STATUS,
+        A_IRQ_STATUS,
+        A_IRQ_ENABLE,
+        A_ERR_STATUS,
+        A_ERR_JOB,
+        A_DONE_JOB,
+        A_DESC_CFG,
+        A_DESC_SIZE,
+        A_DESC_LLR,
+        A_L_QPSK,
+        A_L_QAM16,
+        A_L_QAM64,
+        12'h05C,
+        A_L_QAM256,
+        12'h064,
+        12'h068,
+        12'h06C,
+        A_COMMIT
+    };
+    logic [31:0] values[21] = '{
+        32'h4C435731,
+        32'h00010000,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0001_0001,
+        32'h007F_0100,
+        32'h0000_0202,
+        32'h0404_0404,
+        32'h0303_0505,
+        32'h0000_0202,
+        32'h0304_0506,
+        32'h0001_0203,
+        32'h0,
+        32'h0,
+        32'h0
+    };
+    for (int i = 0; i < 21; i++) begin
+      expect_read(addrs[i], values[i], OKAY, "reset value");
+    end
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] holes[] = '{12'h024, 12'h03C, 12'h04C, 12'h074, 12'h100, 12'hFFC};
+    foreach (holes[i]) begin
+      expect_read(holes[i], 32'h0, SLVERR, "unmapped");
+      expect_write(holes[i], 32'hFFFF_FFFF, SLVERR, "unmapped");
+    end
+    expect_read(A_IRQ_ENABLE, 32'h0, OKAY, "unmapped write changed nothing");
+    expect_write(A_ID, 32'h1234_5678, OKAY, "read-only");
+    expect_read(A_ID, 32'h4C435731, OKAY, "read-only kept");
+  endtask
+
+  task automatic test_wstrb();
+    int id;
+    int resp;
+    id = write_nb(A_DESC_SIZE, 32'h00AB_CDEF, 4'b0100, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_SIZE, 32'h00AB_0001, OKAY, "WSTRB byte 2");
+    id = write_nb(A_DESC_SIZE, 32'h0000_1200, 4'b0010, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_SIZE, 32'h00AB_1201, OKAY, "WSTRB byte 1");
+    id = write_nb(A_DESC_LLR, 32'hFFFF_FFFF, 4'b0000, 0, 0);
+    wait_write(id, resp);
+    check(resp == OKAY, "empty WSTRB");
+    expect_read(A_DESC_LLR, 32'h007F_0100, OKAY, "WSTRB none");
+    id = write_nb(A_L_QAM16, 32'h0101_0101, 4'b1010, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_L_QAM16, 32'h0104_0104, OKAY, "WSTRB on L entries");
+    id = write_nb(A_L_QPSK, 32'h0101_0101, 4'b1111, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_L_QPSK, 32'h0000_0101, OKAY, "QPSK has two entries");
+    expect_write(A_DESC_SIZE, 32'h0001_0001, OKAY, "restore");
+    expect_write(A_L_QAM16, 32'h0404_0404, OKAY, "restore");
+    expect_write(A_L_QPSK, 32'h0000_0202, OKAY, "restore");
+  endtask
+
+  // Write data before, after and with the address, and full rate back to back
+  task automatic test_channel_order();
+    int ids[8];
+    int resp;
+    int first;
+    settle();
+    ids[0] = write_nb(A_IRQ_ENABLE, 32'h1, 4'hF, 5, 0);
+    settle();
+    ids[1] = write_nb(A_IRQ_ENABLE, 32'h2, 4'hF, 0, 4);
+    wait_write(ids[1], resp);
+    expect_read(A_IRQ_ENABLE, 32'h2, OKAY, "write data before and after address");
+    check(exec_cycle[ids[0]] == aw_cycle[ids[0]] + 1,
+          "write with late address takes place after AW");
+    check(exec_cycle[ids[1]] == w_cycle[ids[1]] + 1, "write with late data takes place after W");
+    settle();
+    bready_pct = 100;
+    rready_pct = 100;
+    for (int i = 0; i < 8; i++) ids[i] = write_nb(A_IRQ_ENABLE, 32'(i), 4'hF, 0, 0);
+    wait_write(ids[7], resp);
+    first = aw_cycle[ids[0]];
+    for (int i = 0; i < 8; i++) begin
+      check(aw_cycle[ids[i]] == first + i && w_cycle[ids[i]] == first + i,
+            "writes back to back at full rate");
+    end
+    for (int i = 0; i < 8; i++) ids[i] = read_nb(A_DESC_LLR, 0);
+    begin
+      logic [31:0] data;
+      wait_read(ids[7], data, resp);
+    end
+    first = ar_cycle[ids[0]];
+    for (int i = 0; i < 8; i++) begin
+      check(ar_cycle[ids[i]] == first + i, "reads back to back at full rate");
+    end
+    expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "restore");
+    bready_pct = 70;
+    rready_pct = 70;
+  endtask
+
+  // A read and a write of one address in one cycle
+  task automatic test_read_write_same_cycle();
+    int wid;
+    int rid;
+    int resp;
+    logic [31:0] data;
+    settle();
+    wid = write_nb(A_DESC_CFG, 32'h0000_5A00, 4'hF, 0, 0);
+    rid = read_nb(A_DESC_CFG, 0);
+    wait_read(rid, data, resp);
+    wait_write(wid, resp);
+    check(ar_cycle[rid] == aw_cycle[wid] && ar_cycle[rid] == w_cycle[wid],
+          "read and write were not in one cycle");
+    check(data == 32'h0, $sformatf("read in the write's cycle got %08h, expected the old 0", data));
+    expect_read(A_DESC_CFG, 32'h0000_5A00, OKAY, "value after the write");
+    expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
+  endtask
+
+  // W1C in the cycle the hardware sets the bit, and two errors in one cycle
+  task automatic test_w1c_meets_set();
+    int id;
+    int resp;
+    int set_cycle;
+    settle();
+    @(negedge clk);
+    err_set = ERRORS'(1 << 5);
+    err_tag = 8'h33;
+    @(negedge clk);
+    err_set = '0;
+    expect_read(A_ERR_JOB, 32'h8000_0033, OKAY, "ERR_JOB after one error");
+    settle();
+    id = write_nb(A_ERR_STATUS, 32'h0000_0FFF, 4'hF, 0, 0);
+    wait (awvalid && wvalid);
+    @(negedge clk);
+    err_set   = ERRORS'(1 << 5) | ERRORS'(1 << 9);
+    err_tag   = 8'h44;
+    set_cycle = cycle + 1;
+    @(negedge clk);
+    err_set = '0;
+    wait_write(id, resp);
+    check(exec_cycle[id] == set_cycle, "W1C was not in the setting cycle");
+    expect_read(A_ERR_STATUS, 32'h0000_0220, OKAY, "error bits set while cleared");
+    expect_read(A_ERR_JOB, 32'h8000_0044, OKAY, "ERR_JOB takes the new tag");
+    expect_write(A_ERR_STATUS, 32'h0000_0FFF, OKAY, "clear");
+    expect_read(A_ERR_JOB, 32'h0000_0000, OKAY, "ERR_JOB cleared with ERR_STATUS");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear");
+    expect_read(A_IRQ_STATUS, 32'h0, OKAY, "IRQ_STATUS cleared");
+    // Interrupt line follows IRQ_STATUS & IRQ_ENABLE
+    expect_write(A_IRQ_ENABLE, 32'h4, OKAY, "enable ERROR");
+    @(negedge clk);
+    err_set = ERRORS'(1 << 2);
+    @(negedge clk);
+    err_set = '0;
+    @(negedge clk);
+    check(irq, "o_irq after an enabled error");
+    expect_write(A_IRQ_STATUS, 32'h4, OKAY, "clear ERROR");
+    @(negedge clk);
+    check(!irq, "o_irq after the clear");
+    expect_write(A_ERR_STATUS, 32'h0000_0FFF, OKAY, "clear");
+    expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "restore");
+  endtask
+
+  // Commit checks, each refusal and the accepted boundaries
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] data;
+    bit ok;
+    string what;
+  } desc_case_t;
+
+  task automatic commit_expect(bit ok, string what);
+    int resp;
+    logic [31:0] status;
+    logic [31:0] err;
+    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    write(A_COMMIT, 32'h1, resp);
+    check(resp == (ok ? OKAY : SLVERR), $sformatf("commit %s: response %0d", what, resp));
+    read(A_ERR_STATUS, err, resp);
+    check(err[E_DESC] == !ok, $sformatf("commit %s: DESC error %0d", what, err[E_DESC]));
+    retire_all();
+    read(A_STATUS, status, resp);
+    check(status[0] == 1'b0, $sformatf("commit %s: shadow still pending", what));
+  endtask
+
+  task automatic test_commit_checks();
+    desc_case_t cases[] = '{
+        '{A_DESC_CFG, 32'h0000_0000, 1, "defaults"},
+        '{A_DESC_CFG, 32'h0000_0003, 0, "MODE 3"},
+        '{A_DESC_CFG, 32'h0000_0000, 1, "MODE 0"},
+        '{A_DESC_SIZE, 32'h0001_0000, 0, "RE_COUNT 0"},
+        '{A_DESC_SIZE, 32'h0000_FFFF, 0, "GROUP_SIZE 0"},
+        '{A_DESC_SIZE, 32'hFF00_FFFF, 0, "GROUP_SIZE 0 in bits 23:16"},
+        '{A_DESC_SIZE, 32'h00FF_FFFF, 1, "largest sizes"},
+        '{A_DESC_LLR, 32'h0000_0100, 0, "LLR_CLIP 0"},
+        '{A_DESC_LLR, 32'h0001_0000, 1, "LLR_CLIP 1, scale 0"},
+        '{A_DESC_CFG, 32'h0000_0014, 1, "ANT2 with rank 2"},
+        '{A_DESC_CFG, 32'h0000_0018, 0, "ANT2 with rank 3"},
+        '{A_DESC_CFG, 32'h0000_001C, 0, "ANT2 with rank 4"},
+        '{A_DESC_CFG, 32'h0000_0001, 0, "multi-user rank 1"},
+        '{A_DESC_CFG, 32'h0000_0045, 1, "multi-user rank 2, wanted 1"},
+        '{A_DESC_CFG, 32'h0000_0085, 0, "multi-user rank 2, wanted 2"},
+        '{A_DESC_CFG, 32'h0000_00CD, 1, "multi-user rank 4, wanted 3"},
+        '{A_DESC_CFG, 32'h0000_00C9, 0, "multi-user rank 3, wanted 3"},
+        '{A_DESC_CFG, 32'h0000_0006, 0, "SFBC rank 2, odd sizes"},
+        '{A_DESC_SIZE, 32'h0002_0004, 1, "SFBC rank 2, even sizes"},
+        '{A_DESC_SIZE, 32'h0003_0004, 0, "SFBC odd group size"},
+        '{A_DESC_SIZE, 32'h0002_0005, 0, "SFBC odd RE count"},
+        '{A_DESC_SIZE, 32'h0002_0004, 1, "SFBC even again"},
+        '{A_DESC_CFG, 32'h0000_0002, 0, "SFBC rank 1"},
+        '{A_DESC_CFG, 32'h0000_000A, 0, "SFBC rank 3"},
+        '{A_DESC_CFG, 32'h0000_0000, 1, "single-user again"},
+        '{A_L_QPSK, 32'h0000_0302, 0, "QPSK entry 3"},
+        '{A_L_QPSK, 32'h0000_0002, 1, "QPSK entry 1 zero"},
+        '{A_L_QPSK, 32'h0000_0200, 0, "QPSK entry 0 zero"},
+        '{A_L_QPSK, 32'h0000_0202, 1, "QPSK default"},
+        '{A_L_QAM16, 32'h0404_0405, 0, "16-QAM entry 5"},
+        '{A_L_QAM16, 32'h0000_0001, 1, "16-QAM single path"},
+        '{A_L_QAM16, 32'h0404_0404, 1, "16-QAM default"},
+        '{12'h05C, 32'h0000_0000, 1, "64-QAM upper entries zero"},
+        '{A_L_QAM64, 32'h0008_0808, 1, "64-QAM sum 24"},
+        '{12'h05C, 32'h0000_0001, 0, "64-QAM sum 25"},
+        '{12'h05C, 32'h0000_0000, 1, "64-QAM sum 24 again"},
+        '{A_L_QAM64, 32'h0008_0809, 0, "64-QAM entry 9"},
+        '{A_L_QAM64, 32'h0000_0001, 1, "64-QAM single path"},
+        '{12'h05C, 32'h0900_0000, 0, "64-QAM entry 7 is 9"},
+        '{12'h05C, 32'h0000_0202, 1, "64-QAM default upper"},
+        '{A_L_QAM64, 32'h0303_0505, 1, "64-QAM default"},
+        '{A_L_QAM256, 32'h0000_0010, 1, "256-QAM entry 16"},
+        '{A_L_QAM256, 32'h0000_0011, 0, "256-QAM entry 17"},
+        '{A_L_QAM256, 32'h0000_0000, 0, "256-QAM entry 0 zero"},
+        '{A_L_QAM256, 32'h0101_0101, 1, "256-QAM four ones"},
+        '{12'h064, 32'h0505_0505, 1, "256-QAM sum 24"},
+        '{12'h06C, 32'h0100_0000, 0, "256-QAM sum 25 through entry 15"},
+        '{12'h06C, 32'h0000_0000, 1, "256-QAM sum 24 again"},
+        '{12'h068, 32'h0000_0100, 0, "256-QAM sum 25 through entry 9"},
+        '{12'h068, 32'h0000_0000, 1, "256-QAM back to 24"},
+        '{12'h064, 32'h0001_0203, 1, "256-QAM default 1"},
+        '{A_L_QAM256, 32'h0304_0506, 1, "256-QAM default 0"}
+    };
+    foreach (cases[i]) begin
+      expect_write(cases[i].addr, cases[i].data, OKAY, cases[i].what);
+      commit_expect(cases[i].ok, cases[i].what);
+    end
+    expect_write(A_DESC_SIZE, 32'h0001_0001, OKAY, "restore");
+    expect_write(A_DESC_LLR, 32'h007F_0100, OKAY, "restore");
+  endtask
+
+  // Shadow pending: commit, descriptor writes and the copy
+  task automatic test_pending();
+    int resp;
+    int ids[2];
+    int set_cycle;
+    logic [31:0] data;
+    settle();
+    retire_all();
+    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+
+    // A descriptor write right after a commit meets SHADOW_PENDING, one later does not
+    bready_pct = 100;
+    ids[0] = write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0);
+    ids[1] = write_nb(A_DESC_SIZE, 32'h0001_0002, 4'hF, 0, 0);
+    wait_write(ids[1], resp);
+    check(exec_cycle[ids[1]] == exec_cycle[ids[0]] + 1, "write was not right after the commit");
+    check(b_log[ids[0]] == OKAY && resp == SLVERR, "descriptor write in the cycle after a commit");
+    expect_read(A_DESC_SIZE, 32'h0001_0001, OKAY, "refused write changed nothing");
+    expect_read(A_ERR_STATUS, 32'h2, OKAY, "BUSY error");
+    expect_read(A_IRQ_STATUS, 32'h6, OKAY, "SHADOW_FREE and ERROR");
+    ids[0] = write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0);
+    ids[1] = write_nb(A_DESC_SIZE, 32'h0001_0002, 4'hF, 2, 2);
+    wait_write(ids[1], resp);
+    check(exec_cycle[ids[1]] >= exec_cycle[ids[0]] + 2, "write was too early");
+    check(resp == OKAY, "descriptor write after the copy");
+    expect_write(A_DESC_SIZE, 32'h0001_0001, OKAY, "restore");
+
+    // Fill every context, then one more commit stays pending
+    retire_all();
+    for (int j = 0; j < CONTEXTS; j++) begin
+      expect_write(A_DESC_CFG, 32'(j) << 8, OKAY, "tag");
+      expect_write(A_COMMIT, 32'h1, OKAY, "commit into a free context");
+    end
+    repeat (3) @(negedge clk);
+    expect_read(A_STATUS, 32'h0000_0084, OKAY, "eight contexts in use");
+    expect_write(A_DESC_CFG, 32'h0000_2A00, OKAY, "tag");
+    expect_write(A_COMMIT, 32'h1, OKAY, "commit with no free context");
+    expect_read(A_STATUS, 32'h0000_0085, OKAY, "SHADOW_PENDING");
+    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_COMMIT, 32'h1, SLVERR, "commit while pending");
+    expect_write(A_COMMIT, 32'h0, SLVERR, "COMMIT write of 0 while pending");
+    expect_write(A_L_QAM256, 32'h0, SLVERR, "descriptor write while pending");
+    expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "other writes still work");
+    expect_read(A_ERR_STATUS, 32'h2, OKAY, "BUSY error");
+    expect_read(A_ERR_JOB, 32'h8000_002A, OKAY, "BUSY error carries the shadow's tag");
+    expect_read(A_DESC_CFG, 32'h0000_2A00, OKAY, "shadow kept");
+
+    // The unit's BUSY error and a pipeline error in one cycle: the lower bit's tag wins
+    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    settle();
+    ids[0] = write_nb(A_DESC_SIZE, 32'h0001_0001, 4'hF, 0, 0);
+    wait (awvalid && wvalid);
+    @(negedge clk);
+    err_set   = ERRORS'(1 << 3);
+    err_tag   = 8'h77;
+    set_cycle = cycle + 1;
+    @(negedge clk);
+    err_set = '0;
+    wait_write(ids[0], resp);
+    check(exec_cycle[ids[0]] == set_cycle && resp == SLVERR, "BUSY error not in the error's cycle");
+    expect_read(A_ERR_STATUS, 32'h0000_000A, OKAY, "BUSY and RX_LONG");
+    expect_read(A_ERR_JOB, 32'h8000_002A, OKAY, "tag of the lower error bit");
+
+    // Job done and commit in one cycle: the freed context takes the copy in the next cycle
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    @(negedge clk);
+    grp_written = 1'b1;
+    grp_written_ctx = CTX_W'(active_ctx[3]);
+    grp_written_last = 1'b1;
+    active_ctx.delete(3);
+    check(!desc_take, "copy before the context is free");
+    @(negedge clk);
+    grp_written = 1'b0;
+    grp_written_last = 1'b0;
+    check(desc_take, "copy not in the cycle after the job ended");
+    expect_read(A_IRQ_STATUS, 32'h3, OKAY, "JOB_DONE and SHADOW_FREE");
+    read(A_DONE_JOB, data, resp);
+    check(data[7:0] == 8'h03, "DONE_JOB tag of the finished job");
+    retire_all();
+    expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
+    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    bready_pct = 70;
+  endtask
+
+  // Commit and a job's end in one cycle, with one context free for the copy
+  task automatic test_commit_meets_job_done();
+    int id;
+    int resp;
+    int set_cycle;
+    settle();
+    retire_all();
+    for (int j = 0; j < CONTEXTS; j++) begin
+      expect_write(A_COMMIT, 32'h1, OKAY, "fill");
+    end
+    repeat (3) @(negedge clk);
+    settle();
+    id = write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0);
+    wait (awvalid && wvalid);
+    @(negedge clk);
+    grp_written = 1'b1;
+    grp_written_ctx = CTX_W'(active_ctx[5]);
+    grp_written_last = 1'b1;
+    active_ctx.delete(5);
+    set_cycle = cycle + 1;
+    @(negedge clk);
+    grp_written = 1'b0;
+    grp_written_last = 1'b0;
+    wait_write(id, resp);
+    check(resp == OKAY, "commit in the job's last cycle");
+    check(exec_cycle[id] == set_cycle, "commit was not in the job's last cycle");
+    repeat (4) @(negedge clk);
+    expect_read(A_STATUS, 32'h0000_0084, OKAY, "freed context reused, nothing pending");
+    retire_all();
+  endtask
+
+  // Flush: the port is closed for eight cycles and a pending commit is dropped
+  task automatic test_flush();
+    int id;
+    int ids[3];
+    int resp;
+    logic [31:0] data;
+    settle();
+    retire_all();
+    for (int j = 0; j <= CONTEXTS; j++) begin
+      expect_write(A_COMMIT, 32'h1, OKAY, "fill and pend");
+    end
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    expect_write(A_IRQ_ENABLE, 32'h8, OKAY, "enable FLUSH_DONE");
+    bready_pct = 100;
+    rready_pct = 100;
+    id = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
+    ids[0] = read_nb(A_IRQ_STATUS, 1);
+    ids[1] = write_nb(A_IRQ_ENABLE, 32'h8, 4'hF, 1, 1);
+    wait_read(ids[0], data, resp);
+    wait_write(ids[1], resp);
+    check(ar_cycle[ids[0]] == exec_cycle[id] + FLUSH_LEN, $sformatf(
+          "read taken %0d cycles after the flush write", ar_cycle[ids[0]] - exec_cycle[id]));
+    check(exec_cycle[ids[1]] == exec_cycle[id] + FLUSH_LEN + 1, "write taken during the flush");
+    check(data == 32'h8, "FLUSH_DONE readable when the port opens");
+    active_ctx.delete();
+    expect_read(A_STATUS, 32'h0, OKAY, "flush cleared the contexts and the pending commit");
+    expect_read(A_CTRL, 32'h0, OKAY, "FLUSH reads 0 when done");
+    expect_read(A_IRQ_STATUS, 32'h8, OKAY, "no SHADOW_FREE from the dropped commit");
+    check(irq, "FLUSH_DONE interrupt");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "restore");
+    expect_write(A_COMMIT, 32'h1, OKAY, "commit after the flush");
+    retire_all();
+
+    // A copy in the flush write's cycle is dropped with the contexts
+    settle();
+    void'(write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0));
+    void'(write_nb(A_IRQ_ENABLE, 32'h0, 4'hF, 0, 0));
+    void'(write_nb(A_CTRL, 32'h1, 4'hF, 0, 0));
+    settle();
+    repeat (10) @(negedge clk);
+    expect_read(A_STATUS, 32'h0, OKAY, "copy in the flush write's cycle dropped");
+    bready_pct = 70;
+    rready_pct = 70;
+  endtask
+
+  // Reset in mid-traffic, then requests waiting in the first cycle after reset
+  task automatic test_reset_under_traffic();
+    int ids[3];
+    int resp;
+    logic [31:0] data;
+    int released;
+    for (int i = 0; i < 40; i++) begin
+      void'(write_nb(
+          A_IRQ_ENABLE, 32'($urandom_range(0, 15)), 4'hF, $urandom_range(0, 2), $urandom_range(0, 2)
+      ));
+      void'(read_nb(A_IRQ_ENABLE, $urandom_range(0, 2)));
+    end
+    void'(write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0));
+    repeat ($urandom_range(5, 30)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    released = cycle + 1;
+    ids[0] = read_nb(A_ID, 0);
+    ids[1] = write_nb(A_IRQ_ENABLE, 32'h5, 4'hF, 0, 0);
+    ids[2] = read_nb(A_IRQ_ENABLE, 0);
+    wait_read(ids[0], data, resp);
+    check(data == 32'h4C435731 && resp == OKAY, "read after reset");
+    check(ar_cycle[ids[0]] > released, "read taken in the first cycle after reset");
+    wait_write(ids[1], resp);
+    check(exec_cycle[ids[1]] > released, "write taken in the first cycle after reset");
+    wait_read(ids[2], data, resp);
+    check(data == 32'h0 || data == 32'h5, "IRQ_ENABLE after reset");
+    expect_read(A_IRQ_ENABLE, 32'h5, OKAY, "write after reset");
+    expect_read(A_DESC_SIZE, 32'h0001_0001, OKAY, "reset value after traffic");
+    expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "restore");
+
+    // Reset in the middle of a flush
+    settle();
+    void'(write_nb(A_CTRL, 32'h1, 4'hF, 0, 0));
+    wait (flush);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(!flush, "flush outlived the reset");
+    expect_read(A_STATUS, 32'h0, OKAY, "status after a reset in a flush");
+    expect_read(A_IRQ_STATUS, 32'h0, OKAY, "no FLUSH_DONE from a flush cut by reset");
+  endtask
+
+  // Random traffic with events, admissions, jobs and flushes
+  task automatic test_random(int count);
+    logic [11:0] addrs[] = '{
+        A_ID,
+        A_CTRL,
+        A_STATUS,
+        A_IRQ_STATUS,
+        A_IRQ_ENABLE,
+        A_ERR_STATUS,
+        A_ERR_JOB,
+        A_DONE_JOB,
+        A_DESC_CFG,
+        A_DESC_SIZE,
+        A_DESC_LLR,
+        A_L_QPSK,
+        A_L_QAM16,
+        A_L_QAM64,
+        12'h05C,
+        A_L_QAM256,
+        12'h064,
+        12'h068,
+        12'h06C,
+        A_COMMIT,
+        A_COMMIT,
+        A_COMMIT,
+        12'h04C,
+        12'h200
+    };
+    logic [7:0] cfg_low[] = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h45, 8'h06, 8'h14, 8'h03};
+    events_on  = 1'b1;
+    traffic_on = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      logic [11:0] addr = addrs[$urandom_range(0, addrs.size()-1)];
+      logic [31:0] data = $urandom();
+      bit wild = $urandom_range(0, 7) == 0;
+      if (addr == A_COMMIT) data = 32'h1;
+      if (addr == A_CTRL) data = ($urandom_range(0, 9) == 0) ? 32'h1 : 32'h0;
+      if (decode(addr) == R_L && !wild) data = (data & 32'h0101_0101) | 32'h1;
+      if (addr == A_DESC_CFG && !wild) begin
+        data[7:0] = cfg_low[$urandom_range(0, cfg_low.size()-1)];
+      end
+      if (addr == A_DESC_SIZE && !wild) data = data & 32'h000E_000E;
+      if ($urandom_range(0, 1) == 0) begin
+        void'(write_nb(addr, data, 4'($urandom_range(0, 15)), $urandom_range(0, 3),
+                       $urandom_range(0, 3)));
+      end else begin
+        void'(read_nb(addr, $urandom_range(0, 3)));
+      end
+      if (i % 20 == 0) begin
+        bready_pct = $urandom_range(20, 100);
+        rready_pct = $urandom_range(20, 100);
+        wait (aw_q.size() < 4 && ar_q.size() < 4);
+      end
+    end
+    settle();
+    events_on  = 1'b0;
+    traffic_on = 1'b0;
+    @(negedge clk);
+    err_set = '0;
+    adm = '0;
+    credit_return = 1'b0;
+    grp_written = 1'b0;
+    grp_written_last = 1'b0;
+  endtask
+
+  // Admissions at full rate through a flush and with the credits run out
+  task automatic test_slot_line();
+    settle();
+    retire_all();
+    expect_write(A_COMMIT, 32'h1, OKAY, "job for the slot line");
+    repeat (3) @(negedge clk);
+    adm_pct = 100;
+    return_pct = 40;
+    retire_permille = 0;
+    traffic_on = 1'b1;
+    repeat (400) @(negedge clk);
+    return_pct = 0;
+    repeat (300) @(negedge clk);
+    flush_keep = 2;
+    void'(write_nb(A_CTRL, 32'h1, 4'hF, 0, 0));
+    repeat (20) @(negedge clk);
+    expect_write(A_COMMIT, 32'h1, OKAY, "job after the flush");
+    repeat (300) @(negedge clk);
+    check(!credit_ok, "credits not used up after the flush");
+    return_pct = 100;
+    repeat (400) @(negedge clk);
+    traffic_on = 1'b0;
+    @(negedge clk);
+    adm = '0;
+    credit_return = 1'b0;
+    repeat (150) @(negedge clk);
+    retire_all();
+    adm_pct = 67;
+    return_pct = 25;
+    retire_permille = 20;
+    flush_keep = 1;
+  endtask
+
+  // Cases the runs have to reach
+  always @(posedge clk) begin
+    if (rst_n && tap[6].valid) cover_taps++;
+    if (rst_n && flush_req) cover_flush++;
+    if (rst_n && desc_take) cover_take++;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    bready_pct = 70;
+    rready_pct = 70;
+    events_on = 1'b0;
+    traffic_on = 1'b0;
+    adm_pct = 67;
+    return_pct = 25;
+    retire_permille = 20;
+    flush_keep = 1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_unmapped();
+    test_wstrb();
+    test_channel_order();
+    test_read_write_same_cycle();
+    test_w1c_meets_set();
+    test_commit_checks();
+    test_pending();
+    test_commit_meets_job_done();
+    test_flush();
+    test_reset_under_traffic();
+    test_slot_line();
+    test_random(3000);
+    reset_for(2);
+    test_random(3000);
+    settle();
+
+    check(cover_taps > 200, $sformatf("only %0d REs reached the last tap", cover_taps));
+    check(cover_flush > 3, $sformatf("only %0d flushes", cover_flush));
+    check(cover_take > 20, $sformatf("only %0d descriptors copied", cover_take));
+    check(cover_take_at_flush > 0, "no copy in a flush write's cycle");
+    $display("%0d checks, %0d errors, %0d REs at the last tap, %0d flushes, %0d copies", checks,
+             errors, cover_taps, cover_flush, cover_take);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("tb_regs: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,428 @@
+// Pipeline controller
+// It keeps the eight job contexts, the output credits and the slot line, and runs the flush.
+// The slot line is a one-bit valid line per cycle plus, between two taps, a short FIFO of slot
+// records. A tap pops its FIFO when the valid line says an admission is due there and pushes
+// the record into the next tap's FIFO, so every admitted RE shows up once at every tap, in order.
+module lcw_ctrl
+  import lcw_pkg::*;
+#(
+    parameter int unsigned TAP_ROT   = OFS_ROT,
+    parameter int unsigned TAP_TOP   = OFS_TOP,
+    parameter int unsigned TAP_LOW1  = OFS_LOW1,
+    parameter int unsigned TAP_LOW2  = OFS_LOW2,
+    parameter int unsigned TAP_LOW3  = OFS_LOW3,
+    parameter int unsigned TAP_CHYP  = OFS_CHYP,
+    parameter int unsigned TAP_LLR   = OFS_LLR,
+    parameter int unsigned FLUSH_LEN = lcw_pkg::FLUSH_CYCLES,
+    parameter int unsigned CREDITS   = OUTBUF_N
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Descriptor from the register unit
+    input  logic                     i_desc_valid,
+    input  lcw_desc_t                i_desc,
+    output logic                     o_desc_take,
+    // Flush
+    input  logic                     i_flush_req,
+    output logic                     o_flush,
+    output logic                     o_flush_busy,
+    // Contexts
+    output lcw_desc_t [   CTX_N-1:0] o_ctx,
+    output logic      [   CTX_N-1:0] o_ctx_active,
+    output logic                     o_alloc_valid,
+    output logic      [   CTX_W-1:0] o_alloc_ctx,
+    output logic      [     CTX_W:0] o_ctx_used,
+    output logic                     o_busy,
+    // Admission and credits
+    input  lcw_slot_t                i_adm,
+    output logic                     o_credit_ok,
+    input  logic                     i_credit_return,
+    input  logic      [CREDIT_W-1:0] i_buf_free,
+    // Taps
+    output lcw_slot_t                o_tap_rot,
+    output lcw_slot_t                o_tap_top,
+    output lcw_slot_t [         2:0] o_tap_low,
+    output lcw_slot_t                o_tap_chyp,
+    output lcw_slot_t                o_tap_llr,
+    // Groups written to the output buffer
+    input  logic                     i_grp_written,
+    input  logic      [   CTX_W-1:0] i_grp_written_ctx,
+    input  logic                     i_grp_written_last,
+    output logic                     o_job_done,
+    output logic      [   TAG_W-1:0] o_job_done_tag
+);
+
+  localparam int unsigned TAP_N = 7;
+  localparam int unsigned SLOT_CYCLES = PHASE_N;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN);
+
+  // The admission record arrives one cycle after the RX handshake, and a tap register is
+  // loaded one cycle before its offset.
+  localparam int unsigned ADM_OFS = 1;
+  localparam int unsigned LINE_N = TAP_LLR - 2;
+
+  function automatic int unsigned tap_ofs(int unsigned tap);
+    case (tap)
+      0: tap_ofs = TAP_ROT;
+      1: tap_ofs = TAP_TOP;
+      2: tap_ofs = TAP_LOW1;
+      3: tap_ofs = TAP_LOW2;
+      4: tap_ofs = TAP_LOW3;
+      5: tap_ofs = TAP_CHYP;
+      default: tap_ofs = TAP_LLR;
+    endcase
+  endfunction
+
+  // Records a tap's FIFO holds at most, with admissions at least one slot apart. It runs at
+  // elaboration only, so it is kept out of line coverage.
+  /* verilator coverage_off */
+  function automatic int unsigned fifo_depth(int unsigned tap);
+    int unsigned span;
+    if (tap == 0) begin
+      span = tap_ofs(0) - ADM_OFS - 1;
+    end else begin
+      span = tap_ofs(tap) - tap_ofs(tap - 1) - 1;
+    end
+    fifo_depth = (span + SLOT_CYCLES - 1) / SLOT_CYCLES;
+  endfunction
+  /* verilator coverage_on */
+
+  // Contexts
+  lcw_desc_t [   CTX_N-1:0] ctx_r;
+  logic      [   CTX_N-1:0] ctx_active_r;
+  logic      [   CTX_N-1:0] ctx_active_nxt;
+  logic      [   CTX_W-1:0] free_ctx;
+  logic                     free_any;
+  logic                     alloc_valid_r;
+  logic      [   CTX_W-1:0] alloc_ctx_r;
+  logic      [     CTX_W:0] ctx_used_r;
+  logic      [     CTX_W:0] ctx_used_nxt;
+  logic                     retire;
+  logic                     job_done_r;
+  logic      [   TAG_W-1:0] job_done_tag_r;
+  logic                     busy_r;
+
+  // Flush
+  logic      [ FLUSH_W-1:0] flush_count_r;
+  logic                     flush;
+
+  // Credits
+  logic      [CREDIT_W-1:0] credit_r;
+  logic      [CREDIT_W-1:0] credit_nxt;
+  logic                     credit_ok_r;
+
+  // Slot line
+  logic                     adm_take;
+  logic      [  LINE_N-1:0] line_r;
+  logic      [   TAP_N-1:0] tap_pop;
+  lcw_slot_t [   TAP_N-1:0] tap_head;
+  lcw_slot_t [   TAP_N-1:0] tap_r;
+  lcw_slot_t [   TAP_N-1:0] fifo_in;
+
+  // Flush runs for FLUSH_LEN cycles from the request
+  assign flush = i_flush_req || flush_count_r != '0;
+  assign o_flush = flush;
+  assign o_flush_busy = flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_count_r <= '0;
+    end else if (i_flush_req) begin
+      flush_count_r <= FLUSH_W'(FLUSH_LEN - 1);
+    end else if (flush_count_r != '0) begin
+      flush_count_r <= flush_count_r - 1'b1;
+    end
+  end
+
+  // Lowest free context
+  always_comb begin
+    free_any = 1'b0;
+    free_ctx = '0;
+    for (int c = CTX_N - 1; c >= 0; c--) begin
+      if (!ctx_active_r[c]) begin
+        free_any = 1'b1;
+        free_ctx = CTX_W'(c);
+      end
+    end
+  end
+
+  assign o_desc_take = i_desc_valid && free_any && !flush;
+  assign retire = i_grp_written && i_grp_written_last && !flush;
+
+  always_comb begin
+    ctx_active_nxt = ctx_active_r;
+    if (retire) begin
+      ctx_active_nxt[i_grp_written_ctx] = 1'b0;
+    end
+    if (o_desc_take) begin
+      ctx_active_nxt[free_ctx] = 1'b1;
+    end
+    if (flush) begin
+      ctx_active_nxt = '0;
+    end
+
+    ctx_used_nxt = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      ctx_used_nxt = ctx_used_nxt + (CTX_W + 1)'(ctx_active_nxt[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_active_r <= '0;
+      alloc_valid_r <= 1'b0;
+      alloc_ctx_r <= '0;
+      ctx_used_r <= '0;
+      job_done_r <= 1'b0;
+      job_done_tag_r <= '0;
+      busy_r <= 1'b0;
+    end else begin
+      ctx_active_r  <= ctx_active_nxt;
+      alloc_valid_r <= o_desc_take;
+      if (o_desc_take) begin
+        alloc_ctx_r <= free_ctx;
+      end
+      ctx_used_r <= ctx_used_nxt;
+      job_done_r <= retire;
+      if (retire) begin
+        job_done_tag_r <= ctx_r[i_grp_written_ctx].tag;
+      end
+      busy_r <= ctx_active_nxt != '0 || line_r != '0 || adm_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_r <= '0;
+    end else if (o_desc_take) begin
+      ctx_r[free_ctx] <= i_desc;
+    end
+  end
+
+  // A context allocated in the cycle before a flush is dropped by it, so the outputs hide it.
+  assign o_ctx = ctx_r;
+  assign o_ctx_active = flush ? '0 : ctx_active_r;
+  assign o_alloc_valid = alloc_valid_r && !flush;
+  assign o_alloc_ctx = alloc_ctx_r;
+  assign o_ctx_used = ctx_used_r;
+  assign o_busy = busy_r;
+  assign o_job_done = job_done_r;
+  assign o_job_done_tag = job_done_tag_r;
+
+  // Credits, reloaded from the buffer's free count while the flush runs
+  assign adm_take = i_adm.valid && !flush;
+
+  always_comb begin
+    credit_nxt = credit_r;
+    if (flush) begin
+      credit_nxt = i_buf_free;
+    end else begin
+      case ({
+        adm_take, i_credit_return
+      })
+        2'b10:   credit_nxt = credit_r - 1'b1;
+        2'b01:   credit_nxt = credit_r + 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= CREDIT_W'(CREDITS);
+      credit_ok_r <= 1'b1;
+    end else begin
+      credit_r <= credit_nxt;
+      credit_ok_r <= credit_nxt != '0;
+    end
+  end
+
+  assign o_credit_ok = credit_ok_r;
+
+  // Valid line, bit j set in the cycle 1 + j after an admission
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      line_r <= '0;
+    end else begin
+      line_r <= {line_r[LINE_N-2:0], adm_take};
+    end
+  end
+
+  // Tap FIFOs
+  for (genvar tap = 0; tap < TAP_N; tap++) begin : g_tap
+    localparam int unsigned DEPTH = fifo_depth(tap);
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+    lcw_slot_t             entry_r  [DEPTH];
+    logic      [PTR_W-1:0] wr_ptr_r;
+    logic      [PTR_W-1:0] rd_ptr_r;
+    logic                  push;
+
+    if (tap == 0) begin : g_first
+      assign fifo_in[tap] = i_adm;
+      assign push = adm_take;
+    end else begin : g_next
+      assign fifo_in[tap] = tap_r[tap-1];
+      assign push = tap_r[tap-1].valid;
+    end
+
+    assign tap_pop[tap] = line_r[tap_ofs(tap)-ADM_OFS-2];
+
+    // Head read over the used entries only, as DEPTH need not be a power of two
+    always_comb begin
+      tap_head[tap] = entry_r[0];
+      for (int i = 1; i < DEPTH; i++) begin
+        if (32'(rd_ptr_r) == i) begin
+          tap_head[tap] = entry_r[i];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || flush) begin
+        wr_ptr_r <= '0;
+        rd_ptr_r <= '0;
+      end else begin
+        if (push) begin
+          wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
+        end
+        if (tap_pop[tap]) begin
+          rd_ptr_r <= (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
+        end
+      end
+    end
+
+    // Records are data, qualified by the valid line
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push && 32'(wr_ptr_r) == i) begin
+          entry_r[i] <= fifo_in[tap];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || flush) begin
+        tap_r[tap] <= '0;
+      end else if (tap_pop[tap]) begin
+        tap_r[tap] <= tap_head[tap];
+      end else begin
+        tap_r[tap] <= '0;
+      end
+    end
+  end
+
+  assign o_tap_rot = tap_r[0];
+  assign o_tap_top = tap_r[1];
+  assign o_tap_low[0] = tap_r[2];
+  assign o_tap_low[1] = tap_r[3];
+  assign o_tap_low[2] = tap_r[4];
+  assign o_tap_chyp = tap_r[5];
+  assign o_tap_llr = tap_r[6];
+
+`ifndef SYNTHESIS
+  // Reference line of whole records, one entry per cycle, cleared like the real one
+  lcw_slot_t [TAP_LLR-ADM_OFS-1:0] ref_line_r;
+  logic      [          TAP_N-1:0] tap_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      ref_line_r <= '0;
+    end else begin
+      ref_line_r <= {ref_line_r[TAP_LLR-ADM_OFS-2:0], adm_take ? i_adm : lcw_slot_t'('0)};
+    end
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < TAP_N; tap++) begin
+      tap_match[tap] = tap_r[tap] == ref_line_r[tap_ofs(tap)-ADM_OFS-1];
+    end
+  end
+
+  // Offsets the slot line can serve, checked once at the start, so kept out of line coverage
+  /* verilator coverage_off */
+  function automatic bit offsets_ok();
+    offsets_ok = tap_ofs(0) >= ADM_OFS + 2;
+    for (int tap = 1; tap < TAP_N; tap++) begin
+      if (tap_ofs(tap) < tap_ofs(tap - 1) + 2) begin
+        offsets_ok = 1'b0;
+      end
+    end
+  endfunction
+  /* verilator coverage_on */
+
+  initial begin
+    a_offsets :
+    assert (offsets_ok())
+    else $error("tap offsets closer than the slot line can serve");
+  end
+
+  // Admission grid of three cycles from reset, phase taken from the first admission
+  logic [1:0] grid_r;
+  logic [1:0] adm_phase_r;
+  logic       adm_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_r <= '0;
+      adm_phase_r <= '0;
+      adm_seen_r <= 1'b0;
+    end else begin
+      grid_r <= (grid_r == 2'(SLOT_CYCLES - 1)) ? '0 : grid_r + 1'b1;
+      if (i_adm.valid && !adm_seen_r) begin
+        adm_phase_r <= grid_r;
+        adm_seen_r  <= 1'b1;
+      end
+    end
+  end
+
+  // Length of the last flush
+  int unsigned flush_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !flush) begin
+      flush_run_r <= 0;
+    end else begin
+      flush_run_r <= flush_run_r + 1;
+    end
+  end
+
+  // Each admitted RE appears once at every tap, at its offset and in order
+  a_taps_follow_admission :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_match == '1);
+
+  a_admission_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_adm.valid || !($past(
+      i_adm.valid
+  ) || $past(
+      i_adm.valid, 2
+  )));
+
+  a_admission_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_adm.valid || !adm_seen_r || grid_r == adm_phase_r);
+
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(CREDITS));
+
+  a_admission_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || credit_r != '0);
+
+  a_return_below_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_credit_return && !flush && !adm_take) || credit_r < CREDIT_W'(CREDITS));
+
+  a_alloc_free_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_desc_take || !ctx_active_r[free_ctx]);
+
+  a_retire_active_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire || ctx_active_r[i_grp_written_ctx]);
+
+  a_admission_active_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || ctx_active_r[i_adm.ctx]);
+
+  a_flush_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush || flush_run_r == 0 || flush_run_r == FLUSH_LEN);
+`endif
+
+endmodule
