@@ -160,7 +160,9 @@ Errors
 ------
 
 Every row sets its bit in ``ERR_STATUS``. The beats and groups named as flagged
-carry the error flag on the output.
+carry the error flag on the output: a fill RE's group, the group of an RE whose
+channel group was flagged, the last RE of a job whose RX stream ended early, and
+a lone SFBC RE.
 
 =============================  =================================================  ============
 Case                           Action                                             Bit
@@ -365,9 +367,11 @@ contexts, a pending commit, the SFBC pair store, partial input and the output
 buffer, and keeps the registers and the sticky status. It starts in the cycle
 after the write's handshake and lasts 8 cycles, during which no input stream and
 no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
-stream stays until it is taken. If the packet of the job at the output is still
-open after that (its TLAST not yet sent), one closing beat follows with TKEEP
-zero, TLAST, the flush flag and the job's tag. FLUSH_DONE is set in the flush's last
+stream stays until it is taken. A group whose first beat is on the bus when
+the flush starts ends with that beat. If the packet of the job at the output is
+still open after that (its TLAST not yet sent), one closing beat follows, at the
+earliest after the flush's 8 cycles, with TDATA and TKEEP zero, TLAST, the flush
+flag, the job's tag, RE index 0 and the end-of-group and error flags clear. FLUSH_DONE is set in the flush's last
 cycle, so it can be read as soon as the port opens again, nine cycles after the
 FLUSH write's last handshake. A flush drops a pending descriptor without setting
 SHADOW_FREE. A descriptor copied in the FLUSH write's own cycle does set

@@ -10,3 +10,8 @@ rtl/lcw_lower.sv
 rtl/lcw_regs_queue.sv
 rtl/lcw_regs.sv
 rtl/lcw_ctrl.sv
+rtl/lcw_llr_scale.sv
+rtl/lcw_llr_min.sv
+rtl/lcw_llr_comb.sv
+rtl/lcw_llr.sv
+rtl/lcw_pack.sv

@@ -1,0 +1,655 @@
+// LLR unit
+//
+// Search modes scale the counter-hypothesis unit's metric differences on an
+// 11-lane scaler shared over the three cycles of a slot. Rank 1 and SFBC go
+// through the combining datapath: an SFBC even RE waits in the pair store, and
+// its odd partner starts the pair, whose x1 group leaves 11 cycles later in the
+// odd RE's slot while every other group leaves 14 cycles after its own input.
+module lcw_llr
+  import lcw_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_flush,
+    input  lcw_desc_t [CTX_N-1:0] i_ctx,
+    input  lcw_slot_t             i_tap,
+    input  lcw_sb_t               i_sb,
+    input  lcw_soft_t             i_soft,
+    output lcw_slot_t             o_tap,
+    output lcw_llrs_t             o_llrs
+);
+
+  localparam int unsigned VAL_N = 16;
+  localparam int unsigned LABEL_N = BIT_N / DIM_N;
+  localparam int unsigned SLOT_W = $clog2(VAL_N);
+  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned SIDE_N = 2;
+  localparam int unsigned EVEN = 0;
+  localparam int unsigned ODD = 1;
+  localparam int unsigned GAIN_PROD_W = NVI_M_W + SCALE_W;
+  localparam int unsigned GAIN_ROUND = 16;
+  localparam int T_OFFSET = 18;
+  // Search LLRs run on 11 lanes in three phases
+  localparam int unsigned PHASE_LANES = (LLR_N + PHASE_N - 1) / PHASE_N;
+  localparam int unsigned PHASE_W = $clog2(PHASE_N);
+  // Cycles from the input: x2 and x1 results of the combining datapath, search results
+  localparam int unsigned X2_DONE = 5;
+  localparam int unsigned X1_DONE = 8;
+  localparam int unsigned SCALE_LAT = 2;
+  localparam int unsigned LINE_FIRST = X2_DONE + SCALE_LAT + 1;
+  localparam int unsigned LINE_LATE = X1_DONE + SCALE_LAT + 1;
+  localparam int unsigned GAIN_READY = 2;
+  localparam int unsigned SEARCH_START = GAIN_READY;
+  localparam int unsigned COMB_END = X1_DONE + SCALE_LAT;
+
+  typedef logic signed [SHIFT_W-1:0] shift_t;
+  typedef lcw_llr_t [POS_N-1:0][BIT_N-1:0] llr_grid_t;
+
+  typedef struct packed {
+    logic [POS_N-1:0][1:0] layer;
+    lcw_mod_e [POS_N-1:0]  mods;
+  } meta_t;
+
+  typedef struct packed {
+    lcw_z_t [1:0][DIM_N-1:0] z;
+    lcw_r_t [1:0] r_diag;
+    lcw_r_t [DIM_N-1:0] r_cross;
+  } pair_sb_t;
+
+  // Label bits c0..c3 of every slot, per modulation
+  function automatic logic [LABEL_N-1:0] label_word(int mod, int slot);
+    logic [LABEL_N-1:0] word;
+    int value;
+    int level;
+    int half;
+    int pam;
+    pam = 2 << mod;
+    value = 2 * slot - (VAL_N - 1);
+    word = '0;
+    word[0] = value < 0;
+    level = (value < 0) ? -value : value;
+    half = pam / 2;
+    for (int index = 1; index < int'(LABEL_N); index++) begin
+      if ((1 << index) < pam) begin
+        word[index] = level > half;
+        level = (level > half) ? level - half : half - level;
+        half = half / 2;
+      end
+    end
+    return word;
+  endfunction
+
+  logic [3:0][VAL_N-1:0][LABEL_N-1:0] label_table;
+
+  for (genvar mod = 0; mod < 4; mod++) begin : g_label_mod
+    for (genvar slot = 0; slot < VAL_N; slot++) begin : g_label_slot
+      assign label_table[mod][slot] = label_word(mod, slot);
+    end
+  end
+
+  function automatic logic [BIT_N-1:0] bit_mask(lcw_mod_e mod);
+    return BIT_N'((1 << mod_bits(mod)) - 1);
+  endfunction
+
+  // Input decode, from the few descriptor fields that matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  lcw_desc_t desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tap_valid;
+  logic is_sfbc;
+  logic is_rank1;
+  logic even_in;
+  logic odd_in;
+  logic store_even;
+  logic lone_in;
+  logic rank1_in;
+  logic search_in;
+  logic direct_in;
+
+  assign desc = i_ctx[i_tap.ctx];
+  assign tap_valid = i_tap.valid && !i_flush;
+  assign is_sfbc = desc.mode == MODE_SFBC;
+  assign is_rank1 = desc.mode == MODE_SU && desc.rank_m1 == '0;
+  assign even_in = tap_valid && is_sfbc && !i_tap.parity;
+  assign odd_in = tap_valid && is_sfbc && i_tap.parity;
+  assign store_even = even_in && !i_tap.job_last;
+  assign lone_in = even_in && i_tap.job_last;
+  assign rank1_in = tap_valid && !is_sfbc && is_rank1;
+  assign search_in = tap_valid && !is_sfbc && !is_rank1;
+
+  // Pair store
+  logic held_r;
+  pair_sb_t store_sb_r;
+  lcw_slot_t store_tap_r;
+  logic [SCALE_W-1:0] store_gain_r;
+  shift_t store_shift_r;
+  pair_sb_t live_sb;
+  logic store_gain_pend_r1;
+  logic store_gain_pend_r2;
+
+  assign direct_in = odd_in && held_r;
+
+  // A fill RE has no factorization, so its values are zero
+  always_comb begin
+    live_sb.z = i_sb.z[1:0];
+    live_sb.r_diag = i_sb.r_diag[1:0];
+    live_sb.r_cross = i_sb.r_off[off_index(0, 1)];
+    if (i_tap.fill) begin
+      live_sb = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      held_r <= 1'b0;
+    end else if (store_even) begin
+      held_r <= 1'b1;
+    end else if (odd_in) begin
+      held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (store_even) begin
+      store_sb_r  <= live_sb;
+      store_tap_r <= i_tap;
+    end
+  end
+
+  // Gain and shift of the RE at the input
+  logic [GAIN_PROD_W-1:0] gain_prod_nxt;
+  logic [GAIN_PROD_W-1:0] gain_prod_r1;
+  shift_t shift_nxt;
+  shift_t shift_r1;
+  logic [GAIN_PROD_W-GAIN_ROUND:0] gain_rounded;
+  logic [SCALE_W-1:0] gain_nxt;
+  logic [SCALE_W-1:0] gain_r2;
+  shift_t shift_r2;
+
+  assign gain_prod_nxt = i_sb.nvi_m * desc.llr_scale;
+  assign shift_nxt = shift_t'(i_sb.nvi_e) + shift_t'(T_OFFSET) - shift_t'({i_sb.gsh, 1'b0});
+
+  always_ff @(posedge i_clk) begin
+    gain_prod_r1 <= gain_prod_nxt;
+    shift_r1 <= shift_nxt;
+  end
+
+  // Round half up: the bit below the cut is the carry in
+  assign gain_rounded = {1'b0, gain_prod_r1[GAIN_PROD_W-1:GAIN_ROUND]} +
+      (GAIN_PROD_W - GAIN_ROUND + 1)'(gain_prod_r1[GAIN_ROUND-1]);
+  assign gain_nxt = gain_rounded[GAIN_PROD_W-GAIN_ROUND] ? '1 : gain_rounded[SCALE_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    gain_r2  <= gain_nxt;
+    shift_r2 <= shift_r1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      store_gain_pend_r1 <= 1'b0;
+      store_gain_pend_r2 <= 1'b0;
+    end else begin
+      store_gain_pend_r1 <= store_even;
+      store_gain_pend_r2 <= store_gain_pend_r1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (store_gain_pend_r2) begin
+      store_gain_r  <= gain_r2;
+      store_shift_r <= shift_r2;
+    end
+  end
+
+  // Combining datapath
+  lcw_z_t [SIDE_N-1:0][1:0][DIM_N-1:0] comb_z;
+  lcw_r_t [SIDE_N-1:0][1:0] comb_r_diag;
+  lcw_r_t [SIDE_N-1:0][DIM_N-1:0] comb_r_cross;
+  lcw_met_t [DIM_N-1:0][LABEL_N-1:0] x2_delta;
+  logic [DIM_N-1:0][SLOT_W-1:0] x2_argmin;
+  lcw_met_t [DIM_N-1:0][LABEL_N-1:0] x1_delta;
+  logic [DIM_N-1:0][SLOT_W-1:0] x1_argmin;
+
+  always_comb begin
+    pair_sb_t even_side;
+    pair_sb_t odd_side;
+    even_side = live_sb;
+    odd_side  = '0;
+    if (is_sfbc && i_tap.parity) begin
+      even_side = held_r ? store_sb_r : '0;
+      odd_side  = live_sb;
+    end
+    comb_z[EVEN] = even_side.z;
+    comb_z[ODD] = odd_side.z;
+    comb_r_diag[EVEN] = even_side.r_diag;
+    comb_r_diag[ODD] = odd_side.r_diag;
+    comb_r_cross[EVEN] = even_side.r_cross;
+    comb_r_cross[ODD] = odd_side.r_cross;
+  end
+
+  // The combining datapath and both scalers run on gated clocks: their registers are pure data,
+  // read only while the lines below say a result is due.
+  logic comb_clk;
+  logic comb_scale_clk;
+  logic search_scale_clk;
+
+  lcw_llr_comb u_comb (
+      .i_clk      (comb_clk),
+      .i_mod      (desc.mods[0]),
+      .i_cancel   (is_sfbc),
+      .i_z        (comb_z),
+      .i_r_diag   (comb_r_diag),
+      .i_r_cross  (comb_r_cross),
+      .o_x2_delta (x2_delta),
+      .o_x2_argmin(x2_argmin),
+      .o_x1_delta (x1_delta),
+      .o_x1_argmin(x1_argmin)
+  );
+
+  // Combining control line: x2 of a pair, x1 leaving directly (even RE of a pair) or late
+  logic [COMB_END:1] pair_line_r;
+  logic [COMB_END:1] direct_line_r;
+  logic [COMB_END:1] late_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pair_line_r   <= '0;
+      direct_line_r <= '0;
+      late_line_r   <= '0;
+    end else begin
+      pair_line_r   <= {pair_line_r[COMB_END-1:1], odd_in};
+      direct_line_r <= {direct_line_r[COMB_END-1:1], direct_in};
+      late_line_r   <= {late_line_r[COMB_END-1:1], lone_in || rank1_in};
+    end
+  end
+
+  // Clock enables: an RE in the combining datapath from its input to its x1 results, and each
+  // scaler while one of its calls is in its two register stages
+  logic comb_busy;
+  logic comb_scale_busy;
+
+  assign comb_busy = lone_in || odd_in || rank1_in ||
+      (pair_line_r[X1_DONE-1:1] | direct_line_r[X1_DONE-1:1] | late_line_r[X1_DONE-1:1]) != '0;
+  assign comb_scale_busy = pair_line_r[X2_DONE] || pair_line_r[X2_DONE+1] ||
+      direct_line_r[X1_DONE] || direct_line_r[X1_DONE+1] || late_line_r[X1_DONE] ||
+      late_line_r[X1_DONE+1];
+
+  lcw_clock_gate u_comb_gate (
+      .i_clk    (i_clk),
+      .i_en     (comb_busy),
+      .i_test_en(1'b0),
+      .o_gclk   (comb_clk)
+  );
+
+  lcw_clock_gate u_comb_scale_gate (
+      .i_clk    (i_clk),
+      .i_en     (comb_scale_busy),
+      .i_test_en(1'b0),
+      .o_gclk   (comb_scale_clk)
+  );
+
+  // Combining data line: modulations, clip, both REs' gains, the even RE's record
+  lcw_mod_e [COMB_END:1][POS_N-1:0] comb_mods_r;
+  logic [COMB_END:1][CLIP_W-1:0] comb_clip_r;
+  logic [X1_DONE:GAIN_READY+1][SCALE_W-1:0] x1_gain_r;
+  shift_t [X1_DONE:GAIN_READY+1] x1_shift_r;
+  logic [X2_DONE:GAIN_READY+1][SCALE_W-1:0] x2_gain_r;
+  shift_t [X2_DONE:GAIN_READY+1] x2_shift_r;
+  lcw_slot_t [COMB_END:GAIN_READY+1] even_tap_r;
+
+  always_ff @(posedge i_clk) begin
+    comb_mods_r <= {comb_mods_r[COMB_END-1:1], desc.mods};
+    comb_clip_r <= {comb_clip_r[COMB_END-1:1], desc.llr_clip};
+    x1_gain_r <= {
+      x1_gain_r[X1_DONE-1:GAIN_READY+1], direct_line_r[GAIN_READY] ? store_gain_r : gain_r2
+    };
+    x1_shift_r <= {
+      x1_shift_r[X1_DONE-1:GAIN_READY+1], direct_line_r[GAIN_READY] ? store_shift_r : shift_r2
+    };
+    x2_gain_r <= {x2_gain_r[X2_DONE-1:GAIN_READY+1], gain_r2};
+    x2_shift_r <= {x2_shift_r[X2_DONE-1:GAIN_READY+1], shift_r2};
+    even_tap_r <= {even_tap_r[COMB_END-1:GAIN_READY+1], store_tap_r};
+  end
+
+  // Combining scaler: x2 of a pair in cycle 5, x1 in cycle 8
+  logic x2_now;
+  logic x1_now;
+  lcw_met_t [BIT_N-1:0] comb_delta;
+  logic [BIT_N-1:0] comb_dec;
+  logic [SCALE_W-1:0] comb_gain;
+  shift_t comb_shift;
+  logic [CLIP_W-1:0] comb_clip;
+  lcw_llr_t [BIT_N-1:0] comb_llr;
+  lcw_mod_e comb_mod;
+
+  assign x2_now = pair_line_r[X2_DONE];
+  assign x1_now = direct_line_r[X1_DONE] || late_line_r[X1_DONE];
+
+  always_comb begin
+    for (int index = 0; index < int'(LABEL_N); index++) begin
+      for (int dim = 0; dim < int'(DIM_N); dim++) begin
+        if (x2_now) begin
+          comb_delta[DIM_N*index+dim] = x2_delta[dim][index];
+          comb_dec[DIM_N*index+dim]   = label_table[comb_mods_r[X2_DONE][0]][x2_argmin[dim]][index];
+        end else begin
+          comb_delta[DIM_N*index+dim] = x1_delta[dim][index];
+          comb_dec[DIM_N*index+dim]   = label_table[comb_mods_r[X1_DONE][0]][x1_argmin[dim]][index];
+        end
+      end
+    end
+    comb_gain  = x2_now ? x2_gain_r[X2_DONE] : x1_gain_r[X1_DONE];
+    comb_shift = x2_now ? x2_shift_r[X2_DONE] : x1_shift_r[X1_DONE];
+    comb_clip  = x2_now ? comb_clip_r[X2_DONE] : comb_clip_r[X1_DONE];
+  end
+
+  lcw_llr_scale #(
+      .LANES(BIT_N)
+  ) u_comb_scale (
+      .i_clk  (comb_scale_clk),
+      .i_delta(comb_delta),
+      .i_dec  (comb_dec),
+      .i_gain (comb_gain),
+      .i_shift(comb_shift),
+      .i_clip (comb_clip),
+      .o_llr  (comb_llr)
+  );
+
+  // Bits past the modulation's Qm are sent as zero
+  llr_grid_t comb_grid;
+  logic [BIT_N-1:0] comb_keep;
+
+  assign comb_mod  = pair_line_r[X2_DONE+SCALE_LAT] ? comb_mods_r[X2_DONE+SCALE_LAT][0] :
+      comb_mods_r[X1_DONE+SCALE_LAT][0];
+  assign comb_keep = bit_mask(comb_mod);
+
+  always_comb begin
+    comb_grid = '0;
+    for (int bit_index = 0; bit_index < int'(BIT_N); bit_index++) begin
+      comb_grid[0][bit_index] = comb_keep[bit_index] ? comb_llr[bit_index] : '0;
+    end
+  end
+
+  // Search path: hold the differences for the three phases
+  lcw_soft_t soft_r1;
+  lcw_soft_t soft_r2;
+  logic [SEARCH_START+PHASE_N+SCALE_LAT:1] search_line_r;
+  logic [SCALE_W-1:0] search_gain_r;
+  shift_t search_shift_r;
+  logic [SEARCH_START:1][CLIP_W-1:0] search_clip_r;
+  logic [CLIP_W-1:0] search_clip_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      search_line_r <= '0;
+    end else begin
+      search_line_r <= {search_line_r[SEARCH_START+PHASE_N+SCALE_LAT-1:1], search_in};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (search_in) begin
+      soft_r1 <= i_soft;
+    end
+    if (search_line_r[1]) begin
+      soft_r2 <= soft_r1;
+    end
+    search_clip_r <= {search_clip_r[SEARCH_START-1:1], desc.llr_clip};
+    if (search_line_r[SEARCH_START]) begin
+      search_gain_r <= gain_r2;
+      search_shift_r <= shift_r2;
+      search_clip_hold_r <= search_clip_r[SEARCH_START];
+    end
+  end
+
+  lcw_clock_gate u_search_scale_gate (
+      .i_clk    (i_clk),
+      .i_en     (search_line_r[SEARCH_START+SCALE_LAT+PHASE_N-2:SEARCH_START] != '0),
+      .i_test_en(1'b0),
+      .o_gclk   (search_scale_clk)
+  );
+
+  // Phase p feeds bits 11p to 11p + 10 of the flattened position-bit index
+  logic [PHASE_W-1:0] phase;
+  logic phase_first;
+  lcw_met_t [PHASE_LANES-1:0] phase_delta;
+  logic [PHASE_LANES-1:0] phase_dec;
+  logic [PHASE_LANES-1:0] phase_valid;
+  logic [SCALE_W-1:0] phase_gain;
+  shift_t phase_shift;
+  logic [CLIP_W-1:0] phase_clip;
+  lcw_llr_t [PHASE_LANES-1:0] phase_llr;
+
+  always_comb begin
+    phase = '0;
+    for (int step = 1; step < int'(PHASE_N); step++) begin
+      if (search_line_r[SEARCH_START+step]) begin
+        phase = PHASE_W'(step);
+      end
+    end
+  end
+
+  assign phase_first = search_line_r[SEARCH_START];
+  assign phase_gain  = phase_first ? gain_r2 : search_gain_r;
+  assign phase_shift = phase_first ? shift_r2 : search_shift_r;
+  assign phase_clip  = phase_first ? search_clip_r[SEARCH_START] : search_clip_hold_r;
+
+  lcw_met_t [PHASE_N-1:0][PHASE_LANES-1:0] phase_delta_table;
+  logic [PHASE_N-1:0][PHASE_LANES-1:0] phase_dec_table;
+  logic [PHASE_N-1:0][PHASE_LANES-1:0] phase_valid_table;
+
+  for (genvar step = 0; step < PHASE_N; step++) begin : g_phase
+    for (genvar lane = 0; lane < PHASE_LANES; lane++) begin : g_lane
+      localparam int unsigned FLAT = step * PHASE_LANES + lane;
+      if (FLAT < LLR_N) begin : g_bit
+        assign phase_delta_table[step][lane] = soft_r2.delta[FLAT/BIT_N][FLAT%BIT_N];
+        assign phase_dec_table[step][lane]   = soft_r2.dec[FLAT/BIT_N][FLAT%BIT_N];
+        assign phase_valid_table[step][lane] = soft_r2.valid[FLAT/BIT_N][FLAT%BIT_N];
+      end else begin : g_pad
+        assign phase_delta_table[step][lane] = '0;
+        assign phase_dec_table[step][lane]   = 1'b0;
+        assign phase_valid_table[step][lane] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    case (phase)
+      PHASE_W'(1): begin
+        phase_delta = phase_delta_table[1];
+        phase_dec   = phase_dec_table[1];
+        phase_valid = phase_valid_table[1];
+      end
+      PHASE_W'(2): begin
+        phase_delta = phase_delta_table[2];
+        phase_dec   = phase_dec_table[2];
+        phase_valid = phase_valid_table[2];
+      end
+      default: begin
+        phase_delta = phase_delta_table[0];
+        phase_dec   = phase_dec_table[0];
+        phase_valid = phase_valid_table[0];
+      end
+    endcase
+  end
+
+  lcw_llr_scale #(
+      .LANES(PHASE_LANES)
+  ) u_search_scale (
+      .i_clk  (search_scale_clk),
+      .i_delta(phase_delta),
+      .i_dec  (phase_dec),
+      .i_gain (phase_gain),
+      .i_shift(phase_shift),
+      .i_clip (phase_clip),
+      .o_llr  (phase_llr)
+  );
+
+  // Collect the three phases, dropping bits the counter-hypothesis unit did not send
+  logic [SCALE_LAT:1][PHASE_LANES-1:0] phase_valid_r;
+  llr_grid_t collect_r;
+
+  always_ff @(posedge i_clk) begin
+    phase_valid_r <= {phase_valid_r[SCALE_LAT-1:1], phase_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int step = 0; step < int'(PHASE_N); step++) begin
+      if (search_line_r[SEARCH_START+SCALE_LAT+step]) begin
+        for (int lane = 0; lane < int'(PHASE_LANES); lane++) begin
+          if (step * int'(PHASE_LANES) + lane < int'(LLR_N)) begin
+            collect_r[(step*PHASE_LANES+lane)/BIT_N][(step*PHASE_LANES+lane)%BIT_N] <=
+                phase_valid_r[SCALE_LAT][lane] ? phase_llr[lane] : '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Output line: search and x2 groups enter in cycle 8, late x1 groups in cycle 11
+  llr_grid_t [LAT_LLR-1:LINE_FIRST] out_line_r;
+  logic search_done;
+  logic x2_done;
+  logic late_done;
+
+  assign search_done = search_line_r[SEARCH_START+PHASE_N+SCALE_LAT];
+  assign x2_done = pair_line_r[X2_DONE+SCALE_LAT];
+  assign late_done = late_line_r[X1_DONE+SCALE_LAT];
+
+  always_ff @(posedge i_clk) begin
+    for (int stage = LINE_FIRST + 1; stage < int'(LAT_LLR); stage++) begin
+      out_line_r[stage] <= out_line_r[stage-1];
+    end
+    out_line_r[LINE_FIRST] <= x2_done ? comb_grid : collect_r;
+    if (late_done) begin
+      out_line_r[LINE_LATE] <= comb_grid;
+    end
+  end
+
+  // Record line: every RE that sends its own group 14 cycles after its input
+  lcw_slot_t [LAT_LLR-1:1] tap_line_r;
+  meta_t [LAT_LLR-1:1] meta_line_r;
+  lcw_slot_t tap_in;
+  meta_t meta_in;
+
+  always_comb begin
+    tap_in = tap_valid && !store_even ? i_tap : '0;
+    if (lone_in) begin
+      tap_in.err = 1'b1;
+    end
+    meta_in.mods = desc.mods;
+    for (int pos = 0; pos < int'(POS_N); pos++) begin
+      meta_in.layer[pos] = 2'(pos);
+    end
+    if (search_in) begin
+      meta_in.layer = i_sb.layer;
+      meta_in.mods  = i_sb.mods;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tap_line_r <= '0;
+    end else begin
+      tap_line_r <= {tap_line_r[LAT_LLR-2:1], tap_in};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    meta_line_r <= {meta_line_r[LAT_LLR-2:1], meta_in};
+  end
+
+  // Output register: the even RE of a pair leaves straight from the scaler
+  logic direct_done;
+  lcw_slot_t tap_r;
+  llr_grid_t llr_r;
+  meta_t meta_r;
+
+  assign direct_done = direct_line_r[X1_DONE+SCALE_LAT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tap_r <= '0;
+    end else if (direct_done) begin
+      tap_r <= even_tap_r[COMB_END];
+    end else begin
+      tap_r <= tap_line_r[LAT_LLR-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (direct_done) begin
+      llr_r <= comb_grid;
+      meta_r.mods <= comb_mods_r[COMB_END];
+      for (int pos = 0; pos < int'(POS_N); pos++) begin
+        meta_r.layer[pos] <= 2'(pos);
+      end
+    end else begin
+      llr_r  <= out_line_r[LAT_LLR-1];
+      meta_r <= meta_line_r[LAT_LLR-1];
+    end
+  end
+
+  assign o_tap = tap_r;
+  assign o_llrs.llr = llr_r;
+  assign o_llrs.layer = meta_r.layer;
+  assign o_llrs.mods = meta_r.mods;
+
+`ifndef SYNTHESIS
+  // An odd RE always finds its even RE in the store
+  a_odd_has_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) odd_in |-> held_r);
+
+  // A held even RE is followed by its odd RE, never by an RE of another kind
+  a_held_then_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r && tap_valid |-> odd_in);
+
+  // The two users of the combining scaler never meet, and neither do the output line's writers
+  a_scaler_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(x2_now && x1_now));
+
+  a_line_first_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(x2_done && search_done));
+
+  a_late_has_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_done |-> tap_line_r[LINE_LATE-1].valid);
+
+  a_direct_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct_done |-> !tap_line_r[LAT_LLR-1].valid);
+
+  // Every sent LLR is non-zero with the decision's sign, and within the clip
+  logic [CLIP_W-1:0] check_comb_clip;
+  logic [SCALE_LAT:1][PHASE_LANES-1:0] check_dec_r;
+  logic [SCALE_LAT:1][CLIP_W-1:0] check_clip_r;
+
+  assign check_comb_clip = x2_done ? comb_clip_r[X2_DONE+SCALE_LAT] :
+      comb_clip_r[X1_DONE+SCALE_LAT];
+
+  always_ff @(posedge i_clk) begin
+    check_dec_r  <= {check_dec_r[SCALE_LAT-1:1], phase_dec};
+    check_clip_r <= {check_clip_r[SCALE_LAT-1:1], phase_clip};
+  end
+
+  for (genvar bit_index = 0; bit_index < BIT_N; bit_index++) begin : g_comb_check
+    a_comb_llr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x2_done || late_done || direct_done) && comb_keep[bit_index] && check_comb_clip != '0
+      |-> comb_llr[bit_index] != '0 &&
+      (comb_llr[bit_index] < 0 ? -comb_llr[bit_index] : comb_llr[bit_index]) <=
+      lcw_llr_t'(check_comb_clip));
+  end
+
+  for (genvar lane = 0; lane < PHASE_LANES; lane++) begin : g_search_check
+    a_search_llr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_line_r[SEARCH_START+SCALE_LAT] || search_line_r[SEARCH_START+SCALE_LAT+1] ||
+      search_line_r[SEARCH_START+SCALE_LAT+2]
+      |-> (phase_llr[lane] < 0) == check_dec_r[SCALE_LAT][lane] &&
+      (check_clip_r[SCALE_LAT] == '0 || phase_llr[lane] != '0) &&
+      (phase_llr[lane] < 0 ? -phase_llr[lane] : phase_llr[lane]) <=
+      lcw_llr_t'(check_clip_r[SCALE_LAT]));
+  end
+`endif
+
+endmodule
