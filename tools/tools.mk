@@ -12,3 +12,7 @@ synth_lint = gatesyn lint --top $(1) $(addprefix -G ,$(2)) --rules chip --no-lat
   --blackbox lcw_clock_gate \
   $(foreach model,$(4),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
   -f $(3)
+
+# Compile and elaborate alone, so that a caller can tell a build error from a failed run
+# $(call sim_check,FILE_LIST,TOP)
+sim_check = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --lint-only
