@@ -92,6 +92,54 @@ $(TEST_DIR)/%.result: FORCE
 	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
 endif
 
+# Coverage: every registered test on its seeds, built by Verilator with line, branch and user
+# coverage, then merged and checked against the target by dv/coverage/report.sh
+.PHONY: coverage coverage-runs mutants test-info
+COVERAGE_DIR := build/coverage
+COVERAGE_EXCLUDE := dv/coverage/exclude.vlt
+COVERAGE_TARGET ?= 90
+COVERAGE_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+  --coverage-line --coverage-user
+COVERAGE_RESULTS := $(addprefix $(COVERAGE_DIR)/,$(addsuffix .result,$(TEST_RUNS)))
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_DIR)/*.result $(COVERAGE_DIR)/*.dat
+	@$(MAKE) --no-print-directory -j$(JOBS) coverage-runs
+	@dv/coverage/report.sh $(COVERAGE_DIR) $(COVERAGE_TARGET) $(RTL_LIST) $(COVERAGE_EXCLUDE) $(COVERAGE_RESULTS)
+
+coverage-runs: $(COVERAGE_RESULTS)
+
+$(COVERAGE_DIR)/%/sim: FORCE
+	@mkdir -p $(@D)
+	@verilator $(COVERAGE_FLAGS) $(COVERAGE_EXCLUDE) -f $($*_FILES) --top-module $($*_TOP) -Mdir $(@D) -o sim \
+	  -j $(JOBS) > $(@D)/build.log 2>&1 || rm -f $@
+
+.SECONDEXPANSION:
+$(COVERAGE_DIR)/%.result: $(COVERAGE_DIR)/$$(basename $$*)/sim FORCE
+	@log=$(COVERAGE_DIR)/$*.log; \
+	  test -x $< || echo "TEST FAILED: no binary, see $(<D)/build.log" > $$log; \
+	  if test -x $< && timeout $(TEST_TIMEOUT) $< +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/$*.dat > $$log 2>&1 && grep -q '^TEST PASSED' $$log && \
+	    ! grep -q 'TEST FAILED' $$log; \
+	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
+
+# Mutants: every row of dv/mutants/table.tsv, or the rows of the given units, each on a copy of
+# rtl/ against its test, for example make mutants UNITS="qr chyp regs"
+UNITS ?=
+
+mutants:
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) JOBS=$(JOBS) dv/mutants/run.sh $(UNITS)
+
+# One registered test's seeds and the simulator's commands for it on another file list, read by
+# dv/mutants/run.sh: make -s test-info TEST=NAME FILES=LIST SEED=N
+test-info:
+	$(if $($(TEST)_TOP),,$(error no registered test '$(TEST)'))
+	@echo "seeds $($(TEST)_SEEDS)"
+	@echo "list $($(TEST)_FILES)"
+	@echo "check $(call sim_check,$(FILES),$($(TEST)_TOP))"
+	@echo "run $(call sim_run,$(FILES),$($(TEST)_TOP),$(SEED))"
+
 check-tools:
 	@for tool in verilator slang $(FLOW_TOOLS) timeout python3; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done

@@ -1,0 +1,3 @@
+`verilator_config
+// Coverage exclusions of the shipped RTL. Every coverage_off line (-file and -lines) follows a
+// comment line that gives its reason.
