@@ -15,3 +15,11 @@ rtl/lcw_llr_min.sv
 rtl/lcw_llr_comb.sv
 rtl/lcw_llr.sv
 rtl/lcw_pack.sv
+rtl/lcw_chyp_pkg.sv
+rtl/lcw_chyp_delay.sv
+rtl/lcw_chyp_list.sv
+rtl/lcw_chyp_flip.sv
+rtl/lcw_chyp_group.sv
+rtl/lcw_chyp_redetect.sv
+rtl/lcw_chyp_decide.sv
+rtl/lcw_chyp.sv

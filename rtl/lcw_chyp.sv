@@ -1,0 +1,484 @@
+// Counter-hypothesis unit
+//
+// We find the list minimum M and its cancelled observations, then build one
+// flip path per sent bit, which takes the nearest value with that bit flipped,
+// keeps M above it and detects the positions below afresh. The decision is
+// the minimum over the list and the flip paths, and each sent bit gets the
+// metric difference to the best member with the other bit value. Every step
+// runs at a fixed cycle after the tap, and a register holds one RE per slot.
+module lcw_chyp
+  import lcw_pkg::*;
+  import lcw_chyp_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  lcw_desc_t [ CTX_N-1:0] i_ctx,
+    // Only the valid bit and the context tag matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lcw_slot_t              i_tap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lcw_sb_t                i_sb,
+    input  lcw_lane_t [LANE_N-1:0] i_lane,
+    output lcw_sb_t                o_sb,
+    output lcw_soft_t              o_soft
+);
+
+  // The sideband is held up to the last lane_pos pass
+  localparam int unsigned SB_REG_N = CYC_B_OP2 / 3 + 1;
+  localparam int unsigned SB_LAST = 3 * SB_REG_N;
+  localparam int unsigned M_REG_N = (CYC_GROUP + 2 - CYC_LIST_DONE - 1) / 3 + 1;
+
+  typedef struct packed {
+    bits_t sent;
+    logic [POS_N-1:0] active;
+  } ctl_t;
+
+  typedef lcw_sym_t [POS_N-1:0][DIM_N-1:0] syms_t;
+
+  // Sideband register holding an RE in cycle c
+  function automatic int unsigned sb_at(int unsigned c);
+    return (c - 1) / 3;
+  endfunction
+
+  function automatic int unsigned m_at(int unsigned c);
+    return (c - CYC_LIST_DONE - 1) / 3;
+  endfunction
+
+  // Line registers holding the RE at each step
+  localparam int unsigned TOP_SB = sb_at(CYC_TOP_FLIP);
+  localparam int unsigned SB_A1 = sb_at(CYC_A_OP1);
+  localparam int unsigned SB_A2 = sb_at(CYC_A_OP2);
+  localparam int unsigned SB_A3 = sb_at(CYC_A_OP3);
+  localparam int unsigned SB_B1 = sb_at(CYC_B_OP1);
+  localparam int unsigned SB_B2 = sb_at(CYC_B_OP2);
+  localparam int unsigned SB_B3 = sb_at(CYC_B_OP3);
+  localparam int unsigned SB_P0 = sb_at(CYC_P0_DONE);
+  localparam int unsigned M_A1 = m_at(CYC_A_OP1);
+  localparam int unsigned M_B1 = m_at(CYC_B_OP1);
+  localparam int unsigned M_B3 = m_at(CYC_B_OP3);
+  localparam int unsigned M_P0 = m_at(CYC_P0_DONE);
+  localparam int unsigned M_B2 = m_at(CYC_B_OP2);
+  localparam int unsigned M_G2 = m_at(CYC_GROUP + 1);
+  localparam int unsigned M_G1 = m_at(CYC_GROUP + 2);
+
+  // RE position in the unit
+  logic [LAT_CHYP:0] vld;
+  logic [LAT_CHYP:1] vld_r;
+
+  assign vld = {vld_r, i_tap.valid};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vld_r <= '0;
+    end else begin
+      vld_r <= vld[LAT_CHYP-1:0];
+    end
+  end
+
+  // Sent bits and active positions
+  lcw_mode_e mode;
+  logic [1:0] rank_m1;
+  ctl_t ctl;
+
+  assign mode    = i_ctx[i_tap.ctx].mode;
+  assign rank_m1 = i_ctx[i_tap.ctx].rank_m1;
+
+  always_comb begin
+    for (int unsigned k = 0; k < POS_N; k++) begin
+      ctl.active[k] = k <= int'(rank_m1);
+      for (int unsigned b = 0; b < BIT_N; b++) begin
+        ctl.sent[k][b] = i_tap.valid && b < mod_bits(i_sb.mods[k]) &&
+            ((mode == MODE_SU && rank_m1 != 0 && k <= int'(rank_m1)) ||
+             (mode == MODE_MU && k == int'(rank_m1)));
+      end
+    end
+  end
+
+  // Sideband line
+  lcw_sb_t [SB_REG_N-1:0] sb_r;
+  ctl_t [SB_REG_N-1:0] ctl_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned m = 0; m < SB_REG_N; m++) begin
+      if (vld[3*m]) begin
+        sb_r[m]  <= (m == 0) ? i_sb : sb_r[(m==0)?0 : m-1];
+        ctl_r[m] <= (m == 0) ? ctl : ctl_r[(m==0)?0 : m-1];
+      end
+    end
+  end
+
+  // List minimum and per-bit list minima
+  lcw_mod_e [POS_N-1:0] list_mods;
+  lcw_lane_t list_min;
+  bits_t list_min_bits;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] list_key;
+  m_info_t m_info;
+
+  assign list_mods = vld[0] ? i_sb.mods : sb_r[0].mods;
+
+  lcw_chyp_list u_list (
+      .i_clk     (i_clk),
+      .i_lane    (i_lane),
+      .i_mods    (list_mods),
+      .i_first   (vld[2]),
+      .o_min     (list_min),
+      .o_min_bits(list_min_bits),
+      .o_bit_key (list_key)
+  );
+
+  always_comb begin
+    m_info.metric = list_min.metric;
+    m_info.bits   = list_min_bits;
+    for (int unsigned k = 0; k < POS_N; k++) begin
+      for (int unsigned b = 0; b < BIT_N; b++) begin
+        m_info.list_differ[k][b] = list_key[k][b][!list_min_bits[k][b]];
+      end
+    end
+  end
+
+  // M's symbols, one register per slot
+  syms_t [M_REG_N-1:0] m_sym_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned m = 0; m < M_REG_N; m++) begin
+      if (vld[CYC_LIST_DONE+3*m]) begin
+        m_sym_r[m] <= (m == 0) ? list_min.sym : m_sym_r[(m==0)?0 : m-1];
+      end
+    end
+  end
+
+  // M's cancelled observations at positions 2, 1 and 0
+  op_t m_op;
+  lcw_e_t [DIM_N-1:0] m_obs;
+  lcw_sym_t [DIM_N-1:0] m_obs_sym_unused;
+  lcw_met_t m_obs_ped_unused;
+
+  always_comb begin
+    if (vld[CYC_M_OBS]) begin
+      m_op = operands(sb_r[sb_at(CYC_M_OBS)], ctl_r[sb_at(CYC_M_OBS)].active, 2);
+    end else if (vld[CYC_M_OBS+1]) begin
+      m_op = operands(sb_r[sb_at(CYC_M_OBS+1)], ctl_r[sb_at(CYC_M_OBS+1)].active, 1);
+    end else begin
+      m_op = operands(sb_r[sb_at(CYC_M_OBS+2)], ctl_r[sb_at(CYC_M_OBS+2)].active, 0);
+    end
+  end
+
+  lcw_lane_pos u_m_obs (
+      .i_clk   (i_clk),
+      .i_z     (m_op.z),
+      .i_r_diag(m_op.r_diag),
+      .i_r_row (m_op.r_row),
+      .i_sym   (m_sym_r[m_at(CYC_M_OBS)]),
+      .i_mod   (m_op.mod),
+      .o_e     (m_obs),
+      .o_sym   (m_obs_sym_unused),
+      .o_ped   (m_obs_ped_unused)
+  );
+
+  // Flips of position 3, whose observation is z itself
+  lcw_e_t [DIM_N-1:0] top_e;
+  lcw_sym_t [FLIP_N-1:0] top_sym;
+  lcw_met_t [FLIP_N-1:0] top_metric;
+  lcw_met_t top_above;
+  paths_t top_path;
+
+  always_comb begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      top_e[d] = lcw_e_t'(sb_r[TOP_SB].z[3][d]);
+    end
+  end
+
+  lcw_chyp_flip u_flip_top (
+      .i_clk   (i_clk),
+      .i_e     (top_e),
+      .i_r_diag(sb_r[TOP_SB].r_diag[3]),
+      .i_mod   (sb_r[TOP_SB].mods[3]),
+      .i_active(ctl_r[TOP_SB].active[3]),
+      .i_m_sym (m_sym_r[m_at(CYC_TOP_FLIP+1)][3]),
+      .i_first (1'b1),
+      .i_above ('0),
+      .o_sym   (top_sym),
+      .o_metric(top_metric),
+      .o_above (top_above)
+  );
+
+  assign top_path = flip_paths(m_sym_r[M_A1], 3, top_sym, top_metric, ctl_r[SB_A1].sent[3]);
+
+  // Flips of positions 2, 1 and 0 in consecutive cycles
+  lcw_r_t low_r_diag;
+  lcw_mod_e low_mod;
+  logic low_active;
+  lcw_sym_t [DIM_N-1:0] low_m_sym;
+  lcw_met_t low_above_first;
+  lcw_sym_t [FLIP_N-1:0] low_sym;
+  lcw_met_t [FLIP_N-1:0] low_metric;
+  lcw_met_t low_above_unused;
+  paths_t p2_path;
+  paths_t p1_path;
+  paths_t p0_path;
+
+  always_comb begin
+    if (vld[CYC_LOW_FLIP]) begin
+      low_r_diag = sb_r[sb_at(CYC_LOW_FLIP)].r_diag[2];
+      low_mod    = sb_r[sb_at(CYC_LOW_FLIP)].mods[2];
+      low_active = ctl_r[sb_at(CYC_LOW_FLIP)].active[2];
+    end else if (vld[CYC_LOW_FLIP+1]) begin
+      low_r_diag = sb_r[sb_at(CYC_LOW_FLIP+1)].r_diag[1];
+      low_mod    = sb_r[sb_at(CYC_LOW_FLIP+1)].mods[1];
+      low_active = ctl_r[sb_at(CYC_LOW_FLIP+1)].active[1];
+    end else begin
+      low_r_diag = sb_r[sb_at(CYC_LOW_FLIP+2)].r_diag[0];
+      low_mod    = sb_r[sb_at(CYC_LOW_FLIP+2)].mods[0];
+      low_active = ctl_r[sb_at(CYC_LOW_FLIP+2)].active[0];
+    end
+    if (vld[CYC_LOW_FLIP+1]) begin
+      low_m_sym = m_sym_r[m_at(CYC_LOW_FLIP+1)][2];
+    end else if (vld[CYC_LOW_FLIP+2]) begin
+      low_m_sym = m_sym_r[m_at(CYC_LOW_FLIP+2)][1];
+    end else begin
+      low_m_sym = m_sym_r[m_at(CYC_LOW_FLIP+3)][0];
+    end
+  end
+
+  lcw_chyp_delay #(
+      .WIDTH  (MET_W),
+      .SRC_END(CYC_A_OP1),
+      .DST    (CYC_LOW_FLIP + FLIP_LAT - 1)
+  ) u_above (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(top_above),
+      .o_data(low_above_first)
+  );
+
+  lcw_chyp_flip u_flip_low (
+      .i_clk   (i_clk),
+      .i_e     (m_obs),
+      .i_r_diag(low_r_diag),
+      .i_mod   (low_mod),
+      .i_active(low_active),
+      .i_m_sym (low_m_sym),
+      .i_first (vld[CYC_LOW_FLIP+FLIP_LAT-1]),
+      .i_above (low_above_first),
+      .o_sym   (low_sym),
+      .o_metric(low_metric),
+      .o_above (low_above_unused)
+  );
+
+  assign p2_path = flip_paths(m_sym_r[M_B1], 2, low_sym, low_metric, ctl_r[SB_B1].sent[2]);
+  assign p1_path = flip_paths(m_sym_r[M_B3], 1, low_sym, low_metric, ctl_r[SB_B3].sent[1]);
+  assign p0_path = flip_paths(m_sym_r[M_P0], 0, low_sym, low_metric, ctl_r[SB_P0].sent[0]);
+
+  // Re-detection below the flips
+  paths_t path3;
+  paths_t path2;
+  paths_t path1;
+  paths_t path0;
+
+  lcw_chyp_redetect u_redetect (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_vld     (vld),
+      .i_top_path(top_path),
+      .i_op_a1   (operands(sb_r[SB_A1], ctl_r[SB_A1].active, 2)),
+      .i_op_a2   (operands(sb_r[SB_A2], ctl_r[SB_A2].active, 1)),
+      .i_op_a3   (operands(sb_r[SB_A3], ctl_r[SB_A3].active, 0)),
+      .i_p2_path (p2_path),
+      .i_p1_path (p1_path),
+      .i_m_sym   (m_sym_r[M_B2]),
+      .i_op_b1   (operands(sb_r[SB_B1], ctl_r[SB_B1].active, 1)),
+      .i_op_b2   (operands(sb_r[SB_B2], ctl_r[SB_B2].active, 0)),
+      .i_op_b3   (operands(sb_r[SB_B3], ctl_r[SB_B3].active, 0)),
+      .o_path3   (path3),
+      .o_path2   (path2),
+      .o_path1   (path1)
+  );
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(paths_t)),
+      .SRC_END(CYC_P0_DONE),
+      .DST    (CYC_GROUP + 2)
+  ) u_path0 (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(drop_above(p0_path, 0)),
+      .o_data(path0)
+  );
+
+  // Group reductions, positions 3, 2 and 1 sharing one
+  lcw_mod_e [POS_N-1:0] group_mods;
+  bits_t group_m_bits;
+  paths_t group_path;
+  bit_key_t upper_key;
+  best_t upper_best;
+  bit_key_t low_key;
+  best_t low_best;
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(group_mods)),
+      .SRC_END(SB_LAST),
+      .DST    (CYC_GROUP),
+      .WINDOW (3)
+  ) u_group_mods (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(sb_r[SB_REG_N-1].mods),
+      .o_data(group_mods)
+  );
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(bits_t)),
+      .SRC_END(CYC_LIST_DONE),
+      .DST    (CYC_GROUP + 1),
+      .WINDOW (3)
+  ) u_group_m_bits (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(list_min_bits),
+      .o_data(group_m_bits)
+  );
+
+  always_comb begin
+    if (vld[CYC_GROUP]) begin
+      group_path = path3;
+    end else if (vld[CYC_GROUP+1]) begin
+      group_path = restore_above(path2, m_sym_r[M_G2], 2);
+    end else begin
+      group_path = restore_above(path1, m_sym_r[M_G1], 1);
+    end
+  end
+
+  lcw_chyp_group u_group_upper (
+      .i_clk   (i_clk),
+      .i_path  (group_path),
+      .i_mods  (group_mods),
+      .i_m_bits(group_m_bits),
+      .o_key   (upper_key),
+      .o_best  (upper_best)
+  );
+
+  lcw_chyp_group #(
+      .TREE_POS_N(1)
+  ) u_group_low (
+      .i_clk   (i_clk),
+      .i_path  (restore_above(path0, m_sym_r[M_G1], 0)),
+      .i_mods  (group_mods),
+      .i_m_bits(group_m_bits),
+      .o_key   (low_key),
+      .o_best  (low_best)
+  );
+
+  // Decision
+  m_info_t decide_m;
+  bits_t decide_sent;
+  lcw_soft_t decided;
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(m_info_t)),
+      .SRC_END(CYC_LIST_DONE),
+      .DST    (CYC_DECIDE)
+  ) u_decide_m (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(m_info),
+      .o_data(decide_m)
+  );
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(bits_t)),
+      .SRC_END(SB_LAST),
+      .DST    (CYC_DELTA)
+  ) u_decide_sent (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(ctl_r[SB_REG_N-1].sent),
+      .o_data(decide_sent)
+  );
+
+  lcw_chyp_decide u_decide (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_vld       (vld),
+      .i_upper_key (upper_key),
+      .i_upper_best(upper_best),
+      .i_low_key   (low_key),
+      .i_low_best  (low_best),
+      .i_m         (decide_m),
+      .i_sent      (decide_sent),
+      .o_soft      (decided)
+  );
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(lcw_soft_t)),
+      .SRC_END(CYC_SOFT),
+      .DST    (LAT_CHYP),
+      .WINDOW (3)
+  ) u_soft (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(decided),
+      .o_data(o_soft)
+  );
+
+  // Sideband to the LLR unit
+  sb_keep_t keep;
+  sb_keep_t keep_out;
+
+  always_comb begin
+    keep.z      = sb_r[SB_REG_N-1].z[1:0];
+    keep.r_diag = sb_r[SB_REG_N-1].r_diag[1:0];
+    keep.r_off  = sb_r[SB_REG_N-1].r_off[off_index(0, 1)];
+    keep.layer  = sb_r[SB_REG_N-1].layer;
+    keep.mods   = sb_r[SB_REG_N-1].mods;
+    keep.gsh    = sb_r[SB_REG_N-1].gsh;
+    keep.nvi_m  = sb_r[SB_REG_N-1].nvi_m;
+    keep.nvi_e  = sb_r[SB_REG_N-1].nvi_e;
+  end
+
+  lcw_chyp_delay #(
+      .WIDTH  ($bits(sb_keep_t)),
+      .SRC_END(SB_LAST),
+      .DST    (LAT_CHYP),
+      .WINDOW (3)
+  ) u_sb (
+      .i_clk (i_clk),
+      .i_vld (vld),
+      .i_data(keep),
+      .o_data(keep_out)
+  );
+
+  always_comb begin
+    o_sb                        = '0;
+    o_sb.z[1:0]                 = keep_out.z;
+    o_sb.r_diag[1:0]            = keep_out.r_diag;
+    o_sb.r_off[off_index(0, 1)] = keep_out.r_off;
+    o_sb.layer                  = keep_out.layer;
+    o_sb.mods                   = keep_out.mods;
+    o_sb.gsh                    = keep_out.gsh;
+    o_sb.nvi_m                  = keep_out.nvi_m;
+    o_sb.nvi_e                  = keep_out.nvi_e;
+  end
+
+`ifndef SYNTHESIS
+  // REs arrive on the slot grid, which the lane_pos sharing relies on
+  logic [LAT_CHYP:1] off_grid;
+
+  always_comb begin
+    for (int unsigned c = 1; c <= LAT_CHYP; c++) begin
+      off_grid[c] = (c % 3) != 0;
+    end
+  end
+
+  a_slot_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap.valid |-> !(|(vld_r & off_grid)));
+
+  a_list_min_exists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vld[CYC_LIST_DONE] && |ctl_r[sb_at(
+      CYC_LIST_DONE
+  )].sent |-> list_min.valid);
+
+  a_tap_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_tap.valid));
+`endif
+
+endmodule

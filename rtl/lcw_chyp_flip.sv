@@ -1,0 +1,204 @@
+// Flip values and flip-path metrics of one tree position
+//
+// For every label bit of both dimensions we find the PAM value nearest to M's
+// cancelled observation whose bit differs from M's, and the metric of the
+// path down to this position. The distances to all 16 values give a
+// thermometer code, so the nearest allowed value is the highest allowed one
+// below the observation or the lowest allowed one at or above it. One
+// position enters per cycle, with M's values one cycle and the metric above
+// the position five cycles after the observation.
+module lcw_chyp_flip
+  import lcw_pkg::*;
+  import lcw_chyp_pkg::*;
+(
+    input  logic                  i_clk,
+    input  lcw_e_t   [ DIM_N-1:0] i_e,
+    input  lcw_r_t                i_r_diag,
+    input  lcw_mod_e              i_mod,
+    input  logic                  i_active,
+    input  lcw_sym_t [ DIM_N-1:0] i_m_sym,
+    input  logic                  i_first,
+    input  lcw_met_t              i_above,
+    output lcw_sym_t [FLIP_N-1:0] o_sym,
+    output lcw_met_t [FLIP_N-1:0] o_metric,
+    output lcw_met_t              o_above
+);
+
+  localparam int unsigned PED_W = 2 * DIST_SAT_W - PED_SHIFT;
+
+  typedef logic signed [DIST_SAT_W-1:0] dist_t;
+  typedef logic [PED_W-1:0] ped_t;
+
+  function automatic dist_t saturate(diff_t d);
+    if (d > diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
+      return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
+    end else if (d < -diff_t'(2 ** (DIST_SAT_W - 1))) begin
+      return dist_t'(-(2 ** (DIST_SAT_W - 1)));
+    end
+    return dist_t'(d);
+  endfunction
+
+  function automatic ped_t ped_of(dist_t d);
+    logic signed [2*DIST_SAT_W-1:0] square;
+    square = d * d;
+    return ped_t'(square >> PED_SHIFT);
+  endfunction
+
+  // Stage 1: observation minus R times every value
+  diff_t [DIM_N-1:0][LEVEL_N-1:0] diff_r1;
+  logic zero_r1;
+  lcw_mod_e mod_r1;
+  logic active_r1;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned j = 0; j < LEVEL_N; j++) begin
+        diff_r1[d][j] <= diff_t'(i_e[d]) - diff_t'(i_r_diag) * diff_t'(value_of(level_t'(j)));
+      end
+    end
+    zero_r1   <= i_r_diag == '0;
+    mod_r1    <= i_mod;
+    active_r1 <= i_active;
+  end
+
+  // Stage 2: nearest allowed value on either side of the observation
+  logic [DIM_N-1:0][LEVEL_N-1:0] below;
+  logic [LEVEL_N-1:0] grid;
+  label_t [DIM_N-1:0] m_label;
+  level_t [DIM_N-1:0] m_level;
+  logic [FLIP_N-1:0][LEVEL_N-1:0] allowed;
+  logic [FLIP_N-1:0] has_low_nxt;
+  logic [FLIP_N-1:0] has_high_nxt;
+  level_t [FLIP_N-1:0] low_nxt;
+  level_t [FLIP_N-1:0] high_nxt;
+
+  always_comb begin
+    grid = grid_mask(mod_r1);
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      m_level[d] = level_of(i_m_sym[d]);
+      m_label[d] = LABEL_TABLE[mod_r1][m_level[d]];
+      for (int unsigned j = 0; j < LEVEL_N; j++) begin
+        // With R zero every value is equally near, so the lowest allowed one wins
+        below[d][j] = !zero_r1 && diff_r1[d][j] > 0;
+      end
+    end
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      has_low_nxt[f]  = 1'b0;
+      has_high_nxt[f] = 1'b0;
+      low_nxt[f]      = '0;
+      high_nxt[f]     = '0;
+      for (int unsigned j = 0; j < LEVEL_N; j++) begin
+        allowed[f][j] = grid[j] && (LABEL_TABLE[mod_r1][j][f/DIM_N] != m_label[f%DIM_N][f/DIM_N]);
+      end
+      for (int unsigned j = 0; j < LEVEL_N; j++) begin
+        if (allowed[f][j] && below[f%DIM_N][j]) begin
+          has_low_nxt[f] = 1'b1;
+          low_nxt[f]     = level_t'(j);
+        end
+      end
+      for (int unsigned j = LEVEL_N; j > 0; j--) begin
+        if (allowed[f][j-1] && !below[f%DIM_N][j-1]) begin
+          has_high_nxt[f] = 1'b1;
+          high_nxt[f]     = level_t'(j - 1);
+        end
+      end
+    end
+  end
+
+  logic [FLIP_N-1:0] has_low_r2;
+  logic [FLIP_N-1:0] has_high_r2;
+  level_t [FLIP_N-1:0] low_r2;
+  level_t [FLIP_N-1:0] high_r2;
+  diff_t [FLIP_N-1:0] low_diff_r2;
+  diff_t [FLIP_N-1:0] high_diff_r2;
+  diff_t [DIM_N-1:0] m_diff_r2;
+  logic active_r2;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      has_low_r2[f]   <= has_low_nxt[f];
+      has_high_r2[f]  <= has_high_nxt[f];
+      low_r2[f]       <= low_nxt[f];
+      high_r2[f]      <= high_nxt[f];
+      low_diff_r2[f]  <= diff_r1[f%DIM_N][low_nxt[f]];
+      high_diff_r2[f] <= diff_r1[f%DIM_N][high_nxt[f]];
+    end
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      m_diff_r2[d] <= diff_r1[d][m_level[d]];
+    end
+    active_r2 <= active_r1;
+  end
+
+  // Stage 3: pick the nearer side, ties to the lower value
+  logic [FLIP_N-1:0] take_low;
+  diff_t [FLIP_N-1:0] side_sum;
+  level_t [FLIP_N-1:0] level_r3;
+  dist_t [FLIP_N-1:0] dist_r3;
+  dist_t [DIM_N-1:0] m_dist_r3;
+  logic active_r3;
+
+  always_comb begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      side_sum[f] = low_diff_r2[f] + high_diff_r2[f];
+      take_low[f] = has_low_r2[f] && (!has_high_r2[f] || side_sum[f] <= 0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      level_r3[f] <= take_low[f] ? low_r2[f] : high_r2[f];
+      dist_r3[f]  <= take_low[f] ? saturate(low_diff_r2[f]) : saturate(high_diff_r2[f]);
+    end
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      m_dist_r3[d] <= saturate(m_diff_r2[d]);
+    end
+    active_r3 <= active_r2;
+  end
+
+  // Stage 4: squares
+  ped_t [FLIP_N-1:0] ped_r4;
+  ped_t [DIM_N-1:0] m_ped_r4;
+  level_t [FLIP_N-1:0] level_r4;
+  logic active_r4;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      ped_r4[f] <= ped_of(dist_r3[f]);
+    end
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      m_ped_r4[d] <= ped_of(m_dist_r3[d]);
+    end
+    level_r4  <= level_r3;
+    active_r4 <= active_r3;
+  end
+
+  // Stage 5: this position's PED of each flip path, and M's
+  lcw_met_t [FLIP_N-1:0] part_r5;
+  lcw_met_t m_ped_sum_r5;
+  level_t [FLIP_N-1:0] level_r5;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      part_r5[f] <= lcw_met_t'(ped_r4[f]) + lcw_met_t'(m_ped_r4[1-f%DIM_N]);
+    end
+    m_ped_sum_r5 <= active_r4 ? lcw_met_t'(m_ped_r4[0]) + lcw_met_t'(m_ped_r4[1]) : '0;
+    level_r5 <= level_r4;
+  end
+
+  // Stage 6: add the metric above the position
+  lcw_met_t above_cur;
+  lcw_met_t above_r;
+
+  assign above_cur = i_first ? i_above : above_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      o_metric[f] <= sat_add(part_r5[f], above_cur);
+      o_sym[f]    <= value_of(level_r5[f]);
+    end
+    above_r <= sat_add(above_cur, m_ped_sum_r5);
+  end
+
+  assign o_above = above_r;
+
+endmodule

@@ -1,0 +1,251 @@
+// Re-detection of the positions below every flip
+//
+// Two banks of eight lane_pos pipelines are shared over the three cycles of a
+// slot. Bank A takes the flips of position 3 through positions 2, 1 and 0.
+// Bank B takes the flips of position 2 through positions 1 and 0, and those
+// of position 1 through position 0. A lane_pos result comes back eight cycles
+// after its operands, which is two cycles on in the slot, so the passes of one
+// RE on one pipeline never meet those of the REs around it. Bank B returns
+// its paths without M's symbols above the flip, which M's line restores.
+module lcw_chyp_redetect
+  import lcw_pkg::*;
+  import lcw_chyp_pkg::*;
+(
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic      [LAT_CHYP:0]            i_vld,
+    input  lcw_lane_t [FLIP_N-1:0]            i_top_path,
+    input  op_t                               i_op_a1,
+    input  op_t                               i_op_a2,
+    input  op_t                               i_op_a3,
+    input  lcw_lane_t [FLIP_N-1:0]            i_p2_path,
+    input  lcw_lane_t [FLIP_N-1:0]            i_p1_path,
+    input  lcw_sym_t  [ POS_N-1:0][DIM_N-1:0] i_m_sym,
+    input  op_t                               i_op_b1,
+    input  op_t                               i_op_b2,
+    input  op_t                               i_op_b3,
+    output lcw_lane_t [FLIP_N-1:0]            o_path3,
+    output lcw_lane_t [FLIP_N-1:0]            o_path2,
+    output lcw_lane_t [FLIP_N-1:0]            o_path1
+);
+
+  localparam int unsigned PATHS_W = $bits(lcw_lane_t) * FLIP_N;
+
+  function automatic paths_t extend(paths_t paths, int unsigned k,
+                                    lcw_sym_t [FLIP_N-1:0][DIM_N-1:0] sym,
+                                    lcw_met_t [FLIP_N-1:0] ped);
+    paths_t result;
+    result = paths;
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
+      result[f].sym[k] = sym[f];
+      result[f].metric = sat_add(paths[f].metric, ped[f]);
+    end
+    return result;
+  endfunction
+
+  // Bank A
+  op_t a_op;
+  paths_t a_in;
+  paths_t a_path0_d;
+  paths_t a_path1;
+  paths_t a_path1_d;
+  paths_t a_path2;
+  paths_t a_path2_d;
+  paths_t a_path3;
+  lcw_sym_t [FLIP_N-1:0][DIM_N-1:0] a_sym;
+  lcw_met_t [FLIP_N-1:0] a_ped;
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_A_OP1),
+      .DST    (CYC_A_OP2)
+  ) u_a_path0 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(i_top_path),
+      .o_data(a_path0_d)
+  );
+
+  assign a_path1 = extend(a_path0_d, 2, a_sym, a_ped);
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_A_OP2),
+      .DST    (CYC_A_OP3)
+  ) u_a_path1 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(a_path1),
+      .o_data(a_path1_d)
+  );
+
+  assign a_path2 = extend(a_path1_d, 1, a_sym, a_ped);
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_A_OP3),
+      .DST    (CYC_A_DONE)
+  ) u_a_path2 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(a_path2),
+      .o_data(a_path2_d)
+  );
+
+  assign a_path3 = extend(a_path2_d, 0, a_sym, a_ped);
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_A_DONE),
+      .DST    (CYC_A_DONE + 1)
+  ) u_a_path3 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(a_path3),
+      .o_data(o_path3)
+  );
+
+  // Bank A operands by pass
+  always_comb begin
+    if (i_vld[CYC_A_OP1]) begin
+      a_op = i_op_a1;
+      a_in = i_top_path;
+    end else if (i_vld[CYC_A_OP2]) begin
+      a_op = i_op_a2;
+      a_in = a_path1;
+    end else begin
+      a_op = i_op_a3;
+      a_in = a_path2;
+    end
+  end
+
+  // Bank B
+  op_t b_op;
+  paths_t b_in;
+  paths_t b_p2_path0_d;
+  paths_t b_p2_path1;
+  paths_t b_p2_path1_d;
+  paths_t b_p2_path2;
+  paths_t b_p1_path0_d;
+  paths_t b_p1_path1;
+  lcw_sym_t [FLIP_N-1:0][DIM_N-1:0] b_sym;
+  lcw_met_t [FLIP_N-1:0] b_ped;
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_B_OP1),
+      .DST    (CYC_B_OP2)
+  ) u_b_p2_path0 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(drop_above(i_p2_path, 2)),
+      .o_data(b_p2_path0_d)
+  );
+
+  assign b_p2_path1 = extend(restore_above(b_p2_path0_d, i_m_sym, 2), 1, b_sym, b_ped);
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_B_OP2),
+      .DST    (CYC_P2_DONE)
+  ) u_b_p2_path1 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(drop_above(b_p2_path1, 2)),
+      .o_data(b_p2_path1_d)
+  );
+
+  assign b_p2_path2 = extend(b_p2_path1_d, 0, b_sym, b_ped);
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_P2_DONE),
+      .DST    (CYC_GROUP + 1)
+  ) u_b_p2_path2 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(b_p2_path2),
+      .o_data(o_path2)
+  );
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_B_OP3),
+      .DST    (CYC_P1_DONE)
+  ) u_b_p1_path0 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(drop_above(i_p1_path, 1)),
+      .o_data(b_p1_path0_d)
+  );
+
+  assign b_p1_path1 = extend(b_p1_path0_d, 0, b_sym, b_ped);
+
+  lcw_chyp_delay #(
+      .WIDTH  (PATHS_W),
+      .SRC_END(CYC_P1_DONE),
+      .DST    (CYC_GROUP + 2)
+  ) u_b_p1_path1 (
+      .i_clk (i_clk),
+      .i_vld (i_vld),
+      .i_data(b_p1_path1),
+      .o_data(o_path1)
+  );
+
+  // Bank B operands by pass
+  always_comb begin
+    if (i_vld[CYC_B_OP1]) begin
+      b_op = i_op_b1;
+      b_in = i_p2_path;
+    end else if (i_vld[CYC_B_OP3]) begin
+      b_op = i_op_b3;
+      b_in = i_p1_path;
+    end else begin
+      b_op = i_op_b2;
+      b_in = b_p2_path1;
+    end
+  end
+
+  // Lane pipelines
+  for (genvar f = 0; f < FLIP_N; f++) begin : g_lane
+    lcw_e_t [DIM_N-1:0] a_e_unused;
+    lcw_e_t [DIM_N-1:0] b_e_unused;
+
+    lcw_lane_pos u_a (
+        .i_clk   (i_clk),
+        .i_z     (a_op.z),
+        .i_r_diag(a_op.r_diag),
+        .i_r_row (a_op.r_row),
+        .i_sym   (a_in[f].sym),
+        .i_mod   (a_op.mod),
+        .o_e     (a_e_unused),
+        .o_sym   (a_sym[f]),
+        .o_ped   (a_ped[f])
+    );
+
+    lcw_lane_pos u_b (
+        .i_clk   (i_clk),
+        .i_z     (b_op.z),
+        .i_r_diag(b_op.r_diag),
+        .i_r_row (b_op.r_row),
+        .i_sym   (b_in[f].sym),
+        .i_mod   (b_op.mod),
+        .o_e     (b_e_unused),
+        .o_sym   (b_sym[f]),
+        .o_ped   (b_ped[f])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // One pass per pipeline and cycle
+  a_bank_a_pass_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_vld[CYC_A_OP1], i_vld[CYC_A_OP2], i_vld[CYC_A_OP3]}
+  ));
+  a_bank_b_pass_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_vld[CYC_B_OP1], i_vld[CYC_B_OP2], i_vld[CYC_B_OP3]}
+  ));
+`endif
+
+endmodule
