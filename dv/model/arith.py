@@ -1,0 +1,205 @@
+"""Arithmetic used by the detection stages.
+
+Every rounding point of the datapath goes through one of these methods, tagged
+with the quantity it produces, so the fixed-point arithmetic of the
+specification can replace the floating-point one without touching the stages.
+Complex values are pairs on the last axis (real, imaginary).
+"""
+
+import numpy as np
+
+
+class FloatArith:
+    dtype = np.float64
+    metric_max = np.inf
+
+    def load(self, tag, x):
+        return np.asarray(x, dtype=self.dtype)
+
+    def mul(self, tag, a, b):
+        return a * b
+
+    def add(self, tag, a, b):
+        return a + b
+
+    def sub(self, tag, a, b):
+        return a - b
+
+    def square(self, tag, a):
+        return a * a
+
+    def sum(self, tag, a, axis):
+        return np.sum(a, axis=axis)
+
+    def inv_sqrt(self, tag, x):
+        out = np.zeros_like(x)
+        positive = x > 0
+        out[positive] = 1.0 / np.sqrt(x[positive])
+        return out
+
+    def pam_mul(self, tag, r, s):
+        # PAM levels are odd integers, so this product is exact in hardware
+        return r * s
+
+    def llr(self, tag, diff, inv_n0):
+        return diff * inv_n0
+
+    # complex pairs
+
+    def cmul(self, tag, a, b):
+        re = self.sub(tag, self.mul(tag, a[..., 0], b[..., 0]),
+                      self.mul(tag, a[..., 1], b[..., 1]))
+        im = self.add(tag, self.mul(tag, a[..., 0], b[..., 1]),
+                      self.mul(tag, a[..., 1], b[..., 0]))
+        return np.stack([re, im], axis=-1)
+
+    def cmul_conj(self, tag, a, b):
+        """conj(a) * b."""
+        re = self.add(tag, self.mul(tag, a[..., 0], b[..., 0]),
+                      self.mul(tag, a[..., 1], b[..., 1]))
+        im = self.sub(tag, self.mul(tag, a[..., 0], b[..., 1]),
+                      self.mul(tag, a[..., 1], b[..., 0]))
+        return np.stack([re, im], axis=-1)
+
+    def cpam_mul(self, tag, r, s):
+        """Complex coefficient r times an odd-integer symbol pair s."""
+        re = self.sub(tag, self.pam_mul(tag, r[..., 0], s[..., 0]),
+                      self.pam_mul(tag, r[..., 1], s[..., 1]))
+        im = self.add(tag, self.pam_mul(tag, r[..., 0], s[..., 1]),
+                      self.pam_mul(tag, r[..., 1], s[..., 0]))
+        return np.stack([re, im], axis=-1)
+
+    def norm2(self, tag, v, axis):
+        """Sum of |v|^2 over the given axis of a pair array."""
+        return self.sum(tag, self.add(tag, self.square(tag, v[..., 0]),
+                                      self.square(tag, v[..., 1])), axis)
+
+
+FLOAT = FloatArith()
+
+
+# Arithmetic of the specification's datapath (doc/detection.rst), in two forms.
+# Stages written against these methods run bit-exact on int64 arrays with
+# FixedArith and as the same algorithm without rounding or saturation with
+# RealArith.
+
+MET_MAX = (1 << 26) - 1
+PED_SHIFT = 6
+DIST_SAT_BITS = 16
+
+
+def _seed_table():
+    # round half up of 2^14 / sqrt((i + 0.5) / 64) = 2^17 / sqrt(i + 0.5)
+    table = np.zeros(64, dtype=np.int64)
+    for i in range(16, 64):
+        value = (1 << 17) / np.sqrt(i + 0.5)
+        table[i] = int(np.floor(value + 0.5))
+    return table
+
+
+SEED = _seed_table()
+
+
+def msb(x):
+    """floor(log2(x)) for x > 0, exact for integers below 2^53; 0 elsewhere."""
+    x = np.asarray(x)
+    _, exponent = np.frexp(np.where(x > 0, x, 1).astype(np.float64))
+    return np.where(x > 0, exponent - 1, 0).astype(np.int64)
+
+
+class FixedArith:
+    exact = True
+    dtype = np.int64
+    metric_max = MET_MAX
+
+    def zeros(self, shape):
+        return np.zeros(shape, dtype=np.int64)
+
+    def rnd(self, x, s):
+        s = np.asarray(s, dtype=np.int64)
+        half = np.where(s > 0, np.left_shift(1, np.maximum(s - 1, 0)), 0)
+        return (x + half) >> s
+
+    def shr(self, x, s):
+        return x >> s
+
+    def sat(self, x, bits):
+        return np.clip(x, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+    def isqrt(self, n):
+        """Y (14 fraction bits) and exponent e of the inverse square root, n >= 0."""
+        n = np.asarray(n, dtype=np.int64)
+        e = np.where(n > 0, msb(n) // 2, 0)
+        shift = 28 - 2 * e
+        big = np.where(shift >= 0, n << np.maximum(shift, 0), n >> np.maximum(-shift, 0))
+        index = np.clip(big >> 24, 16, 63)
+        y = SEED[index]
+        upper = big >> 14
+        for _ in range(2):
+            p = (y * y) >> 14
+            w = (p * upper) >> 16
+            t = np.maximum(0, 49152 - w)
+            y = (y * t) >> 15
+        return np.where(n > 0, y, 0), e
+
+    def ped(self, d):
+        d = self.sat(d, DIST_SAT_BITS)
+        return (d * d) >> PED_SHIFT
+
+    def madd(self, a, b):
+        return np.minimum(a + b, MET_MAX)
+
+    def gain(self, nvi_m, scale):
+        return np.minimum(65535, self.rnd(np.asarray(nvi_m, dtype=np.int64) * scale, 16))
+
+    def llr_magnitude(self, delta, gain, t, clip):
+        """min(clip, max(1, v)) with v = rnd(delta G, T), or delta G 2^-T for T <= 0."""
+        prod = np.asarray(delta, dtype=np.int64) * gain
+        t = np.broadcast_to(np.asarray(t, dtype=np.int64), prod.shape)
+        down = self.rnd(prod, np.maximum(t, 0))
+        # anything at 2^7 or above clips, so the left shift is bounded first
+        up = np.where(prod >= (1 << 7), 1 << 7, prod << np.clip(-t, 0, 40))
+        v = np.where(t >= 1, down, up)
+        return np.minimum(clip, np.maximum(1, v))
+
+
+class RealArith:
+    exact = False
+    dtype = np.float64
+    metric_max = np.inf
+
+    def zeros(self, shape):
+        return np.zeros(shape, dtype=np.float64)
+
+    def rnd(self, x, s):
+        return x / np.power(2.0, s)
+
+    def shr(self, x, s):
+        return x / np.power(2.0, s)
+
+    def sat(self, x, bits):
+        return x
+
+    def isqrt(self, n):
+        n = np.asarray(n, dtype=np.float64)
+        e = np.where(n > 0, msb(np.floor(n)) // 2, 0)
+        y = np.zeros_like(n)
+        positive = n > 0
+        y[positive] = np.power(2.0, 15 + e[positive]) / np.sqrt(n[positive])
+        return y, e
+
+    def ped(self, d):
+        return d * d / (1 << PED_SHIFT)
+
+    def madd(self, a, b):
+        return a + b
+
+    def gain(self, nvi_m, scale):
+        return np.minimum(65535.0, np.asarray(nvi_m, dtype=np.float64) * scale / 65536.0)
+
+    def llr_magnitude(self, delta, gain, t, clip):
+        return np.minimum(clip, delta * gain * np.power(2.0, -np.asarray(t, dtype=np.float64)))
+
+
+FIXED = FixedArith()
+REAL = RealArith()

@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+"""Self-checks of the floating-point model against py3gpp and exhaustive search."""
+
+import sys
+
+import numpy as np
+
+import constellation as cst
+import detector as det
+import maxlog_ml
+import stimulus as st
+
+FULL_L = {2: [2, 2], 4: [4, 4, 4, 4]}
+PARTIAL_L = {
+    2: [2, 2],
+    4: [4, 4, 4, 4],
+    6: [5, 5, 3, 3, 2, 2, 0, 0],
+    8: [5, 4, 4, 3, 3, 2, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0],
+}
+CHECKS = []
+
+
+def check(func):
+    CHECKS.append(func)
+    return func
+
+
+def random_case(seed, count, antennas, mods, snr_db):
+    rng = np.random.default_rng(seed)
+    batch = st.rayleigh_batch(rng, count, antennas, mods)
+    n0 = np.full(count, 10.0 ** (-snr_db / 10.0))
+    return batch, n0, batch.received(n0[0])
+
+
+@check
+def labels_match_nr_mapper():
+    """Model grids and labels give exactly the py3gpp points."""
+    for q in cst.BITS_PER_SYMBOL:
+        const = st.nr_constellation(q)
+        nb = cst.dim_bits(q)
+        grid = const.points * np.sqrt(cst.ENERGY[q])
+        re = np.rint(grid.real).astype(np.int64)
+        im = np.rint(grid.imag).astype(np.int64)
+        assert np.allclose(grid, re + 1j * im, atol=1e-9)
+        bits = cst.symbol_bits(re, im, nb)
+        assert np.array_equal(bits[:, :q], const.labels)
+        assert not bits[:, q:].any()
+
+
+@check
+def qr_reconstructs_channel():
+    for ordering in (det.SORTED, det.WEAK_TOP):
+        batch, _, _ = random_case(2, 400, 4, [4, 4, 4, 4], 10)
+        h = st.pairs(batch.h)
+        perm, q_mat, r_mat = det.order_and_qr(h, ordering, det.FLOAT)
+        qc = q_mat[..., 0] + 1j * q_mat[..., 1]
+        rc = r_mat[..., 0] + 1j * r_mat[..., 1]
+        hp = np.take_along_axis(batch.h, perm[:, None, :], axis=2)
+        assert np.allclose(qc @ rc, hp)
+        assert np.allclose(np.swapaxes(qc.conj(), 1, 2) @ qc, np.eye(4))
+        assert np.allclose(np.tril(rc, -1), 0)
+        assert (np.diagonal(rc, axis1=1, axis2=2).real >= 0).all()
+        assert np.allclose(np.diagonal(rc, axis1=1, axis2=2).imag, 0)
+        if ordering == det.WEAK_TOP:
+            weakest = np.argmin(np.sum(np.abs(batch.h) ** 2, axis=1), axis=1)
+            assert np.array_equal(perm[:, -1], weakest)
+
+
+@check
+def sorted_qr_takes_smallest_projection():
+    batch, _, _ = random_case(3, 200, 4, [4, 4, 4, 4], 10)
+    perm, _, r_mat = det.order_and_qr(st.pairs(batch.h), det.SORTED, det.FLOAT)
+    for b in range(len(perm)):
+        hp = batch.h[b][:, perm[b]]
+        for i in range(3):
+            # every later column's projection is at least the chosen one's
+            basis, _ = np.linalg.qr(hp[:, :i]) if i else (np.zeros((4, 0)), None)
+            rest = hp[:, i:] - basis @ (basis.conj().T @ hp[:, i:])
+            norms = np.sum(np.abs(rest) ** 2, axis=0)
+            assert norms[0] <= norms.min() + 1e-9
+
+
+@check
+def zero_channel_keeps_layer_order():
+    h = np.zeros((1, 4, 4, 2))
+    for ordering in (det.SORTED, det.WEAK_TOP):
+        perm, _, r_mat = det.order_and_qr(h, ordering, det.FLOAT)
+        assert np.array_equal(perm[0], [1, 2, 3, 0] if ordering == det.WEAK_TOP else [0, 1, 2, 3])
+        assert not r_mat.any()
+
+
+@check
+def auto_ordering_rule():
+    assert det.full_expansion(PARTIAL_L, [2, 4, 4])
+    assert not det.full_expansion(PARTIAL_L, [4, 6])
+    assert not det.full_expansion(PARTIAL_L, [8, 8])
+
+
+@check
+def rank2_full_expansion_is_ml():
+    """Full top expansion on two layers finds the ML vector and exact top-layer LLRs."""
+    for mods, snr in (([2, 2], 6), ([4, 4], 14), ([2, 4], 10)):
+        batch, n0, y = random_case(4, 1000, 2, mods, snr)
+        result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, FULL_L)
+        llr, bits = maxlog_ml.maxlog_llr(batch.h, y, n0, [st.nr_constellation(q) for q in mods])
+        valid = result.bit_valid
+        assert np.array_equal(result.bits[:, valid], bits[:, valid])
+        rows = np.arange(len(y))
+        top = result.perm[:, -1]
+        top_valid = valid[top]
+        assert np.allclose(result.llr[rows, top][top_valid], llr[rows, top][top_valid])
+
+
+@check
+def rank1_is_exact_maxlog():
+    for q, snr in ((2, 0), (4, 6), (6, 12), (8, 18)):
+        batch, n0, y = random_case(8, 500, 4, [q], snr)
+        result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, [q], PARTIAL_L)
+        llr, bits = maxlog_ml.maxlog_llr(batch.h, y, n0, [st.nr_constellation(q)])
+        assert np.allclose(result.llr[:, 0, :q], llr[:, 0, :q])
+        assert np.array_equal(result.bits[:, 0, :q], bits[:, 0, :q])
+
+
+@check
+def wanted_layer_goes_on_top():
+    batch, n0, y = random_case(9, 200, 4, [6, 6, 6, 6], 20)
+    for wanted in range(4):
+        result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, [6, 6, 6, 6],
+                            PARTIAL_L, det.SORTED, top_layer=wanted)
+        assert (result.perm[:, -1] == wanted).all()
+
+
+@check
+def decision_is_set_minimum_and_signs_agree():
+    for antennas, mods, lmap, snr in ((4, [4, 4, 4, 4], FULL_L, 12),
+                                      (2, [8, 8], PARTIAL_L, 28),
+                                      (4, [6, 6, 6, 6], PARTIAL_L, 20),
+                                      (4, [2, 4, 6, 8], PARTIAL_L, 22)):
+        batch, n0, y = random_case(5, 500, antennas, mods, snr)
+        result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, lmap)
+        valid = result.bit_valid
+        llr = result.llr[:, valid]
+        assert np.isfinite(llr).all()
+        assert ((llr < 0) == result.bits[:, valid].astype(bool))[llr != 0].all()
+        hyps = result.hyps
+        metric = np.where(hyps.valid, hyps.metric, np.inf)
+        best = np.argmin(metric, axis=1)
+        assert (metric.min(axis=1) == metric[np.arange(len(y)), best]).all()
+
+
+@check
+def metrics_are_euclidean_distances():
+    """Every valid hypothesis metric equals ||z - R s||^2 of its own symbols."""
+    batch, n0, y = random_case(6, 300, 4, [4, 6, 6, 8], 20)
+    mods = [4, 6, 6, 8]
+    result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, PARTIAL_L)
+    hyps = result.hyps
+    rc = result.r_mat[..., 0] + 1j * result.r_mat[..., 1]
+    zc = result.z[..., 0] + 1j * result.z[..., 1]
+    sc = hyps.sym[..., 0] + 1j * hyps.sym[..., 1]
+    err = zc[:, None, :] - np.einsum("bij,bkj->bki", rc, sc)
+    direct = np.sum(np.abs(err) ** 2, axis=-1)
+    assert np.allclose(direct[hyps.valid], hyps.metric[hyps.valid])
+
+
+@check
+def flip_path_beats_list_minimum():
+    """Rank 3 16-QAM: re-detection below a flipped symbol beats the list minimum."""
+    mods = np.array([4, 4, 4])
+    rc = np.array([[1, 3, 0], [0, 1, 0], [0, 0, 1]], dtype=complex)
+    zc = np.array([4 + 3.5j, -0.1 + 1j, 1 + 1j])
+    r_mat = st.pairs(rc)[None]
+    z = st.pairs(zc)[None]
+    nb_pos = (mods // 2)[None]
+    maps = det.SlotMaps({4: [4, 4, 4, 4]})
+    paths = det.top_stage(z, r_mat, nb_pos, maps, det.FLOAT)
+    det.lower_stages(paths, z, r_mat, nb_pos, 1, det.FLOAT)
+    best = det.best_path(paths, det.FLOAT)[0]
+    assert np.isclose(paths.metric[0, best], 0.81 + 16 + 0.25)
+    hyps = det.counter_hypotheses(paths, z, r_mat, nb_pos, det.FLOAT)
+    llr, bits = det.llr_stage(hyps, nb_pos, np.arange(3)[None], np.ones(1), det.FLOAT)
+    # decision takes +1 on position 1 and (1, 1) below, first label bit of layer 1 is 0
+    assert np.isclose(hyps.metric[hyps.valid].min(), 1.21 + 0.25)
+    assert bits[0, 1, 0] == 0
+    assert np.isclose(llr[0, 1, 0], 17.06 - 1.46)
+    assert np.array_equal(bits[0, 0, :4], cst.symbol_bits(np.array(1), np.array(1), 2)[:4])
+
+
+@check
+def every_bit_has_a_counter_hypothesis():
+    batch, n0, y = random_case(7, 300, 4, [8, 8, 8, 8], 40)
+    mods = [8, 8, 8, 8]
+    result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, PARTIAL_L)
+    assert np.isfinite(result.llr).all()
+
+
+def main():
+    passed = failed = 0
+    for func in CHECKS:
+        try:
+            func()
+            passed += 1
+            print(f"pass {func.__name__}")
+        except AssertionError as exc:
+            failed += 1
+            print(f"FAIL {func.__name__} {exc}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,586 @@
+"""Detection datapath of doc/detection.rst, stage by stage, on batches of REs.
+
+Every stage takes an arithmetic object from arith.py: FIXED gives the block's
+bit-exact integers, REAL the same algorithm without rounding or saturation.
+Arrays carry the batch on axis 0 and complex parts (real, imaginary) on the
+last axis. Channels are indexed [layer][antenna] as in lcw_grp_t.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import constellation as cst
+
+SU, MU, SFBC = 0, 1, 2
+QPSK, QAM16, QAM64, QAM256 = 0, 1, 2, 3
+POS_N = 4
+ANT_N = 4
+SLOT_N = 24
+BIT_N = 8
+Z_BITS = 20
+Q_BITS = 16
+R_BITS = 16
+CSCALE = (46341, 20724, 10112, 5026)
+OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+OFF_INDEX = {pair: index for index, pair in enumerate(OFF_PAIRS)}
+
+DEFAULT_L = {
+    QPSK: (2, 2),
+    QAM16: (4, 4, 4, 4),
+    QAM64: (5, 5, 3, 3, 2, 2, 0, 0),
+    QAM256: (6, 5, 4, 3, 3, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+}
+
+
+def dim_bits(mod):
+    return np.asarray(mod) + 1
+
+
+def qm(mod):
+    return 2 * (np.asarray(mod) + 1)
+
+
+@dataclass
+class Job:
+    mode: int = SU
+    rank: int = 1
+    mods: tuple = (QPSK, QPSK, QPSK, QPSK)
+    ant2: bool = False
+    wanted: int = 0
+    tag: int = 0
+    re_count: int = 1
+    group_size: int = 1
+    llr_scale: int = 0x100
+    llr_clip: int = 127
+    lvec: dict = field(default_factory=lambda: dict(DEFAULT_L))
+
+    @property
+    def layers(self):
+        """Columns the QR works on."""
+        return 2 if self.mode == SFBC else self.rank
+
+    def group_count(self):
+        return -(-self.re_count // self.group_size)
+
+    def layer_mod(self, layer):
+        return self.mods[0] if self.mode == SFBC else self.mods[layer]
+
+    def full_expansion(self):
+        return self.mode == SU and all(
+            sum(self.lvec[self.mods[l]]) == (2 << self.mods[l]) ** 2 for l in range(self.rank))
+
+    def llr_count(self):
+        if self.mode == MU:
+            return int(qm(self.mods[self.wanted]))
+        if self.mode == SFBC:
+            return int(qm(self.mods[0]))
+        return int(sum(qm(self.mods[l]) for l in range(self.rank)))
+
+
+@dataclass
+class Record:
+    q: np.ndarray       # (B, position, antenna, 2)
+    r_diag: np.ndarray  # (B, position)
+    r_off: np.ndarray   # (B, 6, 2), OFF_PAIRS order
+    layer: np.ndarray   # (B, position)
+    mods: np.ndarray    # (B, position)
+    gsh: np.ndarray     # (B,)
+    nvi_m: np.ndarray   # (B,)
+    nvi_e: np.ndarray   # (B,)
+
+
+@dataclass
+class Sideband:
+    z: np.ndarray       # (B, position, 2)
+    r_diag: np.ndarray
+    r_off: np.ndarray
+    layer: np.ndarray
+    mods: np.ndarray
+    gsh: np.ndarray
+    nvi_m: np.ndarray
+    nvi_e: np.ndarray
+
+    def take(self, index):
+        return Sideband(*(getattr(self, f)[index] for f in self.__dataclass_fields__))
+
+
+# channel scaling and QR
+
+
+def scale_channel(job, h, arith):
+    """A = rnd(H C, g) over the active columns and the group shift g."""
+    h = np.array(h, dtype=arith.dtype)
+    if job.ant2:
+        h[:, :, 2:] = 0
+    scale = np.array([CSCALE[job.layer_mod(l)] if l < job.layers else 0
+                      for l in range(POS_N)], dtype=arith.dtype)
+    scaled = h * scale[None, :, None, None]
+    largest = np.max(np.abs(scaled).reshape(len(h), -1), axis=1)
+    g = np.where(largest > 0, np.clip(_msb_any(largest) - 10, 1, 20), 1)
+    return arith.rnd(scaled, g[:, None, None, None]), g
+
+
+def _msb_any(x):
+    _, exponent = np.frexp(np.where(x > 0, np.floor(x), 1).astype(np.float64))
+    return (exponent - 1).astype(np.int64)
+
+
+def _norms(arith, cols):
+    return np.sum(cols[..., 0] * cols[..., 0] + cols[..., 1] * cols[..., 1], axis=2)
+
+
+def _mgs(arith, cols, count, sort, reserved=None):
+    """Modified Gram-Schmidt over columns 0 ... count-1 of cols (B, column, antenna, 2).
+
+    Returns the column placed at each step, Q (B, step, antenna, 2), R(k,k) and
+    the projections of every column at every step (B, step, column, 2).
+    """
+    batch = cols.shape[0]
+    rows = np.arange(batch)
+    cols = cols.copy()
+    index = np.arange(POS_N)[None, :]
+    active = np.broadcast_to(index < count, (batch, POS_N))
+    placed = np.zeros((batch, POS_N), dtype=bool)
+    order = np.zeros((batch, POS_N), dtype=np.int64)
+    q = arith.zeros((batch, POS_N, ANT_N, 2))
+    diag = arith.zeros((batch, POS_N))
+    coef = arith.zeros((batch, POS_N, POS_N, 2))
+
+    for k in range(count):
+        norms = _norms(arith, cols).astype(np.float64)
+        if not sort:
+            chosen = np.full(batch, k)
+        elif reserved is not None and k == count - 1:
+            chosen = reserved
+        else:
+            candidate = active & ~placed
+            if reserved is not None:
+                candidate &= index != reserved[:, None]
+            chosen = np.argmin(np.where(candidate, norms, np.inf), axis=1)
+
+        v = cols[rows, chosen]
+        n = _norms(arith, v[:, None])[:, 0]
+        y, e = arith.isqrt(n)
+        qk = arith.sat(arith.rnd(v * y[:, None, None], e[:, None, None]), Q_BITS)
+
+        # projections of every column, conj(q) w summed over antennas
+        qr_, qi = qk[:, None, :, 0], qk[:, None, :, 1]
+        wr, wi = cols[..., 0], cols[..., 1]
+        rho = np.stack([np.sum(qr_ * wr + qi * wi, axis=2),
+                        np.sum(qr_ * wi - qi * wr, axis=2)], axis=-1)
+        c = arith.sat(arith.rnd(rho, 15), R_BITS)
+        diag[:, k] = c[rows, chosen, 0]
+        coef[:, k] = c
+
+        # update the columns still to be placed
+        update = active & ~placed & (index != chosen[:, None])
+        cr, ci = c[:, :, None, 0], c[:, :, None, 1]
+        prod = np.stack([qr_ * cr - qi * ci, qr_ * ci + qi * cr], axis=-1)
+        new = arith.sat(cols - arith.rnd(prod, 15), Q_BITS)
+        cols = np.where(update[:, :, None, None], new, cols)
+
+        placed[rows, chosen] = True
+        order[:, k] = chosen
+        q[:, k] = qk
+    return order, q, diag, coef
+
+
+def factorize(job, h, nvi_m, nvi_e, arith):
+    """Factorization record of each channel group, h (B, layer, antenna, 2)."""
+    batch = h.shape[0]
+    rows = np.arange(batch)
+    a, g = scale_channel(job, h, arith)
+    r_off = arith.zeros((batch, len(OFF_PAIRS), 2))
+    layer = np.tile(np.arange(POS_N), (batch, 1))
+    mods = np.tile(np.array(job.mods), (batch, 1))
+
+    if job.mode == SFBC:
+        order, q, diag, coef = _mgs(arith, a, 2, sort=False)
+        swapped = a[:, [1, 0, 2, 3]]
+        _, q_odd, diag_odd, coef_odd = _mgs(arith, swapped, 2, sort=False)
+        q[:, 2:] = q_odd[:, :2]
+        diag[:, 2:] = diag_odd[:, :2]
+        r_off[:, OFF_INDEX[(0, 1)]] = coef[:, 0, 1]
+        r_off[:, OFF_INDEX[(2, 3)]] = coef_odd[:, 0, 1]
+        layer[:] = (0, 1, 1, 0)
+        mods[:] = job.mods[0]
+    else:
+        rank = job.rank
+        reserved = None
+        sort = rank > 1
+        if job.mode == MU:
+            reserved = np.full(batch, job.wanted)
+        elif job.full_expansion() and rank > 1:
+            norms = _norms(arith, a).astype(np.float64)
+            active = np.arange(POS_N)[None, :] < rank
+            reserved = np.argmin(np.where(active, norms, np.inf), axis=1)
+        order, q, diag, coef = _mgs(arith, a, rank, sort, reserved)
+        layer[:, :rank] = order[:, :rank]
+        for k in range(rank):
+            for j in range(k + 1, rank):
+                r_off[:, OFF_INDEX[(k, j)]] = coef[rows, k, order[:, j]]
+        mods = np.array(job.mods)[layer]
+
+    return Record(q=q, r_diag=diag, r_off=r_off, layer=layer, mods=mods, gsh=g,
+                  nvi_m=np.asarray(nvi_m, dtype=np.int64) * np.ones(batch, dtype=np.int64),
+                  nvi_e=np.asarray(nvi_e, dtype=np.int64) * np.ones(batch, dtype=np.int64))
+
+
+# rotation
+
+
+def rotate(job, rec, y, arith):
+    """Sideband of each RE, y (B, antenna, 2) against the record of its group (B)."""
+    y = np.array(y, dtype=arith.dtype)
+    if job.ant2:
+        y[:, 2:] = 0
+    qr_, qi = rec.q[..., 0], rec.q[..., 1]
+    yr, yi = y[:, None, :, 0], y[:, None, :, 1]
+    s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2),
+                  np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
+    z = arith.sat(arith.rnd(s, rec.gsh[:, None, None] - 1), Z_BITS)
+    if job.mode != SFBC:
+        z[:, job.rank:] = 0
+    return Sideband(z=z, r_diag=rec.r_diag, r_off=rec.r_off, layer=rec.layer, mods=rec.mods,
+                    gsh=rec.gsh, nvi_m=rec.nvi_m, nvi_e=rec.nvi_e)
+
+
+# search
+
+
+@dataclass
+class Paths:
+    sym: np.ndarray     # (B, K, position, 2) odd integers
+    ped: np.ndarray     # (B, K, position) PED of both dimensions
+    obs: np.ndarray     # (B, K, position, 2) cancelled observation
+    metric: np.ndarray  # (B, K)
+    valid: np.ndarray   # (B, K)
+
+
+def _levels(nb):
+    return cst.LEVELS[nb], cst.LEVEL_VALID[nb]
+
+
+def slice_dim(arith, e, r, nb):
+    """-(P-1) + 2 * count of the levels t in {-(P-2), ..., P-2} with e > r t."""
+    ref = r[..., None] * cst.THRESHOLDS
+    active = np.abs(cst.THRESHOLDS) <= ((1 << nb) - 2)[..., None]
+    count = np.sum((e[..., None] > ref) & active, axis=-1)
+    return 2 * count - ((1 << nb) - 1)
+
+
+def _rank_levels(arith, e, r, nb):
+    """PAM values ordered by (|e - r s|, s), (B, 16), invalid levels last."""
+    levels, ok = _levels(nb)
+    distance = np.abs(e[:, None] - r[:, None] * levels).astype(np.float64)
+    order = np.argsort(np.where(ok, distance, np.inf), axis=1, kind="stable")
+    return np.take_along_axis(levels, order, axis=1)
+
+
+def slot_map(job, mod):
+    """Parent rank, child rank and valid flag of every slot for one modulation."""
+    parent = np.zeros(SLOT_N, dtype=np.int64)
+    child = np.zeros(SLOT_N, dtype=np.int64)
+    valid = np.zeros(SLOT_N, dtype=bool)
+    slot = 0
+    for m, count in enumerate(job.lvec[mod]):
+        for j in range(count):
+            parent[slot], child[slot], valid[slot] = m, j, True
+            slot += 1
+    return parent, child, valid
+
+
+def top_stage(job, sb, arith):
+    batch = sb.z.shape[0]
+    rows = np.arange(batch)
+    top = job.rank - 1
+    mod = sb.mods[:, top]
+    nb = dim_bits(mod)
+    r = sb.r_diag[:, top]
+    parents = _rank_levels(arith, sb.z[:, top, 0], r, nb)
+    children = _rank_levels(arith, sb.z[:, top, 1], r, nb)
+
+    maps = [slot_map(job, m) for m in range(4)]
+    parent = np.stack([maps[m][0] for m in range(4)])[mod]
+    child = np.stack([maps[m][1] for m in range(4)])[mod]
+    valid = np.stack([maps[m][2] for m in range(4)])[mod]
+
+    sym = np.zeros((batch, SLOT_N, POS_N, 2), dtype=np.int64)
+    sym[:, :, top, 0] = parents[rows[:, None], parent]
+    sym[:, :, top, 1] = children[rows[:, None], child]
+    ped = arith.zeros((batch, SLOT_N, POS_N))
+    obs = arith.zeros((batch, SLOT_N, POS_N, 2))
+    obs[:, :, top] = sb.z[:, None, top]
+    ped[:, :, top] = arith.madd(
+        arith.ped(sb.z[:, None, top, 0] - r[:, None] * sym[:, :, top, 0]),
+        arith.ped(sb.z[:, None, top, 1] - r[:, None] * sym[:, :, top, 1]))
+    sym[~valid] = 0
+    ped[~valid] = 0
+    return Paths(sym=sym, ped=ped, obs=obs, metric=ped[:, :, top].copy(), valid=valid)
+
+
+def cancel(job, sb, sym, k):
+    """e_k = z_k - sum over j > k of R(k,j) x_j, (B, K, 2), exact."""
+    e = np.broadcast_to(sb.z[:, None, k], sym.shape[:2] + (2,)).copy()
+    for j in range(k + 1, job.rank):
+        rr = sb.r_off[:, None, OFF_INDEX[(k, j)], 0]
+        ri = sb.r_off[:, None, OFF_INDEX[(k, j)], 1]
+        xr, xi = sym[:, :, j, 0], sym[:, :, j, 1]
+        e[..., 0] -= rr * xr - ri * xi
+        e[..., 1] -= rr * xi + ri * xr
+    return e
+
+
+def lower_stages(job, sb, paths, start, arith):
+    """Cancel, slice and add the PED of positions start down to 0."""
+    for k in range(start, -1, -1):
+        e = cancel(job, sb, paths.sym, k)
+        r = np.broadcast_to(sb.r_diag[:, None, k], e.shape[:2])
+        nb = np.broadcast_to(dim_bits(sb.mods[:, None, k]), e.shape[:2])
+        s = np.stack([slice_dim(arith, e[..., d], r, nb) for d in range(2)], axis=-1)
+        ped = arith.madd(arith.ped(e[..., 0] - r * s[..., 0]), arith.ped(e[..., 1] - r * s[..., 1]))
+        paths.sym[:, :, k] = np.where(paths.valid[..., None], s, 0)
+        paths.obs[:, :, k] = e
+        paths.ped[:, :, k] = ped
+        paths.metric = np.where(paths.valid, arith.madd(paths.metric, ped), 0)
+    return paths
+
+
+def search(job, sb, arith):
+    paths = top_stage(job, sb, arith)
+    return lower_stages(job, sb, paths, job.rank - 2, arith)
+
+
+# counter-hypotheses
+
+
+@dataclass
+class Soft:
+    valid: np.ndarray  # (B, position, bit)
+    dec: np.ndarray
+    delta: np.ndarray
+    member: np.ndarray  # (B,) the decision, list slots first, then flip paths
+    metric: np.ndarray  # (B, member) metrics of the hypothesis set
+    member_valid: np.ndarray
+
+
+def _first_min(arith, metric, valid):
+    key = np.where(valid, metric.astype(np.float64), np.inf)
+    return np.argmin(key, axis=1)
+
+
+def flip_paths(job, sb, paths, arith):
+    """Flip paths around the list minimum, (B, 32) in tie order."""
+    batch = sb.z.shape[0]
+    rows = np.arange(batch)
+    best = _first_min(arith, paths.metric, paths.valid)
+    sym_m = paths.sym[rows, best]
+    ped_m = paths.ped[rows, best]
+    width = 2 * cst.MAX_DIM_BITS
+    parts = []
+    for k in range(job.rank - 1, -1, -1):
+        flips = Paths(sym=np.repeat(sym_m[:, None], width, axis=1),
+                      ped=np.repeat(ped_m[:, None], width, axis=1),
+                      obs=arith.zeros((batch, width, POS_N, 2)),
+                      metric=arith.zeros((batch, width)),
+                      valid=np.zeros((batch, width), dtype=bool))
+        flips.sym[:, :, :k] = 0
+        nb = dim_bits(sb.mods[:, k])
+        levels, ok = _levels(nb)
+        labels = cst.LABELS[nb]
+        e = cancel(job, sb, sym_m[:, None], k)[:, 0]
+        r = sb.r_diag[:, k]
+        for d in range(2):
+            distance = np.abs(e[:, d, None] - r[:, None] * levels).astype(np.float64)
+            own = labels[rows, cst.level_index(sym_m[:, k, d], nb)]
+            for i in range(cst.MAX_DIM_BITS):
+                allowed = ok & (labels[:, :, i] != own[:, i, None])
+                pick = np.argmin(np.where(allowed, distance, np.inf), axis=1)
+                f = d * cst.MAX_DIM_BITS + i
+                flips.sym[:, f, k, d] = levels[rows, pick]
+                flips.valid[:, f] = (i < nb) & (job.mode != MU or k == job.rank - 1)
+        ped_k = arith.madd(arith.ped(e[:, None, 0] - r[:, None] * flips.sym[:, :, k, 0]),
+                           arith.ped(e[:, None, 1] - r[:, None] * flips.sym[:, :, k, 1]))
+        above = arith.zeros(batch)
+        for j in range(job.rank - 1, k, -1):
+            above = arith.madd(above, ped_m[:, j])
+        flips.ped[:, :, k] = ped_k
+        flips.metric = arith.madd(above[:, None], ped_k)
+        lower_stages(job, sb, flips, k - 1, arith)
+        flips.sym[~flips.valid] = 0
+        flips.metric = np.where(flips.valid, flips.metric, 0)
+        parts.append(flips)
+    return parts
+
+
+def sent_bits(job, sb):
+    """Valid mask (B, position, bit) of the bits the RE sends."""
+    pos = np.arange(POS_N)[None, :, None]
+    bit = np.arange(BIT_N)[None, None, :]
+    valid = (pos < job.rank) & (bit < qm(sb.mods)[:, :, None])
+    if job.mode == MU:
+        valid &= pos == job.rank - 1
+    return valid
+
+
+def member_bits(job, sym, mods):
+    """NR label bits (B, K, position, bit) of each member's symbols."""
+    nb = dim_bits(mods)[:, None, :]
+    sym = np.where(sym == 0, -1, sym)
+    return cst.symbol_bits(sym[..., 0], sym[..., 1], nb)
+
+
+def counter_hypotheses(job, sb, paths, arith):
+    """Decision bits and metric differences of every sent bit."""
+    flips = flip_paths(job, sb, paths, arith)
+    sym = np.concatenate([paths.sym] + [f.sym for f in flips], axis=1)
+    metric = np.concatenate([paths.metric] + [f.metric for f in flips], axis=1)
+    valid = np.concatenate([paths.valid] + [f.valid for f in flips], axis=1)
+    batch = sym.shape[0]
+    rows = np.arange(batch)
+    best = _first_min(arith, metric, valid)
+    bits = member_bits(job, sym, sb.mods)
+    dec = bits[rows, best]
+    lam_d = metric[rows, best]
+    differs = (bits != dec[:, None]) & valid[:, :, None, None]
+    key = np.where(differs, metric[:, :, None, None].astype(np.float64), np.inf)
+    pick = np.argmin(key, axis=1)
+    lam_c = np.take_along_axis(metric[:, :, None, None], pick[:, None], axis=1)[:, 0]
+    sent = sent_bits(job, sb)
+    if not np.all(np.isfinite(np.min(key, axis=1))[sent]):
+        raise AssertionError("a sent bit has no counter-hypothesis")
+    delta = np.where(sent, lam_c - lam_d[:, None, None], 0)
+    return Soft(valid=sent, dec=np.where(sent, dec, 0), delta=delta, member=best,
+                metric=metric, member_valid=valid)
+
+
+# rank 1 and SFBC
+
+
+def _dim_soft(arith, metric, nb):
+    """Decision and per-label-bit metric differences of one dimension.
+
+    metric (B, 16) per PAM value in ascending order; returns the decided value
+    and delta (B, 4).
+    """
+    rows = np.arange(metric.shape[0])
+    levels, ok = _levels(nb)
+    labels = cst.LABELS[nb]
+    key = np.where(ok, metric.astype(np.float64), np.inf)
+    pick = np.argmin(key, axis=1)
+    own = labels[rows, pick]
+    best = metric[rows, pick]
+    delta = np.zeros((metric.shape[0], cst.MAX_DIM_BITS), dtype=metric.dtype)
+    for i in range(cst.MAX_DIM_BITS):
+        other = ok & (labels[:, :, i] != own[:, i, None])
+        lam = np.min(np.where(other, key, np.inf), axis=1)
+        lam = np.where(i < nb, lam, best.astype(np.float64))
+        delta[:, i] = (lam - best).astype(metric.dtype)
+    return levels[rows, pick], delta
+
+
+def _soft_from_dims(values, deltas, nb):
+    """Bits and deltas in NR order (B, 8) from per-dimension results."""
+    batch = values[0].shape[0]
+    bits = cst.symbol_bits(values[0], values[1], nb)
+    delta = np.zeros((batch, BIT_N), dtype=deltas[0].dtype)
+    delta[:, 0::2] = deltas[0]
+    delta[:, 1::2] = deltas[1]
+    valid = np.arange(BIT_N)[None, :] < 2 * nb[:, None]
+    return valid, np.where(valid, bits, 0), np.where(valid, delta, 0)
+
+
+def rank1(sb, arith):
+    nb = dim_bits(sb.mods[:, 0])
+    levels, _ = _levels(nb)
+    r = sb.r_diag[:, 0, None]
+    values, deltas = [], []
+    for d in range(2):
+        metric = arith.ped(sb.z[:, 0, d, None] - r * levels)
+        v, dl = _dim_soft(arith, metric, nb)
+        values.append(v)
+        deltas.append(dl)
+    return _soft_from_dims(values, deltas, nb)
+
+
+def sfbc_pair(even, odd, arith):
+    """x1 (even RE) and x2 (odd RE) results of SFBC pairs.
+
+    even holds the even RE's z and R at positions 0 and 1, odd the odd RE's
+    z' at positions 2 and 3 with R' of F_odd, zero for a lone even RE.
+    """
+    nb = dim_bits(even.mods[:, 0])
+    levels, _ = _levels(nb)
+    z, r00, r11 = even.z[:, :2], even.r_diag[:, 0, None], even.r_diag[:, 1, None]
+    r01 = even.r_off[:, OFF_INDEX[(0, 1)]]
+    zo, q00, q11 = odd.z[:, 2:], odd.r_diag[:, 2, None], odd.r_diag[:, 3, None]
+    q01 = odd.r_off[:, OFF_INDEX[(2, 3)]]
+
+    # x2 first
+    m_re = arith.madd(arith.ped(z[:, 1, 0, None] + r11 * levels),
+                      arith.ped(zo[:, 1, 0, None] - q11 * levels))
+    m_im = arith.madd(arith.ped(z[:, 1, 1, None] - r11 * levels),
+                      arith.ped(zo[:, 1, 1, None] - q11 * levels))
+    x2_re, d2_re = _dim_soft(arith, m_re, nb)
+    x2_im, d2_im = _dim_soft(arith, m_im, nb)
+
+    # cancel, u = z0 + R(0,1) conj(x2) and u' = z'0 - R'(0,1) x2
+    u_re = z[:, 0, 0] + (r01[:, 0] * x2_re + r01[:, 1] * x2_im)
+    u_im = z[:, 0, 1] + (r01[:, 1] * x2_re - r01[:, 0] * x2_im)
+    v_re = zo[:, 0, 0] - (q01[:, 0] * x2_re - q01[:, 1] * x2_im)
+    v_im = zo[:, 0, 1] - (q01[:, 0] * x2_im + q01[:, 1] * x2_re)
+
+    m_re = arith.madd(arith.ped(u_re[:, None] - r00 * levels),
+                      arith.ped(v_re[:, None] - q00 * levels))
+    m_im = arith.madd(arith.ped(u_im[:, None] - r00 * levels),
+                      arith.ped(v_im[:, None] + q00 * levels))
+    x1_re, d1_re = _dim_soft(arith, m_re, nb)
+    x1_im, d1_im = _dim_soft(arith, m_im, nb)
+    return (_soft_from_dims([x1_re, x1_im], [d1_re, d1_im], nb),
+            _soft_from_dims([x2_re, x2_im], [d2_re, d2_im], nb))
+
+
+# LLRs
+
+
+def llr_values(job, sb, dec, delta, arith):
+    """Signed LLRs from decision bits and metric differences (B, ..., bit)."""
+    extra = (1,) * (delta.ndim - 1)
+    gain = arith.gain(sb.nvi_m, job.llr_scale).reshape((-1,) + extra)
+    t = (sb.nvi_e + 18 - 2 * sb.gsh).reshape((-1,) + extra)
+    magnitude = arith.llr_magnitude(delta, gain, t, job.llr_clip)
+    return np.where(dec == 1, -magnitude, magnitude)
+
+
+def layer_order(job, sb, llr):
+    """LLRs of one RE per position (position, bit) to the transmitted order."""
+    out = []
+    if job.mode == MU:
+        top = job.rank - 1
+        assert sb.layer[top] == job.wanted
+        return list(llr[top, :int(qm(sb.mods[top]))])
+    for layer in range(job.rank):
+        pos = int(np.nonzero(sb.layer[:job.rank] == layer)[0][0])
+        out += list(llr[pos, :int(qm(sb.mods[pos]))])
+    return out
+
+
+def detect_job(job, sb, arith, pair_sb=None):
+    """LLRs per RE in transmitted order, (B, n), for REs of one job.
+
+    For SFBC, sb holds the even REs' sidebands and pair_sb the matching odd
+    REs' (zero for a lone even RE); both halves are returned, even first.
+    """
+    if job.mode == SFBC:
+        (v1, dec1, d1), (v2, dec2, d2) = sfbc_pair(sb, pair_sb, arith)
+        n = job.llr_count()
+        return (llr_values(job, sb, dec1, d1, arith)[:, :n],
+                llr_values(job, sb, dec2, d2, arith)[:, :n])
+    if job.rank == 1:
+        _, dec, delta = rank1(sb, arith)
+        return llr_values(job, sb, dec, delta, arith)[:, :job.llr_count()]
+    paths = search(job, sb, arith)
+    soft = counter_hypotheses(job, sb, paths, arith)
+    llr = llr_values(job, sb, soft.dec, soft.delta, arith)
+    return np.array([layer_order(job, sb.take(b), llr[b]) for b in range(len(llr))])

@@ -1,0 +1,175 @@
+"""Job framing of doc/interface.rst at transaction level: both inputs against the job queue.
+
+The model assumes that every job is committed before its beats arrive, which
+holds for the generated cases because the ones with input errors have at most
+eight jobs and the registers run ahead of the streams.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+ERR = {
+    "DESC": 0, "BUSY": 1, "RX_SHORT": 2, "RX_LONG": 3, "RX_START": 4, "CH_SHORT": 5,
+    "CH_LONG": 6, "CH_START": 7, "CH_END_EARLY": 8, "CH_END_MISSING": 9, "SFBC_LONE": 10,
+    "JOB_CUT": 11,
+}
+GROUP_BEATS = 3
+
+
+@dataclass
+class RxBeat:
+    y: np.ndarray   # (antenna, 2)
+    start: bool
+    tag: int
+    last: bool
+
+
+@dataclass
+class ChBeat:
+    data: int       # 256-bit word
+    start: bool
+    end: bool
+    tag: int
+    last: bool
+
+
+@dataclass
+class TakenRe:
+    index: int
+    y: np.ndarray = None
+    err: bool = False
+    fill: bool = False
+
+
+@dataclass
+class Group:
+    words: tuple    # three 256-bit words
+    err: bool = False
+
+
+@dataclass
+class Outcome:
+    res: dict = field(default_factory=dict)     # job -> [TakenRe]
+    groups: dict = field(default_factory=dict)  # job -> {index: Group}
+    errors: set = field(default_factory=set)
+
+    def error_bits(self):
+        return sum(1 << ERR[name] for name in self.errors)
+
+
+class _Input:
+    """Queue of committed jobs whose data this input has not started."""
+
+    def __init__(self, jobs, start_error):
+        self.jobs = jobs
+        self.queue = list(range(len(jobs)))
+        self.start_error = start_error
+
+    def expect_start(self, start, tag, out, end_job):
+        """Job started by a beat while a start is expected, or None when it is dropped."""
+        tags = [self.jobs[j].tag for j in self.queue]
+        if start and tag in tags:
+            ahead = tags.index(tag)
+            for j in self.queue[:ahead]:
+                out.errors.add(self.start_error)
+                end_job(j)
+            job = self.queue[ahead]
+            self.queue = self.queue[ahead + 1:]
+            return job
+        if start and not self.queue:
+            raise ValueError("start beat with no job committed")
+        if self.queue:
+            out.errors.add(self.start_error)
+        return None
+
+
+def frame_rx(jobs, beats, out):
+    inp = _Input(jobs, "RX_START")
+    for j in range(len(jobs)):
+        out.res[j] = []
+    current = None
+
+    def end_with_fill(j):
+        out.res[j].append(TakenRe(index=len(out.res[j]), err=True, fill=True))
+
+    def take(j, beat):
+        taken = out.res[j]
+        index = len(taken)
+        count = jobs[j].re_count
+        if beat.last and index < count - 1:
+            out.errors.add("RX_SHORT")
+            taken.append(TakenRe(index=index, y=beat.y, err=True))
+            return None
+        taken.append(TakenRe(index=index, y=beat.y))
+        if index == count - 1:
+            if not beat.last:
+                out.errors.add("RX_LONG")
+            return None
+        return j
+
+    for beat in beats:
+        if current is not None and beat.start:
+            out.errors.add("JOB_CUT")
+            end_with_fill(current)
+            current = None
+        if current is None:
+            current = inp.expect_start(beat.start, beat.tag, out, end_with_fill)
+            if current is None:
+                continue
+        current = take(current, beat)
+    return out
+
+
+def frame_ch(jobs, beats, out):
+    inp = _Input(jobs, "CH_START")
+    for j in range(len(jobs)):
+        out.groups[j] = {}
+    zero = Group(words=(0, 0, 0), err=True)
+
+    def zero_rest(j):
+        for g in range(jobs[j].group_count()):
+            out.groups[j].setdefault(g, zero)
+
+    # packets end at TLAST
+    packets, packet = [], []
+    for beat in beats:
+        packet.append(beat)
+        if beat.last:
+            packets.append(packet)
+            packet = []
+    if packet:
+        packets.append(packet)
+
+    current = None
+    for packet in packets:
+        first = packet[0]
+        if current is not None and first.start:
+            out.errors.add("CH_END_EARLY")
+            zero_rest(current)
+            current = None
+        if current is None:
+            current = inp.expect_start(first.start, first.tag, out, zero_rest)
+            if current is None:
+                continue
+        index = len(out.groups[current])
+        err = False
+        if len(packet) < GROUP_BEATS:
+            out.errors.add("CH_SHORT")
+            err = True
+        elif len(packet) > GROUP_BEATS:
+            out.errors.add("CH_LONG")
+            err = True
+        words = tuple(packet[b].data if b < len(packet) else 0 for b in range(GROUP_BEATS))
+        last_group = index == jobs[current].group_count() - 1
+        if last_group and not first.end:
+            out.errors.add("CH_END_MISSING")
+            err = True
+        out.groups[current][index] = Group(words=words, err=err)
+        if first.end and not last_group:
+            out.errors.add("CH_END_EARLY")
+            zero_rest(current)
+            current = None
+        elif last_group:
+            current = None
+    return out

@@ -1,0 +1,60 @@
+"""Exact max-log LLRs by exhaustive search over every transmitted vector."""
+
+import itertools
+
+import numpy as np
+
+# Metric block per chunk of REs, in elements
+BLOCK_ELEMENTS = 1 << 23
+
+
+def _group_hypotheses(constellations):
+    """All symbol vectors of a group of layers, (M, layers) complex."""
+    if not constellations:
+        return np.zeros((1, 0), dtype=complex)
+    return np.array(list(itertools.product(*[c.points for c in constellations])))
+
+
+def _as_real(v):
+    return np.concatenate([v.real, v.imag], axis=-1)
+
+
+def maxlog_llr(h, y, n0, constellations):
+    """Max-log LLRs (B, r, 8) and ML decision bits, positive LLR for bit 0.
+
+    h is the complex channel (B, Nr, r), y the received vectors (B, Nr) and
+    n0 the noise variance (B,). constellations holds one Constellation per
+    layer (unit-energy points and their bit labels).
+    """
+    batch, _, rank = h.shape
+    split = (rank + 1) // 2
+    first = _group_hypotheses(constellations[:split])
+    second = _group_hypotheses(constellations[split:])
+    sizes = [len(c.points) for c in constellations]
+    llr = np.full((batch, rank, 8), np.nan)
+    bits = np.zeros((batch, rank, 8), dtype=np.int64)
+    step = max(1, BLOCK_ELEMENTS // (len(first) * len(second)))
+
+    for start in range(0, batch, step):
+        stop = min(batch, start + step)
+        hb = h[start:stop]
+
+        # ||y - H1 x1 - H2 x2||^2 = ||u||^2 + ||v||^2 - 2 u.v
+        u = _as_real(y[start:stop, None, :] - np.einsum("bnk,mk->bmn", hb[:, :, :split], first))
+        v = _as_real(np.einsum("bnk,mk->bmn", hb[:, :, split:], second))
+        metric = (np.sum(u * u, axis=-1)[:, :, None] + np.sum(v * v, axis=-1)[:, None, :]
+                  - 2.0 * np.matmul(u, np.swapaxes(v, 1, 2)))
+        metric = metric.reshape((stop - start,) + tuple(sizes))
+
+        # per-layer symbol minima, then per-bit minima
+        for layer, const in enumerate(constellations):
+            others = tuple(a + 1 for a in range(rank) if a != layer)
+            per_symbol = np.min(metric, axis=others)
+            q = const.labels.shape[1]
+            for bit in range(q):
+                one = const.labels[:, bit] == 1
+                llr[start:stop, layer, bit] = (np.min(per_symbol[:, one], axis=1)
+                                               - np.min(per_symbol[:, ~one], axis=1))
+            bits[start:stop, layer, :q] = const.labels[np.argmin(per_symbol, axis=1)]
+
+    return llr / n0[:, None, None], bits

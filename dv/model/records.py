@@ -1,0 +1,98 @@
+"""Packed SystemVerilog structs of rtl/lcw_pkg.sv as hex, MSB first."""
+
+import numpy as np
+
+import datapath as dp
+
+LVAL_BITS = 5
+LVEC_LEN = {dp.QPSK: 2, dp.QAM16: 4, dp.QAM64: 8, dp.QAM256: 16}
+
+
+class Bits:
+    """Packed value built field by field from the most significant end."""
+
+    def __init__(self):
+        self.value = 0
+        self.width = 0
+
+    def put(self, value, width):
+        self.value = (self.value << width) | (int(value) & ((1 << width) - 1))
+        self.width += width
+        return self
+
+    def array(self, values, width):
+        # a packed array [N-1:0] puts its highest index first
+        for value in reversed(list(np.ravel(values))):
+            self.put(value, width)
+        return self
+
+    def hex(self):
+        return f"{self.value:0{(self.width + 3) // 4}x}"
+
+
+def put_nested(bits, values, width):
+    """Packed multi-dimensional array, every index from its highest value down."""
+    arr = np.asarray(values)
+    if arr.ndim == 1:
+        return bits.array(arr, width)
+    for index in range(arr.shape[0] - 1, -1, -1):
+        put_nested(bits, arr[index], width)
+    return bits
+
+
+def desc(job):
+    bits = Bits()
+    bits.put(job.mode, 2).put(job.rank - 1, 2).put(job.ant2, 1).put(job.wanted, 2)
+    bits.array(job.mods, 2)
+    bits.put(job.tag, 8).put(job.re_count, 16).put(job.group_size, 8)
+    bits.put(job.llr_scale, 16).put(job.llr_clip, 7)
+    for mod in (dp.QAM256, dp.QAM64, dp.QAM16, dp.QPSK):
+        bits.array(job.lvec[mod], LVAL_BITS)
+    return bits
+
+
+def grp(h, nvi_m, nvi_e, ctx, err):
+    """h is [layer][antenna][part]."""
+    bits = Bits()
+    put_nested(bits, h, 16)
+    return bits.put(nvi_m, 16).put(nvi_e, 6).put(ctx, 3).put(err, 1)
+
+
+def rec(record, index, ctx, err):
+    bits = Bits()
+    put_nested(bits, record.q[index], 16)
+    bits.array(record.r_diag[index], 16)
+    put_nested(bits, record.r_off[index], 16)
+    bits.array(record.layer[index], 2)
+    bits.array(record.mods[index], 2)
+    bits.put(record.gsh[index], 5).put(record.nvi_m[index], 16).put(record.nvi_e[index], 6)
+    return bits.put(ctx, 3).put(err, 1)
+
+
+def sideband(sb, index):
+    bits = Bits()
+    put_nested(bits, sb.z[index], 20)
+    bits.array(sb.r_diag[index], 16)
+    put_nested(bits, sb.r_off[index], 16)
+    bits.array(sb.layer[index], 2)
+    bits.array(sb.mods[index], 2)
+    return bits.put(sb.gsh[index], 5).put(sb.nvi_m[index], 16).put(sb.nvi_e[index], 6)
+
+
+def lanes(paths, index):
+    """24 lcw_lane_t, slot 23 first."""
+    bits = Bits()
+    for slot in range(dp.SLOT_N - 1, -1, -1):
+        valid = bool(paths.valid[index, slot])
+        bits.put(valid, 1)
+        put_nested(bits, paths.sym[index, slot] if valid else np.zeros((4, 2), int), 5)
+        bits.put(paths.metric[index, slot] if valid else 0, 26)
+    return bits
+
+
+def soft(result, index):
+    bits = Bits()
+    put_nested(bits, result.valid[index], 1)
+    put_nested(bits, result.dec[index], 1)
+    put_nested(bits, result.delta[index], 26)
+    return bits
