@@ -151,6 +151,12 @@ product of two numbers of the same sign. A column with ``n = 0`` gives
 ``Y = 0``, hence a zero Q column and a zero row of R. The QR keeps Q (positions
 by antennas) and the upper triangle of R, with ``R(k,j)`` for ``k < j``.
 
+The factorization reconstructs the scaled channel: for every active position
+``p`` and antenna ``a``, each part of
+``A[a][layer(p)] - sum over k <= p of q_k[a] * R(k,p) / 2^15`` is at most 2 in
+magnitude (in SFBC, for each of the two factorizations). The reference model's
+cases stay below 1.4.
+
 Inverse square root
 -------------------
 

@@ -1,4 +1,9 @@
 rtl/lcw_pkg.sv
+rtl/lcw_qr_pkg.sv
+rtl/lcw_qr_scale.sv
+rtl/lcw_qr_pivot.sv
+rtl/lcw_qr_proj.sv
+rtl/lcw_qr.sv
 rtl/lcw_ram_1r1w.sv
 rtl/lcw_ram_1p.sv
 rtl/lcw_clock_gate.sv

@@ -1,0 +1,606 @@
+// Sorted QR unit against the reference model's cases
+module tb_qr;
+  import lcw_pkg::*;
+
+  localparam int CLK_PERIOD = 10;
+  localparam string CASE_FILE_DEFAULT = "dv/tests/cases/qr/qr.txt";
+  localparam int CASE_MIN = 40;
+  localparam int RELEASE_DELAY_MAX = 300;
+  localparam int DEFICIENT_DIAG = 2;
+
+  // Reconstruction bound, max |A - Q R| per part in units of A
+  localparam int RECON_BOUND = 2;
+  localparam longint Q_ONE = 64'd32768;
+
+  // Stimulus kinds that must be present
+  localparam int KIND_ZERO = 0;
+  localparam int KIND_SATURATED = 1;
+  localparam int KIND_DEFICIENT = 2;
+  localparam int KIND_N = 3;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         flush;
+  lcw_desc_t [       CTX_N-1:0] ctx;
+  logic                         grp_valid;
+  logic                         grp_ready;
+  lcw_grp_t                     grp;
+  logic      [   REC_PTR_W-1:0] rec_wr;
+  logic      [   REC_PTR_W-1:0] rec_rd;
+  logic                         st_rd_en;
+  logic      [STORE_ADDR_W-1:0] st_rd_addr;
+  logic                         st_rd_gnt;
+  logic                         st_rd_valid;
+  logic      [      WORD_W-1:0] st_rd_data;
+
+  lcw_qr u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_flush      (flush),
+      .i_ctx        (ctx),
+      .i_grp_valid  (grp_valid),
+      .o_grp_ready  (grp_ready),
+      .i_grp        (grp),
+      .o_rec_wr     (rec_wr),
+      .i_rec_rd     (rec_rd),
+      .i_st_rd_en   (st_rd_en),
+      .i_st_rd_addr (st_rd_addr),
+      .o_st_rd_gnt  (st_rd_gnt),
+      .o_st_rd_valid(st_rd_valid),
+      .o_st_rd_data (st_rd_data)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  // Cases from the reference model
+  lcw_desc_t                 case_desc             [     $];
+  lcw_grp_t                  case_grp              [     $];
+  lcw_rec_t                  case_rec              [     $];
+
+  // Groups taken and not yet checked, oldest first
+  int                        pending_case          [     $];
+  longint                    pending_take          [     $];
+  longint                    pending_done          [     $];
+  logic      [   WORD_W-1:0] word_q                [     $];
+
+  longint                    cycle;
+  longint                    recon_max;
+  int                        errors;
+  int                        checked;
+  int                        taken;
+  int                        released;
+  int                        latency_min;
+  int                        latency_max;
+  int                        spacing_min;
+  int                        spacing_max_full_rate;
+  longint                    last_take;
+  bit                        full_rate;
+  bit                        reader_on;
+  bit                        reader_busy;
+  int                        release_delay_max;
+  int                        seen_mode_rank        [     3] [4];
+  int                        seen_ant2             [     2];
+  int                        seen_kind             [KIND_N];
+  logic      [REC_PTR_W-1:0] rec_wr_last;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Read requests refused during store writes, cycles with every record in use
+  int read_refused;
+  int store_full;
+
+  always @(posedge clk) begin
+    if (rst_n && st_rd_en && !st_rd_gnt) read_refused <= read_refused + 1;
+    if (rst_n && taken - released == REC_N) store_full <= store_full + 1;
+  end
+
+  // Store read data
+  always @(posedge clk) begin
+    if (rst_n && st_rd_valid) begin
+      word_q.push_back(st_rd_data);
+    end
+  end
+
+  // Record completion times
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rec_wr_last <= '0;
+    end else if (rec_wr != rec_wr_last) begin
+      pending_done.push_back(cycle);
+      rec_wr_last <= rec_wr;
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  task automatic load_cases();
+    string     path;
+    string     line;
+    int        file;
+    int        fields;
+    lcw_desc_t desc;
+    lcw_grp_t  group;
+    lcw_rec_t  rec;
+
+    if (!$value$plusargs("CASES=%s", path)) begin
+      path = CASE_FILE_DEFAULT;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) > 0) begin
+      if (line.len() <= 1 || line.getc(0) == "#") begin
+        continue;
+      end
+      fields = $sscanf(line, "%h %h %h", desc, group, rec);
+      if (fields != 3) begin
+        fail($sformatf("unparsed line %0d of %s", case_desc.size() + 1, path));
+        continue;
+      end
+      case_desc.push_back(desc);
+      case_grp.push_back(group);
+      case_rec.push_back(rec);
+    end
+    $fclose(file);
+    $display("%0d cases from %s", case_desc.size(), path);
+    if (case_desc.size() < CASE_MIN) begin
+      fail($sformatf("%0d cases, at least %0d needed", case_desc.size(), CASE_MIN));
+    end
+  endtask
+
+  // Scaled channel and group shift, for the reconstruction check
+  task automatic scaled_channel(input lcw_desc_t desc, input lcw_grp_t group,
+                                output longint channel[LAYER_N][ANT_N][DIM_N], output int shift);
+    longint   scaled  [LAYER_N][ANT_N][DIM_N];
+    longint   largest;
+    int       layers;
+    int       top_bit;
+    lcw_mod_e mod;
+
+    layers  = (desc.mode == MODE_SFBC) ? 2 : int'(desc.rank_m1) + 1;
+    largest = 0;
+    for (int l = 0; l < LAYER_N; l++) begin
+      mod = (desc.mode == MODE_SFBC) ? desc.mods[0] : desc.mods[l];
+      for (int a = 0; a < ANT_N; a++) begin
+        for (int d = 0; d < DIM_N; d++) begin
+          scaled[l][a][d] = 0;
+          if (l < layers && !(desc.ant2 && a >= 2)) begin
+            scaled[l][a][d] = longint'(group.h[l][a][d]) * longint'(mod_scale(mod));
+          end
+          if (scaled[l][a][d] > largest) largest = scaled[l][a][d];
+          if (-scaled[l][a][d] > largest) largest = -scaled[l][a][d];
+        end
+      end
+    end
+    top_bit = -1;
+    for (int b = 0; b < 40; b++) begin
+      if (largest[b]) top_bit = b;
+    end
+    shift = (top_bit - 10 < 1) ? 1 : ((top_bit - 10 > 20) ? 20 : top_bit - 10);
+    for (int l = 0; l < LAYER_N; l++) begin
+      for (int a = 0; a < ANT_N; a++) begin
+        for (int d = 0; d < DIM_N; d++) begin
+          channel[l][a][d] = (scaled[l][a][d] + (64'sd1 <<< (shift - 1))) >>> shift;
+        end
+      end
+    end
+  endtask
+
+  // R entry (row, col) as a complex pair
+  function automatic void r_entry(input lcw_rec_t rec, input int row, input int col,
+                                  output longint re, output longint im);
+    if (row == col) begin
+      re = longint'(rec.r_diag[row]);
+      im = 0;
+    end else begin
+      re = longint'(rec.r_off[off_index(row, col)][0]);
+      im = longint'(rec.r_off[off_index(row, col)][1]);
+    end
+  endfunction
+
+  // Invariants on the record read back: diagonal, shift, reconstruction
+  task automatic check_invariants(input int index, input lcw_rec_t rec);
+    longint    channel [LAYER_N][ANT_N][DIM_N];
+    int        shift;
+    int        first;
+    int        last;
+    int        halves;
+    longint    r_re;
+    longint    r_im;
+    longint    acc_re;
+    longint    acc_im;
+    longint    diff_re;
+    longint    diff_im;
+    lcw_desc_t desc;
+
+    desc = case_desc[index];
+    scaled_channel(desc, case_grp[index], channel, shift);
+    if (int'(rec.gsh) != shift) begin
+      fail($sformatf("case %0d: group shift %0d, channel gives %0d", index, rec.gsh, shift));
+    end
+    for (int p = 0; p < POS_N; p++) begin
+      if (rec.r_diag[p] < 0) begin
+        fail($sformatf("case %0d: negative R(%0d,%0d)", index, p, p));
+      end
+    end
+
+    halves = (desc.mode == MODE_SFBC) ? 2 : 1;
+    for (int half = 0; half < halves; half++) begin
+      first = 2 * half;
+      last  = (desc.mode == MODE_SFBC) ? first + 1 : int'(desc.rank_m1);
+      for (int p = first; p <= last; p++) begin
+        for (int a = 0; a < ANT_N; a++) begin
+          acc_re = 0;
+          acc_im = 0;
+          for (int k = first; k <= p; k++) begin
+            r_entry(rec, k, p, r_re, r_im);
+            acc_re += longint'(rec.q[k][a][0]) * r_re - longint'(rec.q[k][a][1]) * r_im;
+            acc_im += longint'(rec.q[k][a][0]) * r_im + longint'(rec.q[k][a][1]) * r_re;
+          end
+          diff_re = channel[rec.layer[p]][a][0] * Q_ONE - acc_re;
+          diff_im = channel[rec.layer[p]][a][1] * Q_ONE - acc_im;
+          if (diff_re < 0) diff_re = -diff_re;
+          if (diff_im < 0) diff_im = -diff_im;
+          if (diff_re > recon_max) recon_max = diff_re;
+          if (diff_im > recon_max) recon_max = diff_im;
+          if (diff_re > RECON_BOUND * Q_ONE || diff_im > RECON_BOUND * Q_ONE) begin
+            fail(
+                $sformatf(
+                "case %0d: |A - QR| above %0d at position %0d antenna %0d", index, RECON_BOUND, p, a
+                ));
+          end
+        end
+        if (p > first && int'(rec.r_diag[p]) <= DEFICIENT_DIAG &&
+            int'(rec.r_diag[first]) > DEFICIENT_DIAG) begin
+          seen_kind[KIND_DEFICIENT]++;
+        end
+      end
+    end
+  endtask
+
+  // Stimulus classes seen, so that a thin case file fails
+  task automatic note_case(input int index);
+    lcw_desc_t desc;
+    bit        all_zero;
+    bit        saturated;
+    lcw_h_t    part;
+
+    desc = case_desc[index];
+    seen_mode_rank[desc.mode][desc.rank_m1]++;
+    seen_ant2[desc.ant2]++;
+    all_zero  = 1'b1;
+    saturated = 1'b0;
+    for (int l = 0; l < LAYER_N; l++) begin
+      for (int a = 0; a < ANT_N; a++) begin
+        for (int d = 0; d < DIM_N; d++) begin
+          part = case_grp[index].h[l][a][d];
+          if (part != '0) all_zero = 1'b0;
+          if (part == 16'sh7fff || part == 16'sh8000) saturated = 1'b1;
+        end
+      end
+    end
+    if (all_zero) seen_kind[KIND_ZERO]++;
+    if (saturated) seen_kind[KIND_SATURATED]++;
+  endtask
+
+  task automatic compare_record(input int index, input lcw_rec_t rec);
+    if (rec !== case_rec[index]) begin
+      fail($sformatf("case %0d: record differs from the model", index));
+      for (int p = 0; p < POS_N; p++) begin
+        $display("  position %0d: layer %0d/%0d mod %0d/%0d diag %0d/%0d", p, rec.layer[p],
+                 case_rec[index].layer[p], rec.mods[p], case_rec[index].mods[p], rec.r_diag[p],
+                 case_rec[index].r_diag[p]);
+        if (rec.q[p] != case_rec[index].q[p]) begin
+          $display("  position %0d: Q column differs", p);
+        end
+      end
+      for (int i = 0; i < OFF_N; i++) begin
+        if (rec.r_off[i] != case_rec[index].r_off[i]) begin
+          $display("  off-diagonal %0d: (%0d, %0d), model (%0d, %0d)", i, rec.r_off[i][0],
+                   rec.r_off[i][1], case_rec[index].r_off[i][0], case_rec[index].r_off[i][1]);
+        end
+      end
+      $display("  shift %0d/%0d nvi %0h/%0h ctx %0d/%0d err %0d/%0d", rec.gsh, case_rec[index].gsh,
+               rec.nvi_m, case_rec[index].nvi_m, rec.ctx, case_rec[index].ctx, rec.err,
+               case_rec[index].err);
+    end
+  endtask
+
+  // Rotation-side reader: loads each record in order, checks it, releases it
+  // Four store words of the oldest unreleased record
+  task automatic fetch_record(output logic [REC_WORDS*WORD_W-1:0] words);
+    for (int w = 0; w < REC_WORDS; w++) begin
+      st_rd_en   <= 1'b1;
+      st_rd_addr <= STORE_ADDR_W'((released % REC_N) * REC_WORDS + w);
+      @(posedge clk);
+      while (!st_rd_gnt) @(posedge clk);
+    end
+    st_rd_en <= 1'b0;
+    while (word_q.size() < REC_WORDS) @(posedge clk);
+    for (int w = 0; w < REC_WORDS; w++) begin
+      words[w*WORD_W+:WORD_W] = word_q.pop_front();
+    end
+  endtask
+
+  task automatic read_record();
+    logic     [REC_WORDS*WORD_W-1:0] words;
+    logic     [REC_WORDS*WORD_W-1:0] again;
+    lcw_rec_t                        rec;
+    int                              index;
+    int                              latency;
+    int                              delay;
+
+    reader_busy = 1'b1;
+    fetch_record(words);
+    rec = lcw_rec_t'(words[REC_W-1:0]);
+    if (words[REC_WORDS*WORD_W-1:REC_W] != '0) begin
+      fail("record padding not zero");
+    end
+
+    index   = pending_case.pop_front();
+    latency = int'(pending_done.pop_front() - pending_take.pop_front());
+    if (latency < latency_min) latency_min = latency;
+    if (latency > latency_max) latency_max = latency;
+    if (latency > QR_LAT_LIMIT) begin
+      fail($sformatf("case %0d: channel-group latency %0d above %0d", index, latency, QR_LAT_LIMIT
+           ));
+    end
+    compare_record(index, rec);
+    check_invariants(index, rec);
+    checked++;
+
+    // while held, the record reads back unchanged as later records are written
+    delay = (release_delay_max > 0) ? $urandom_range(release_delay_max, 0) : 0;
+    while (delay > 0) begin
+      repeat ($urandom_range(
+          delay, 1
+      )) begin
+        @(posedge clk);
+        delay--;
+      end
+      fetch_record(again);
+      if (again !== words) begin
+        fail($sformatf("case %0d: record changed while held", index));
+      end
+    end
+    rec_rd <= rec_rd + 1'b1;
+    released++;
+    reader_busy = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (reader_on && rst_n && !flush && pending_done.size() > 0 && pending_case.size() > 0) begin
+        read_record();
+      end
+    end
+  end
+
+  // Channel groups from the aligner side
+  task automatic send_group(input int index);
+    int spacing;
+
+    ctx[case_grp[index].ctx] <= case_desc[index];
+    grp                      <= case_grp[index];
+    grp_valid                <= 1'b1;
+    @(posedge clk);
+    while (!grp_ready) @(posedge clk);
+    spacing = int'(cycle - last_take);
+    if (taken > 0 && spacing < spacing_min) spacing_min = spacing;
+    if (full_rate && taken > 0 && spacing > spacing_max_full_rate) spacing_max_full_rate = spacing;
+    if (taken - released > REC_N) begin
+      fail($sformatf("%0d groups held against %0d records", taken - released, REC_N));
+    end
+    last_take = cycle;
+    pending_case.push_back(index);
+    pending_take.push_back(cycle);
+    note_case(index);
+    taken++;
+  endtask
+
+  task automatic wait_drained();
+    grp_valid <= 1'b0;
+    while (pending_case.size() > 0) @(posedge clk);
+    while (reader_busy) @(posedge clk);
+  endtask
+
+  // Everything in flight and in the store is dropped
+  task automatic restart_pointers();
+    pending_case.delete();
+    pending_take.delete();
+    pending_done.delete();
+    word_q.delete();
+    taken    = 0;
+    released = 0;
+  endtask
+
+  task automatic interrupt(input bit by_reset, inout int next);
+    reader_on = 1'b0;
+    wait_reader_idle();
+    for (int i = 0; i < 6 && next < case_desc.size(); i++) begin
+      send_group(next);
+      next++;
+    end
+    grp_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    if (by_reset) begin
+      rst_n <= 1'b0;
+    end else begin
+      flush <= 1'b1;
+    end
+    grp_valid <= 1'b1;
+    grp       <= case_grp[next];
+    @(posedge clk);
+    rec_rd <= '0;
+    repeat (FLUSH_CYCLES - 1) @(posedge clk);
+    restart_pointers();
+    rst_n <= 1'b1;
+    flush <= 1'b0;
+
+    // a group offered in the first cycle after the reset or flush is not taken then
+    @(posedge clk);
+    if (grp_ready) begin
+      fail("group taken in the first cycle after a reset or flush");
+    end
+    if (rec_wr != '0) begin
+      fail("record count not restarted");
+    end
+    grp_valid <= 1'b0;
+    reader_on = 1'b1;
+  endtask
+
+  task automatic wait_reader_idle();
+    while (reader_busy) @(posedge clk);
+  endtask
+
+  initial begin
+    int next;
+    int stop;
+    bit coverage_ok;
+
+    rst_n                 = 1'b0;
+    flush                 = 1'b0;
+    grp_valid             = 1'b0;
+    grp                   = '0;
+    ctx                   = '0;
+    rec_rd                = '0;
+    st_rd_en              = 1'b0;
+    st_rd_addr            = '0;
+    cycle                 = 0;
+    recon_max             = 0;
+    errors                = 0;
+    checked               = 0;
+    taken                 = 0;
+    released              = 0;
+    latency_min           = 1 << 30;
+    latency_max           = 0;
+    spacing_min           = 1 << 30;
+    spacing_max_full_rate = 0;
+    last_take             = 0;
+    full_rate             = 1'b0;
+    reader_on             = 1'b1;
+    reader_busy           = 1'b0;
+    release_delay_max     = 0;
+    foreach (seen_mode_rank[m, r]) seen_mode_rank[m][r] = 0;
+    foreach (seen_ant2[i]) seen_ant2[i] = 0;
+    foreach (seen_kind[i]) seen_kind[i] = 0;
+
+    load_cases();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    next = 0;
+    if (case_desc.size() >= CASE_MIN) begin
+      // Full rate: records released at once, a group every QR_II cycles
+      full_rate = 1'b1;
+      stop = case_desc.size() * 2 / 5;
+      while (next < stop) begin
+        send_group(next);
+        next++;
+      end
+      full_rate = 1'b0;
+      wait_drained();
+
+      // Slow release, so the store fills and admission waits for free records
+      release_delay_max = RELEASE_DELAY_MAX;
+      stop = case_desc.size() * 3 / 5;
+      while (next < stop) begin
+        send_group(next);
+        next++;
+      end
+      wait_drained();
+      release_delay_max = 0;
+
+      // Flush and reset in mid traffic
+      interrupt(1'b0, next);
+      stop = next + (case_desc.size() - next) / 2;
+      while (next < stop) begin
+        send_group(next);
+        next++;
+      end
+      wait_drained();
+      interrupt(1'b1, next);
+      while (next < case_desc.size()) begin
+        send_group(next);
+        next++;
+      end
+      wait_drained();
+    end
+
+    // Stimulus classes
+    coverage_ok = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      if (seen_mode_rank[MODE_SU][r] == 0) coverage_ok = 1'b0;
+      if (r > 0 && seen_mode_rank[MODE_MU][r] == 0) coverage_ok = 1'b0;
+    end
+    if (seen_mode_rank[MODE_SFBC][1] == 0 || seen_ant2[0] == 0 || seen_ant2[1] == 0) begin
+      coverage_ok = 1'b0;
+    end
+    for (int k = 0; k < KIND_N; k++) begin
+      if (seen_kind[k] == 0) coverage_ok = 1'b0;
+    end
+    if (!coverage_ok) begin
+      fail($sformatf(
+           "cases miss a class: zero %0d saturated %0d deficient %0d, two antennas %0d",
+           seen_kind[KIND_ZERO],
+           seen_kind[KIND_SATURATED],
+           seen_kind[KIND_DEFICIENT],
+           seen_ant2[1]
+           ));
+    end
+
+    if (read_refused == 0 || store_full == 0) begin
+      fail($sformatf(
+           "store reads refused in %0d cycles, store full in %0d", read_refused, store_full));
+    end
+    if (spacing_min < QR_II) begin
+      fail($sformatf("groups taken %0d cycles apart", spacing_min));
+    end
+    if (spacing_max_full_rate != QR_II) begin
+      fail($sformatf(
+           "full-rate spacing up to %0d cycles, %0d expected", spacing_max_full_rate, QR_II));
+    end
+    if (checked == 0) begin
+      fail("no record checked");
+    end
+
+    $display("records checked %0d, latency %0d to %0d cycles (limit %0d), spacing %0d at full rate",
+             checked, latency_min, latency_max, QR_LAT_LIMIT, spacing_max_full_rate);
+    $display("largest |A - QR| %0.3f of a unit of A, bound %0d", real'(recon_max) / real'(Q_ONE),
+             RECON_BOUND);
+    $display("store reads refused in %0d cycles, store full in %0d cycles", read_refused,
+             store_full);
+    $display("classes: zero %0d saturated %0d deficient %0d, two antennas %0d",
+             seen_kind[KIND_ZERO], seen_kind[KIND_SATURATED], seen_kind[KIND_DEFICIENT],
+             seen_ant2[1]);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(CLK_PERIOD * 64'd5_000_000);
+    $display("TEST FAILED: time-out");
+    $fatal(1);
+  end
+
+endmodule

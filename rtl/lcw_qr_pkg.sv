@@ -1,0 +1,107 @@
+// Sorted QR internal types and constants
+package lcw_qr_pkg;
+
+  // Column slots, one per channel column. In SFBC mode slots 2 and 3 hold
+  // copies of columns 1 and 0 for the second factorization.
+  localparam int unsigned COL_N = 4;
+  localparam int unsigned COL_IDX_W = 2;
+  localparam int unsigned COL_W = 16;
+  localparam int unsigned NORM_W = 34;
+  localparam int unsigned EXP_W = 5;
+  localparam int unsigned ISQ_W = 17;
+  localparam int unsigned Y_OUT_W = 16;
+  localparam int unsigned PHASE_W = 5;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned APRIME_W = 32;
+
+  // Group shift limits
+  localparam int unsigned GSH_MIN = 1;
+  localparam int unsigned GSH_MAX = 20;
+  localparam int unsigned GSH_MSB_OFFSET = 10;
+
+  // Newton step constant, 1.5 with 15 fraction bits
+  localparam int unsigned NEWTON_THREE_HALVES = 49152;
+
+  // Rounding constant of rnd(x, 15)
+  localparam int unsigned HALF_Q15 = 1 << 14;
+
+  typedef logic signed [COL_W-1:0] lcw_qr_part_t;
+  typedef lcw_qr_part_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_col_t;
+  typedef lcw_pkg::lcw_q_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_qcol_t;
+  typedef logic [NORM_W-1:0] lcw_qr_norm_t;
+
+  // Group state handed from one QR block to the next
+  typedef struct packed {
+    // job
+    logic sfbc;
+    logic full;
+    lcw_pkg::lcw_mod_e [lcw_pkg::LAYER_N-1:0] mods;
+
+    // columns by slot
+    logic [COL_N-1:0] remain;
+    logic [COL_N-1:0] aside;
+    logic [COL_N-1:0][COL_IDX_W-1:0] pos;
+    lcw_qr_col_t [COL_N-1:0] col;
+    lcw_qr_norm_t [COL_N-1:0] norm;
+
+    // current step
+    logic pick_valid;
+    logic [COL_IDX_W-1:0] pick;
+    logic [COL_IDX_W-1:0] row;
+    logic [COL_N-1:0] upd;
+    logic [Y_OUT_W-1:0] y;
+    logic [EXP_W-1:0] y_exp;
+    lcw_qr_qcol_t qcol;
+
+    // results by row
+    lcw_qr_qcol_t [lcw_pkg::POS_N-1:0] q;
+    lcw_pkg::lcw_r_t [lcw_pkg::POS_N-1:0] r_diag;
+    lcw_pkg::lcw_r_t [lcw_pkg::POS_N-1:0][COL_N-1:0][lcw_pkg::DIM_N-1:0] coef;
+
+    // group
+    logic [lcw_pkg::GSH_W-1:0] gsh;
+    logic [lcw_pkg::NVI_M_W-1:0] nvi_m;
+    logic [lcw_pkg::NVI_E_W-1:0] nvi_e;
+    logic [lcw_pkg::CTX_W-1:0] ctx;
+    logic err;
+  } lcw_qr_state_t;
+
+  // SFBC steps: even factorization in slots 0 and 1, odd one in slots 2 and 3
+  localparam logic [COL_N-1:0][COL_IDX_W-1:0] SFBC_PICK = {2'd3, 2'd1, 2'd2, 2'd0};
+  localparam logic [COL_N-1:0][COL_N-1:0] SFBC_UPD = {4'b0000, 4'b0000, 4'b1000, 4'b0010};
+  localparam logic [COL_N-1:0][1:0] SFBC_LAYER = {2'd0, 2'd1, 2'd1, 2'd0};
+
+  // Lowest slot of smallest norm among the flagged ones
+  function automatic logic [COL_IDX_W-1:0] argmin(input logic [COL_N-1:0] flag,
+                                                  input lcw_qr_norm_t [COL_N-1:0] norm);
+    logic                         low_pick;
+    logic                         high_pick;
+    logic                         low_flag;
+    logic                         high_flag;
+    lcw_qr_norm_t                 low_norm;
+    lcw_qr_norm_t                 high_norm;
+    logic         [COL_IDX_W-1:0] low_idx;
+    logic         [COL_IDX_W-1:0] high_idx;
+
+    low_pick = flag[1] && (!flag[0] || norm[1] < norm[0]);
+    high_pick = flag[3] && (!flag[2] || norm[3] < norm[2]);
+    low_idx = low_pick ? 2'd1 : 2'd0;
+    high_idx = high_pick ? 2'd3 : 2'd2;
+    low_norm = low_pick ? norm[1] : norm[0];
+    high_norm = high_pick ? norm[3] : norm[2];
+    low_flag = flag[0] || flag[1];
+    high_flag = flag[2] || flag[3];
+    argmin = (high_flag && (!low_flag || high_norm < low_norm)) ? high_idx : low_idx;
+  endfunction
+
+  // Index of the most significant set bit, 0 for 0
+  function automatic logic [5:0] msb_index(input logic [63:0] value);
+    msb_index = '0;
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      if (value[bit_index]) begin
+        msb_index = 6'(bit_index);
+      end
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,320 @@
+// Sorted QR: Q column, projections, column updates and new norms of one step
+//
+// Sixteen multipliers first scale the pivot column by the inverse square root
+// to give the Q column. Then they take one column per cycle, first for the
+// projections onto Q, then for the updates and last for the squares of the
+// updated columns. The columns still to be placed go first in a packed order
+// and the pivot's own projection last, because only its diagonal entry needs
+// it. The last step only needs Q and that diagonal entry.
+module lcw_qr_proj
+  import lcw_pkg::*;
+  import lcw_qr_pkg::*;
+#(
+    parameter bit LAST = 1'b0
+) (
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_flush,
+    input  logic          i_valid,
+    input  lcw_qr_state_t i_state,
+    output logic          o_valid,
+    output lcw_qr_state_t o_state
+);
+
+  localparam int unsigned TERM_N = 4;
+  localparam int unsigned OTHER_N = COL_N - 1;
+  localparam int unsigned PH_QMUL = 0;
+  localparam int unsigned PH_RHO = 2;
+  localparam int unsigned PH_PIVOT_RHO = LAST ? PH_RHO : PH_RHO + OTHER_N;
+  localparam int unsigned PH_UPD = PH_PIVOT_RHO + 1;
+  localparam int unsigned PH_NORM = PH_UPD + OTHER_N;
+  localparam int unsigned PH_LAST = LAST ? PH_PIVOT_RHO + 3 : PH_NORM + OTHER_N + 2;
+  localparam int unsigned SUM1_W = PROD_W + 2;
+  localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned MUL_B_W = Y_OUT_W + 1;
+
+  typedef enum logic [2:0] {
+    OP_NONE,
+    OP_Q,
+    OP_RHO,
+    OP_UPD,
+    OP_NORM
+  } op_e;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM1_W-1:0] sum1_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [MUL_B_W-1:0] mul_b_t;
+
+  logic                                         busy_r;
+  logic          [  PHASE_W-1:0]                phase_r;
+  lcw_qr_state_t                                state_r;
+  lcw_qr_state_t                                state_nxt;
+
+  // Columns still to be placed, packed. The pivot is never among them, so
+  // the last entry stays empty.
+  logic          [    COL_N-1:0][COL_IDX_W-1:0] order;
+  logic          [    COL_N-1:0]                order_valid;
+  int unsigned                                  order_count;
+
+  // Bank, one complex product of four terms per antenna
+  op_e                                          bank_op;
+  logic          [COL_IDX_W-1:0]                bank_col;
+  lcw_qr_part_t  [    ANT_N-1:0][   TERM_N-1:0] mul_a;
+  mul_b_t        [    ANT_N-1:0][   TERM_N-1:0] mul_b;
+  prod_t         [    ANT_N-1:0][   TERM_N-1:0] prod_r;
+  op_e                                          prod_op_r;
+  logic          [COL_IDX_W-1:0]                prod_col_r;
+
+  // Pair sums per antenna
+  sum1_t         [    ANT_N-1:0][    DIM_N-1:0] level1_r;
+  op_e                                          level1_op_r;
+  logic          [COL_IDX_W-1:0]                level1_col_r;
+
+  // Antenna sums
+  sum_t          [          1:0][    DIM_N-1:0] level2_r;
+  op_e                                          level2_op_r;
+  logic          [COL_IDX_W-1:0]                level2_col_r;
+
+  lcw_r_t        [    COL_N-1:0][    DIM_N-1:0] coef_r;
+  lcw_r_t        [    DIM_N-1:0]                coef_nxt;
+  lcw_qr_col_t                                  updated;
+  lcw_qr_qcol_t                                 qcol_nxt;
+  prod_t                                        qround;
+
+  // Phase counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      busy_r  <= 1'b0;
+      phase_r <= '0;
+    end else if (i_valid) begin
+      busy_r  <= 1'b1;
+      phase_r <= '0;
+    end else if (busy_r) begin
+      busy_r  <= (phase_r != PHASE_W'(PH_LAST));
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  // Packed order of the columns to update
+  always_comb begin
+    order       = '0;
+    order_valid = '0;
+    order_count = 0;
+    for (int s = 0; s < COL_N; s++) begin
+      if (state_r.upd[s] && order_count < OTHER_N) begin
+        order[order_count]       = COL_IDX_W'(s);
+        order_valid[order_count] = 1'b1;
+        order_count++;
+      end
+    end
+  end
+
+  // Bank schedule
+  always_comb begin
+    bank_op  = OP_NONE;
+    bank_col = state_r.pick;
+    if (busy_r) begin
+      if (phase_r == PHASE_W'(PH_QMUL)) begin
+        bank_op = OP_Q;
+      end else if (phase_r == PHASE_W'(PH_PIVOT_RHO)) begin
+        bank_op = state_r.pick_valid ? OP_RHO : OP_NONE;
+      end else if (!LAST && phase_r >= PHASE_W'(PH_RHO) && phase_r < PHASE_W'(PH_PIVOT_RHO)) begin
+        bank_col = order[2'(phase_r-PHASE_W'(PH_RHO))];
+        bank_op  = order_valid[2'(phase_r-PHASE_W'(PH_RHO))] ? OP_RHO : OP_NONE;
+      end else if (!LAST && phase_r >= PHASE_W'(PH_UPD) && phase_r < PHASE_W'(PH_NORM)) begin
+        bank_col = order[2'(phase_r-PHASE_W'(PH_UPD))];
+        bank_op  = order_valid[2'(phase_r-PHASE_W'(PH_UPD))] ? OP_UPD : OP_NONE;
+      end else if (!LAST && phase_r >= PHASE_W'(PH_NORM) &&
+                   phase_r < PHASE_W'(PH_NORM + OTHER_N)) begin
+        bank_col = order[2'(phase_r-PHASE_W'(PH_NORM))];
+        bank_op  = order_valid[2'(phase_r-PHASE_W'(PH_NORM))] ? OP_NORM : OP_NONE;
+      end
+    end
+  end
+
+  // Bank operands: v Y, conj(q) w, q c and |w|^2. Terms are re*re, im*im,
+  // re*im and im*re of the two operands.
+  always_comb begin
+    for (int a = 0; a < ANT_N; a++) begin
+      case (bank_op)
+        OP_Q: begin
+          mul_a[a] = {
+            COL_W'(0), COL_W'(0), state_r.col[bank_col][a][1], state_r.col[bank_col][a][0]
+          };
+          mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), {1'b0, state_r.y}, {1'b0, state_r.y}};
+        end
+        OP_UPD: begin
+          mul_a[a] = {
+            state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
+          };
+          mul_b[a] = {
+            MUL_B_W'(coef_r[bank_col][0]),
+            MUL_B_W'(coef_r[bank_col][1]),
+            MUL_B_W'(coef_r[bank_col][1]),
+            MUL_B_W'(coef_r[bank_col][0])
+          };
+        end
+        OP_NORM: begin
+          mul_a[a] = {
+            COL_W'(0), COL_W'(0), state_r.col[bank_col][a][1], state_r.col[bank_col][a][0]
+          };
+          mul_b[a] = {
+            MUL_B_W'(0),
+            MUL_B_W'(0),
+            MUL_B_W'(state_r.col[bank_col][a][1]),
+            MUL_B_W'(state_r.col[bank_col][a][0])
+          };
+        end
+        default: begin
+          mul_a[a] = {
+            state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
+          };
+          mul_b[a] = {
+            MUL_B_W'(state_r.col[bank_col][a][0]),
+            MUL_B_W'(state_r.col[bank_col][a][1]),
+            MUL_B_W'(state_r.col[bank_col][a][1]),
+            MUL_B_W'(state_r.col[bank_col][a][0])
+          };
+        end
+      endcase
+    end
+  end
+
+  // Products
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < ANT_N; a++) begin
+      for (int t = 0; t < TERM_N; t++) begin
+        prod_r[a][t] <= mul_a[a][t] * mul_b[a][t];
+      end
+    end
+    prod_col_r <= bank_col;
+  end
+
+  // Operation tags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      prod_op_r   <= OP_NONE;
+      level1_op_r <= OP_NONE;
+      level2_op_r <= OP_NONE;
+    end else begin
+      prod_op_r   <= bank_op;
+      level1_op_r <= prod_op_r;
+      level2_op_r <= level1_op_r;
+    end
+  end
+
+  // Pair sums, with the rounding constant of the update
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < ANT_N; a++) begin
+      if (prod_op_r == OP_UPD) begin
+        level1_r[a][0] <= sum1_t'(prod_r[a][0]) - sum1_t'(prod_r[a][1]) + sum1_t'(HALF_Q15);
+        level1_r[a][1] <= sum1_t'(prod_r[a][2]) + sum1_t'(prod_r[a][3]) + sum1_t'(HALF_Q15);
+      end else begin
+        level1_r[a][0] <= sum1_t'(prod_r[a][0]) + sum1_t'(prod_r[a][1]);
+        level1_r[a][1] <= sum1_t'(prod_r[a][2]) - sum1_t'(prod_r[a][3]);
+      end
+    end
+    level1_col_r <= prod_col_r;
+  end
+
+  // Antenna sums
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < DIM_N; d++) begin
+      level2_r[0][d] <= sum_t'(level1_r[0][d]) + sum_t'(level1_r[1][d]);
+      level2_r[1][d] <= sum_t'(level1_r[2][d]) + sum_t'(level1_r[3][d]);
+    end
+    level2_col_r <= level1_col_r;
+  end
+
+  // q = sat(rnd(v Y, e), 16), c = sat(rnd(rho, 15), 16) and w - rnd(q c, 15), saturated
+  always_comb begin
+    for (int a = 0; a < ANT_N; a++) begin
+      for (int d = 0; d < DIM_N; d++) begin
+        if (state_r.y_exp == '0) begin
+          qround = prod_r[a][d];
+        end else begin
+          qround = (prod_r[a][d] + (prod_t'(1) <<< (state_r.y_exp - 1'b1))) >>> state_r.y_exp;
+        end
+        qcol_nxt[a][d] = saturate(sum_t'(qround));
+      end
+    end
+    for (int d = 0; d < DIM_N; d++) begin
+      coef_nxt[d] = saturate((level2_r[0][d] + level2_r[1][d] + sum_t'(HALF_Q15)) >>> 15);
+    end
+    for (int a = 0; a < ANT_N; a++) begin
+      for (int d = 0; d < DIM_N; d++) begin
+        updated[a][d] =
+            saturate(sum_t'(state_r.col[level1_col_r][a][d]) - (sum_t'(level1_r[a][d]) >>> 15));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (level2_op_r == OP_RHO) begin
+      coef_r[level2_col_r] <= coef_nxt;
+    end
+  end
+
+  // Group state
+  always_comb begin
+    state_nxt = state_r;
+    if (busy_r) begin
+      if (prod_op_r == OP_Q) begin
+        state_nxt.qcol = qcol_nxt;
+        state_nxt.q[state_r.row] = qcol_nxt;
+      end
+
+      if (level2_op_r == OP_RHO) begin
+        if (level2_col_r == state_r.pick) begin
+          state_nxt.r_diag[state_r.row] = coef_nxt[0];
+        end
+        if (state_r.upd[level2_col_r]) begin
+          state_nxt.coef[state_r.row][level2_col_r] = coef_nxt;
+        end
+      end
+
+      if (level1_op_r == OP_UPD) begin
+        state_nxt.col[level1_col_r] = updated;
+      end
+
+      if (level2_op_r == OP_NORM) begin
+        state_nxt.norm[level2_col_r] = NORM_W'(level2_r[0][0] + level2_r[1][0]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      state_r <= i_state;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
+  assign o_state = state_nxt;
+
+  function automatic lcw_qr_part_t saturate(input sum_t value);
+    if (value > sum_t'(32767)) begin
+      saturate = 16'sd32767;
+    end else if (value < -sum_t'(32768)) begin
+      saturate = -16'sd32768;
+    end else begin
+      saturate = COL_W'(value);
+    end
+  endfunction
+
+`ifndef SYNTHESIS
+  a_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy_r || o_valid);
+
+  a_diag_non_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && state_nxt.pick_valid |-> !state_nxt.r_diag[state_nxt.row][R_W-1]);
+
+  a_pivot_not_updated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !state_r.upd[state_r.pick]);
+`endif
+
+endmodule

@@ -1,0 +1,211 @@
+// Sorted QR: modulation scaling, group shift and first column norms
+//
+// We scale two columns per cycle on sixteen multipliers and OR the magnitudes
+// of the scaled parts, whose top bit is the top bit of the largest one, to get
+// the group shift. The rounded columns are then squared on the same
+// multipliers. The last cycle reserves the top column when the job expands its
+// top symbol fully and hands the state on, 11 cycles after the group entered.
+module lcw_qr_scale
+  import lcw_pkg::*;
+  import lcw_qr_pkg::*;
+(
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_flush,
+    input  logic          i_valid,
+    input  lcw_qr_state_t i_state,
+    output logic          o_valid,
+    output lcw_qr_state_t o_state
+);
+
+  localparam int unsigned PAIR_N = COL_N / 2;
+  localparam int unsigned PART_N = ANT_N * DIM_N;
+  localparam int unsigned MUL_N = 2 * PART_N;
+  localparam int unsigned PH_SCALE = 0;
+  localparam int unsigned PH_SHIFT = PH_SCALE + PAIR_N + 1;
+  localparam int unsigned PH_ROUND = PH_SHIFT + 1;
+  localparam int unsigned PH_SQUARE = PH_ROUND + 1;
+  localparam int unsigned PH_NORM = PH_SQUARE + 3;
+  localparam int unsigned PH_LAST = PH_NORM + PAIR_N;
+
+  typedef logic signed [APRIME_W-1:0] aprime_t;
+  typedef logic [APRIME_W-2:0] magnitude_t;
+  typedef logic [NORM_W-1:0] sum_t;
+
+  logic                                               busy_r;
+  logic          [ PHASE_W-1:0]                       phase_r;
+  lcw_qr_state_t                                      state_r;
+  lcw_qr_state_t                                      state_nxt;
+
+  // Multiplier bank, two columns
+  logic                                               in_scale;
+  logic                                               in_square;
+  logic          [         0:0]                       bank_pair;
+  logic          [CSCALE_W-1:0]                       col_scale     [PAIR_N];
+  logic signed   [   COL_W-1:0]                       mul_a         [ MUL_N];
+  logic signed   [   COL_W+1:0]                       mul_b         [ MUL_N];
+  logic signed   [ 2*COL_W+1:0]                       product       [ MUL_N];
+  aprime_t                                            prod_r        [ MUL_N];
+  logic          [         0:0]                       prod_pair_r;
+
+  // Scaled columns and the group shift
+  aprime_t       [   COL_N-1:0][ANT_N-1:0][DIM_N-1:0] aprime_r;
+  magnitude_t                                         magnitude_r;
+  magnitude_t                                         magnitude_nxt;
+  logic          [   GSH_W-1:0]                       gsh_nxt;
+  logic          [         5:0]                       magnitude_msb;
+  logic          [         0:0]                       round_pair;
+
+  // Norm adder tree, per column of the pair
+  sum_t                                               level1_r      [PAIR_N] [PART_N/2];
+  sum_t                                               level2_r      [PAIR_N] [PART_N/4];
+  logic          [         0:0]                       level1_pair_r;
+  logic          [         0:0]                       level2_pair_r;
+
+  // Phase counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      busy_r  <= 1'b0;
+      phase_r <= '0;
+    end else if (i_valid) begin
+      busy_r  <= 1'b1;
+      phase_r <= '0;
+    end else if (busy_r) begin
+      busy_r  <= (phase_r != PHASE_W'(PH_LAST));
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  // Bank operands: H times the column's scale, then A squared
+  always_comb begin
+    in_scale = busy_r && (phase_r < PHASE_W'(PH_SCALE + PAIR_N));
+    in_square = busy_r && (phase_r >= PHASE_W'(PH_SQUARE)) &&
+        (phase_r < PHASE_W'(PH_SQUARE + PAIR_N));
+    bank_pair = in_scale ? 1'(phase_r - PHASE_W'(PH_SCALE)) : 1'(phase_r - PHASE_W'(PH_SQUARE));
+    for (int c = 0; c < PAIR_N; c++) begin
+      col_scale[c] = mod_scale(state_r.sfbc ? state_r.mods[0] : state_r.mods[2*bank_pair+c]);
+      for (int a = 0; a < ANT_N; a++) begin
+        for (int d = 0; d < DIM_N; d++) begin
+          mul_a[c*PART_N+a*DIM_N+d] = state_r.col[2*bank_pair+c][a][d];
+          if (in_scale) begin
+            mul_b[c*PART_N+a*DIM_N+d] = {2'b00, col_scale[c]};
+          end else begin
+            mul_b[c*PART_N+a*DIM_N+d] = (COL_W + 2)'(state_r.col[2*bank_pair+c][a][d]);
+          end
+          product[c*PART_N+a*DIM_N+d] = mul_a[c*PART_N+a*DIM_N+d] * mul_b[c*PART_N+a*DIM_N+d];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_scale || in_square) begin
+      for (int m = 0; m < MUL_N; m++) begin
+        prod_r[m] <= APRIME_W'(product[m]);
+      end
+    end
+    prod_pair_r <= bank_pair;
+  end
+
+  // Largest magnitude, as an OR of all magnitudes, and the group shift
+  always_comb begin
+    magnitude_nxt = magnitude_r;
+    for (int m = 0; m < MUL_N; m++) begin
+      magnitude_nxt = magnitude_nxt | magnitude_t'(prod_r[m][APRIME_W-1] ? -prod_r[m] : prod_r[m]);
+    end
+    magnitude_msb = msb_index(64'(magnitude_r));
+    if (magnitude_r == '0 || magnitude_msb <= 6'(GSH_MSB_OFFSET + GSH_MIN)) begin
+      gsh_nxt = GSH_W'(GSH_MIN);
+    end else if (magnitude_msb >= 6'(GSH_MSB_OFFSET + GSH_MAX)) begin
+      gsh_nxt = GSH_W'(GSH_MAX);
+    end else begin
+      gsh_nxt = GSH_W'(magnitude_msb - 6'(GSH_MSB_OFFSET));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      magnitude_r <= '0;
+    end else if (busy_r && phase_r > PHASE_W'(PH_SCALE) &&
+                 phase_r <= PHASE_W'(PH_SCALE + PAIR_N)) begin
+      for (int c = 0; c < PAIR_N; c++) begin
+        for (int a = 0; a < ANT_N; a++) begin
+          for (int d = 0; d < DIM_N; d++) begin
+            aprime_r[2*prod_pair_r+c][a][d] <= prod_r[c*PART_N+a*DIM_N+d];
+          end
+        end
+      end
+      magnitude_r <= magnitude_nxt;
+    end
+  end
+
+  // Norm adder tree
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < PAIR_N; c++) begin
+      for (int i = 0; i < PART_N / 2; i++) begin
+        level1_r[c][i] <= sum_t'(prod_r[c*PART_N+2*i]) + sum_t'(prod_r[c*PART_N+2*i+1]);
+      end
+      for (int i = 0; i < PART_N / 4; i++) begin
+        level2_r[c][i] <= level1_r[c][2*i] + level1_r[c][2*i+1];
+      end
+    end
+    level1_pair_r <= prod_pair_r;
+    level2_pair_r <= level1_pair_r;
+  end
+
+  // Group state
+  always_comb begin
+    state_nxt  = state_r;
+    round_pair = 1'(phase_r - PHASE_W'(PH_ROUND));
+    if (busy_r) begin
+      if (phase_r == PHASE_W'(PH_SHIFT)) begin
+        state_nxt.gsh = gsh_nxt;
+      end
+
+      // A = rnd(A', g)
+      if (phase_r >= PHASE_W'(PH_ROUND) && phase_r < PHASE_W'(PH_ROUND + PAIR_N)) begin
+        for (int c = 0; c < PAIR_N; c++) begin
+          for (int a = 0; a < ANT_N; a++) begin
+            for (int d = 0; d < DIM_N; d++) begin
+              state_nxt.col[2*round_pair+c][a][d] = COL_W'(
+                  (aprime_r[2*round_pair+c][a][d] +
+                   (aprime_t'(1) <<< (state_r.gsh - 1'b1))) >>> state_r.gsh);
+            end
+          end
+        end
+      end
+
+      if (phase_r >= PHASE_W'(PH_NORM) && phase_r < PHASE_W'(PH_NORM + PAIR_N)) begin
+        for (int c = 0; c < PAIR_N; c++) begin
+          state_nxt.norm[2*level2_pair_r+c] = level2_r[c][0] + level2_r[c][1];
+        end
+      end
+
+      // top column of a full expansion
+      if (phase_r == PHASE_W'(PH_LAST) && state_r.full) begin
+        state_nxt.aside = COL_N'(1) << argmin(state_r.remain, state_r.norm);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      state_r <= i_state;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
+  assign o_state = state_nxt;
+
+`ifndef SYNTHESIS
+  a_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy_r || o_valid);
+
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> state_r.gsh >= GSH_W'(GSH_MIN) && state_r.gsh <= GSH_W'(GSH_MAX));
+`endif
+
+endmodule
