@@ -345,8 +345,10 @@ Fill REs
 
 A fill RE is a slot that the input aligner inserts to close a job that its
 stream cut short. It has no received vector and no factorization. Its rotated
-vector and R are zero, so it goes through its job's normal detection and every
-LLR it sends has magnitude 1.
+vector and R are zero, and it goes through its job's normal detection. Every LLR
+it sends therefore has magnitude 1, except at an odd position of an SFBC job:
+there it completes the pair as a zero RE, the even RE is detected alone, and the
+fill RE sends ``x2``'s LLRs as detected from the even RE alone.
 
 Default L vectors
 -----------------

@@ -91,15 +91,28 @@ module lcw_lower
     end
   end
 
-  // Lane input register
+  // Slot window of the three phases after the tap
+  logic [1:0] tap_hist_r;
+  logic window;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_hist_r <= '0;
+    end else begin
+      tap_hist_r <= {tap_hist_r[0], i_tap.valid};
+    end
+  end
+
+  assign window = i_tap.valid || (|tap_hist_r);
+
+  // Lane input register. Lanes outside the slot window are dropped, because
+  // after a flush the stage above still drains slots whose taps were cleared.
   lcw_lane_t [LANE_N-1:0] lane_in_r;
 
   always_ff @(posedge i_clk) begin
     lane_in_r <= i_lane;
-    if (!i_rst_n) begin
-      for (int unsigned l = 0; l < LANE_N; l++) begin
-        lane_in_r[l].valid <= 1'b0;
-      end
+    for (int unsigned l = 0; l < LANE_N; l++) begin
+      lane_in_r[l].valid <= i_rst_n && i_lane[l].valid && window;
     end
   end
 
@@ -225,18 +238,13 @@ module lcw_lower
   endclocking
   default disable iff (!i_rst_n);
 
-  logic [LANE_N-1:0] lane_valid_in;
-  for (genvar l = 0; l < LANE_N; l++) begin : g_valid_in
-    assign lane_valid_in[l] = i_lane[l].valid;
-  end
-
   // Slots are at least one slot apart, which bounds the sideband store
   a_tap_spacing :
   assert property (i_tap.valid |=> !i_tap.valid ##1 !i_tap.valid);
 
-  // Candidates arrive only in the three phases of a slot
+  // Candidates run only in the three phases of a slot
   a_lane_phase :
-  assert property (|lane_valid_in |-> i_tap.valid || $past(i_tap.valid) || $past(i_tap.valid, 2));
+  assert property (|run_in |-> $past(window));
 
   // Only lanes that carry a candidate run
   for (genvar l = 0; l < LANE_N; l++) begin : g_run_checks
