@@ -140,6 +140,121 @@ test-info:
 	@echo "check $(call sim_check,$(FILES),$($(TEST)_TOP))"
 	@echo "run $(call sim_run,$(FILES),$($(TEST)_TOP),$(SEED))"
 
+# Formal: the controller's proof at reduced size, its cover points, and the same harness on
+# random stimulus in the simulator, so that every proved property also runs there
+.PHONY: formal synth pnr pnr-unit
+FORMAL_DIR := build/formal
+FORMAL_SEEDS := 1 2 3
+FORMAL_TIMEOUT ?= 1200
+
+formal:
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	  for task in prove cover; do \
+	    if (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$$task lcw_ctrl.sby $$task) \
+	      > $(FORMAL_DIR)/$$task.log 2>&1 && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$$task.log; \
+	    then echo "PASS formal $$task"; else echo "FAIL formal $$task ($(FORMAL_DIR)/$$task.log)"; status=1; fi; \
+	  done; \
+	  for seed in $(FORMAL_SEEDS); do \
+	    log=$(FORMAL_DIR)/harness.s$$seed.log; \
+	    if timeout $(TEST_TIMEOUT) $(call sim_run,dv/formal/tb_ctrl_formal.f,tb_ctrl_formal,$$seed) > $$log 2>&1 && \
+	      grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	    then echo "PASS formal harness seed $$seed"; else echo "FAIL formal harness seed $$seed ($$log)"; status=1; fi; \
+	  done; \
+	  exit $$status
+
+# Synthesis and layout. Until the top is listed, each unit of rtl/lcw.f is taken alone; UNIT=NAME
+# picks one, for example make pnr UNIT=lcw_regs
+include syn/syn.mk
+include tools/flow.mk
+
+SYN_DIR := build/syn
+PNR_DIR := $(SYN_DIR)/pnr
+PNR_TIMEOUT ?= 1500
+UNIT ?=
+listed = $(filter rtl/$(1).sv,$(file < $(RTL_LIST)))
+ifneq ($(UNIT),)
+SYN_TARGETS := $(UNIT)
+else ifneq ($(call listed,$(TOP)),)
+SYN_TARGETS := $(TOP)
+else
+SYN_TARGETS := $(foreach unit,$(SYN_UNITS),$(if $(call listed,$(unit)),$(unit)))
+endif
+
+synth:
+	@mkdir -p $(SYN_DIR)
+	@echo "unit cells registers area_um2 slack_ps netlist_slack_ps" > $(SYN_DIR)/summary.txt
+	@status=0; \
+	  for unit in $(SYN_TARGETS); do \
+	    out=$(SYN_DIR)/$$unit; rm -rf $$out; mkdir -p $$out; \
+	    row="$$unit failed"; \
+	    if $(call synth_run,$$unit,$$out,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),0) && \
+	      row=$$($(call synth_check,$$out,$$unit)); \
+	    then echo "PASS synth $$unit"; else echo "FAIL synth $$unit ($$out/synth.log)"; status=1; fi; \
+	    echo "$${row:-$$unit failed}" >> $(SYN_DIR)/summary.txt; \
+	  done; \
+	  column -t $(SYN_DIR)/summary.txt; \
+	  exit $$status
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@echo "unit cells unrouted drc setup_wc_ps hold_wc_ps setup_bc_ps hold_bc_ps equivalence" \
+	  > $(PNR_DIR)/summary.txt
+	@status=0; \
+	  for unit in $(SYN_TARGETS); do \
+	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	  done; \
+	  column -t $(PNR_DIR)/summary.txt; \
+	  exit $$status
+
+# One unit: synthesis with its stages kept, the layout, its checks, then the equivalence of the
+# routed netlist with the RTL
+PNR_OUT = $(PNR_DIR)/$(PNR_UNIT)
+PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/$(PNR_UNIT)/base
+PNR_NETLIST = $(PNR_OUT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v
+pnr_row = echo "$(PNR_UNIT) $$cells $(1)" >> $(PNR_DIR)/summary.txt
+
+pnr-unit:
+	$(if $(call listed,$(PNR_UNIT)),,$(error $(PNR_UNIT) is not in $(RTL_LIST)))
+	@rm -rf $(PNR_OUT)
+	@mkdir -p $(PNR_OUT)/synth
+	@cells=-; \
+	  $(call synth_run,$(PNR_UNIT),$(PNR_OUT)/synth,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),1) && \
+	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_UNIT))) || \
+	  { $(call pnr_row,synthesis failed); echo "FAIL pnr $(PNR_UNIT): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
+	  cells=$$(echo "$$row" | cut -d' ' -f2); \
+	  test "$$cells" -le $(PNR_CELL_LIMIT) || \
+	  { $(call pnr_row,over the cell limit); \
+	    echo "FAIL pnr $(PNR_UNIT): $$cells cells, over $(PNR_CELL_LIMIT); take its units one by one"; exit 1; }; \
+	  timeout $(PNR_TIMEOUT) $(call layout_run,$(PNR_CONFIG),$(PNR_UNIT),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,) \
+	    > $(PNR_OUT)/flow.log 2>&1 || \
+	  { $(call pnr_row,layout failed); echo "FAIL pnr $(PNR_UNIT): layout ($(PNR_OUT)/flow.log)"; exit 1; }; \
+	  $(call layout_run,$(PNR_CONFIG),$(PNR_UNIT),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,run RUN_SCRIPT=$(abspath syn/signoff.tcl)) \
+	    > $(PNR_OUT)/signoff.log 2>&1; \
+	  test -f $(PNR_REPORTS)/lcw_signoff.txt || \
+	  { $(call pnr_row,no layout checks); echo "FAIL pnr $(PNR_UNIT): checks ($(PNR_OUT)/signoff.log)"; exit 1; }; \
+	  figures=$$(awk '$$1=="setup"||$$1=="hold"{printf "%s ", $$3} $$1=="drc"||$$1=="unrouted"{printf "%s ", $$2}' \
+	    $(PNR_REPORTS)/lcw_signoff.txt); \
+	  signoff=pass; grep -qx 'result pass' $(PNR_REPORTS)/lcw_signoff.txt || signoff=fail; \
+	  equiv=fail; \
+	  $(call equiv_run,$(PNR_OUT)/equiv,$(PNR_UNIT),$(RTL_LIST),$(PNR_NETLIST),$(PNR_OUT)/synth/stages,$(SYN_DEFINES),$(SYN_LIBS)) \
+	    && equiv=pass; \
+	  $(call pnr_row,$$figures$$equiv); \
+	  test $$signoff = pass || { echo "FAIL pnr $(PNR_UNIT): layout checks ($(PNR_REPORTS)/lcw_signoff.txt)"; exit 1; }; \
+	  test $$equiv = pass || { echo "FAIL pnr $(PNR_UNIT): equivalence ($(PNR_OUT)/equiv/eqcheck.log)"; exit 1; }; \
+	  echo "PASS pnr $(PNR_UNIT)"
+
+# Figures of the reference model, outside the per-landing checks
+.PHONY: ber accuracy
+PYTHON ?= python3
+
+ber:
+	@$(PYTHON) dv/model/ber_fixed.py
+
+accuracy:
+	@$(PYTHON) dv/model/accuracy.py
+
 check-tools:
 	@for tool in verilator slang $(FLOW_TOOLS) timeout python3; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done

@@ -153,8 +153,14 @@ and TLAST, so every committed job ends with TLAST on the output. The detection
 of a fill RE is defined in ``detection.rst``.
 
 A job whose channel groups end early is given all-zero channel groups for the
-rest, flagged, so that its REs still find their groups. A job whose REs end
-early has its remaining channel groups discarded, including any already taken.
+rest, flagged, so that its REs still find their groups. The group that carries
+an early end flag is used as sent and is not flagged. A job whose REs end early
+has its remaining channel groups discarded, including any already taken.
+
+A channel packet's start flag, end flag and tag are read from its first beat.
+Beats dropped after RX_LONG or CH_END_MISSING set no other error bit. A fill RE
+at an even position of an SFBC job is detected alone and flagged, without
+SFBC_LONE.
 
 Errors
 ------

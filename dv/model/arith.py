@@ -108,9 +108,7 @@ def msb(x):
 
 
 class FixedArith:
-    exact = True
     dtype = np.int64
-    metric_max = MET_MAX
 
     def zeros(self, shape):
         return np.zeros(shape, dtype=np.int64)
@@ -119,9 +117,6 @@ class FixedArith:
         s = np.asarray(s, dtype=np.int64)
         half = np.where(s > 0, np.left_shift(1, np.maximum(s - 1, 0)), 0)
         return (x + half) >> s
-
-    def shr(self, x, s):
-        return x >> s
 
     def sat(self, x, bits):
         return np.clip(x, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
@@ -164,17 +159,12 @@ class FixedArith:
 
 
 class RealArith:
-    exact = False
     dtype = np.float64
-    metric_max = np.inf
 
     def zeros(self, shape):
         return np.zeros(shape, dtype=np.float64)
 
     def rnd(self, x, s):
-        return x / np.power(2.0, s)
-
-    def shr(self, x, s):
         return x / np.power(2.0, s)
 
     def sat(self, x, bits):

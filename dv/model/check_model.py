@@ -5,8 +5,11 @@ import sys
 
 import numpy as np
 
+import arith
 import constellation as cst
+import datapath as dp
 import detector as det
+import framing as fr
 import maxlog_ml
 import stimulus as st
 
@@ -192,6 +195,101 @@ def every_bit_has_a_counter_hypothesis():
     mods = [8, 8, 8, 8]
     result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, PARTIAL_L)
     assert np.isfinite(result.llr).all()
+
+
+# fixed-point datapath
+
+
+def fixed_case(seed, count, antennas, mods, snr_db, mode=dp.SU, wanted=0):
+    rng = np.random.default_rng(seed)
+    batch = st.rayleigh_batch(rng, count, antennas, [int(dp.qm(m)) for m in mods])
+    q = st.quantize(batch, 10.0 ** (-snr_db / 10.0))
+    job = dp.Job(mode=mode, rank=len(mods), wanted=wanted,
+                 mods=tuple(mods) + (0,) * (4 - len(mods)))
+    return job, q
+
+
+@check
+def seed_table_and_inverse_square_root():
+    assert arith.SEED[16] == 32268 and arith.SEED[63] == 16448
+    n = np.arange(1, 1 << 16)
+    y, e = arith.FIXED.isqrt(n)
+    exact = np.power(2.0, 15 + e) / np.sqrt(n)
+    assert (y <= 1 << 15).all()
+    assert np.max(np.abs(y - exact) / exact) < 2e-4
+
+
+@check
+def fixed_qr_record_rules():
+    for mode, mods, wanted in ((dp.SU, (1, 1, 1, 1), 0), (dp.SU, (2, 3, 0), 0),
+                               (dp.MU, (2, 2, 2), 1), (dp.SU, (3,), 0)):
+        job, q = fixed_case(12, 300, 4, mods, 20, mode, wanted)
+        rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
+        assert (rec.r_diag >= 0).all()
+        assert (np.sort(rec.layer, axis=1) == np.arange(4)).all()
+        assert (rec.layer[:, job.rank:] == np.arange(job.rank, 4)).all()
+        assert not rec.q[:, job.rank:].any()
+        if mode == dp.MU:
+            assert (rec.layer[:, job.rank - 1] == wanted).all()
+    job, q = fixed_case(13, 50, 2, (1, 1), 20, dp.SFBC)
+    rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
+    assert (rec.layer == (0, 1, 1, 0)).all() and (rec.mods == 1).all()
+    assert not rec.r_off[:, [1, 2, 3, 4]].any()
+
+
+@check
+def fixed_llrs_follow_the_decision():
+    """No LLR is zero or beyond the clip, and signs agree with the floating-point run."""
+    for mods, snr, mode in (((1, 1, 1, 1), 13, dp.SU), ((3, 3), 30, dp.SU),
+                            ((0, 2, 3, 1), 22, dp.SU), ((2, 2, 2), 20, dp.MU)):
+        job, q = fixed_case(14, 400, 4, mods, snr, mode)
+        job.llr_clip = 90
+        llr = {}
+        for name, ar in (("fixed", arith.FIXED), ("real", arith.REAL)):
+            rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, ar)
+            sb = dp.rotate(job, rec, q.y, ar)
+            llr[name] = dp.detect_job(job, sb, ar)
+        assert (llr["fixed"] != 0).all() and (np.abs(llr["fixed"]) <= 90).all()
+        assert np.mean(np.sign(llr["fixed"]) != np.sign(llr["real"])) < 2e-3
+
+
+@check
+def fixed_zero_channel_gives_minus_one():
+    for mode, rank in ((dp.SU, 1), (dp.SU, 3), (dp.MU, 4), (dp.SFBC, 2)):
+        job = dp.Job(mode=mode, rank=rank, mods=(2, 1, 3, 0), wanted=rank - 1)
+        h = np.zeros((4, 4, 4, 2), dtype=np.int64)
+        y = np.random.default_rng(15).integers(-30000, 30000, size=(4, 4, 2))
+        rec = dp.factorize(job, h, 40000, 20, arith.FIXED)
+        sb = dp.rotate(job, rec, y, arith.FIXED)
+        llr = dp.detect_job(job, sb, arith.FIXED, sb if mode == dp.SFBC else None)
+        for part in (llr if mode == dp.SFBC else (llr,)):
+            assert (part == -1).all()
+
+
+@check
+def fixed_flip_path_can_decide():
+    """Rank 3 16-QAM at low SNR: some decisions are flip paths below the list minimum."""
+    job, q = fixed_case(16, 2000, 4, (1, 1, 1), 8)
+    rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
+    sb = dp.rotate(job, rec, q.y, arith.FIXED)
+    paths = dp.search(job, sb, arith.FIXED)
+    soft = dp.counter_hypotheses(job, sb, paths, arith.FIXED)
+    assert (soft.member >= dp.SLOT_N).any()
+    assert (soft.delta[soft.valid] >= 0).all()
+
+
+@check
+def framing_fill_and_discard():
+    """A start inside a job ends it with a fill RE, a short job keeps its flagged last RE."""
+    jobs = [dp.Job(tag=1, re_count=4), dp.Job(tag=2, re_count=3)]
+    y = np.zeros((4, 2), dtype=np.int64)
+    beats = [fr.RxBeat(y, True, 1, False), fr.RxBeat(y, False, 1, False),
+             fr.RxBeat(y, True, 2, False), fr.RxBeat(y, False, 2, True)]
+    out = fr.frame_rx(jobs, beats, fr.Outcome())
+    assert [(r.index, r.fill, r.err) for r in out.res[0]] == [(0, False, False), (1, False, False),
+                                                             (2, True, True)]
+    assert [(r.index, r.err) for r in out.res[1]] == [(0, False), (1, True)]
+    assert out.errors == {"JOB_CUT", "RX_SHORT"}
 
 
 def main():

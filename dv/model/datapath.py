@@ -1,10 +1,4 @@
-"""Detection datapath of doc/detection.rst, stage by stage, on batches of REs.
-
-Every stage takes an arithmetic object from arith.py: FIXED gives the block's
-bit-exact integers, REAL the same algorithm without rounding or saturation.
-Arrays carry the batch on axis 0 and complex parts (real, imaginary) on the
-last axis. Channels are indexed [layer][antenna] as in lcw_grp_t.
-"""
+"""Detection datapath of doc/detection.rst on batches of REs, for FIXED or REAL arithmetic."""
 
 from dataclasses import dataclass, field
 
@@ -76,6 +70,10 @@ class Job:
         if self.mode == SFBC:
             return int(qm(self.mods[0]))
         return int(sum(qm(self.mods[l]) for l in range(self.rank)))
+
+
+# Arrays carry the batch on axis 0 and complex parts (real, imaginary) last.
+# Channels are indexed [layer][antenna] as in lcw_grp_t.
 
 
 @dataclass
@@ -253,7 +251,6 @@ def rotate(job, rec, y, arith):
 class Paths:
     sym: np.ndarray     # (B, K, position, 2) odd integers
     ped: np.ndarray     # (B, K, position) PED of both dimensions
-    obs: np.ndarray     # (B, K, position, 2) cancelled observation
     metric: np.ndarray  # (B, K)
     valid: np.ndarray   # (B, K)
 
@@ -262,7 +259,7 @@ def _levels(nb):
     return cst.LEVELS[nb], cst.LEVEL_VALID[nb]
 
 
-def slice_dim(arith, e, r, nb):
+def slice_dim(e, r, nb):
     """-(P-1) + 2 * count of the levels t in {-(P-2), ..., P-2} with e > r t."""
     ref = r[..., None] * cst.THRESHOLDS
     active = np.abs(cst.THRESHOLDS) <= ((1 << nb) - 2)[..., None]
@@ -270,7 +267,7 @@ def slice_dim(arith, e, r, nb):
     return 2 * count - ((1 << nb) - 1)
 
 
-def _rank_levels(arith, e, r, nb):
+def _rank_levels(e, r, nb):
     """PAM values ordered by (|e - r s|, s), (B, 16), invalid levels last."""
     levels, ok = _levels(nb)
     distance = np.abs(e[:, None] - r[:, None] * levels).astype(np.float64)
@@ -298,8 +295,8 @@ def top_stage(job, sb, arith):
     mod = sb.mods[:, top]
     nb = dim_bits(mod)
     r = sb.r_diag[:, top]
-    parents = _rank_levels(arith, sb.z[:, top, 0], r, nb)
-    children = _rank_levels(arith, sb.z[:, top, 1], r, nb)
+    parents = _rank_levels(sb.z[:, top, 0], r, nb)
+    children = _rank_levels(sb.z[:, top, 1], r, nb)
 
     maps = [slot_map(job, m) for m in range(4)]
     parent = np.stack([maps[m][0] for m in range(4)])[mod]
@@ -310,14 +307,12 @@ def top_stage(job, sb, arith):
     sym[:, :, top, 0] = parents[rows[:, None], parent]
     sym[:, :, top, 1] = children[rows[:, None], child]
     ped = arith.zeros((batch, SLOT_N, POS_N))
-    obs = arith.zeros((batch, SLOT_N, POS_N, 2))
-    obs[:, :, top] = sb.z[:, None, top]
     ped[:, :, top] = arith.madd(
         arith.ped(sb.z[:, None, top, 0] - r[:, None] * sym[:, :, top, 0]),
         arith.ped(sb.z[:, None, top, 1] - r[:, None] * sym[:, :, top, 1]))
     sym[~valid] = 0
     ped[~valid] = 0
-    return Paths(sym=sym, ped=ped, obs=obs, metric=ped[:, :, top].copy(), valid=valid)
+    return Paths(sym=sym, ped=ped, metric=ped[:, :, top].copy(), valid=valid)
 
 
 def cancel(job, sb, sym, k):
@@ -338,10 +333,9 @@ def lower_stages(job, sb, paths, start, arith):
         e = cancel(job, sb, paths.sym, k)
         r = np.broadcast_to(sb.r_diag[:, None, k], e.shape[:2])
         nb = np.broadcast_to(dim_bits(sb.mods[:, None, k]), e.shape[:2])
-        s = np.stack([slice_dim(arith, e[..., d], r, nb) for d in range(2)], axis=-1)
+        s = np.stack([slice_dim(e[..., d], r, nb) for d in range(2)], axis=-1)
         ped = arith.madd(arith.ped(e[..., 0] - r * s[..., 0]), arith.ped(e[..., 1] - r * s[..., 1]))
         paths.sym[:, :, k] = np.where(paths.valid[..., None], s, 0)
-        paths.obs[:, :, k] = e
         paths.ped[:, :, k] = ped
         paths.metric = np.where(paths.valid, arith.madd(paths.metric, ped), 0)
     return paths
@@ -365,7 +359,7 @@ class Soft:
     member_valid: np.ndarray
 
 
-def _first_min(arith, metric, valid):
+def _first_min(metric, valid):
     key = np.where(valid, metric.astype(np.float64), np.inf)
     return np.argmin(key, axis=1)
 
@@ -374,7 +368,7 @@ def flip_paths(job, sb, paths, arith):
     """Flip paths around the list minimum, (B, 32) in tie order."""
     batch = sb.z.shape[0]
     rows = np.arange(batch)
-    best = _first_min(arith, paths.metric, paths.valid)
+    best = _first_min(paths.metric, paths.valid)
     sym_m = paths.sym[rows, best]
     ped_m = paths.ped[rows, best]
     width = 2 * cst.MAX_DIM_BITS
@@ -382,7 +376,6 @@ def flip_paths(job, sb, paths, arith):
     for k in range(job.rank - 1, -1, -1):
         flips = Paths(sym=np.repeat(sym_m[:, None], width, axis=1),
                       ped=np.repeat(ped_m[:, None], width, axis=1),
-                      obs=arith.zeros((batch, width, POS_N, 2)),
                       metric=arith.zeros((batch, width)),
                       valid=np.zeros((batch, width), dtype=bool))
         flips.sym[:, :, :k] = 0
@@ -424,7 +417,7 @@ def sent_bits(job, sb):
     return valid
 
 
-def member_bits(job, sym, mods):
+def member_bits(sym, mods):
     """NR label bits (B, K, position, bit) of each member's symbols."""
     nb = dim_bits(mods)[:, None, :]
     sym = np.where(sym == 0, -1, sym)
@@ -439,8 +432,8 @@ def counter_hypotheses(job, sb, paths, arith):
     valid = np.concatenate([paths.valid] + [f.valid for f in flips], axis=1)
     batch = sym.shape[0]
     rows = np.arange(batch)
-    best = _first_min(arith, metric, valid)
-    bits = member_bits(job, sym, sb.mods)
+    best = _first_min(metric, valid)
+    bits = member_bits(sym, sb.mods)
     dec = bits[rows, best]
     lam_d = metric[rows, best]
     differs = (bits != dec[:, None]) & valid[:, :, None, None]

@@ -1,9 +1,4 @@
-"""Job framing of doc/interface.rst at transaction level: both inputs against the job queue.
-
-The model assumes that every job is committed before its beats arrive, which
-holds for the generated cases because the ones with input errors have at most
-eight jobs and the registers run ahead of the streams.
-"""
+"""Job framing of doc/interface.rst at transaction level, both inputs against the job queue."""
 
 from dataclasses import dataclass, field
 
@@ -59,16 +54,25 @@ class Outcome:
 
 
 class _Input:
-    """Queue of committed jobs whose data this input has not started."""
+    """Queue of committed jobs whose data this input has not started.
+
+    Every job is taken as committed before its beats arrive. The generated cases
+    keep that true, because those with input errors have at most eight jobs and
+    the registers run ahead of the streams.
+    """
 
     def __init__(self, jobs, start_error):
         self.jobs = jobs
         self.queue = list(range(len(jobs)))
         self.start_error = start_error
+        # after RX_LONG or CH_END_MISSING the drops up to the next start belong to that error
+        self.draining = False
 
     def expect_start(self, start, tag, out, end_job):
         """Job started by a beat while a start is expected, or None when it is dropped."""
         tags = [self.jobs[j].tag for j in self.queue]
+        if start:
+            self.draining = False
         if start and tag in tags:
             ahead = tags.index(tag)
             for j in self.queue[:ahead]:
@@ -79,7 +83,7 @@ class _Input:
             return job
         if start and not self.queue:
             raise ValueError("start beat with no job committed")
-        if self.queue:
+        if self.queue and not self.draining:
             out.errors.add(self.start_error)
         return None
 
@@ -105,6 +109,7 @@ def frame_rx(jobs, beats, out):
         if index == count - 1:
             if not beat.last:
                 out.errors.add("RX_LONG")
+                inp.draining = True
             return None
         return j
 
@@ -164,6 +169,7 @@ def frame_ch(jobs, beats, out):
         last_group = index == jobs[current].group_count() - 1
         if last_group and not first.end:
             out.errors.add("CH_END_MISSING")
+            inp.draining = True
             err = True
         out.groups[current][index] = Group(words=words, err=err)
         if first.end and not last_group:

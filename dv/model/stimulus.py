@@ -68,8 +68,6 @@ HEADROOM = 4.0
 class Quantized:
     h: np.ndarray      # (B, layer, antenna, 2) int, [layer][antenna] as lcw_grp_t
     y: np.ndarray      # (B, antenna, 2) int
-    h_real: np.ndarray  # same scale before rounding
-    y_real: np.ndarray
     nvi_m: np.ndarray  # (B,)
     nvi_e: np.ndarray
     scale: float
@@ -104,5 +102,4 @@ def quantize(batch, n0, antennas=4, layers=4):
     y_full[:, :nr] = y
     h_pairs, y_pairs = pairs(h), pairs(y_full)
     m, e = nvi_fields(np.full(count, 1.0 / (scale * scale * n0)))
-    return Quantized(h=to_int16(h_pairs), y=to_int16(y_pairs), h_real=h_pairs, y_real=y_pairs,
-                     nvi_m=m, nvi_e=e, scale=scale)
+    return Quantized(h=to_int16(h_pairs), y=to_int16(y_pairs), nvi_m=m, nvi_e=e, scale=scale)

@@ -61,6 +61,7 @@ module tb_chyp;
     int fd;
     int count;
     int line;
+    string text;
     re_case_t re;
     for (int file = 0; file < CASE_FILES; file++) begin
       fd = $fopen($sformatf("%s/%s.txt", dir, CASE_NAME[file]), "r");
@@ -69,21 +70,21 @@ module tb_chyp;
         $fatal(1);
       end
       line = 0;
-      while (!$feof(
-          fd
-      )) begin
-        count = $fscanf(fd, "%h %h %h %h\n", re.desc, re.sb, re.lanes, re.result);
-        if (count == 4) begin
-          line++;
-          re.name = CASE_NAME[file];
-          re.line = line;
-          cases.push_back(re);
-        end else if (count > 0) begin
+      while ($fgets(
+          text, fd
+      ) > 0) begin
+        if (text.len() <= 1 || text.getc(0) == "#") begin
+          continue;
+        end
+        count = $sscanf(text, "%h %h %h %h", re.desc, re.sb, re.lanes, re.result);
+        if (count != 4) begin
           $display("TEST FAILED: %s line %0d does not parse", CASE_NAME[file], line + 1);
           $fatal(1);
-        end else begin
-          break;
         end
+        line++;
+        re.name = CASE_NAME[file];
+        re.line = line;
+        cases.push_back(re);
       end
       $fclose(fd);
       if (line == 0) begin

@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Mean absolute LLR error of the fixed-point datapath against the same algorithm in floating point."""
+
+import argparse
+import sys
+
+import numpy as np
+
+import arith
+import datapath as dp
+import stimulus as st
+
+TARGET = 0.02
+COUNT = 4000
+
+# name: receive antennas, mode, bits per symbol of each layer, SNR (dB), wanted layer
+CASES = {
+    "16qam-4x4": (4, dp.SU, [4, 4, 4, 4], (11, 13, 15), 0),
+    "256qam-2x2": (2, dp.SU, [8, 8], (28, 30, 32), 0),
+    "qpsk-4x4": (4, dp.SU, [2, 2, 2, 2], (4, 6), 0),
+    "64qam-4x4-mixed": (4, dp.SU, [6, 4, 8, 2], (20, 24), 0),
+    "mu-64qam-4x3": (4, dp.MU, [6, 6, 6], (18, 22), 1),
+    "rank1-256qam": (4, dp.SU, [8], (16, 20), 0),
+    "sfbc-64qam": (2, dp.SFBC, [6, 6], (16, 20), 0),
+}
+
+
+def make_job(mode, mods, wanted):
+    codes = [q // 2 - 1 for q in mods]
+    rank = len(mods)
+    return dp.Job(mode=mode, rank=rank, wanted=wanted,
+                  mods=tuple(codes + [codes[0]] * (4 - rank)))
+
+
+def sfbc_stimulus(rng, antennas, q, n0):
+    """Alamouti pairs on one channel, even REs at 0, 2, ... and odd REs after each."""
+    batch = st.rayleigh_batch(rng, COUNT // 2, antennas, [q, q])
+    noise = (rng.standard_normal((COUNT // 2, 2, antennas))
+             + 1j * rng.standard_normal((COUNT // 2, 2, antennas))) / np.sqrt(2.0)
+    h0, h1 = batch.h[:, :, 0], batch.h[:, :, 1]
+    x1, x2 = batch.x[:, 0, None], batch.x[:, 1, None]
+    even = h0 * x1 - h1 * np.conj(x2) + np.sqrt(n0) * noise[:, 0]
+    odd = h0 * x2 + h1 * np.conj(x1) + np.sqrt(n0) * noise[:, 1]
+    scale = (st.SAMPLE_MAX + 1) / (st.HEADROOM * np.sqrt(2 + n0))
+    y = np.zeros((COUNT, 4), dtype=complex)
+    y[0::2, :antennas] = even * scale
+    y[1::2, :antennas] = odd * scale
+    h = np.zeros((COUNT, 4, 4), dtype=complex)
+    h[:, :2, :antennas] = np.repeat(np.swapaxes(batch.h, 1, 2), 2, axis=0) * scale
+    m, e = st.nvi_fields(np.full(COUNT, 1.0 / (scale * scale * n0)))
+    return st.to_int16(st.pairs(h)), st.to_int16(st.pairs(y)), m, e
+
+
+def llrs(job, h, y, nvi_m, nvi_e, ar):
+    rec = dp.factorize(job, h, nvi_m, nvi_e, ar)
+    sb = dp.rotate(job, rec, y, ar)
+    if job.mode != dp.SFBC:
+        return dp.detect_job(job, sb, ar)
+    even, odd = sb.take(np.arange(0, COUNT, 2)), sb.take(np.arange(1, COUNT, 2))
+    x1, x2 = dp.detect_job(job, even, ar, odd)
+    return np.concatenate([x1, x2], axis=1)
+
+
+def run_case(name, seed):
+    # both runs see the same 16-bit inputs, so only the datapath's own rounding differs
+    antennas, mode, mods, grid, wanted = CASES[name]
+    job = make_job(mode, mods, wanted)
+    rows = []
+    for snr in grid:
+        rng = np.random.default_rng([seed, snr])
+        n0 = 10.0 ** (-snr / 10.0)
+        if mode == dp.SFBC:
+            h, y, m, e = sfbc_stimulus(rng, antennas, mods[0], n0)
+        else:
+            batch = st.rayleigh_batch(rng, COUNT, antennas, mods)
+            q = st.quantize(batch, n0)
+            h, y, m, e = q.h, q.y, q.nvi_m, q.nvi_e
+        fixed = llrs(job, h, y, m, e, arith.FIXED)
+        real = llrs(job, h, y, m, e, arith.REAL)
+        error = np.mean(np.abs(fixed - real)) / job.llr_clip
+        clipped = np.mean(np.abs(fixed) == job.llr_clip)
+        signs = np.mean(np.sign(fixed) != np.sign(real))
+        rows.append((snr, error, clipped, signs, np.mean(np.abs(real))))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("cases", nargs="*", default=list(CASES))
+    parser.add_argument("--seed", type=int, default=11)
+    args = parser.parse_args()
+
+    worst = 0.0
+    print(f"{COUNT} REs per point, LLR scale 1.0, clip 127")
+    print(f"{'case':18} {'SNR dB':>6} {'mean |error|':>12} {'of clip':>8} {'clipped':>8} "
+          f"{'sign flips':>10} {'mean |LLR|':>10}")
+    for name in args.cases:
+        for snr, error, clipped, signs, mean in run_case(name, args.seed):
+            worst = max(worst, error)
+            print(f"{name:18} {snr:6d} {error * 127:12.3f} {100 * error:7.2f}% {100 * clipped:7.1f}% "
+                  f"{100 * signs:9.3f}% {mean:10.1f}")
+    verdict = "meets" if worst <= TARGET else "misses"
+    print(f"largest mean |error| {100 * worst:.2f}% of the clip, {verdict} the "
+          f"{100 * TARGET:.0f}% target")
+    return 0 if worst <= TARGET else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
