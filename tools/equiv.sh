@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Prove a synthesized or routed netlist equal to the RTL with eqcheck
+# usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES LIBERTY..
+# DIR is a real folder; the inputs are copied into DIR/in, one folder below the job.
+set -euo pipefail
+
+if [ $# -lt 7 ]; then
+  echo "usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES LIBERTY.." >&2
+  exit 2
+fi
+dir=$1
+top=$2
+list=$3
+netlist=$4
+stages=$5
+defines=$6
+shift 6
+libs=("$@")
+
+rm -rf "$dir"
+mkdir -p "$dir/in"
+dir=$(realpath "$dir")
+cp "$netlist" "$dir/in/net.v"
+cp -r "$stages" "$dir/in/stages"
+
+define_flags=()
+for name in $defines; do
+  define_flags+=(-D "$name")
+done
+lib_flags=()
+for lib in "${libs[@]}"; do
+  lib_flags+=(--lib "$lib")
+done
+
+# Word-level reference of the RTL, with its findings
+gatesyn ref --top "$top" "${lib_flags[@]}" "${define_flags[@]}" --ignore-assertions \
+  --findings "$dir/in/ref.findings" -o "$dir/in/ref.v" -f "$list" > "$dir/ref.log" 2>&1
+
+# An x or a case left open in the RTL lets the netlist take any value there
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$dir/in/ref.findings"; then
+  golden_x=dont_care
+fi
+
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$dir/job.yaml" << EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/stages']
+report_json: 'report.json'
+budget_wall_s: 1200
+EOF
+
+cd "$dir"
+eqcheck --config job.yaml > check.log 2>&1
