@@ -164,23 +164,27 @@ formal:
 	  done; \
 	  exit $$status
 
-# Synthesis and layout. Until the top is listed, each unit of rtl/lcw.f is taken alone; UNIT=NAME
-# picks one, for example make pnr UNIT=lcw_regs
+# Synthesis and layout. Synthesis takes the top once it is listed in rtl/lcw.f and each listed
+# unit alone until then. UNIT=NAME picks one, for example make pnr UNIT=lcw_regs
 include syn/syn.mk
 include tools/flow.mk
 
 SYN_DIR := build/syn
 PNR_DIR := $(SYN_DIR)/pnr
-PNR_TIMEOUT ?= 1500
+PNR_TIMEOUT ?= 1200
 UNIT ?=
 listed = $(filter rtl/$(1).sv,$(file < $(RTL_LIST)))
+LISTED_UNITS := $(foreach unit,$(SYN_UNITS),$(if $(call listed,$(unit)),$(unit)))
 ifneq ($(UNIT),)
 SYN_TARGETS := $(UNIT)
 else ifneq ($(call listed,$(TOP)),)
 SYN_TARGETS := $(TOP)
 else
-SYN_TARGETS := $(foreach unit,$(SYN_UNITS),$(if $(call listed,$(unit)),$(unit)))
+SYN_TARGETS := $(LISTED_UNITS)
 endif
+
+# The whole block is far over the layout's cell limit, so the layout always goes unit by unit
+PNR_TARGETS := $(or $(UNIT),$(LISTED_UNITS))
 
 synth:
 	@mkdir -p $(SYN_DIR)
@@ -202,7 +206,7 @@ pnr:
 	@echo "unit cells unrouted drc setup_wc_ps hold_wc_ps setup_bc_ps hold_bc_ps equivalence" \
 	  > $(PNR_DIR)/summary.txt
 	@status=0; \
-	  for unit in $(SYN_TARGETS); do \
+	  for unit in $(PNR_TARGETS); do \
 	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	  done; \
 	  column -t $(PNR_DIR)/summary.txt; \
@@ -222,18 +226,18 @@ pnr-unit:
 	@cells=-; \
 	  $(call synth_run,$(PNR_UNIT),$(PNR_OUT)/synth,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),1) && \
 	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_UNIT))) || \
-	  { $(call pnr_row,synthesis failed); echo "FAIL pnr $(PNR_UNIT): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
+	  { $(call pnr_row,synthesis_failed); echo "FAIL pnr $(PNR_UNIT): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
 	  cells=$$(echo "$$row" | cut -d' ' -f2); \
 	  test "$$cells" -le $(PNR_CELL_LIMIT) || \
-	  { $(call pnr_row,over the cell limit); \
+	  { $(call pnr_row,over_cell_limit); \
 	    echo "FAIL pnr $(PNR_UNIT): $$cells cells, over $(PNR_CELL_LIMIT); take its units one by one"; exit 1; }; \
 	  timeout $(PNR_TIMEOUT) $(call layout_run,$(PNR_CONFIG),$(PNR_UNIT),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,) \
 	    > $(PNR_OUT)/flow.log 2>&1 || \
-	  { $(call pnr_row,layout failed); echo "FAIL pnr $(PNR_UNIT): layout ($(PNR_OUT)/flow.log)"; exit 1; }; \
+	  { $(call pnr_row,layout_failed); echo "FAIL pnr $(PNR_UNIT): layout ($(PNR_OUT)/flow.log)"; exit 1; }; \
 	  $(call layout_run,$(PNR_CONFIG),$(PNR_UNIT),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,run RUN_SCRIPT=$(abspath syn/signoff.tcl)) \
 	    > $(PNR_OUT)/signoff.log 2>&1; \
 	  test -f $(PNR_REPORTS)/lcw_signoff.txt || \
-	  { $(call pnr_row,no layout checks); echo "FAIL pnr $(PNR_UNIT): checks ($(PNR_OUT)/signoff.log)"; exit 1; }; \
+	  { $(call pnr_row,no_layout_checks); echo "FAIL pnr $(PNR_UNIT): checks ($(PNR_OUT)/signoff.log)"; exit 1; }; \
 	  figures=$$(awk '$$1=="setup"||$$1=="hold"{printf "%s ", $$3} $$1=="drc"||$$1=="unrouted"{printf "%s ", $$2}' \
 	    $(PNR_REPORTS)/lcw_signoff.txt); \
 	  signoff=pass; grep -qx 'result pass' $(PNR_REPORTS)/lcw_signoff.txt || signoff=fail; \
@@ -242,7 +246,7 @@ pnr-unit:
 	    && equiv=pass; \
 	  $(call pnr_row,$$figures$$equiv); \
 	  test $$signoff = pass || { echo "FAIL pnr $(PNR_UNIT): layout checks ($(PNR_REPORTS)/lcw_signoff.txt)"; exit 1; }; \
-	  test $$equiv = pass || { echo "FAIL pnr $(PNR_UNIT): equivalence ($(PNR_OUT)/equiv/eqcheck.log)"; exit 1; }; \
+	  test $$equiv = pass || { echo "FAIL pnr $(PNR_UNIT): equivalence ($(PNR_OUT)/equiv/check.log)"; exit 1; }; \
 	  echo "PASS pnr $(PNR_UNIT)"
 
 # Figures of the reference model, outside the per-landing checks

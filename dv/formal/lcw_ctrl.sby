@@ -1,0 +1,28 @@
+# Pipeline controller at reduced size: taps at 3, 5, 10, 12, 14, 21 and 23 cycles (two tap FIFOs
+# of two entries), a four-cycle flush, three credits and the package's eight contexts.
+# The prove task is unbounded. k-induction does not close here, because states that no run
+# reaches (tap FIFO pointers out of step with the valid line, the controller's grid phase apart
+# from the harness's) stay consistent for any number of idle cycles. PDR finds the strengthening
+# invariants itself and proves every assertion, the controller's own included, at any depth.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+# The reader defines SYNTHESIS, which would hide the controller's own assertions
+[script]
+read_slang -U SYNTHESIS --top lcw_ctrl_formal lcw_pkg.sv lcw_ctrl.sv lcw_ctrl_formal.sv
+prep -top lcw_ctrl_formal
+
+[files]
+../../rtl/lcw_pkg.sv
+../../rtl/lcw_ctrl.sv
+lcw_ctrl_formal.sv

@@ -1,0 +1,354 @@
+// Proof harness of the pipeline controller at reduced size
+// The assumptions describe the aligner, the register unit and the packer around lcw_ctrl. The
+// assertions compare the controller's ports with small reference models kept here. Every check is
+// a clocked property of one expression, so the proof tool and the simulators read the same text.
+module lcw_ctrl_formal
+  import lcw_pkg::*;
+#(
+    parameter int unsigned TAP_ROT   = 3,
+    parameter int unsigned TAP_TOP   = 5,
+    parameter int unsigned TAP_LOW1  = 10,
+    parameter int unsigned TAP_LOW2  = 12,
+    parameter int unsigned TAP_LOW3  = 14,
+    parameter int unsigned TAP_CHYP  = 21,
+    parameter int unsigned TAP_LLR   = 23,
+    parameter int unsigned FLUSH_LEN = 4,
+    parameter int unsigned CREDITS   = 3
+) (
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_desc_valid,
+    input lcw_desc_t                i_desc,
+    input logic                     i_flush_req,
+    input lcw_slot_t                i_adm,
+    input logic                     i_credit_return,
+    input logic      [CREDIT_W-1:0] i_buf_free,
+    input logic                     i_grp_written,
+    input logic      [   CTX_W-1:0] i_grp_written_ctx,
+    input logic                     i_grp_written_last
+);
+
+  localparam int unsigned TAP_N = 7;
+  localparam int unsigned SLOT_CYCLES = PHASE_N;
+  localparam int unsigned REF_N = TAP_LLR - 1;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
+
+  function automatic int unsigned tap_ofs(int unsigned tap);
+    case (tap)
+      0: tap_ofs = TAP_ROT;
+      1: tap_ofs = TAP_TOP;
+      2: tap_ofs = TAP_LOW1;
+      3: tap_ofs = TAP_LOW2;
+      4: tap_ofs = TAP_LOW3;
+      5: tap_ofs = TAP_CHYP;
+      default: tap_ofs = TAP_LLR;
+    endcase
+  endfunction
+
+  logic                  desc_take;
+  logic                  flush;
+  logic                  flush_busy;
+  lcw_desc_t [CTX_N-1:0] ctx;
+  logic      [CTX_N-1:0] ctx_active;
+  logic                  alloc_valid;
+  logic      [CTX_W-1:0] alloc_ctx;
+  logic      [  CTX_W:0] ctx_used;
+  logic                  busy;
+  logic                  credit_ok;
+  lcw_slot_t             tap_rot;
+  lcw_slot_t             tap_top;
+  lcw_slot_t [      2:0] tap_low;
+  lcw_slot_t             tap_chyp;
+  lcw_slot_t             tap_llr;
+  logic                  job_done;
+  logic      [TAG_W-1:0] job_done_tag;
+
+  lcw_ctrl #(
+      .TAP_ROT  (TAP_ROT),
+      .TAP_TOP  (TAP_TOP),
+      .TAP_LOW1 (TAP_LOW1),
+      .TAP_LOW2 (TAP_LOW2),
+      .TAP_LOW3 (TAP_LOW3),
+      .TAP_CHYP (TAP_CHYP),
+      .TAP_LLR  (TAP_LLR),
+      .FLUSH_LEN(FLUSH_LEN),
+      .CREDITS  (CREDITS)
+  ) u_ctrl (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_desc_valid      (i_desc_valid),
+      .i_desc            (i_desc),
+      .o_desc_take       (desc_take),
+      .i_flush_req       (i_flush_req),
+      .o_flush           (flush),
+      .o_flush_busy      (flush_busy),
+      .o_ctx             (ctx),
+      .o_ctx_active      (ctx_active),
+      .o_alloc_valid     (alloc_valid),
+      .o_alloc_ctx       (alloc_ctx),
+      .o_ctx_used        (ctx_used),
+      .o_busy            (busy),
+      .i_adm             (i_adm),
+      .o_credit_ok       (credit_ok),
+      .i_credit_return   (i_credit_return),
+      .i_buf_free        (i_buf_free),
+      .o_tap_rot         (tap_rot),
+      .o_tap_top         (tap_top),
+      .o_tap_low         (tap_low),
+      .o_tap_chyp        (tap_chyp),
+      .o_tap_llr         (tap_llr),
+      .i_grp_written     (i_grp_written),
+      .i_grp_written_ctx (i_grp_written_ctx),
+      .i_grp_written_last(i_grp_written_last),
+      .o_job_done        (job_done),
+      .o_job_done_tag    (job_done_tag)
+  );
+
+  // The proof starts in reset, and every reset lasts two cycles or more. The controller's
+  // spacing check looks two cycles back, which a one-cycle reset would not cover. These two
+  // registers need their start values, as they say where the proof begins.
+  /* verilator lint_off PROCASSINIT */
+  logic       started_r = 1'b0;
+  logic [1:0] rst_n_hist_r = 2'b11;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    rst_n_hist_r <= {rst_n_hist_r[0], i_rst_n};
+  end
+
+  // Admission grid, phase taken from the first admission after reset
+  logic [1:0] grid_r;
+  logic [1:0] phase_r;
+  logic       phase_known_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_r <= '0;
+      phase_r <= '0;
+      phase_known_r <= 1'b0;
+    end else begin
+      grid_r <= (grid_r == 2'(SLOT_CYCLES - 1)) ? '0 : grid_r + 1'b1;
+      if (i_adm.valid && !phase_known_r) begin
+        phase_r <= grid_r;
+        phase_known_r <= 1'b1;
+      end
+    end
+  end
+
+  // Flush window
+  logic [FLUSH_W-1:0] flush_left_r;
+  logic               flush_model;
+  logic               flush_was_r;
+
+  logic               flush_seen_r;
+
+  assign flush_model = i_flush_req || flush_left_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_left_r <= '0;
+      flush_was_r  <= 1'b0;
+      flush_seen_r <= 1'b0;
+    end else begin
+      if (i_flush_req) begin
+        flush_left_r <= FLUSH_W'(FLUSH_LEN - 1);
+      end else if (flush_left_r != '0) begin
+        flush_left_r <= flush_left_r - 1'b1;
+      end
+      flush_was_r <= flush_model;
+      if (flush_model) begin
+        flush_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  // Admitted records, one entry per cycle
+  logic                  adm_take;
+  lcw_slot_t [REF_N-1:0] ref_line_r;
+  lcw_slot_t [TAP_N-1:0] tap_seen;
+  lcw_slot_t [TAP_N-1:0] tap_expect;
+
+  assign adm_take = i_adm.valid && !flush_model;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_model) begin
+      ref_line_r <= '0;
+    end else begin
+      ref_line_r <= {ref_line_r[REF_N-2:0], adm_take ? i_adm : lcw_slot_t'('0)};
+    end
+  end
+
+  assign tap_seen = {tap_llr, tap_chyp, tap_low[2], tap_low[1], tap_low[0], tap_top, tap_rot};
+
+  always_comb begin
+    for (int tap = 0; tap < TAP_N; tap++) begin
+      tap_expect[tap] = ref_line_r[tap_ofs(tap)-2];
+    end
+  end
+
+  // Contexts, as announced by allocations and ended by retirements
+  logic             retire;
+  logic [CTX_N-1:0] alloc_onehot;
+  logic [CTX_N-1:0] owned_r;
+  logic [CTX_N-1:0] owned_now;
+  logic [  CTX_W:0] owned_count;
+  logic [TAG_W-1:0] desc_tag_r;
+  logic [TAG_W-1:0] tag_r        [CTX_N];
+  logic             retire_r;
+  logic [TAG_W-1:0] retire_tag_r;
+
+  assign retire = i_grp_written && i_grp_written_last && !flush_model;
+  assign alloc_onehot = alloc_valid ? CTX_N'(1) << alloc_ctx : '0;
+  assign owned_now = owned_r | alloc_onehot;
+
+  always_comb begin
+    owned_count = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      owned_count = owned_count + (CTX_W + 1)'(owned_now[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_model) begin
+      owned_r <= '0;
+    end else begin
+      owned_r <= owned_now & ~(retire ? CTX_N'(1) << i_grp_written_ctx : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_r <= 1'b0;
+    end else begin
+      retire_r <= retire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (desc_take) begin
+      desc_tag_r <= i_desc.tag;
+    end
+    if (alloc_valid) begin
+      tag_r[alloc_ctx] <= desc_tag_r;
+    end
+    if (retire) begin
+      retire_tag_r <= (alloc_valid && alloc_ctx == i_grp_written_ctx) ?
+          desc_tag_r : tag_r[i_grp_written_ctx];
+    end
+  end
+
+  // Credits held by admitted groups, reloaded from the packer at a flush
+  logic [CREDIT_W-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (flush_model) begin
+      held_r <= CREDIT_W'(CREDITS) - i_buf_free;
+    end else begin
+      held_r <= held_r + CREDIT_W'(adm_take) - CREDIT_W'(i_credit_return);
+    end
+  end
+
+  // Environment
+  m_start_in_reset :
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  m_reset_length :
+  assume property (@(posedge i_clk) !(i_rst_n && !rst_n_hist_r[0] && rst_n_hist_r[1]));
+
+  m_admission_grid :
+  assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || !phase_known_r || grid_r == phase_r);
+
+  m_admission_credit :
+  assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || flush_model || credit_ok);
+
+  m_admission_context :
+  assume property (@(posedge i_clk)
+    !i_rst_n || !i_adm.valid || flush_model || owned_now[i_adm.ctx]);
+
+  m_return_held :
+  assume property (@(posedge i_clk) !i_rst_n || !i_credit_return || flush_model || held_r != '0);
+
+  m_buffer_free :
+  assume property (@(posedge i_clk) !i_rst_n || !flush_model ||
+    (i_buf_free <= CREDIT_W'(CREDITS) && i_buf_free >= CREDIT_W'(CREDITS) - held_r));
+
+  m_retire_owned :
+  assume property (@(posedge i_clk) !i_rst_n || !retire || owned_now[i_grp_written_ctx]);
+
+  // A new request only once the last flush has ended, so that each flush lasts FLUSH_LEN cycles
+  m_flush_apart :
+  assume property (@(posedge i_clk) !i_rst_n || !i_flush_req || !flush_was_r);
+
+  m_quiet_in_reset :
+  assume property (@(posedge i_clk) i_rst_n || !i_adm.valid);
+
+  // Each admitted RE once at every tap, in order, at the tap's offset, and nothing from before
+  // a flush
+  for (genvar tap = 0; tap < TAP_N; tap++) begin : g_tap_check
+    a_tap_record :
+    assert property (@(posedge i_clk) !i_rst_n || tap_seen[tap] == tap_expect[tap]);
+  end
+
+  // Contexts
+  a_context_active :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || flush_model || ctx_active == owned_now);
+
+  a_alloc_fresh :
+  assert property (@(posedge i_clk) !i_rst_n || !alloc_valid || !owned_r[alloc_ctx]);
+
+  a_alloc_taken_in_order :
+  assert property (@(posedge i_clk) !i_rst_n || !alloc_valid || ctx[alloc_ctx].tag == desc_tag_r);
+
+  a_context_count :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || flush_model || ctx_used == owned_count);
+
+  a_job_done :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || job_done == retire_r);
+
+  a_job_done_tag :
+  assert property (@(posedge i_clk) !i_rst_n || !job_done || job_done_tag == retire_tag_r);
+
+  // Credits
+  a_credit_ok :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !started_r || credit_ok == (held_r < CREDIT_W'(CREDITS)));
+
+  a_credit_held :
+  assert property (@(posedge i_clk) !i_rst_n || held_r <= CREDIT_W'(CREDITS));
+
+  // Flush
+  a_flush_window :
+  assert property (@(posedge i_clk) !i_rst_n || (flush == flush_model && flush_busy == flush_model));
+
+  a_flush_no_alloc :
+  assert property (@(posedge i_clk) !i_rst_n || !flush || (!alloc_valid && ctx_active == '0));
+
+  a_flush_clears :
+  assert property (@(posedge i_clk) !i_rst_n || !flush_was_r || flush ||
+    (!busy && ctx_used == '0 && tap_seen == '0));
+
+  // Idle means nothing in flight and no job open
+  a_idle :
+  assert property (@(posedge i_clk) !i_rst_n || busy || (tap_seen == '0 && ctx_active == '0));
+
+  // Reachability of the cases above
+  c_record_after_flush :
+  cover property (@(posedge i_clk) i_rst_n && flush_seen_r && tap_llr.valid);
+
+  c_two_jobs_in_flight :
+  cover property (@(posedge i_clk)
+    i_rst_n && tap_llr.valid && tap_top.valid && tap_llr.ctx != tap_top.ctx);
+
+  c_context_reused :
+  cover property (@(posedge i_clk) i_rst_n && retire_r && alloc_valid && tap_chyp.valid);
+
+  c_all_contexts :
+  cover property (@(posedge i_clk) i_rst_n && ctx_used == (CTX_W + 1)'(CTX_N));
+
+  c_credits_used_up :
+  cover property (@(posedge i_clk) i_rst_n && started_r && !credit_ok && tap_top.valid);
+
+endmodule

@@ -1,0 +1,174 @@
+// Random run of the controller's proof harness, so that its properties also run in simulation
+module tb_ctrl_formal;
+  import lcw_pkg::*;
+
+  localparam int unsigned CREDITS = 3;
+  localparam int unsigned CYCLES = 20000;
+
+  logic                       i_clk = 1'b0;
+  logic                       i_rst_n;
+  logic                       i_desc_valid;
+  lcw_desc_t                  i_desc;
+  logic                       i_flush_req;
+  lcw_slot_t                  i_adm;
+  logic                       i_credit_return;
+  logic        [CREDIT_W-1:0] i_buf_free;
+  logic                       i_grp_written;
+  logic        [   CTX_W-1:0] i_grp_written_ctx;
+  logic                       i_grp_written_last;
+
+  int unsigned                seen_llr;
+  int unsigned                seen_done;
+  int unsigned                seen_flush;
+  logic        [         1:0] phase;
+
+  lcw_ctrl_formal #(
+      .CREDITS(CREDITS)
+  ) u_harness (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_desc_valid      (i_desc_valid),
+      .i_desc            (i_desc),
+      .i_flush_req       (i_flush_req),
+      .i_adm             (i_adm),
+      .i_credit_return   (i_credit_return),
+      .i_buf_free        (i_buf_free),
+      .i_grp_written     (i_grp_written),
+      .i_grp_written_ctx (i_grp_written_ctx),
+      .i_grp_written_last(i_grp_written_last)
+  );
+
+  initial begin
+    i_clk = 1'b0;
+    forever #5 i_clk = ~i_clk;
+  end
+
+  function automatic lcw_desc_t random_desc();
+    lcw_desc_t desc;
+    for (int b = 0; b < $bits(lcw_desc_t); b++) begin
+      desc[b] = 1'($urandom);
+    end
+    return desc;
+  endfunction
+
+  // A random context among those held, or none
+  function automatic logic pick_owned(output logic [CTX_W-1:0] ctx);
+    logic [CTX_N-1:0] owned;
+    int unsigned start;
+    owned = u_harness.owned_now;
+    start = $urandom_range(CTX_N - 1);
+    ctx   = '0;
+    for (int step = 0; step < CTX_N; step++) begin
+      if (owned[(start+step)%CTX_N]) begin
+        ctx = CTX_W'((start + step) % CTX_N);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic idle_inputs();
+    i_desc_valid = 1'b0;
+    i_desc = '0;
+    i_flush_req = 1'b0;
+    i_adm = '0;
+    i_credit_return = 1'b0;
+    i_buf_free = CREDIT_W'(CREDITS);
+    i_grp_written = 1'b0;
+    i_grp_written_ctx = '0;
+    i_grp_written_last = 1'b0;
+  endtask
+
+  task automatic reset_for(int unsigned cycles);
+    idle_inputs();
+    i_rst_n = 1'b0;
+    repeat (cycles) @(negedge i_clk);
+    i_rst_n = 1'b1;
+    phase   = 2'($urandom_range(PHASE_N - 1));
+  endtask
+
+  // Inputs for one cycle, set at the falling edge from the harness's registered state
+  task automatic drive_cycle();
+    logic                    flush_now;
+    logic        [CTX_W-1:0] ctx;
+    int unsigned             low;
+
+    idle_inputs();
+
+    if (!u_harness.flush_was_r && u_harness.flush_left_r == '0 && $urandom_range(299) == 0) begin
+      i_flush_req = 1'b1;
+      seen_flush++;
+    end
+    flush_now = i_flush_req || u_harness.flush_left_r != '0;
+
+    if ($urandom_range(9) < 3) begin
+      i_desc_valid = 1'b1;
+      i_desc = random_desc();
+    end
+
+    if (!flush_now && u_harness.grid_r == phase && u_harness.credit_ok && $urandom_range(
+            9
+        ) < 8 && pick_owned(
+            ctx
+        )) begin
+      for (int b = 0; b < $bits(lcw_slot_t); b++) begin
+        i_adm[b] = 1'($urandom);
+      end
+      i_adm.valid = 1'b1;
+      i_adm.ctx   = ctx;
+    end
+
+    if (!flush_now && u_harness.held_r != '0 && $urandom_range(9) < 3) begin
+      i_credit_return = 1'b1;
+    end
+
+    if (flush_now) begin
+      low = CREDITS - int'(u_harness.held_r);
+      i_buf_free = CREDIT_W'($urandom_range(CREDITS, low));
+    end else begin
+      i_buf_free = CREDIT_W'($urandom);
+    end
+
+    if ($urandom_range(9) < 2 && pick_owned(ctx)) begin
+      i_grp_written = 1'b1;
+      i_grp_written_ctx = ctx;
+      i_grp_written_last = $urandom_range(3) == 0;
+    end else if ($urandom_range(9) == 0) begin
+      i_grp_written = 1'b1;
+      i_grp_written_ctx = CTX_W'($urandom);
+    end
+  endtask
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_harness.tap_llr.valid) begin
+      seen_llr <= seen_llr + 1;
+    end
+    if (i_rst_n && u_harness.job_done) begin
+      seen_done <= seen_done + 1;
+    end
+  end
+
+  initial begin
+    seen_llr   = 0;
+    seen_done  = 0;
+    seen_flush = 0;
+    reset_for(3);
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      if ($urandom_range(4999) == 0) begin
+        reset_for(2 + $urandom_range(2));
+      end
+      drive_cycle();
+      @(negedge i_clk);
+    end
+
+    $display("%0d records at the LLR tap, %0d jobs done, %0d flushes", seen_llr, seen_done,
+             seen_flush);
+    if (seen_llr < CYCLES / 20 || seen_done < 100 || seen_flush < 10) begin
+      $display("TEST FAILED: too little traffic");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+# Layout settings for the stock flow on asap7, for the whole block or one unit
+# The Makefile sets LCW_UNIT and LCW_NETLIST, the synthesized netlist of that unit.
+LCW_SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+LCW_UNIT ?= lcw_top_mimo
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LCW_UNIT)
+export DESIGN_NICKNAME = $(LCW_UNIT)
+
+# The netlist comes from our own synthesis run
+export SYNTH_NETLIST_FILES = $(LCW_NETLIST)
+export VERILOG_FILES = $(LCW_NETLIST)
+export SDC_FILE = $(LCW_SYN_DIR)/lcw_top_mimo.sdc
+
+# Corners: setup is fixed at the slow corner and hold is checked at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind lcw_ram_1p and lcw_ram_1r1w
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO = 2 2
+
+# The fake macros have no layout, so their GDS cells stay empty
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Hold repair keeps a little margin, because the fast corner sees the same input delay of 0
+export HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN ?= 0

@@ -1,0 +1,27 @@
+# Synthesis and layout settings shared by make synth and make pnr
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
+
+# Slow corner (SS, 0.63 V, 100 C), regular threshold voltage, macros last
+SYN_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  fakeram7_64x256.lib \
+  fakeregfile_64x64.lib)
+
+# The platform's own list: the smallest cells crowd the routing, and scan and clock-gate cells
+# are not for general logic
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_DEFINES := LCW_ASAP7_CELLS
+SYN_SDC := syn/lcw_top_mimo.sdc
+PNR_CONFIG := syn/config.mk
+
+# Units taken one by one until the top is listed, in data-flow order
+SYN_UNITS := lcw_regs lcw_ctrl lcw_align lcw_qr lcw_rot lcw_lane_pos lcw_top lcw_lower lcw_chyp \
+  lcw_llr lcw_pack
+
+# The whole block is several hundred thousand cells, too many for one layout run
+PNR_CELL_LIMIT := 40000
