@@ -1,0 +1,194 @@
+// Input aligner: both stream receivers, the job queue and the record queue
+//
+// Committed jobs enter one ring in commit order, and each receiver keeps its
+// own position in it, so the channel stream can run jobs ahead of the RX
+// stream. Every group sent to the QR unit leaves an entry in the record queue
+// (its job and error flag); the RX side takes a group's record from the queue
+// head, which also gives the record sequence number.
+module lcw_align
+  import lcw_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    input  logic                                 i_rx_tvalid,
+    output logic                                 o_rx_tready,
+    input  logic      [RX_DATA_W-1:0]            i_rx_tdata,
+    input  logic      [RX_USER_W-1:0]            i_rx_tuser,
+    input  logic                                 i_rx_tlast,
+    input  logic                                 i_ch_tvalid,
+    output logic                                 o_ch_tready,
+    input  logic      [CH_DATA_W-1:0]            i_ch_tdata,
+    input  logic      [CH_USER_W-1:0]            i_ch_tuser,
+    input  logic                                 i_ch_tlast,
+    input  lcw_desc_t [    CTX_N-1:0]            i_ctx,
+    input  logic      [    CTX_N-1:0]            i_ctx_active,
+    input  logic                                 i_alloc_valid,
+    input  logic      [    CTX_W-1:0]            i_alloc_ctx,
+    output logic                                 o_grp_valid,
+    input  logic                                 i_grp_ready,
+    output lcw_grp_t                             o_grp,
+    input  logic      [REC_PTR_W-1:0]            i_rec_loaded,
+    output logic                                 o_rec_skip,
+    input  logic                                 i_credit_ok,
+    output lcw_slot_t                            o_adm,
+    output lcw_y_t    [    ANT_N-1:0][DIM_N-1:0] o_adm_y,
+    output logic      [    ERR_N-1:0]            o_err_set,
+    output logic      [    TAG_W-1:0]            o_err_tag
+);
+
+  // Job sequence numbers span twice the contexts, for age compares
+  localparam int unsigned JOB_W = CTX_W + 2;
+  localparam int unsigned RING_W = CTX_W;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic             err;
+  } rec_entry_t;
+
+  // Job ring
+  logic       [    CTX_N-1:0][CTX_W-1:0] ring_r;
+  logic       [    JOB_W-1:0]            job_tail_r;
+
+  // Record queue
+  rec_entry_t [    REC_N-1:0]            rec_q_r;
+  logic       [REC_PTR_W-1:0]            rec_wr_r;
+  logic       [REC_PTR_W-1:0]            rec_rd_r;
+  logic                                  rec_valid;
+  logic                                  rec_full;
+  logic                                  rec_pop;
+  logic                                  rec_push;
+  rec_entry_t                            rec_head;
+
+  // Receivers
+  logic                                  ch_grp_valid;
+  logic       [    JOB_W-1:0]            ch_grp_job;
+  logic       [    JOB_W-1:0]            rx_job;
+  logic       [    JOB_W-1:0]            ch_job;
+  logic       [    ERR_N-1:0]            rx_err;
+  logic       [    TAG_W-1:0]            rx_err_tag;
+  logic       [    ERR_N-1:0]            ch_err;
+  logic       [    TAG_W-1:0]            ch_err_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      job_tail_r <= '0;
+    end else if (i_alloc_valid) begin
+      job_tail_r <= job_tail_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      ring_r[job_tail_r[RING_W-1:0]] <= i_alloc_ctx;
+    end
+  end
+
+  // Record queue, one entry per group the QR unit has taken
+  assign rec_full    = (rec_wr_r - rec_rd_r) == REC_PTR_W'(REC_N);
+  assign rec_valid   = (rec_wr_r != rec_rd_r);
+  assign rec_head    = rec_q_r[rec_rd_r[REC_PTR_W-2:0]];
+  assign o_grp_valid = ch_grp_valid && !rec_full;
+  assign rec_push    = o_grp_valid && i_grp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rec_wr_r <= '0;
+      rec_rd_r <= '0;
+    end else begin
+      if (rec_push) begin
+        rec_wr_r <= rec_wr_r + 1'b1;
+      end
+      if (rec_pop) begin
+        rec_rd_r <= rec_rd_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_push) begin
+      rec_q_r[rec_wr_r[REC_PTR_W-2:0]] <= '{job: ch_grp_job, err: o_grp.err};
+    end
+  end
+
+  lcw_align_rx #(
+      .JOB_W(JOB_W)
+  ) u_rx (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_rx_tvalid (i_rx_tvalid),
+      .o_rx_tready (o_rx_tready),
+      .i_rx_tdata  (i_rx_tdata),
+      .i_rx_tuser  (i_rx_tuser),
+      .i_rx_tlast  (i_rx_tlast),
+      .i_ctx       (i_ctx),
+      .i_ctx_active(i_ctx_active),
+      .i_ring      (ring_r),
+      .i_job_tail  (job_tail_r),
+      .i_job_alloc (i_alloc_valid),
+      .i_rec_valid (rec_valid),
+      .i_rec_job   (rec_head.job),
+      .i_rec_err   (rec_head.err),
+      .i_rec_seq   (rec_rd_r),
+      .i_rec_loaded(i_rec_loaded),
+      .o_rec_pop   (rec_pop),
+      .o_rec_skip  (o_rec_skip),
+      .i_credit_ok (i_credit_ok),
+      .o_adm       (o_adm),
+      .o_adm_y     (o_adm_y),
+      .o_job       (rx_job),
+      .o_err_set   (rx_err),
+      .o_err_tag   (rx_err_tag)
+  );
+
+  lcw_align_ch #(
+      .JOB_W(JOB_W)
+  ) u_ch (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_ch_tvalid(i_ch_tvalid),
+      .o_ch_tready(o_ch_tready),
+      .i_ch_tdata (i_ch_tdata),
+      .i_ch_tuser (i_ch_tuser),
+      .i_ch_tlast (i_ch_tlast),
+      .i_ctx      (i_ctx),
+      .i_ring     (ring_r),
+      .i_job_tail (job_tail_r),
+      .i_job_alloc(i_alloc_valid),
+      .i_rx_job   (rx_job),
+      .o_grp_valid(ch_grp_valid),
+      .i_grp_ready(i_grp_ready && !rec_full),
+      .o_grp      (o_grp),
+      .o_grp_job  (ch_grp_job),
+      .o_job      (ch_job),
+      .o_err_set  (ch_err),
+      .o_err_tag  (ch_err_tag)
+  );
+
+  // Errors of both inputs in one cycle: the tag of the lower bit's job
+  assign o_err_set = rx_err | ch_err;
+  assign o_err_tag = ((rx_err[ERR_RX_START:ERR_RX_SHORT] != '0) || (ch_err == '0)) ?
+      rx_err_tag : ch_err_tag;
+
+`ifndef SYNTHESIS
+  // The ring holds every job that one of the inputs has not started
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (job_tail_r - rx_job) <= JOB_W'(CTX_N));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (job_tail_r - ch_job) <= JOB_W'(CTX_N + 1));
+
+  // The RX side never starts a job before the channel side
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (ch_job - rx_job) <= JOB_W'(CTX_N) || (rx_job - ch_job) == JOB_W'(1));
+
+  // Record queue bounds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(rec_pop && !rec_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(rec_push && rec_full));
+
+  // Error bits of the two inputs never overlap
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rx_err & ch_err) == '0);
+`endif
+
+endmodule

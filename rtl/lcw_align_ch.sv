@@ -1,0 +1,426 @@
+// Channel stream receiver: group assembly, job framing and zero groups
+//
+// Beats are classified in the cycle before o_ch_tready rises, as on the RX
+// side. A job whose channel data ends early or is skipped gets all-zero
+// flagged groups until its group count is reached or the RX side has finished
+// it, and once the RX side has finished a job its remaining beats are dropped
+// up to the next job start.
+module lcw_align_ch
+  import lcw_pkg::*;
+#(
+    parameter int unsigned JOB_W = 4
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    input  logic                                 i_ch_tvalid,
+    output logic                                 o_ch_tready,
+    input  logic      [CH_DATA_W-1:0]            i_ch_tdata,
+    input  logic      [CH_USER_W-1:0]            i_ch_tuser,
+    input  logic                                 i_ch_tlast,
+    input  lcw_desc_t [    CTX_N-1:0]            i_ctx,
+    input  logic      [    CTX_N-1:0][CTX_W-1:0] i_ring,
+    input  logic      [    JOB_W-1:0]            i_job_tail,
+    input  logic                                 i_job_alloc,
+    input  logic      [    JOB_W-1:0]            i_rx_job,
+    output logic                                 o_grp_valid,
+    input  logic                                 i_grp_ready,
+    output lcw_grp_t                             o_grp,
+    output logic      [    JOB_W-1:0]            o_grp_job,
+    output logic      [    JOB_W-1:0]            o_job,
+    output logic      [    ERR_N-1:0]            o_err_set,
+    output logic      [    TAG_W-1:0]            o_err_tag
+);
+
+  typedef enum logic [1:0] {
+    CH_IDLE,
+    CH_RECV,
+    CH_ZERO
+  } ch_mode_e;
+
+  typedef enum logic [1:0] {
+    ACT_NONE,
+    ACT_BEAT,
+    ACT_STEP
+  } act_e;
+
+  typedef struct packed {
+    ch_mode_e         mode;
+    logic             quiet;
+    logic             extra;
+    logic [JOB_W-1:0] job;
+    logic [CTX_W-1:0] ctx;
+    logic [TAG_W-1:0] tag;
+    logic [GS_W-1:0]  group_size;
+    logic [1:0]       rank_m1;
+    logic             ant2;
+    logic [RE_W-1:0]  remain;
+    logic [1:0]       beat;
+    logic             early;
+    logic             missing;
+  } ch_state_t;
+
+  // How a group is built at its decision
+  typedef struct packed {
+    logic             push;
+    logic             zero;
+    logic             data;
+    logic [1:0]       beat;
+    logic             err;
+    logic [CTX_W-1:0] ctx;
+    logic [1:0]       rank_m1;
+    logic             ant2;
+    logic [JOB_W-1:0] job;
+  } ch_push_t;
+
+  localparam int unsigned BEAT_LAST = 2;
+  localparam int unsigned NVI_W = NVI_M_W + NVI_E_W;
+  localparam int unsigned HALF_W = CH_DATA_W;
+  localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
+
+  ch_state_t                state_r;
+  ch_state_t                pend_r;
+  ch_state_t                pend_nxt;
+  ch_state_t                cur;
+  ch_push_t                 push_nxt;
+  act_e                     act_r;
+  act_e                     act_nxt;
+  logic      [   ERR_N-1:0] err_pend_r;
+  logic      [   ERR_N-1:0] err_nxt;
+  logic      [   TAG_W-1:0] tag_pend_r;
+  logic                     tready_r;
+  logic                     exec;
+  logic                     decide;
+
+  // Queue search
+  logic      [   JOB_W-1:0] queue_head;
+  logic                     queue_empty;
+  logic      [   CTX_W-1:0] head_ctx;
+  // Only the framing fields of a queued descriptor are read here
+  // verilator lint_off UNUSEDSIGNAL
+  lcw_desc_t                head_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     tag_hit;
+  logic                     tag_hit_head;
+
+  // Beat checks
+  logic                     beat_start;
+  logic                     beat_end;
+  logic                     last_group;
+  logic      [    RE_W-1:0] remain_next;
+  logic      [   JOB_W-1:0] rx_age;
+  logic                     rx_done;
+  logic                     out_free;
+
+  // Group assembly and output
+  logic      [  HALF_W-1:0] beat0_r;
+  logic      [  HALF_W-1:0] beat1_r;
+  logic      [2*HALF_W-1:0] h_raw;
+  logic      [   NVI_W-1:0] nvi_raw;
+  lcw_grp_t                 grp_build;
+  logic                     out_valid_r;
+  lcw_grp_t                 out_r;
+  logic      [   JOB_W-1:0] out_job_r;
+
+  assign queue_head = (state_r.mode == CH_IDLE) ? state_r.job : state_r.job + 1'b1;
+
+  lcw_align_match #(
+      .JOB_W(JOB_W)
+  ) u_match (
+      .i_ctx     (i_ctx),
+      .i_ring    (i_ring),
+      .i_head    (queue_head),
+      .i_tail    (i_job_tail),
+      .i_tag     (i_ch_tuser[CH_USER_TAG+:TAG_W]),
+      .o_empty   (queue_empty),
+      .o_head_ctx(head_ctx),
+      .o_hit     (tag_hit),
+      .o_hit_head(tag_hit_head)
+  );
+
+  assign head_desc = i_ctx[head_ctx];
+
+  // Job of the next group: the current one, or the oldest queued one when idle
+  always_comb begin
+    cur = state_r;
+    if (state_r.mode == CH_IDLE) begin
+      cur.ctx        = head_ctx;
+      cur.tag        = head_desc.tag;
+      cur.group_size = head_desc.group_size;
+      cur.rank_m1    = head_desc.rank_m1;
+      cur.ant2       = head_desc.ant2;
+      cur.remain     = head_desc.re_count;
+      cur.beat       = '0;
+      cur.early      = 1'b0;
+      cur.missing    = 1'b0;
+      cur.extra      = 1'b0;
+    end
+  end
+
+  assign beat_start  = i_ch_tuser[CH_USER_START];
+  assign beat_end    = i_ch_tuser[CH_USER_END];
+  assign last_group  = (cur.remain <= RE_W'(cur.group_size));
+  assign remain_next = cur.remain - RE_W'(cur.group_size);
+  assign rx_age      = i_rx_job - state_r.job;
+  assign rx_done     = (rx_age != '0) && (rx_age <= JOB_AGE_MAX);
+  assign out_free    = !out_valid_r;
+
+  assign exec        = !i_flush && ((act_r == ACT_STEP) || (tready_r && i_ch_tvalid));
+  assign decide      = !i_flush && (act_r == ACT_NONE);
+
+  always_comb begin
+    logic early;
+    logic missing;
+    logic complete;
+    logic short_packet;
+    logic long_packet;
+    logic raise;
+
+    act_nxt          = ACT_NONE;
+    pend_nxt         = state_r;
+    push_nxt         = '0;
+    push_nxt.ctx     = cur.ctx;
+    push_nxt.job     = state_r.job;
+    push_nxt.beat    = cur.beat;
+    push_nxt.rank_m1 = cur.rank_m1;
+    push_nxt.ant2    = cur.ant2;
+    err_nxt          = '0;
+
+    early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
+    missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
+    complete         = i_ch_tlast || (cur.beat == 2'(BEAT_LAST));
+    short_packet     = i_ch_tlast && (cur.beat != 2'(BEAT_LAST));
+    long_packet      = !i_ch_tlast && (cur.beat == 2'(BEAT_LAST));
+    raise            = 1'b0;
+
+    if (!decide) begin
+      act_nxt = ACT_NONE;
+    end else if (state_r.mode != CH_IDLE && rx_done) begin
+      // The RX side has finished this job: the rest of it is dropped
+      act_nxt        = ACT_STEP;
+      pend_nxt.mode  = CH_IDLE;
+      pend_nxt.job   = state_r.job + 1'b1;
+      pend_nxt.quiet = 1'b1;
+      pend_nxt.extra = 1'b0;
+      pend_nxt.beat  = '0;
+    end else if (state_r.mode == CH_ZERO) begin
+      if (out_free) begin
+        act_nxt         = ACT_STEP;
+        push_nxt.push   = 1'b1;
+        push_nxt.zero   = 1'b1;
+        push_nxt.err    = 1'b1;
+        pend_nxt.remain = remain_next;
+        if (last_group) begin
+          pend_nxt.mode  = CH_IDLE;
+          pend_nxt.job   = state_r.job + 1'b1;
+          pend_nxt.quiet = 1'b1;
+        end
+      end else if (i_ch_tvalid && !beat_start) begin
+        act_nxt = ACT_BEAT;
+      end
+    end else if (state_r.mode == CH_RECV && i_ch_tvalid && beat_start) begin
+      // Start inside a job: a partial group is completed with zeros
+      if (cur.beat != '0 && !cur.extra) begin
+        if (out_free) begin
+          act_nxt                   = ACT_STEP;
+          push_nxt.push             = 1'b1;
+          push_nxt.err              = 1'b1;
+          err_nxt[ERR_CH_SHORT]     = 1'b1;
+          err_nxt[ERR_CH_END_EARLY] = !last_group;
+          pend_nxt.beat             = '0;
+          pend_nxt.early            = 1'b0;
+          pend_nxt.missing          = 1'b0;
+          pend_nxt.remain           = remain_next;
+          pend_nxt.mode             = last_group ? CH_IDLE : CH_ZERO;
+          pend_nxt.job              = last_group ? state_r.job + 1'b1 : state_r.job;
+          pend_nxt.quiet            = 1'b0;
+        end
+      end else begin
+        act_nxt                   = ACT_STEP;
+        err_nxt[ERR_CH_END_EARLY] = 1'b1;
+        pend_nxt.mode             = CH_ZERO;
+        pend_nxt.extra            = 1'b0;
+      end
+    end else if (state_r.mode == CH_RECV && i_ch_tvalid && cur.extra) begin
+      // Extra beats of a long packet, through its TLAST
+      act_nxt        = ACT_BEAT;
+      pend_nxt.extra = !i_ch_tlast;
+    end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !beat_start) begin
+      raise                 = !state_r.quiet && !queue_empty;
+      act_nxt               = ACT_BEAT;
+      err_nxt[ERR_CH_START] = raise;
+      pend_nxt.quiet        = state_r.quiet || raise;
+    end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !queue_empty && !tag_hit &&
+                 !i_job_alloc) begin
+      // Start of no queued job, judged once no job is entering the queue
+      act_nxt               = ACT_BEAT;
+      err_nxt[ERR_CH_START] = 1'b1;
+      pend_nxt.quiet        = 1'b1;
+    end else if (state_r.mode == CH_IDLE && i_ch_tvalid && tag_hit && !tag_hit_head) begin
+      // Start of a later job: the oldest queued job gets zero groups
+      act_nxt               = ACT_STEP;
+      err_nxt[ERR_CH_START] = 1'b1;
+      pend_nxt              = cur;
+      pend_nxt.mode         = CH_ZERO;
+    end else if (i_ch_tvalid && (state_r.mode == CH_RECV || tag_hit_head)) begin
+      // Beat of the current group, or the first beat of the oldest queued job
+      err_nxt[ERR_CH_END_EARLY]   = (cur.beat == '0) && early;
+      err_nxt[ERR_CH_END_MISSING] = (cur.beat == '0) && missing;
+      if (!complete) begin
+        act_nxt          = ACT_BEAT;
+        pend_nxt         = cur;
+        pend_nxt.mode    = CH_RECV;
+        pend_nxt.beat    = cur.beat + 1'b1;
+        pend_nxt.early   = early;
+        pend_nxt.missing = missing;
+      end else if (out_free) begin
+        act_nxt               = ACT_BEAT;
+        push_nxt.push         = 1'b1;
+        push_nxt.data         = 1'b1;
+        push_nxt.err          = missing || short_packet || long_packet;
+        err_nxt[ERR_CH_SHORT] = short_packet;
+        err_nxt[ERR_CH_LONG]  = long_packet;
+        pend_nxt              = cur;
+        pend_nxt.beat         = '0;
+        pend_nxt.early        = 1'b0;
+        pend_nxt.missing      = 1'b0;
+        pend_nxt.remain       = remain_next;
+        pend_nxt.extra        = 1'b0;
+        if (last_group) begin
+          pend_nxt.mode  = CH_IDLE;
+          pend_nxt.job   = state_r.job + 1'b1;
+          pend_nxt.quiet = missing || long_packet;
+        end else if (early) begin
+          pend_nxt.mode = CH_ZERO;
+        end else begin
+          pend_nxt.mode  = CH_RECV;
+          pend_nxt.extra = long_packet;
+        end
+      end else begin
+        // Completing beat waits for the output register
+        err_nxt = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r       <= '0;
+      state_r.quiet <= 1'b1;
+      pend_r        <= '0;
+      act_r         <= ACT_NONE;
+      tready_r      <= 1'b0;
+      err_pend_r    <= '0;
+      tag_pend_r    <= '0;
+      out_valid_r   <= 1'b0;
+      out_job_r     <= '0;
+      o_err_set     <= '0;
+      o_err_tag     <= '0;
+    end else begin
+      act_r      <= act_nxt;
+      tready_r   <= (act_nxt == ACT_BEAT);
+      pend_r     <= pend_nxt;
+      err_pend_r <= err_nxt;
+      tag_pend_r <= cur.tag;
+
+      if (exec) begin
+        state_r   <= pend_r;
+        o_err_set <= err_pend_r;
+        o_err_tag <= tag_pend_r;
+      end else begin
+        o_err_set <= '0;
+      end
+
+      // A group is presented from the decision on, so in the cycle its last
+      // beat is taken: the source holds that beat, and a flush clears both.
+      if (push_nxt.push) begin
+        out_valid_r <= 1'b1;
+        out_job_r   <= push_nxt.job;
+      end else if (out_valid_r && i_grp_ready) begin
+        out_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Beats 0 and 1 of the group in assembly
+  always_ff @(posedge i_clk) begin
+    if (exec && act_r == ACT_BEAT && pend_r.mode == CH_RECV && pend_r.beat == 2'd1) begin
+      beat0_r <= i_ch_tdata;
+    end
+    if (exec && act_r == ACT_BEAT && pend_r.mode == CH_RECV && pend_r.beat == 2'd2) begin
+      beat1_r <= i_ch_tdata;
+    end
+  end
+
+  // Group from the held beats, the beat on the input and zeros for missing beats
+  always_comb begin
+    h_raw   = '0;
+    nvi_raw = '0;
+    if (!push_nxt.zero) begin
+      h_raw[HALF_W-1:0] = (push_nxt.data && push_nxt.beat == 2'd0) ? i_ch_tdata : beat0_r;
+      if (push_nxt.data && push_nxt.beat == 2'd1) begin
+        h_raw[2*HALF_W-1:HALF_W] = i_ch_tdata;
+      end else if (push_nxt.beat == 2'(BEAT_LAST)) begin
+        h_raw[2*HALF_W-1:HALF_W] = beat1_r;
+      end
+      if (push_nxt.data && push_nxt.beat == 2'(BEAT_LAST)) begin
+        nvi_raw = i_ch_tdata[NVI_W-1:0];
+      end
+    end
+
+    grp_build       = '0;
+    grp_build.h     = h_raw;
+    grp_build.nvi_m = nvi_raw[NVI_M_W-1:0];
+    grp_build.nvi_e = nvi_raw[NVI_W-1:NVI_M_W];
+    grp_build.ctx   = push_nxt.ctx;
+    grp_build.err   = push_nxt.err;
+
+    // Layers at or above the rank and antennas 2 and 3 of a two-antenna job
+    for (int unsigned l = 0; l < LAYER_N; l++) begin
+      for (int unsigned a = 0; a < ANT_N; a++) begin
+        if (l > 32'(push_nxt.rank_m1) || (push_nxt.ant2 && a >= 2)) begin
+          grp_build.h[l][a] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_nxt.push) begin
+      out_r <= grp_build;
+    end
+  end
+
+  // Nothing is taken in a reset cycle, although the ready is still the register
+  // value from before it
+  assign o_ch_tready = tready_r && !i_flush && i_rst_n;
+  assign o_grp_valid = out_valid_r;
+  assign o_grp       = out_r;
+  assign o_grp_job   = out_job_r;
+  assign o_job       = state_r.job;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ch_tready |-> i_ch_tvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_ch_tready);
+
+  // A presented group holds until taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_grp_valid && !i_grp_ready |=> o_grp_valid && $stable(
+      o_grp
+  ) && $stable(
+      o_grp_job
+  ));
+
+  // A push always finds the output free
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_nxt.push |-> !out_valid_r);
+
+  // A group built from a beat in transfer is followed by that beat's handshake
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      push_nxt.push && push_nxt.data |=> i_flush || (o_ch_tready && i_ch_tvalid));
+
+  // The job queue never holds more jobs than contexts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_job_tail - queue_head) <= JOB_W'(CTX_N));
+`endif
+
+endmodule

@@ -1,0 +1,329 @@
+// RX stream receiver: job framing, fill slots and RE admission
+//
+// We classify each beat in the cycle before o_rx_tready rises, while the source
+// holds it, so the ready is a plain register and the handshake is the admission.
+// A slot (a received RE or a fill) falls on the three-cycle grid and needs the
+// record of its group loaded in the rotation unit, an active context and a
+// credit. Records at the head of the record queue that belong to a job this
+// input has finished are released through o_rec_skip, one per cycle.
+module lcw_align_rx
+  import lcw_pkg::*;
+#(
+    parameter int unsigned JOB_W = 4
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    input  logic                                 i_rx_tvalid,
+    output logic                                 o_rx_tready,
+    input  logic      [RX_DATA_W-1:0]            i_rx_tdata,
+    input  logic      [RX_USER_W-1:0]            i_rx_tuser,
+    input  logic                                 i_rx_tlast,
+    input  lcw_desc_t [    CTX_N-1:0]            i_ctx,
+    input  logic      [    CTX_N-1:0]            i_ctx_active,
+    input  logic      [    CTX_N-1:0][CTX_W-1:0] i_ring,
+    input  logic      [    JOB_W-1:0]            i_job_tail,
+    input  logic                                 i_job_alloc,
+    input  logic                                 i_rec_valid,
+    input  logic      [    JOB_W-1:0]            i_rec_job,
+    input  logic                                 i_rec_err,
+    input  logic      [REC_PTR_W-1:0]            i_rec_seq,
+    input  logic      [REC_PTR_W-1:0]            i_rec_loaded,
+    output logic                                 o_rec_pop,
+    output logic                                 o_rec_skip,
+    input  logic                                 i_credit_ok,
+    output lcw_slot_t                            o_adm,
+    output lcw_y_t    [    ANT_N-1:0][DIM_N-1:0] o_adm_y,
+    output logic      [    JOB_W-1:0]            o_job,
+    output logic      [    ERR_N-1:0]            o_err_set,
+    output logic      [    TAG_W-1:0]            o_err_tag
+);
+
+  typedef enum logic [1:0] {
+    ACT_NONE,
+    ACT_ADMIT,
+    ACT_DROP,
+    ACT_FILL
+  } act_e;
+
+  typedef struct packed {
+    logic             active;
+    logic             quiet;
+    logic [JOB_W-1:0] job;
+    logic [CTX_W-1:0] ctx;
+    logic [TAG_W-1:0] tag;
+    logic [RE_W-1:0]  count;
+    logic [GS_W-1:0]  group_size;
+    logic             sfbc;
+    logic             ant2;
+    logic [RE_W-1:0]  index;
+    logic [GS_W-1:0]  group_pos;
+  } rx_state_t;
+
+  localparam logic [1:0] GRID_LAST = 2'(PHASE_N - 1);
+
+  // The record lead of the rotation unit is at most its three buffers, and
+  // skipped records can leave it up to REC_N behind, so half the counter range
+  // separates the two.
+  localparam logic [REC_PTR_W-1:0] LOAD_LEAD_MAX = REC_PTR_W'(REC_N / 2);
+  localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
+  localparam int unsigned Y_STAGES = OFS_ROT;
+
+  rx_state_t                                       state_r;
+  rx_state_t                                       pend_r;
+  rx_state_t                                       pend_nxt;
+  rx_state_t                                       cur;
+  act_e                                            act_r;
+  act_e                                            act_nxt;
+  lcw_slot_t                                       slot_pend_r;
+  lcw_slot_t                                       slot_nxt;
+  logic      [    ERR_N-1:0]                       err_pend_r;
+  logic      [    ERR_N-1:0]                       err_nxt;
+  logic      [    TAG_W-1:0]                       tag_pend_r;
+  logic                                            pop_pend_r;
+  logic                                            pop_nxt;
+  logic      [          1:0]                       grid_r;
+  logic                                            tready_r;
+  logic                                            exec;
+  logic                                            decide;
+  logic                                            skip;
+
+  // Queue search
+  logic      [    JOB_W-1:0]                       queue_head;
+  logic                                            queue_empty;
+  logic      [    CTX_W-1:0]                       head_ctx;
+  // Only the framing fields of a queued descriptor are read here
+  // verilator lint_off UNUSEDSIGNAL
+  lcw_desc_t                                       head_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            tag_hit;
+  logic                                            tag_hit_head;
+
+  // Beat and slot checks
+  logic                                            beat_start;
+  logic                                            last_re;
+  logic                                            group_end;
+  logic      [REC_PTR_W-1:0]                       rec_lead;
+  logic                                            rec_ok;
+  logic                                            rec_old;
+  logic      [    JOB_W-1:0]                       rec_age;
+  logic                                            slot_ok;
+
+  // Received vector delay line
+  lcw_y_t    [ Y_STAGES-1:0][ANT_N-1:0][DIM_N-1:0] y_r;
+  lcw_y_t    [    ANT_N-1:0][DIM_N-1:0]            y_in;
+
+  assign queue_head = state_r.active ? state_r.job + 1'b1 : state_r.job;
+
+  lcw_align_match #(
+      .JOB_W(JOB_W)
+  ) u_match (
+      .i_ctx     (i_ctx),
+      .i_ring    (i_ring),
+      .i_head    (queue_head),
+      .i_tail    (i_job_tail),
+      .i_tag     (i_rx_tuser[RX_USER_TAG+:TAG_W]),
+      .o_empty   (queue_empty),
+      .o_head_ctx(head_ctx),
+      .o_hit     (tag_hit),
+      .o_hit_head(tag_hit_head)
+  );
+
+  assign head_desc = i_ctx[head_ctx];
+
+  // Job of the next slot: the current one, or the oldest queued one when idle
+  always_comb begin
+    cur = state_r;
+    if (!state_r.active) begin
+      cur.ctx        = head_ctx;
+      cur.tag        = head_desc.tag;
+      cur.count      = head_desc.re_count;
+      cur.group_size = head_desc.group_size;
+      cur.sfbc       = (head_desc.mode == MODE_SFBC);
+      cur.ant2       = head_desc.ant2;
+      cur.index      = '0;
+      cur.group_pos  = '0;
+    end
+  end
+
+  assign beat_start = i_rx_tuser[RX_USER_START];
+  assign last_re = (cur.index == cur.count - 1'b1);
+  assign group_end = (cur.group_pos == cur.group_size - 1'b1);
+
+  // Record at the queue head: ours and loaded, or left over from a finished job
+  assign rec_lead = i_rec_loaded - i_rec_seq;
+  assign rec_age = state_r.job - i_rec_job;
+  assign rec_ok     = i_rec_valid && (i_rec_job == state_r.job) && (rec_lead != '0) &&
+      (rec_lead <= LOAD_LEAD_MAX);
+  assign rec_old = i_rec_valid && (rec_age != '0) && (rec_age <= JOB_AGE_MAX);
+  assign slot_ok = (grid_r == GRID_LAST) && i_credit_ok && i_ctx_active[cur.ctx] && rec_ok;
+
+  assign exec = !i_flush && ((act_r == ACT_FILL) || (tready_r && i_rx_tvalid));
+  assign decide = !i_flush && (act_r == ACT_NONE) && i_rx_tvalid;
+
+  // Beat classification
+  always_comb begin
+    logic is_re;
+    logic is_fill;
+    logic job_last;
+    logic short_job;
+    logic lone;
+    logic raise;
+
+    act_nxt   = ACT_NONE;
+    pend_nxt  = state_r;
+    slot_nxt  = '0;
+    err_nxt   = '0;
+    pop_nxt   = 1'b0;
+
+    is_re     = state_r.active ? !beat_start : (beat_start && tag_hit_head);
+    is_fill   = beat_start && (state_r.active || (tag_hit && !tag_hit_head));
+    job_last  = is_fill || last_re || i_rx_tlast;
+    short_job = is_re && i_rx_tlast && !last_re;
+    lone      = is_re && job_last && cur.sfbc && !cur.index[0];
+    raise     = 1'b0;
+
+    if (decide && (is_re || is_fill) && slot_ok) begin
+      act_nxt                = is_re ? ACT_ADMIT : ACT_FILL;
+      slot_nxt.valid         = 1'b1;
+      slot_nxt.ctx           = cur.ctx;
+      slot_nxt.re_index      = cur.index;
+      slot_nxt.job_last      = job_last;
+      slot_nxt.parity        = cur.sfbc && cur.index[0];
+      slot_nxt.err           = is_fill || short_job || lone || i_rec_err;
+      slot_nxt.fill          = is_fill;
+      slot_nxt.rec           = i_rec_seq;
+      slot_nxt.rec_last      = job_last || group_end;
+      err_nxt[ERR_RX_SHORT]  = short_job;
+      err_nxt[ERR_RX_LONG]   = is_re && last_re && !i_rx_tlast;
+      err_nxt[ERR_SFBC_LONE] = lone;
+      err_nxt[ERR_JOB_CUT]   = is_fill && state_r.active;
+      err_nxt[ERR_RX_START]  = is_fill && !state_r.active;
+      pop_nxt                = slot_nxt.rec_last;
+      pend_nxt               = cur;
+      if (job_last) begin
+        pend_nxt.active = 1'b0;
+        pend_nxt.job    = state_r.job + 1'b1;
+        pend_nxt.quiet  = err_nxt[ERR_RX_LONG];
+      end else begin
+        pend_nxt.active    = 1'b1;
+        pend_nxt.index     = cur.index + 1'b1;
+        pend_nxt.group_pos = group_end ? '0 : cur.group_pos + 1'b1;
+      end
+    end else if (decide && !state_r.active && !beat_start) begin
+      // Missing start: the first dropped beat raises the error
+      raise                 = !state_r.quiet && !queue_empty;
+      act_nxt               = ACT_DROP;
+      err_nxt[ERR_RX_START] = raise;
+      pend_nxt.quiet        = state_r.quiet || raise;
+    end else if (decide && !state_r.active && !queue_empty && !tag_hit && !i_job_alloc) begin
+      // Start of no queued job. A job entering the queue in this cycle is
+      // seen in the next, so the start is judged then.
+      act_nxt               = ACT_DROP;
+      err_nxt[ERR_RX_START] = 1'b1;
+      pend_nxt.quiet        = 1'b1;
+    end
+  end
+
+  // Execution in the cycle after the decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r       <= '0;
+      state_r.quiet <= 1'b1;
+      pend_r        <= '0;
+      act_r         <= ACT_NONE;
+      tready_r      <= 1'b0;
+      slot_pend_r   <= '0;
+      err_pend_r    <= '0;
+      tag_pend_r    <= '0;
+      pop_pend_r    <= 1'b0;
+      o_adm         <= '0;
+      o_rec_skip    <= 1'b0;
+      o_err_set     <= '0;
+      o_err_tag     <= '0;
+    end else begin
+      act_r       <= act_nxt;
+      tready_r    <= (act_nxt == ACT_ADMIT) || (act_nxt == ACT_DROP);
+      pend_r      <= pend_nxt;
+      slot_pend_r <= slot_nxt;
+      err_pend_r  <= err_nxt;
+      tag_pend_r  <= cur.tag;
+      pop_pend_r  <= pop_nxt;
+      o_rec_skip  <= skip;
+
+      if (exec) begin
+        state_r   <= pend_r;
+        o_adm     <= slot_pend_r;
+        o_err_set <= err_pend_r;
+        o_err_tag <= tag_pend_r;
+      end else begin
+        o_adm.valid <= 1'b0;
+        o_err_set   <= '0;
+      end
+    end
+  end
+
+  // Slot grid: a slot is decided in the grid's last cycle and taken in its
+  // first. The grid runs from reset and a flush does not move it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_r <= '0;
+    end else begin
+      grid_r <= (grid_r == GRID_LAST) ? '0 : grid_r + 1'b1;
+    end
+  end
+
+  // Nothing is taken in a reset cycle, although the ready is still the register
+  // value from before it
+  assign o_rx_tready = tready_r && !i_flush && i_rst_n;
+
+  // A record of a finished job leaves the queue in a cycle without a slot
+  assign skip        = rec_old && !exec && !i_flush;
+  assign o_rec_pop   = (exec && pop_pend_r) || skip;
+  assign o_job       = state_r.job;
+
+  // Received vector, zero for a fill and antennas 2 and 3 zero for two antennas
+  always_comb begin
+    y_in = i_rx_tdata;
+    if (act_r == ACT_FILL) begin
+      y_in = '0;
+    end
+    if (pend_r.ant2) begin
+      y_in[ANT_N-1:2] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_r[0] <= y_in;
+    for (int unsigned s = 1; s < Y_STAGES; s++) begin
+      y_r[s] <= y_r[s-1];
+    end
+  end
+
+  assign o_adm_y = y_r[Y_STAGES-1];
+
+`ifndef SYNTHESIS
+  // Ready only for a beat classified while held
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tready |-> i_rx_tvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_rx_tready);
+
+  // Slots fall on the grid
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      exec && slot_pend_r.valid |-> grid_r == '0);
+
+  // A slot's record is loaded, and a skip never meets a slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_adm.valid |-> (i_rec_loaded - o_adm.rec) != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rec_skip && o_adm.valid));
+
+  // A popped record exists, and a pop is the record the slot used
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_pop |-> i_rec_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      exec && pop_pend_r |-> i_rec_seq == slot_pend_r.rec);
+
+  // The job queue never holds more jobs than contexts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_job_tail - queue_head) <= JOB_W'(CTX_N));
+`endif
+
+endmodule
