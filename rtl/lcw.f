@@ -28,3 +28,10 @@ rtl/lcw_chyp_group.sv
 rtl/lcw_chyp_redetect.sv
 rtl/lcw_chyp_decide.sv
 rtl/lcw_chyp.sv
+rtl/lcw_align_match.sv
+rtl/lcw_align_rx.sv
+rtl/lcw_align_ch.sv
+rtl/lcw_align.sv
+rtl/lcw_rot_buf.sv
+rtl/lcw_rot.sv
+rtl/lcw_top_mimo.sv
