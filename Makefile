@@ -10,7 +10,12 @@ include tools/tools.mk
 
 SIM ?= $(SIM_DEFAULT)
 
-add_test = $(eval TESTS += $(1))$(eval $(1)_TOP := $(2))$(eval $(1)_FILES := $(3))$(eval $(1)_SEEDS := $(4))
+# A test is NAME, TOP, FILE_LIST, SEEDS and optional plusargs; tests with one list and top share
+# a build, named after both
+build_key = $(subst /,_,$(basename $(2)))-$(1)
+add_test = $(eval TESTS += $(1))$(eval $(1)_TOP := $(2))$(eval $(1)_FILES := $(3))$(eval $(1)_SEEDS := $(4)) \
+  $(eval $(1)_ARGS := $(5))$(eval $(1)_BUILD := $(call build_key,$(2),$(3))) \
+  $(eval BUILD_$(call build_key,$(2),$(3))_FILES := $(3))$(eval BUILD_$(call build_key,$(2),$(3))_TOP := $(2))
 include dv/tests.mk
 
 # Builds written as TOP or TOP:PARAMETER=VALUE:..., the wrappers alone until the top is listed
@@ -59,10 +64,7 @@ test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/*.result
 	@$(MAKE) --no-print-directory -j$(JOBS) test-runs
-	@passed=$$(cat $(TEST_RESULTS) 2> /dev/null | grep -cx pass); \
-	  failed=$$(( $(words $(TEST_RUNS)) - passed )); \
-	  echo "$$passed passed, $$failed failed"; \
-	  test $$failed -eq 0 && test $$passed -gt 0
+	@dv/known_failures.sh $(TEST_DIR) $(TEST_RUNS)
 
 test-runs: $(TEST_RESULTS)
 
@@ -72,23 +74,23 @@ test-verilator:
 ifeq ($(SIM),verilator)
 VERILATOR_TEST_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique
 
-$(TEST_DIR)/%/sim: FORCE
+$(TEST_DIR)/build-%/sim: FORCE
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_TEST_FLAGS) -f $($*_FILES) --top-module $($*_TOP) -Mdir $(@D) -o sim -j $(JOBS) \
-	  > $(@D)/build.log 2>&1 || rm -f $@
+	@verilator $(VERILATOR_TEST_FLAGS) -f $(BUILD_$*_FILES) --top-module $(BUILD_$*_TOP) -Mdir $(@D) -o sim \
+	  -j $(JOBS) > $(@D)/build.log 2>&1 || rm -f $@
 
 .SECONDEXPANSION:
-$(TEST_DIR)/%.result: $(TEST_DIR)/$$(basename $$*)/sim FORCE
+$(TEST_DIR)/%.result: $(TEST_DIR)/build-$$($$(basename $$*)_BUILD)/sim FORCE
 	@log=$(TEST_DIR)/$*.log; \
 	  test -x $< || echo "TEST FAILED: no binary, see $(<D)/build.log" > $$log; \
 	  if test -x $< && timeout $(TEST_TIMEOUT) $< +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
-	    > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	    $($(call test_name,$*)_ARGS) > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
 	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
 else
 $(TEST_DIR)/%.result: FORCE
 	@log=$(TEST_DIR)/$*.log; \
 	  if timeout $(TEST_TIMEOUT) $(call sim_run,$($(call test_name,$*)_FILES),$($(call test_name,$*)_TOP),$(call test_seed,$*)) \
-	    > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	    $($(call test_name,$*)_ARGS) > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
 	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
 endif
 
@@ -110,17 +112,17 @@ coverage:
 
 coverage-runs: $(COVERAGE_RESULTS)
 
-$(COVERAGE_DIR)/%/sim: FORCE
+$(COVERAGE_DIR)/build-%/sim: FORCE
 	@mkdir -p $(@D)
-	@verilator $(COVERAGE_FLAGS) $(COVERAGE_EXCLUDE) -f $($*_FILES) --top-module $($*_TOP) -Mdir $(@D) -o sim \
+	@verilator $(COVERAGE_FLAGS) $(COVERAGE_EXCLUDE) -f $(BUILD_$*_FILES) --top-module $(BUILD_$*_TOP) -Mdir $(@D) -o sim \
 	  -j $(JOBS) > $(@D)/build.log 2>&1 || rm -f $@
 
 .SECONDEXPANSION:
-$(COVERAGE_DIR)/%.result: $(COVERAGE_DIR)/$$(basename $$*)/sim FORCE
+$(COVERAGE_DIR)/%.result: $(COVERAGE_DIR)/build-$$($$(basename $$*)_BUILD)/sim FORCE
 	@log=$(COVERAGE_DIR)/$*.log; \
 	  test -x $< || echo "TEST FAILED: no binary, see $(<D)/build.log" > $$log; \
 	  if test -x $< && timeout $(TEST_TIMEOUT) $< +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
-	    +verilator+coverage+file+$(COVERAGE_DIR)/$*.dat > $$log 2>&1 && grep -q '^TEST PASSED' $$log && \
+	    $($(call test_name,$*)_ARGS) +verilator+coverage+file+$(COVERAGE_DIR)/$*.dat > $$log 2>&1 && grep -q '^TEST PASSED' $$log && \
 	    ! grep -q 'TEST FAILED' $$log; \
 	  then echo pass > $@; echo "PASS $*"; else echo fail > $@; echo "FAIL $* ($$log)"; fi
 
@@ -138,7 +140,7 @@ test-info:
 	@echo "seeds $($(TEST)_SEEDS)"
 	@echo "list $($(TEST)_FILES)"
 	@echo "check $(call sim_check,$(FILES),$($(TEST)_TOP))"
-	@echo "run $(call sim_run,$(FILES),$($(TEST)_TOP),$(SEED))"
+	@echo "run $(call sim_run,$(FILES),$($(TEST)_TOP),$(SEED)) $($(TEST)_ARGS)"
 
 # Formal: the controller's proof at reduced size, its cover points, and the same harness on
 # random stimulus in the simulator, so that every proved property also runs there

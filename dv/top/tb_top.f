@@ -1,0 +1,8 @@
+-f rtl/lcw_sim.f
+dv/top/tb_top_pkg.sv
+dv/top/tb_top_source.sv
+dv/top/tb_top_sink.sv
+dv/top/tb_top_host.sv
+dv/top/tb_top_score.sv
+dv/top/tb_top_protocol.sv
+dv/top/tb_top.sv

@@ -1,0 +1,719 @@
+// Longclaw-MIMO top-level testbench: case files, reset and flush scenarios, measurements
+`define TB_TOP_STRING(x) `"x`"
+
+module tb_top;
+  import tb_top_pkg::*;
+
+  localparam real CLOCK_PERIOD = 2.5;
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] ADDR_ERR_STATUS = 12'h018;
+  localparam logic [11:0] ADDR_DESC_CFG = 12'h040;
+  localparam logic [11:0] ADDR_DESC_SIZE = 12'h044;
+  localparam logic [11:0] ADDR_DESC_LLR = 12'h048;
+  localparam logic [11:0] ADDR_COMMIT = 12'h070;
+  localparam logic [31:0] ID_VALUE = 32'h4C43_5731;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam int IRQ_FLUSH_DONE = 3;
+  localparam int SPEC_LAT = 137;
+  localparam int MODE_MU = 1;
+  localparam int MODE_SFBC = 2;
+  localparam int POLL_LIMIT = 20000;
+  localparam int DRAIN_CYCLES = 300;
+
+  // Clock, reset and cycle count
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   deadline;
+  int   errors;
+  bit   host_busy;
+  bit   host_stop;
+  bit   poll_busy;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    deadline = 0;
+    errors = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (deadline > 0 && cycle > deadline) begin
+      $display("ERROR: cycle %0d: watchdog, the run took longer than its cycle budget", cycle);
+      $display("  RX %0d beats taken, %0d left; channel %0d taken, %0d left; %0d LLR beats out",
+               u_rx.taken, u_rx.pending(), u_ch.taken, u_ch.pending(), u_score.beats_seen);
+      $display("  %0d LLR beats and %0d jobs still expected, register actions %s",
+               u_score.expected.size(), u_score.jobs.size(), host_busy ? "running" : "done");
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Ports of the block
+  logic awvalid;
+  logic awready;
+  logic [11:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [11:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rx_tvalid;
+  logic rx_tready;
+  logic [127:0] rx_tdata;
+  logic [8:0] rx_tuser;
+  logic rx_tlast;
+  logic ch_tvalid;
+  logic ch_tready;
+  logic [255:0] ch_tdata;
+  logic [9:0] ch_tuser;
+  logic ch_tlast;
+  logic llr_tvalid;
+  logic llr_tready;
+  logic [127:0] llr_tdata;
+  logic [15:0] llr_tkeep;
+  logic [26:0] llr_tuser;
+  logic llr_tlast;
+  logic irq;
+
+  lcw_top_mimo u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_s_axil_awvalid(awvalid),
+      .o_s_axil_awready(awready),
+      .i_s_axil_awaddr (awaddr),
+      .i_s_axil_wvalid (wvalid),
+      .o_s_axil_wready (wready),
+      .i_s_axil_wdata  (wdata),
+      .i_s_axil_wstrb  (wstrb),
+      .o_s_axil_bvalid (bvalid),
+      .i_s_axil_bready (bready),
+      .o_s_axil_bresp  (bresp),
+      .i_s_axil_arvalid(arvalid),
+      .o_s_axil_arready(arready),
+      .i_s_axil_araddr (araddr),
+      .o_s_axil_rvalid (rvalid),
+      .i_s_axil_rready (rready),
+      .o_s_axil_rdata  (rdata),
+      .o_s_axil_rresp  (rresp),
+      .i_rx_tvalid     (rx_tvalid),
+      .o_rx_tready     (rx_tready),
+      .i_rx_tdata      (rx_tdata),
+      .i_rx_tuser      (rx_tuser),
+      .i_rx_tlast      (rx_tlast),
+      .i_ch_tvalid     (ch_tvalid),
+      .o_ch_tready     (ch_tready),
+      .i_ch_tdata      (ch_tdata),
+      .i_ch_tuser      (ch_tuser),
+      .i_ch_tlast      (ch_tlast),
+      .o_llr_tvalid    (llr_tvalid),
+      .i_llr_tready    (llr_tready),
+      .o_llr_tdata     (llr_tdata),
+      .o_llr_tkeep     (llr_tkeep),
+      .o_llr_tuser     (llr_tuser),
+      .o_llr_tlast     (llr_tlast),
+      .o_irq           (irq)
+  );
+
+  // Bus-functional models
+  tb_top_host u_host (
+      .i_clk    (clk),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_awaddr (awaddr),
+      .o_wvalid (wvalid),
+      .i_wready (wready),
+      .o_wdata  (wdata),
+      .o_wstrb  (wstrb),
+      .i_bvalid (bvalid),
+      .o_bready (bready),
+      .i_bresp  (bresp),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .o_araddr (araddr),
+      .i_rvalid (rvalid),
+      .o_rready (rready),
+      .i_rdata  (rdata),
+      .i_rresp  (rresp)
+  );
+
+  tb_top_source #(
+      .DATA_W (128),
+      .USER_W (9),
+      .TAG_LSB(1)
+  ) u_rx (
+      .i_clk   (clk),
+      .o_tvalid(rx_tvalid),
+      .i_tready(rx_tready),
+      .o_tdata (rx_tdata),
+      .o_tuser (rx_tuser),
+      .o_tlast (rx_tlast)
+  );
+
+  tb_top_source #(
+      .DATA_W (256),
+      .USER_W (10),
+      .TAG_LSB(2)
+  ) u_ch (
+      .i_clk   (clk),
+      .o_tvalid(ch_tvalid),
+      .i_tready(ch_tready),
+      .o_tdata (ch_tdata),
+      .o_tuser (ch_tuser),
+      .o_tlast (ch_tlast)
+  );
+
+  tb_top_sink u_sink (
+      .i_clk   (clk),
+      .o_tready(llr_tready)
+  );
+
+  // Checks
+  tb_top_score u_score (
+      .i_clk       (clk),
+      .i_cycle     (cycle),
+      .i_llr_tvalid(llr_tvalid),
+      .i_llr_tready(llr_tready),
+      .i_llr_tdata (llr_tdata),
+      .i_llr_tkeep (llr_tkeep),
+      .i_llr_tuser (llr_tuser),
+      .i_llr_tlast (llr_tlast),
+      .i_rx_tvalid (rx_tvalid),
+      .i_rx_tready (rx_tready),
+      .i_rx_tuser  (rx_tuser),
+      .i_rx_tlast  (rx_tlast),
+      .i_ch_tvalid (ch_tvalid),
+      .i_ch_tready (ch_tready),
+      .i_ch_tuser  (ch_tuser),
+      .i_ch_tlast  (ch_tlast)
+  );
+
+  tb_top_protocol u_protocol (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_awvalid   (awvalid),
+      .i_awready   (awready),
+      .i_awaddr    (awaddr),
+      .i_wvalid    (wvalid),
+      .i_wready    (wready),
+      .i_wdata     (wdata),
+      .i_wstrb     (wstrb),
+      .i_bvalid    (bvalid),
+      .i_bready    (bready),
+      .i_bresp     (bresp),
+      .i_arvalid   (arvalid),
+      .i_arready   (arready),
+      .i_rvalid    (rvalid),
+      .i_rready    (rready),
+      .i_rdata     (rdata),
+      .i_rresp     (rresp),
+      .i_rx_tvalid (rx_tvalid),
+      .i_rx_tready (rx_tready),
+      .i_rx_tdata  (rx_tdata),
+      .i_rx_tuser  (rx_tuser),
+      .i_rx_tlast  (rx_tlast),
+      .i_ch_tvalid (ch_tvalid),
+      .i_ch_tready (ch_tready),
+      .i_ch_tdata  (ch_tdata),
+      .i_ch_tuser  (ch_tuser),
+      .i_ch_tlast  (ch_tlast),
+      .i_llr_tvalid(llr_tvalid),
+      .i_llr_tready(llr_tready),
+      .i_llr_tdata (llr_tdata),
+      .i_llr_tkeep (llr_tkeep),
+      .i_llr_tuser (llr_tuser),
+      .i_llr_tlast (llr_tlast),
+      .i_irq       (irq)
+  );
+
+  // Case files
+  string case_dir;
+  string case_name;
+  string scenario;
+  meta_t meta;
+  reg_op_t ops[$];
+  beat_t rx_beats[$];
+  beat_t ch_beats[$];
+  out_beat_t expected[$];
+  int budget;
+
+  // Descriptor registers as software last wrote them
+  logic [31:0] shadow[logic [11:0]];
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void finish();
+    int total;
+    total = errors + u_score.errors + u_protocol.errors;
+    if (total == 0) begin
+      $display("TEST PASSED: %s %s, %0d LLR beats", case_dir, scenario, u_score.beats_seen);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s %s, %0d errors", case_dir, scenario, total);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  function automatic void load_case();
+    string error;
+    error = "";
+    if (!read_meta(
+            {case_dir, "/meta.txt"}, meta, error
+        ) || !read_regs(
+            {case_dir, "/regs.txt"}, ops, error
+        ) || !read_beats(
+            {case_dir, "/rx.txt"}, rx_beats, error
+        ) || !read_beats(
+            {case_dir, "/ch.txt"}, ch_beats, error
+        ) || !read_expected(
+            {case_dir, "/expected.txt"}, expected, error
+        )) begin
+      $display("TEST FAILED: %s", error);
+      $fatal(1, "case files");
+    end
+    budget = meta.budget > 0 ? meta.budget :
+        20000 + 60 * (rx_beats.size() + ch_beats.size() + expected.size());
+    if (meta.budget == 0 && (meta.llr_stall > 0 || meta.llr_ready < 50)) budget = 4 * budget;
+    $display("case %s: %0d register actions, %0d RX beats, %0d channel beats, %0d LLR beats",
+             case_dir, ops.size(), rx_beats.size(), ch_beats.size(), expected.size());
+  endfunction
+
+  function automatic void reset_shadow();
+    shadow.delete();
+    shadow[ADDR_DESC_CFG]  = 32'h0;
+    shadow[ADDR_DESC_SIZE] = 32'h0001_0001;
+    shadow[ADDR_DESC_LLR]  = 32'h007F_0100;
+  endfunction
+
+  // The job that an accepted commit starts
+  function automatic job_t committed_job();
+    job_t job;
+    logic [31:0] cfg;
+    int rank;
+    cfg = shadow[ADDR_DESC_CFG];
+    rank = int'(cfg[3:2]) + 1;
+    job.tag = cfg[15:8];
+    job.mode = int'(cfg[1:0]);
+    job.re_count = int'(shadow[ADDR_DESC_SIZE][15:0]);
+    job.group_size = int'(shadow[ADDR_DESC_SIZE][23:16]);
+    job.clip = int'(shadow[ADDR_DESC_LLR][22:16]);
+    if (job.mode == MODE_MU) job.n_llr = 2 * (int'(cfg[16+2*cfg[7:6]+:2]) + 1);
+    else if (job.mode == MODE_SFBC) job.n_llr = 2 * (int'(cfg[17:16]) + 1);
+    else begin
+      job.n_llr = 0;
+      for (int l = 0; l < rank; l++) job.n_llr += 2 * (int'(cfg[16+2*l+:2]) + 1);
+    end
+    return job;
+  endfunction
+
+  // An accepted commit opens a job at the output and lets its first beats go
+  function automatic void commit_seen();
+    job_t job;
+    job = committed_job();
+    u_score.add_job(job);
+    u_rx.allow_start(int'(job.tag));
+    u_ch.allow_start(int'(job.tag));
+  endfunction
+
+  // Tags that regs.txt commits
+  function automatic void find_committed_tags();
+    logic [31:0] cfg;
+    cfg = 32'h0;
+    u_rx.gated.delete();
+    u_ch.gated.delete();
+    foreach (ops[i]) begin
+      if (ops[i].kind == OP_WRITE && ops[i].resp == OKAY) begin
+        if (ops[i].addr == ADDR_DESC_CFG) cfg = ops[i].data;
+        if (ops[i].addr == ADDR_COMMIT && ops[i].data[0]) begin
+          u_rx.gated[int'(cfg[15:8])] = 1;
+          u_ch.gated[int'(cfg[15:8])] = 1;
+        end
+      end
+    end
+  endfunction
+
+  // Register actions of regs.txt
+  task automatic host_write(logic [11:0] addr, logic [31:0] data, logic [1:0] want, int line);
+    logic [1:0] resp;
+    u_host.write(addr, data, resp);
+    if (u_host.abort) return;
+    if (resp !== want)
+      fail($sformatf(
+           "regs.txt:%0d: write %h to %h got BRESP %0d, expected %0d", line, data, addr, resp, want
+           ));
+    if (resp === OKAY && addr >= ADDR_DESC_CFG && addr < ADDR_COMMIT) shadow[addr] = data;
+    if (resp === OKAY && addr == ADDR_COMMIT && data[0]) commit_seen();
+  endtask
+
+  task automatic host_read(logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_host.read(addr, 0, data, resp);
+    if (!u_host.abort && resp !== OKAY) fail($sformatf("read of %h got RRESP %0d", addr, resp));
+  endtask
+
+  task automatic wait_status_clear(int bit_index, string what);
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      host_read(ADDR_STATUS, status);
+      polls++;
+    end while (status[bit_index] !== 1'b0 && polls < POLL_LIMIT && !u_host.abort);
+    if (polls >= POLL_LIMIT) fail($sformatf("%s never cleared", what));
+  endtask
+
+  task automatic run_ops(int first);
+    logic [31:0] data;
+    host_busy = 1;
+    for (int i = first; i < ops.size() && !host_stop; i++) begin
+      case (ops[i].kind)
+        OP_WRITE: host_write(ops[i].addr, ops[i].data, ops[i].resp, ops[i].line);
+        OP_WAIT_SHADOW: wait_status_clear(0, "SHADOW_PENDING");
+        default: begin
+          host_read(ops[i].addr, data);
+          if (!u_host.abort && (data & ops[i].mask) !== ops[i].data)
+            fail($sformatf(
+                 "regs.txt:%0d: read %h gave %h, expected %h under %h",
+                 ops[i].line,
+                 ops[i].addr,
+                 data,
+                 ops[i].data,
+                 ops[i].mask
+                 ));
+        end
+      endcase
+    end
+    host_busy = 0;
+  endtask
+
+  // Stimulus and expectations of one pass over the case, set between clock edges
+  task automatic load_traffic();
+    @(negedge clk);
+    u_rx.clear();
+    u_ch.clear();
+    foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
+    foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
+    foreach (expected[i]) u_score.add_expected(expected[i]);
+    u_rx.valid_pct = meta.rx_valid;
+    u_ch.valid_pct = meta.ch_valid;
+    u_sink.ready_pct = meta.llr_ready;
+    u_sink.stall_len = meta.llr_stall;
+    u_sink.hold = 0;
+    u_score.lat_expected = meta.llr_ready == 100 && meta.llr_stall == 0 ?
+        (meta.lat >= 0 ? meta.lat : SPEC_LAT) : -1;
+    if (meta.measure_lat && u_score.lat_expected < 0)
+      fail("meta.txt asks for a latency measurement under backpressure");
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Every expected beat out, every job closed, both inputs drained
+  task automatic wait_done();
+    while (u_score.expected.size() > 0 || u_score.jobs.size() > 0 || u_rx.pending() > 0 ||
+           u_ch.pending() > 0 || host_busy)
+      @(posedge clk);
+    u_sink.ready_pct = 100;
+    u_sink.stall_len = 0;
+    wait_cycles(DRAIN_CYCLES);
+  endtask
+
+  task automatic clear_status();
+    logic [1:0] resp;
+    u_host.write(ADDR_ERR_STATUS, 32'hFFFF_FFFF, resp);
+    if (resp !== OKAY) fail($sformatf("ERR_STATUS clear got BRESP %0d", resp));
+    u_host.write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF, resp);
+    if (resp !== OKAY) fail($sformatf("IRQ_STATUS clear got BRESP %0d", resp));
+  endtask
+
+  // Start a pass over the case, registers and streams together
+  task automatic start_pass();
+    deadline = cycle + budget;
+    load_traffic();
+    fork
+      run_ops(0);
+    join_none
+  endtask
+
+  // One full pass, checked bit-exact
+  task automatic run_case();
+    start_pass();
+    wait_done();
+    u_score.check_end();
+  endtask
+
+  task automatic final_checks();
+    logic [31:0] data;
+    host_read(ADDR_ID, data);
+    if (data !== ID_VALUE) fail($sformatf("ID reads %h", data));
+    if (meta.check_err) begin
+      host_read(ADDR_ERR_STATUS, data);
+      if (data !== meta.err_status)
+        fail($sformatf("ERR_STATUS reads %h, expected %h", data, meta.err_status));
+    end
+    deadline = 0;
+  endtask
+
+  // First write after reset, done in the first cycle, and followed like any other
+  task automatic first_write(output int consumed);
+    logic [1:0] resp;
+    consumed = 0;
+    if (ops.size() > 0 && ops[0].kind == OP_WRITE) begin
+      u_host.write_strobe(ops[0].addr, ops[0].data, 4'hF, 1, resp);
+      if (resp !== ops[0].resp)
+        fail($sformatf("first write after reset got BRESP %0d, expected %0d", resp, ops[0].resp));
+      if (resp === OKAY && ops[0].addr >= ADDR_DESC_CFG && ops[0].addr < ADDR_COMMIT)
+        shadow[ops[0].addr] = ops[0].data;
+      if (resp === OKAY && ops[0].addr == ADDR_COMMIT && ops[0].data[0]) commit_seen();
+      consumed = 1;
+    end else begin
+      u_host.write_strobe(ADDR_IRQ_ENABLE, 32'h0, 4'hF, 1, resp);
+      if (resp !== OKAY) fail("first write after reset refused");
+    end
+  endtask
+
+  // Reset under traffic, then requests on every port in the first cycle after it
+  task automatic scenario_reset();
+    logic [31:0] id;
+    logic [1:0] resp;
+    int consumed;
+    start_pass();
+
+    // STATUS reads keep the register port busy when the reset comes
+    fork
+      begin
+        logic [31:0] status;
+        poll_busy = 1;
+        wait (!host_busy);
+        while (!host_stop) host_read(ADDR_STATUS, status);
+        poll_busy = 0;
+      end
+    join_none
+    wait (u_score.beats_seen >= expected.size() / 4);
+    wait_cycles($urandom_range(30));
+    $display("reset at cycle %0d after %0d RX beats and %0d LLR beats", cycle, u_rx.taken,
+             u_score.beats_seen);
+
+    // Inputs keep the beats they present through the reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    host_stop = 1;
+    u_host.abort = 1;
+    u_rx.keep_presented();
+    u_ch.keep_presented();
+    @(posedge clk);
+    u_host.drop();
+    wait (!host_busy && !poll_busy);
+    wait_cycles(4 + $urandom_range(12));
+    u_host.abort = 0;
+    host_stop = 0;
+    u_score.restart();
+    u_score.grid_phase = -1;
+    reset_shadow();
+    load_traffic();
+    u_rx.present_now();
+    u_ch.present_now();
+    u_sink.ready_pct = 100;
+    u_sink.stall_len = 0;
+
+    // Reset ends at this edge, and every port has a request in the next cycle
+    @(posedge clk);
+    rst_n <= 1'b1;
+    deadline = cycle + budget;
+    fork
+      begin
+        @(posedge clk);
+        if (!(awvalid && wvalid && arvalid && rx_tvalid && ch_tvalid && llr_tready))
+          fail($sformatf(
+               "requests in the first cycle after reset: AW %b W %b AR %b RX %b CH %b LLR %b",
+               awvalid,
+               wvalid,
+               arvalid,
+               rx_tvalid,
+               ch_tvalid,
+               llr_tready
+               ));
+      end
+      first_write(consumed);
+      begin
+        u_host.read(ADDR_ID, 1, id, resp);
+        if (id !== ID_VALUE || resp !== OKAY)
+          fail($sformatf("first read after reset: ID %h RRESP %0d", id, resp));
+      end
+    join
+    u_sink.ready_pct = meta.llr_ready;
+    u_sink.stall_len = meta.llr_stall;
+    fork
+      run_ops(consumed);
+    join_none
+    wait_done();
+    u_score.check_end();
+  endtask
+
+  // Flush with the output stalled, then the case again from its start
+  task automatic flush_and_rerun(int ch_rest);
+    logic [1:0] resp;
+    logic [31:0] ctrl;
+    int polls;
+    bit held;
+    @(negedge clk);
+    u_sink.hold = 1;
+    wait_cycles(4);
+    held = llr_tvalid;
+    $display("flush at cycle %0d, LLR beat %s, %0d LLR beats so far", cycle,
+             held ? "held" : "not presented", u_score.beats_seen);
+    u_score.flush_begin(held);
+    u_host.write(ADDR_CTRL, 32'h1, resp);
+    if (resp !== OKAY) fail($sformatf("flush write got BRESP %0d", resp));
+    polls = 0;
+    do begin
+      host_read(ADDR_CTRL, ctrl);
+      polls++;
+    end while (ctrl[0] !== 1'b0 && polls < POLL_LIMIT);
+    if (polls >= POLL_LIMIT) fail("CTRL.FLUSH never cleared");
+    host_read(ADDR_IRQ_STATUS, ctrl);
+    if (ctrl[IRQ_FLUSH_DONE] !== 1'b1) fail("FLUSH_DONE not set after the flush");
+
+    // Held input beats and the rest of a cut channel packet are dropped
+    @(negedge clk);
+    u_rx.keep_presented();
+    u_ch.limit = ch_rest;
+    u_sink.hold = 0;
+    u_sink.ready_pct = 100;
+    u_sink.stall_len = 0;
+    while (u_rx.pending() > 0 || u_ch.taken < ch_rest) @(posedge clk);
+    wait_cycles(DRAIN_CYCLES);
+    u_score.flush_end();
+    @(negedge clk);
+    u_ch.clear();
+    clear_status();
+
+    $display("good pass after the flush from cycle %0d", cycle);
+    u_score.restart();
+    run_case();
+  endtask
+
+  // Beats of the first job of a stream, up to the next job start
+  function automatic int first_job_beats(ref beat_t beats[$]);
+    for (int i = 1; i < beats.size(); i++) begin
+      if (beats[i].user[0]) return i;
+    end
+    return beats.size();
+  endfunction
+
+  // Before a flush both inputs stay inside the first job, so that no later job start waits
+  // on the bus through the flush and cuts into the pass after it
+  task automatic start_first_job();
+    start_pass();
+    u_rx.limit = first_job_beats(rx_beats);
+    u_ch.limit = first_job_beats(ch_beats);
+  endtask
+
+  // Output stalled between the two beats of a group
+  task automatic scenario_flush_output();
+    start_first_job();
+    do
+      @(posedge clk);
+    while (!(llr_tvalid && llr_tready && !llr_tuser[24]) && u_score.expected.size() > 2);
+    @(negedge clk);
+    u_sink.hold = 1;
+    wait_cycles(2);
+    if (!(llr_tvalid && llr_tuser[24] && u_score.beat_index == 1))
+      fail("no second beat of a group held on the LLR stream");
+    wait (!host_busy);
+    @(negedge clk);
+    u_ch.keep_presented();
+    flush_and_rerun(u_ch.limit);
+  endtask
+
+  // TVALID low inside a job: RX stops halfway and the output drains. An odd count leaves
+  // an SFBC job's even RE waiting for its partner.
+  task automatic scenario_flush_gap();
+    int stop;
+    start_first_job();
+    stop = u_rx.limit / 2 | 1;
+    if (stop >= u_rx.limit) stop = u_rx.limit - 1;
+    u_rx.limit = stop;
+    wait (u_rx.taken >= stop);
+    wait (!host_busy);
+    wait_cycles(2 * SPEC_LAT + 200);
+    if (!u_score.packet_open) fail("no packet open before the flush");
+    @(negedge clk);
+    u_ch.keep_presented();
+    flush_and_rerun(u_ch.limit);
+  endtask
+
+  // Channel stops after the first beat of a packet
+  task automatic scenario_flush_channel();
+    int cut;
+    start_first_job();
+    cut = 3 * (u_ch.limit / 6) + 1;
+    u_ch.limit = cut;
+    wait (u_ch.taken >= cut);
+    wait (!host_busy);
+    wait_cycles(2 * SPEC_LAT + 200);
+    flush_and_rerun(cut + 2);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    host_busy = 0;
+    host_stop = 0;
+    poll_busy = 0;
+    // Case and scenario from plusargs, else from the test's file list
+    case_dir = "";
+    scenario = "plain";
+`ifdef LCW_CASE
+    case_dir = {"dv/tests/cases/top/", `TB_TOP_STRING(`LCW_CASE)};
+`endif
+`ifdef LCW_SCENARIO
+    scenario = `TB_TOP_STRING(`LCW_SCENARIO);
+`endif
+    if ($value$plusargs("lcw_case=%s", case_name)) case_dir = {"dv/tests/cases/top/", case_name};
+    void'($value$plusargs("lcw_scenario=%s", scenario));
+    if (case_dir == "") begin
+      $display("TEST FAILED: no case selected (LCW_CASE or +lcw_case=NAME)");
+      $fatal(1, "no case");
+    end
+    load_case();
+    find_committed_tags();
+    reset_shadow();
+    wait_cycles(8 + $urandom_range(8));
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    case (scenario)
+      "plain": run_case();
+      "reset": scenario_reset();
+      "flush_output": scenario_flush_output();
+      "flush_gap": scenario_flush_gap();
+      "flush_channel": scenario_flush_channel();
+      default: fail({"unknown scenario ", scenario});
+    endcase
+    u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
+    final_checks();
+    finish();
+  end
+
+endmodule

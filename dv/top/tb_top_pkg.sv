@@ -1,0 +1,361 @@
+// Top-level testbench types and case file readers
+//
+// Case files, in dv/tests/cases/top/<case>/. Blank lines and lines starting with # are
+// skipped, any other line that does not parse fails the test, and hex has no 0x.
+//   regs.txt      one action per line, in order:
+//                   <addr> <data> <bresp>       write, WSTRB 0xF, BRESP 0 (OKAY) or 2 (SLVERR)
+//                   wait_shadow                 poll STATUS until SHADOW_PENDING is 0
+//                   read <addr> <data> <mask>   read, expect (RDATA & mask) == data and OKAY
+//   rx.txt        <tdata> <tuser> <tlast> per RX beat
+//   ch.txt        <tdata> <tuser> <tlast> per channel beat
+//   expected.txt  <tdata> <tkeep> <tuser> <tlast> per LLR beat, tdata outside TKEEP ignored
+//   meta.txt      key=value per line: rx_valid, ch_valid, llr_ready (percent per cycle, 100
+//                 when absent), llr_stall (length of long TREADY stalls, 0 for none), lat
+//                 (checked on every RE when llr_ready is 100 and llr_stall 0), measure (comma
+//                 list of lat, rate, chlat, qr), budget (cycle watchdog), err_status (hex,
+//                 ERR_STATUS after the run). Other keys are reported and skipped.
+package tb_top_pkg;
+
+  localparam int BEAT_W = 256;
+  localparam int USER_MAX_W = 10;
+
+  // One stream beat of a case file
+  typedef struct {
+    logic [BEAT_W-1:0] data;
+    logic [USER_MAX_W-1:0] user;
+    logic last;
+  } beat_t;
+
+  // One expected LLR beat
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0] keep;
+    logic [26:0] user;
+    logic last;
+  } out_beat_t;
+
+  typedef enum int {
+    OP_WRITE,
+    OP_WAIT_SHADOW,
+    OP_READ
+  } op_kind_e;
+
+  // One line of regs.txt
+  typedef struct {
+    op_kind_e kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [1:0] resp;
+    int line;
+  } reg_op_t;
+
+  // A committed job, as the output checks need it
+  typedef struct {
+    logic [7:0] tag;
+    int mode;
+    int n_llr;
+    int re_count;
+    int group_size;
+    int clip;
+  } job_t;
+
+  // Settings of meta.txt
+  typedef struct {
+    int rx_valid;
+    int ch_valid;
+    int llr_ready;
+    int llr_stall;
+    int lat;
+    bit measure_lat;
+    bit measure_rate;
+    bit measure_chlat;
+    bit measure_qr;
+    int budget;
+    bit check_err;
+    logic [31:0] err_status;
+  } meta_t;
+
+  // A line holds nothing but white space and an optional comment
+  function automatic bit is_blank(string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1;
+      if (!is_space(line[i])) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit is_space(byte c);
+    // Tab, line feed and carriage return by code, as escapes differ between simulators
+    return c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13;
+  endfunction
+
+  // Tokens are split on blanks
+  function automatic void split(string line, ref string words[$]);
+    int start;
+    words.delete();
+    start = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || is_space(line[i])) begin
+        if (start >= 0) words.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+  endfunction
+
+  function automatic bit is_hex(string word);
+    if (word.len() == 0) return 0;
+    for (int i = 0; i < word.len(); i++) begin
+      if (!((word[i] >= "0" && word[i] <= "9") || (word[i] >= "a" && word[i] <= "f") ||
+            (word[i] >= "A" && word[i] <= "F")))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit is_dec(string word);
+    if (word.len() == 0) return 0;
+    for (int i = 0; i < word.len(); i++) begin
+      if (word[i] < "0" || word[i] > "9") return 0;
+    end
+    return 1;
+  endfunction
+
+  // Stream beats: tdata tuser tlast per line
+  function automatic bit read_beats(string path, ref beat_t beats[$], ref string error);
+    int fd;
+    int line_number;
+    string line;
+    string words[$];
+    beat_t beat;
+    beats.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error = {"cannot open ", path};
+      return 0;
+    end
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      if (is_blank(line)) continue;
+      split(line, words);
+      if (words.size() != 3 || !is_hex(
+              words[0]
+          ) || !is_hex(
+              words[1]
+          ) || !(words[2] == "0" || words[2] == "1")) begin
+        error = $sformatf("%s:%0d: unparsed line", path, line_number);
+        $fclose(fd);
+        return 0;
+      end
+      beat.user = USER_MAX_W'(words[1].atohex());
+      beat.last = words[2] == "1";
+      if (words[0].len() > BEAT_W / 4) begin
+        error = $sformatf("%s:%0d: data too wide", path, line_number);
+        $fclose(fd);
+        return 0;
+      end
+      void'($sscanf(words[0], "%h", beat.data));
+      beats.push_back(beat);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Expected LLR beats: tdata tkeep tuser tlast per line
+  function automatic bit read_expected(string path, ref out_beat_t beats[$], ref string error);
+    int fd;
+    int line_number;
+    string line;
+    string words[$];
+    out_beat_t beat;
+    beats.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error = {"cannot open ", path};
+      return 0;
+    end
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      if (is_blank(line)) continue;
+      split(line, words);
+      if (words.size() != 4 || !is_hex(
+              words[0]
+          ) || !is_hex(
+              words[1]
+          ) || !is_hex(
+              words[2]
+          ) || words[0].len() > 32 || !(words[3] == "0" || words[3] == "1")) begin
+        error = $sformatf("%s:%0d: unparsed line", path, line_number);
+        $fclose(fd);
+        return 0;
+      end
+      void'($sscanf(words[0], "%h", beat.data));
+      void'($sscanf(words[1], "%h", beat.keep));
+      void'($sscanf(words[2], "%h", beat.user));
+      beat.last = words[3] == "1";
+      beats.push_back(beat);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Register actions
+  function automatic bit read_regs(string path, ref reg_op_t ops[$], ref string error);
+    int fd;
+    int line_number;
+    string line;
+    string words[$];
+    reg_op_t op;
+    ops.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error = {"cannot open ", path};
+      return 0;
+    end
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      if (is_blank(line)) continue;
+      split(line, words);
+      op = '{kind: OP_WRITE, addr: '0, data: '0, mask: '1, resp: '0, line: line_number};
+      if (words.size() == 1 && words[0] == "wait_shadow") begin
+        op.kind = OP_WAIT_SHADOW;
+      end else if (words.size() == 4 && words[0] == "read" && is_hex(
+              words[1]
+          ) && is_hex(
+              words[2]
+          ) && is_hex(
+              words[3]
+          )) begin
+        op.kind = OP_READ;
+        op.addr = 12'(words[1].atohex());
+        op.data = 32'(words[2].atohex());
+        op.mask = 32'(words[3].atohex());
+      end else if (words.size() == 3 && is_hex(
+              words[0]
+          ) && is_hex(
+              words[1]
+          ) && (words[2] == "0" || words[2] == "2")) begin
+        op.addr = 12'(words[0].atohex());
+        op.data = 32'(words[1].atohex());
+        op.resp = words[2] == "2" ? 2'b10 : 2'b00;
+      end else begin
+        error = $sformatf("%s:%0d: unparsed line", path, line_number);
+        $fclose(fd);
+        return 0;
+      end
+      ops.push_back(op);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // key=value settings; unknown keys are reported and skipped
+  function automatic bit read_meta(string path, ref meta_t meta, ref string error);
+    int fd;
+    int line_number;
+    int equals;
+    string line;
+    string words[$];
+    string key;
+    string value;
+    meta = '{
+        rx_valid: 100,
+        ch_valid: 100,
+        llr_ready: 100,
+        llr_stall: 0,
+        lat: -1,
+        measure_lat: 0,
+        measure_rate: 0,
+        measure_chlat: 0,
+        measure_qr: 0,
+        budget: 0,
+        check_err: 0,
+        err_status: '0
+    };
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error = {"cannot open ", path};
+      return 0;
+    end
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      if (is_blank(line)) continue;
+      // Free text may follow the first "=" of a key that is only reported
+      equals = -1;
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == "=" && equals < 0) equals = i;
+      end
+      if (equals > 0) split(line.substr(0, equals - 1), words);
+      if (equals <= 0 || words.size() != 1) begin
+        error = $sformatf("%s:%0d: unparsed line", path, line_number);
+        $fclose(fd);
+        return 0;
+      end
+      key = words[0];
+      split(line.substr(equals + 1, line.len() - 1), words);
+      value = words.size() == 1 ? words[0] : "";
+      if (key == "measure") begin
+        int start;
+        string item;
+        start = 0;
+        for (int i = 0; i <= value.len(); i++) begin
+          if (i == value.len() || value[i] == ",") begin
+            item  = i > start ? value.substr(start, i - 1) : "";
+            start = i + 1;
+            if (item == "lat") meta.measure_lat = 1;
+            else if (item == "rate") meta.measure_rate = 1;
+            else if (item == "chlat") meta.measure_chlat = 1;
+            else if (item == "qr") meta.measure_qr = 1;
+            else if (item.len() > 0) begin
+              error = $sformatf("%s:%0d: unknown measurement %s", path, line_number, item);
+              $fclose(fd);
+              return 0;
+            end
+          end
+        end
+      end else if (key == "err_status" && is_hex(value)) begin
+        meta.check_err  = 1;
+        meta.err_status = 32'(value.atohex());
+      end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
+                   key == "llr_stall" || key == "lat" || key == "budget") begin
+        if (!is_dec(value)) begin
+          error = $sformatf("%s:%0d: %s needs a decimal value", path, line_number, key);
+          $fclose(fd);
+          return 0;
+        end
+        case (key)
+          "rx_valid": meta.rx_valid = value.atoi();
+          "ch_valid": meta.ch_valid = value.atoi();
+          "llr_ready": meta.llr_ready = value.atoi();
+          "llr_stall": meta.llr_stall = value.atoi();
+          "lat": meta.lat = value.atoi();
+          default: meta.budget = value.atoi();
+        endcase
+      end else begin
+        $display("meta: %s:%0d: key %s not used", path, line_number, key);
+      end
+    end
+    $fclose(fd);
+    if (meta.rx_valid > 100 || meta.ch_valid > 100 || meta.llr_ready > 100 ||
+        (meta.llr_ready == 0 && meta.llr_stall == 0)) begin
+      error = {path, ": probability out of range"};
+      return 0;
+    end
+    return 1;
+  endfunction
+
+endpackage

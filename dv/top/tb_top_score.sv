@@ -1,0 +1,486 @@
+// LLR scoreboard, output framing and the measurements taken at the ports
+module tb_top_score
+  import tb_top_pkg::*;
+(
+    input logic         i_clk,
+    input int           i_cycle,
+    // LLR stream
+    input logic         i_llr_tvalid,
+    input logic         i_llr_tready,
+    input logic [127:0] i_llr_tdata,
+    input logic [ 15:0] i_llr_tkeep,
+    input logic [ 26:0] i_llr_tuser,
+    input logic         i_llr_tlast,
+    // Input monitors
+    input logic         i_rx_tvalid,
+    input logic         i_rx_tready,
+    input logic [  8:0] i_rx_tuser,
+    input logic         i_rx_tlast,
+    input logic         i_ch_tvalid,
+    input logic         i_ch_tready,
+    input logic [  9:0] i_ch_tuser,
+    input logic         i_ch_tlast
+);
+
+  localparam int MODE_SFBC = 2;
+  localparam int SFBC_GAP_LAT = 134;
+  localparam int ERROR_LIMIT = 20;
+  localparam int OUTBUF_ENTRIES = 64;
+
+  typedef enum int {
+    FLUSH_NONE,
+    FLUSH_WAIT,
+    FLUSH_CLOSED
+  } flush_e;
+
+  int errors;
+  int beats_seen;
+  int groups_seen;
+
+  // Expected beats and committed jobs
+  out_beat_t expected[$];
+  job_t jobs[$];
+  int next_re;
+  int beat_index;
+  bit packet_open;
+  int first_beat_cycle;
+  flush_e flush_state;
+  bit held_allowed;
+  bit fill_group;
+
+  // Latency bookkeeping by tag and RE index
+  int rx_time[int][$];
+  int rx_handshakes[$];
+  int rx_tag;
+  int rx_re;
+  int rx_valid_since;
+  int rx_last_handshake;
+  int tag_group_size[int];
+  int tag_re_count[int];
+  bit rx_in_job;
+  int grid_phase;
+  int lat_expected;
+  int lat_min;
+  int lat_max;
+  int lat_count;
+  int lat_gap_count;
+  int outstanding_max;
+
+  // Channel groups by tag and index
+  int ch_last_time[int];
+  int ch_groups[$];
+  int ch_tag;
+  int ch_group;
+  int chlat_min;
+  int chlat_max;
+  int chlat_count;
+
+  initial clear();
+
+  function automatic void clear();
+    errors = 0;
+    grid_phase = -1;
+    restart();
+  endfunction
+
+  // Everything but the error count and the admission grid, which a flush keeps
+  function automatic void restart();
+    beats_seen  = 0;
+    groups_seen = 0;
+    expected.delete();
+    jobs.delete();
+    next_re = 0;
+    beat_index = 0;
+    packet_open = 0;
+    first_beat_cycle = 0;
+    flush_state = FLUSH_NONE;
+    held_allowed = 0;
+    fill_group = 0;
+    rx_time.delete();
+    rx_handshakes.delete();
+    rx_tag = -1;
+    rx_re = 0;
+    rx_valid_since = -1;
+    rx_last_handshake = -1;
+    tag_group_size.delete();
+    tag_re_count.delete();
+    rx_in_job = 0;
+    lat_expected = -1;
+    lat_min = 0;
+    lat_max = 0;
+    lat_count = 0;
+    lat_gap_count = 0;
+    outstanding_max = 0;
+    ch_last_time.delete();
+    ch_groups.delete();
+    ch_tag = -1;
+    ch_group = 0;
+    chlat_min = 0;
+    chlat_max = 0;
+    chlat_count = 0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR: cycle %0d: %s", i_cycle, message);
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic void add_expected(out_beat_t beat);
+    expected.push_back(beat);
+  endfunction
+
+  function automatic void add_job(job_t job);
+    jobs.push_back(job);
+    tag_group_size[int'(job.tag)] = job.group_size;
+    tag_re_count[int'(job.tag)]   = job.re_count;
+  endfunction
+
+  // Flush: a beat held on the bus may still leave, then the open packet is closed once
+  function automatic void flush_begin(bit held);
+    flush_state  = FLUSH_WAIT;
+    held_allowed = held;
+    rx_in_job    = 0;
+    lat_expected = -1;
+    while (expected.size() > (held ? 1 : 0)) void'(expected.pop_back());
+  endfunction
+
+  function automatic void flush_end();
+    if (held_allowed) fail("the beat held on the LLR stream was not sent after the flush");
+    if (flush_state == FLUSH_WAIT && packet_open)
+      fail($sformatf("open packet of job tag %0d not closed after the flush", jobs[0].tag));
+    flush_state = FLUSH_NONE;
+    jobs.delete();
+    expected.delete();
+    packet_open = 0;
+    next_re = 0;
+    beat_index = 0;
+  endfunction
+
+  function automatic int key(int tag, int index);
+    return tag * 65536 + index;
+  endfunction
+
+  function automatic int llr_beats(int n_llr);
+    return n_llr > 16 ? 2 : 1;
+  endfunction
+
+  function automatic logic [15:0] keep_of(int n_llr, int index);
+    int bytes;
+    bytes = index == 0 ? (n_llr > 16 ? 16 : n_llr) : n_llr - 16;
+    return 16'((32'(1) << bytes) - 1);
+  endfunction
+
+  // Compare one beat with the next expected one
+  function automatic void compare(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
+                                  logic last);
+    out_beat_t exp;
+    logic [127:0] mask;
+    if (expected.size() == 0) begin
+      fail($sformatf("extra LLR beat tdata=%h tkeep=%h tuser=%h tlast=%b", data, keep, user, last));
+      return;
+    end
+    exp = expected.pop_front();
+    for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{exp.keep[i]}};
+    if ((data & mask) != (exp.data & mask) || keep != exp.keep || user != exp.user ||
+        last != exp.last) begin
+      fail($sformatf("LLR beat %0d differs (tag %0d, RE %0d)", beats_seen, user[7:0], user[23:8]));
+      $display("  expected tdata=%h tkeep=%h tuser=%h tlast=%b", exp.data & mask, exp.keep,
+               exp.user, exp.last);
+      $display("  seen     tdata=%h tkeep=%h tuser=%h tlast=%b", data & mask, keep, user, last);
+    end
+  endfunction
+
+  // Latency of a finished group from its RE's handshake
+  function automatic void check_latency(int tag, int re, int mode, bit error, int beats);
+    int taken;
+    int partner;
+    int wanted;
+    int seen;
+    if (!rx_time.exists(key(tag, re)) || rx_time[key(tag, re)].size() == 0) begin
+      if (!error) fail($sformatf("group of tag %0d RE %0d has no RX handshake", tag, re));
+      return;
+    end
+    taken = rx_time[key(tag, re)].pop_front();
+    if (lat_expected < 0 || error) return;
+    seen   = i_cycle - taken;
+    wanted = lat_expected;
+    if (mode == MODE_SFBC && re % 2 == 0) begin
+      if (!rx_time.exists(key(tag, re + 1)) || rx_time[key(tag, re+1)].size() == 0) begin
+        fail($sformatf("SFBC even RE %0d of tag %0d left before its odd RE was taken", re, tag));
+        return;
+      end
+      partner = rx_time[key(tag, re+1)][0];
+      if (partner > taken + 3) begin
+        wanted = partner + SFBC_GAP_LAT - taken;
+        lat_gap_count++;
+      end
+    end
+    if (seen != wanted)
+      fail($sformatf("latency of tag %0d RE %0d is %0d, expected %0d", tag, re, seen, wanted));
+    if (beats == 2 && i_cycle - first_beat_cycle != 1)
+      fail($sformatf("two beats of tag %0d RE %0d not in consecutive cycles", tag, re));
+    if (wanted == lat_expected) begin
+      if (lat_count == 0 || seen < lat_min) lat_min = seen;
+      if (lat_count == 0 || seen > lat_max) lat_max = seen;
+      lat_count++;
+    end
+  endfunction
+
+  // Framing, clip and sign checks of one beat
+  function automatic void frame(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
+                                logic last);
+    job_t job;
+    int tag;
+    int re;
+    bit eog;
+    bit error;
+    int beats;
+    logic signed [7:0] llr;
+    tag = int'(user[7:0]);
+    re = int'(user[23:8]);
+    eog = user[24];
+    error = user[25];
+    if (jobs.size() == 0) begin
+      fail($sformatf("LLR beat of tag %0d RE %0d with no job open", tag, re));
+      return;
+    end
+    job   = jobs[0];
+    beats = llr_beats(job.n_llr);
+    if (tag != int'(job.tag)) fail($sformatf("beat carries tag %0d, job tag is %0d", tag, job.tag));
+    if (re != next_re)
+      fail($sformatf("beat of tag %0d carries RE %0d, expected RE %0d", tag, re, next_re));
+    if (keep != keep_of(job.n_llr, beat_index))
+      fail($sformatf(
+           "tag %0d RE %0d beat %0d: TKEEP %h, expected %h",
+           tag,
+           re,
+           beat_index,
+           keep,
+           keep_of(
+               job.n_llr, beat_index
+           )
+           ));
+    if (eog != (beat_index == beats - 1))
+      fail($sformatf("tag %0d RE %0d beat %0d: end-of-group %b", tag, re, beat_index, eog));
+    // A fill RE has no received vector and no channel, so every LLR is -1. An odd fill RE of
+    // an SFBC job sends x2 as detected from its even partner, so it is left out.
+    if (beat_index == 0)
+      fill_group = error && !(job.mode == MODE_SFBC && re % 2 == 1) && !(rx_time.exists(
+          key(tag, re)
+      ) && rx_time[key(
+          tag, re
+      )].size() > 0);
+    for (int i = 0; i < 16; i++) begin
+      if (keep[i]) begin
+        llr = data[8*i+:8];
+        if (fill_group && llr != -1)
+          fail($sformatf(
+               "fill RE %0d of tag %0d: LLR %0d is %0d, expected -1",
+               re,
+               tag,
+               16 * beat_index + i,
+               llr
+               ));
+        if (llr == 0)
+          fail($sformatf("tag %0d RE %0d: LLR %0d is zero", tag, re, 16 * beat_index + i));
+        if (int'(llr) > job.clip || -int'(llr) > job.clip)
+          fail($sformatf(
+               "tag %0d RE %0d: LLR %0d is %0d, clip %0d",
+               tag,
+               re,
+               16 * beat_index + i,
+               llr,
+               job.clip
+               ));
+      end
+    end
+    packet_open = 1;
+    if (beat_index == 0) first_beat_cycle = i_cycle;
+    if (eog || beat_index == beats - 1) begin
+      groups_seen++;
+      check_latency(tag, re, job.mode, error, beats);
+      if (last && re != job.re_count - 1 && !error)
+        fail($sformatf(
+             "TLAST on tag %0d RE %0d before the job's last RE without the error flag", tag, re));
+      if (!last && re >= job.re_count - 1)
+        fail($sformatf("no TLAST on the last group of tag %0d (RE %0d)", tag, re));
+      beat_index = 0;
+      if (last || re >= job.re_count - 1) begin
+        void'(jobs.pop_front());
+        next_re = 0;
+        packet_open = 0;
+      end else begin
+        next_re = re + 1;
+      end
+    end else begin
+      if (last) fail($sformatf("TLAST inside the group of tag %0d RE %0d", tag, re));
+      beat_index++;
+    end
+  endfunction
+
+  // Closing beat after a flush
+  function automatic void closing(logic [15:0] keep, logic [26:0] user, logic last);
+    if (flush_state != FLUSH_WAIT) begin
+      fail($sformatf("beat with the flush flag outside a flush (tuser=%h)", user));
+      return;
+    end
+    if (!packet_open) fail("closing beat for a packet that was not open");
+    if (keep != 0) fail($sformatf("closing beat with TKEEP %h", keep));
+    if (!last) fail("closing beat without TLAST");
+    if (jobs.size() > 0 && user[7:0] != jobs[0].tag)
+      fail($sformatf("closing beat carries tag %0d, open job tag %0d", user[7:0], jobs[0].tag));
+    flush_state = FLUSH_CLOSED;
+    packet_open = 0;
+    jobs.delete();
+  endfunction
+
+  // Output beats
+  always @(posedge i_clk) begin
+    if (i_llr_tvalid && i_llr_tready) begin
+      if (i_llr_tuser[26]) begin
+        closing(i_llr_tkeep, i_llr_tuser, i_llr_tlast);
+      end else begin
+        if (flush_state == FLUSH_CLOSED) fail("LLR beat after the closing beat of a flush");
+        else if (flush_state == FLUSH_WAIT) begin
+          if (!held_allowed) fail("LLR beat after the flush that was not on the bus before it");
+          held_allowed = 0;
+        end
+        compare(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
+        frame(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
+      end
+      beats_seen++;
+    end
+  end
+
+  // RX admissions by tag and RE, their grid, and channel-group latency where an RE waited
+  always @(posedge i_clk) begin
+    bit admitted;
+    if (i_rx_tvalid && rx_valid_since < 0) rx_valid_since = i_cycle;
+    if (i_rx_tvalid && i_rx_tready) begin
+      admitted = 0;
+      if (i_rx_tuser[0] && tag_re_count.exists(int'(i_rx_tuser[8:1]))) begin
+        rx_tag = int'(i_rx_tuser[8:1]);
+        rx_re = 0;
+        rx_in_job = 1;
+        admitted = 1;
+      end else if (!i_rx_tuser[0] && rx_in_job) begin
+        rx_re++;
+        admitted = rx_re < tag_re_count[rx_tag];
+      end
+      if (admitted) begin
+        if (grid_phase >= 0 && i_cycle % 3 != grid_phase)
+          fail($sformatf(
+               "RX admission of tag %0d RE %0d at cycle phase %0d, the grid has phase %0d",
+               rx_tag,
+               rx_re,
+               i_cycle % 3,
+               grid_phase
+               ));
+        grid_phase = i_cycle % 3;
+        rx_time[key(rx_tag, rx_re)].push_back(i_cycle);
+        rx_handshakes.push_back(i_cycle);
+        if (rx_handshakes.size() - groups_seen > outstanding_max)
+          outstanding_max = rx_handshakes.size() - groups_seen;
+        if (outstanding_max > OUTBUF_ENTRIES)
+          fail($sformatf(
+               "%0d REs admitted and not yet out, the output buffer holds %0d",
+               outstanding_max,
+               OUTBUF_ENTRIES
+               ));
+        if (tag_group_size[rx_tag] > 0 && rx_re % tag_group_size[rx_tag] == 0 &&
+            ch_last_time.exists(
+                key(rx_tag, rx_re / tag_group_size[rx_tag])
+            )) begin
+          int arrived;
+          arrived = ch_last_time[key(rx_tag, rx_re/tag_group_size[rx_tag])];
+          if (rx_valid_since <= arrived && rx_last_handshake < arrived) begin
+            if (chlat_count == 0 || i_cycle - arrived < chlat_min) chlat_min = i_cycle - arrived;
+            if (chlat_count == 0 || i_cycle - arrived > chlat_max) chlat_max = i_cycle - arrived;
+            chlat_count++;
+          end
+        end
+        rx_last_handshake = i_cycle;
+        if (i_rx_tlast || rx_re == tag_re_count[rx_tag] - 1) rx_in_job = 0;
+      end
+      rx_valid_since = -1;
+    end
+    if (i_ch_tvalid && i_ch_tready) begin
+      if (i_ch_tuser[0]) begin
+        ch_tag   = int'(i_ch_tuser[9:2]);
+        ch_group = 0;
+      end
+      if (i_ch_tlast) begin
+        ch_last_time[key(ch_tag, ch_group)] = i_cycle;
+        ch_groups.push_back(i_cycle);
+        ch_group++;
+      end
+    end
+  end
+
+  // End of a run: nothing missing, every job closed
+  function automatic void check_end();
+    if (expected.size() > 0)
+      fail($sformatf(
+           "%0d expected LLR beats never came (next tuser=%h)", expected.size(), expected[0].user));
+    foreach (jobs[i]) fail($sformatf("job tag %0d never sent TLAST", jobs[i].tag));
+  endfunction
+
+  function automatic void report(bit lat, bit rate, bit chlat, bit qr);
+    $display("MEASURE outstanding_max=%0d", outstanding_max);
+    if (lat) begin
+      if (lat_count == 0) fail("no latency measured");
+      else begin
+        $display("MEASURE lat=%0d", lat_max);
+        $display("MEASURE lat_min=%0d", lat_min);
+        $display("MEASURE lat_res=%0d", lat_count);
+        $display("MEASURE lat_sfbc_gap_res=%0d", lat_gap_count);
+      end
+    end
+    if (rate) begin
+      int  n;
+      int  first;
+      real overall;
+      real steady;
+      n = rx_handshakes.size();
+      if (n < 8) fail("too few REs to measure the admission rate");
+      else begin
+        first   = n / 4;
+        overall = real'(rx_handshakes[n-1] - rx_handshakes[0]) / real'(n - 1);
+        steady  = real'(rx_handshakes[n-1] - rx_handshakes[first]) / real'(n - 1 - first);
+        $display("MEASURE rate_cycles_per_re=%0.3f", overall);
+        $display("MEASURE rate_steady_cycles_per_re=%0.3f", steady);
+        $display("MEASURE rate_res=%0d", n);
+        if (steady > 3.0) fail($sformatf("admission rate %0.3f cycles per RE, target 3.0", steady));
+      end
+    end
+    if (chlat) begin
+      if (chlat_count == 0) fail("no channel-group latency observable");
+      else begin
+        $display("MEASURE chlat=%0d", chlat_max);
+        $display("MEASURE chlat_min=%0d", chlat_min);
+        $display("MEASURE chlat_groups=%0d", chlat_count);
+        if (chlat_max > 200) fail($sformatf("channel-group latency %0d, limit 200", chlat_max));
+      end
+    end
+    if (qr) begin
+      int  n;
+      real interval;
+      n = ch_groups.size();
+      if (n < 8) fail("too few channel groups to measure the QR rate");
+      else begin
+        interval = real'(ch_groups[n-1] - ch_groups[n/4]) / real'(n - 1 - n / 4);
+        $display("MEASURE qr_cycles_per_group=%0.3f",
+                 real'(ch_groups[n-1] - ch_groups[0]) / real'(n - 1));
+        $display("MEASURE qr_steady_cycles_per_group=%0.3f", interval);
+        $display("MEASURE qr_groups=%0d", n);
+        if (interval > 18.0)
+          fail($sformatf("QR takes a group every %0.3f cycles, target 18", interval));
+      end
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+"""Top-level cases with all-zero channels, written to dv/tests/cases/top/zero_*/.
+
+A zero channel gives a zero Q, so every rotated value and every metric is zero.
+Every decision is then the smallest PAM value, whose label bits are all ones, and
+every metric difference is zero, so every LLR of every mode is -1 (0xff) whatever
+the received samples and the noise weight. That makes exact expectations without
+the reference model, for bringing up framing, flow control, latency and rate.
+"""
+
+import pathlib
+import random
+
+ROOT = pathlib.Path(__file__).resolve().parents[2] / "dv" / "tests" / "cases" / "top"
+
+MODE_SU, MODE_MU, MODE_SFBC = 0, 1, 2
+QPSK, QAM16, QAM64, QAM256 = 0, 1, 2, 3
+
+DESC_CFG, DESC_SIZE, DESC_LLR, COMMIT = 0x040, 0x044, 0x048, 0x070
+DESC_L = {QPSK: [0x050], QAM16: [0x054], QAM64: [0x058, 0x05C],
+          QAM256: [0x060, 0x064, 0x068, 0x06C]}
+
+
+def bits(mod):
+    return 2 * (mod + 1)
+
+
+class Job:
+    def __init__(self, tag, res, group, mode=MODE_SU, rank=1, mods=(QPSK,) * 4,
+                 wanted=0, ant2=False, clip=127, scale=0x100, lvec=None):
+        self.tag, self.res, self.group = tag, res, group
+        self.mode, self.rank, self.mods = mode, rank, list(mods)
+        self.wanted, self.ant2, self.clip, self.scale = wanted, ant2, clip, scale
+        self.lvec = lvec or {}
+
+    def llrs(self):
+        if self.mode == MODE_MU:
+            return bits(self.mods[self.wanted])
+        if self.mode == MODE_SFBC:
+            return bits(self.mods[0])
+        return sum(bits(m) for m in self.mods[:self.rank])
+
+    def regs(self):
+        cfg = (self.mode | (self.rank - 1) << 2 | int(self.ant2) << 4 | self.wanted << 6
+               | self.tag << 8)
+        for layer, mod in enumerate(self.mods):
+            cfg |= mod << (16 + 2 * layer)
+        lines = [(DESC_CFG, cfg), (DESC_SIZE, self.res | self.group << 16),
+                 (DESC_LLR, self.scale | self.clip << 16)]
+        for mod, entries in self.lvec.items():
+            for index, addr in enumerate(DESC_L[mod]):
+                word = 0
+                for i, value in enumerate(entries[4 * index:4 * index + 4]):
+                    word |= value << (8 * i)
+                lines.append((addr, word))
+        lines.append((COMMIT, 1))
+        return [f"{addr:03x} {data:08x} 0" for addr, data in lines]
+
+    def rx(self, rng):
+        out = []
+        for re in range(self.res):
+            data = rng.getrandbits(128)
+            user = (self.tag << 1 | 1) if re == 0 else 0
+            out.append(f"{data:032x} {user:03x} {int(re == self.res - 1)}")
+        return out
+
+    def ch(self, rng):
+        groups = -(-self.res // self.group)
+        out = []
+        for g in range(groups):
+            end = int(g == groups - 1) << 1
+            nvi = (0x8000 | rng.getrandbits(15)) | rng.randrange(4, 30) << 16
+            for beat, data in enumerate((0, 0, nvi)):
+                user = end | ((self.tag << 2 | 1) if g == 0 and beat == 0 else 0)
+                out.append(f"{data:064x} {user:03x} {int(beat == 2)}")
+        return out
+
+    def expected(self):
+        n = self.llrs()
+        out = []
+        for re in range(self.res):
+            sizes = [min(n, 16)] + ([n - 16] if n > 16 else [])
+            for index, size in enumerate(sizes):
+                data = int("ff" * size, 16)
+                keep = (1 << size) - 1
+                eog = index == len(sizes) - 1
+                user = self.tag | re << 8 | int(eog) << 24
+                out.append(f"{data:032x} {keep:04x} {user:07x} "
+                           f"{int(eog and re == self.res - 1)}")
+        return out
+
+
+def refused_commits():
+    """Descriptors that fail the commit check, each followed by its repair."""
+    good_cfg = 0x00005104
+    bad = [
+        [(DESC_CFG, good_cfg | 3)],
+        [(DESC_SIZE, 0x00060000)],
+        [(DESC_SIZE, 0x0000000c)],
+        [(DESC_LLR, 0x00000100)],
+        [(DESC_CFG, 0x0000510c | 1 << 4)],
+        [(DESC_CFG, 0x00005101)],
+        [(DESC_CFG, 0x00005145 | 2 << 6)],
+        [(DESC_CFG, 0x00005102)],
+        [(DESC_CFG, 0x00005106), (DESC_SIZE, 0x0003000c)],
+        [(DESC_CFG, 0x00005106), (DESC_SIZE, 0x0006000b)],
+        [(0x050, 0x00000203)],
+        [(0x058, 0x08080808)],
+        [(0x054, 0x04040400)],
+    ]
+    repair = [(DESC_CFG, good_cfg), (DESC_SIZE, 0x0006000c), (DESC_LLR, 0x007f0100),
+              (0x050, 0x00000202), (0x054, 0x04040404), (0x058, 0x03030505)]
+    lines = ["read 000 4c435731 ffffffff", "read 004 00010000 ffffffff"]
+    for writes in bad:
+        lines += [f"{addr:03x} {data:08x} 0" for addr, data in writes]
+        lines.append(f"{COMMIT:03x} 00000001 2")
+        lines += [f"{addr:03x} {data:08x} 0" for addr, data in repair]
+    lines.append("read 00c 00000000 00000001")
+    return lines
+
+
+def write(name, jobs, meta, seed, regs_before=()):
+    rng = random.Random(seed)
+    folder = ROOT / name
+    folder.mkdir(parents=True, exist_ok=True)
+    header = f"# generated by python3 dv/top/zero_cases.py (seed {seed}), all-zero channels"
+    regs, rx, ch, expected = [header] + list(regs_before), [header], [header], [header]
+    for index, job in enumerate(jobs):
+        if index > 0:
+            regs.append("wait_shadow")
+        regs += job.regs()
+        rx += job.rx(rng)
+        ch += job.ch(rng)
+        expected += job.expected()
+    files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,
+             "meta.txt": [header] + [f"{key}={value}" for key, value in meta.items()]}
+    for file, lines in files.items():
+        (folder / file).write_text("\n".join(lines) + "\n")
+
+
+def main():
+    full_rate_l64 = {QAM64: [6, 6, 4, 4, 2, 2, 0, 0]}
+    write("zero_r1_qpsk", [Job(0x11, 8, 4)],
+          {"rx_valid": 70, "ch_valid": 70, "llr_ready": 70}, 1)
+    write("zero_r1_qpsk_lat", [Job(0x12, 24, 6)],
+          {"lat": 137, "measure": "lat"}, 2)
+    write("zero_r4_qam64", [Job(0x22, 96, 6, rank=4, mods=(QAM64,) * 4)],
+          {"rx_valid": 80, "ch_valid": 80, "llr_ready": 60, "llr_stall": 500}, 3)
+    write("zero_rate", [Job(0x33, 240, 6, rank=4, mods=(QAM64,) * 4, lvec=full_rate_l64)],
+          {"lat": 137, "measure": "lat,rate,chlat"}, 4)
+    write("zero_qr", [Job(0x44, 48, 1, rank=2, mods=(QAM16,) * 4)],
+          {"lat": 137, "measure": "lat,qr"}, 5)
+    write("zero_sfbc_lat", [Job(0x55, 24, 4, mode=MODE_SFBC, rank=2, mods=(QAM16,) * 4)],
+          {"rx_valid": 50, "ch_valid": 80, "lat": 137, "measure": "lat"}, 6)
+    mixed = [
+        Job(0x60, 12, 6),
+        Job(0x61, 12, 4, rank=2, mods=(QAM16, QAM64, QPSK, QPSK)),
+        Job(0x62, 12, 3, rank=3, mods=(QAM64, QAM16, QAM256, QPSK), clip=40),
+        Job(0x63, 12, 12, rank=4, mods=(QAM256,) * 4),
+        Job(0x64, 12, 6, mode=MODE_MU, rank=3, wanted=2, mods=(QPSK, QAM16, QAM64, QPSK)),
+        Job(0x65, 12, 2, mode=MODE_SFBC, rank=2, mods=(QAM64,) * 4),
+        Job(0x66, 12, 6, rank=2, ant2=True, mods=(QAM256, QAM256, QPSK, QPSK)),
+        Job(0x67, 12, 5, rank=4, mods=(QPSK, QAM16, QAM64, QAM256), clip=9),
+    ]
+    full_rate = [
+        Job(0x70, 12, 6),
+        Job(0x71, 12, 6, rank=2, mods=(QAM16, QAM64, QPSK, QPSK)),
+        Job(0x72, 12, 6, rank=3, mods=(QAM64, QAM16, QAM256, QPSK)),
+        Job(0x73, 12, 6, rank=4, mods=(QAM256,) * 4),
+        Job(0x74, 12, 6, mode=MODE_MU, rank=4, wanted=1, mods=(QPSK, QAM16, QAM64, QPSK)),
+        Job(0x75, 12, 6, mode=MODE_SFBC, rank=2, mods=(QAM64,) * 4),
+        Job(0x76, 12, 6, rank=2, ant2=True, mods=(QAM256, QAM256, QPSK, QPSK)),
+        Job(0x77, 12, 6, rank=4, mods=(QPSK, QAM16, QAM64, QAM256)),
+    ]
+    write("zero_jobs_rate", full_rate, {"lat": 137, "measure": "lat,rate"}, 8)
+    write("zero_desc_error", [Job(0x51, 12, 6, rank=2, mods=(QAM16,) * 4)],
+          {"rx_valid": 80, "ch_valid": 80, "llr_ready": 80, "err_status": "001"}, 9,
+          refused_commits())
+    write("zero_jobs", mixed,
+          {"rx_valid": 90, "ch_valid": 90, "llr_ready": 70, "llr_stall": 400}, 7)
+
+
+if __name__ == "__main__":
+    main()
