@@ -146,6 +146,21 @@ Inside a job, a beat with the start flag ends the job in progress with an error
 and is then handled as above. After reset or a flush each input is expecting a
 job start.
 
+A job's descriptor must have left the shadow (SHADOW_PENDING clear after its
+commit) before its first beat is presented on either input. A start that comes
+earlier matches no queued job and is dropped while another job is queued. If
+every context holds a job whose start beats were lost, no further job can be
+committed and only a flush recovers.
+
+RX_START and CH_START are raised on the first dropped beat, and dropping is then
+silent up to the next start. Dropping is silent from the start after reset, a
+flush, RX_LONG and CH_END_MISSING. A start with an unknown tag always raises the
+error. The error's tag is the oldest queued job's for a missing or unknown
+start, and a skipped job's own for each skipped job.
+
+The channel input takes at most one beat every two cycles and the RX input at
+most one every three.
+
 A job that ends with an error on the RX stream before all its REs were taken
 gets one fill RE: an RE slot with the next RE index, no received data, the job's
 last-RE mark and the error flag. It produces one LLR group with the error flag
