@@ -262,7 +262,7 @@ accuracy:
 	@$(PYTHON) dv/model/accuracy.py
 
 check-tools:
-	@for tool in verilator slang $(FLOW_TOOLS) timeout python3; do \
+	@for tool in verilator verilator_coverage slang sby yosys $(FLOW_TOOLS) timeout python3; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 clean:

@@ -1,0 +1,107 @@
+# Longclaw-MIMO
+
+Longclaw-MIMO is a soft-output 4x4 MIMO detector for a 5G NR and LTE modem. It
+takes received vectors and channel estimates on two AXI4-Stream inputs, factors
+each channel group with a sorted QR, runs a fixed-complexity tree search with
+counter-hypotheses per resource element (RE), and sends 8-bit max-log LLRs on an
+AXI4-Stream output, one RE every three cycles at a constant latency. Software
+configures jobs through an AXI4-Lite register window. The design is
+SystemVerilog on one clock and targets ASAP7 at 400 MHz.
+
+```
+ s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
+ s_axis_rx (128b) --> lcw_align -----------------------------------------------+--> lcw_rot
+ lcw_rot --> lcw_top --> lcw_lower x3 --> lcw_chyp --> lcw_llr --> lcw_pack --> m_axis_llr (128b)
+ s_axil <--> lcw_regs <--> lcw_ctrl (contexts, credits, slot line, flush)
+```
+
+## Features
+
+- Single-user spatial multiplexing at rank 1 to 4, multi-user detection with the
+  wanted layer on top of the tree, LTE SFBC with two transmit ports, and 2x2
+  operation, chosen per job.
+- QPSK, 16-QAM, 64-QAM and 256-QAM, per layer.
+- Sorted QR of the real-valued channel with a per-job ordering rule, an inverse
+  square root from a seed table and two Newton steps, and a 16-record
+  factorization store.
+- Early-pruned fixed-complexity search with a per-parent L vector of up to 24
+  candidates, a flip path for every sent bit, and max-log LLRs whose sign always
+  matches the decision.
+- Rank-1 maximal-ratio combining and SFBC combining by squared Euclidean
+  distance.
+- Eight job contexts, framing by count, and recovery from malformed, short and
+  long jobs on both inputs without hanging.
+- Software flush, and per-entry tags in the 64-entry output buffer.
+
+The specification is in `doc/`: `interface.rst` (ports, streams, registers,
+errors, reset and flush), `detection.rst` (the bit-exact arithmetic) and
+`design.rst` (units and schedule). `doc/design_review.rst` lists the faults found
+in the plan and the tests that cover them, and `doc/test_plan.rst` the tests.
+The register header for software is `sw/lcw_regs.h`.
+
+## Running the checks
+
+The test command is
+
+```
+make lint test elab
+```
+
+CI runs it through `.ci/run`, followed by `make coverage formal mutants`.
+`make test-verilator` runs the same testbenches in Verilator. `make synth`,
+`make pnr`, `make ber` and `make accuracy` run outside CI. `tools/README.rst`
+says which tool runs each step and lists their versions. The reference model in
+`dv/model/` needs the Python packages of `dv/model/requirements.txt` (NumPy and
+py3gpp, both served by PyPI). Layout goes unit by unit from one configuration
+(`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`), because
+the whole block is far over the flow's cell limit.
+
+## Measured results
+
+| Figure | Target | Measured | Make target (test) |
+| --- | --- | --- | --- |
+| Admission rate, rank 4, groups of 6, L total 24 | 3 cycles per RE | 3.000 | `make test` (`top_rate`) |
+| Admission rate, ten mixed jobs of 12 REs | 3 cycles per RE | 3.000 | `make test` (`top_jobs`) |
+| Latency, handshake to last LLR beat, every RE and mode | identical, at most 160 | 137 | `make test` (`top_r1_qpsk`, `top_sfbc`, `top_rate` and others) |
+| Channel-group latency at the ports | at most 200 | 112 to 114 | `make test` (`top_rate`) |
+| QR unit latency, group to record written | at most 200 | 107 | `make test` (`qr`) |
+| QR rate | one group per 18 cycles | 18.0 | `make test` (`qr`, `top_zero_qr`) |
+| BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
+| BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.12 dB | `make ber` |
+| Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
+| Line and branch coverage of the RTL | 90% | 97.0% and 96.1% | `make coverage` |
+| Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
+
+The BER and accuracy figures come from the bit-exact model, which the RTL
+matches on every top-level case. The channel-group figure at the ports includes
+the aligner and the record load, and exceeds the plan's internal budget of 110
+cycles, not the limit.
+
+## Known issues
+
+- `make pnr` fails for the units over the flow's 40,000-cell limit: the QR unit,
+  the top stage, the lower stage, the counter-hypothesis unit and the LLR unit.
+  The register unit, the controller, the lane pipeline and the packer route with
+  no violation and meet setup and hold at both corners, and eqcheck proves them
+  equal to the RTL. A release needs the large units split or taken at reduced
+  sizes.
+- Timing at 400 MHz is shown only by the synthesis tool's layout estimate. The
+  synthesized netlist's own timing, with ideal clocks and unbuffered high-fanout
+  nets, is negative in the QR unit, the lane pipeline, the top and lower stages,
+  the counter-hypothesis unit and the LLR unit (`make synth`).
+- Some stages go past the design's timing rules while meeting the estimate: two
+  levels of 27-bit compare in the counter-hypothesis trees and three-input adds
+  in the QR projection.
+- The synthesized netlist has not been run in a top-level test, nor started
+  from X to check that it leaves reset with every control output known.
+- Candidate paths are clock-gated only in the LLR unit. The search lanes and idle
+  lower stages are not gated yet.
+- When both input streams start together, the first job loses one slot because
+  no record is loaded ahead yet. The rate is 3.000 from then on.
+- If every job context holds a job whose start beats were lost, no further job
+  can be committed and only a flush recovers (stated in `doc/interface.rst`).
+- The formal proof of the controller runs at reduced tap offsets, credits and
+  flush length. The eight contexts cannot be reduced, because their count is a
+  package constant.
+- The elaboration check reports a same-edge warning wherever a signal reaches the
+  clock-gate wrapper's enable, because the wrapper is a black box there.
