@@ -71,6 +71,7 @@ the whole block is far over the flow's cell limit.
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
 | Line and branch coverage of the RTL | 90% | 97.0% and 96.1% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports includes
@@ -88,7 +89,8 @@ cycles, not the limit.
 - Timing at 400 MHz is shown only by the synthesis tool's layout estimate. The
   synthesized netlist's own timing, with ideal clocks and unbuffered high-fanout
   nets, is negative in the QR unit, the lane pipeline, the top and lower stages,
-  the counter-hypothesis unit and the LLR unit (`make synth`).
+  the counter-hypothesis unit and the LLR unit, and -259 ps for the whole block
+  (`make synth`).
 - Some stages go past the design's timing rules while meeting the estimate: two
   levels of 27-bit compare in the counter-hypothesis trees and three-input adds
   in the QR projection.
