@@ -93,7 +93,8 @@ arm_all=0
 for file in "${shipped[@]}"; do
   annotated=$report/annotated/$(basename "$file")
   if [ ! -f "$annotated" ]; then
-    if grep -qE '^[[:space:]]*module[[:space:]]' "$file"; then
+    # A file of wiring alone (instances, no assign or always) gives no coverage points
+    if grep -qE '^[[:space:]]*(always|assign)' "$file"; then
       fail "$file: no test reaches it"
     fi
     continue
