@@ -348,6 +348,9 @@ commit                                       in the write's cycle, else written
 Job done and commit in one cycle             The freed context is free for the copy
                                              in the next cycle
 FLUSH written while a flush runs             Cannot happen: the port is closed
+Read of CTRL or STATUS whose handshake       Returns FLUSH and FLUSHING set, because
+shares a cycle with the FLUSH write's last   the flush takes effect first. This is
+handshake                                    the only read that sees FLUSH at 1
 ===========================================  =======================================
 
 The write address and write data channels are independent. A request takes

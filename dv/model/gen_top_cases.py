@@ -211,6 +211,10 @@ def rx_beats(spec, y):
             beats[0].start = False
         elif fault[0] == "tag":
             beats[0].tag = fault[1]
+        elif fault[0] == "stray":
+            # k beats without the start flag ahead of the job's start
+            beats = [fr.RxBeat(y=y[i], start=False, tag=j.tag, last=False)
+                     for i in range(fault[1])] + beats
     return beats
 
 
@@ -492,6 +496,15 @@ def tests():
     rate = job(0x11, 240, 6, rank=4, mods=(2,) * 4, lvec=L64_24)
     out.append(Test("rate", "full rate, groups of 6, both streams together, L total 24",
                     [Spec(rate, snr=20)], {"lat": LAT, "measure": "lat,rate,chlat"}))
+
+    wide = [job(0x12 + index, 12, 6, rank=4, mods=mods)
+            for index, mods in enumerate(((3, 3, 1, 0), (3, 3, 3, 0), (3, 3, 3, 1), (3, 3, 3, 2)))]
+    out.append(Test("keep", "second LLR beats of 6, 10, 12 and 14 bytes",
+                    [Spec(j, snr=24) for j in wide], busy))
+
+    errtest("err_stray", "RX beats without a start between two jobs, then a good job",
+            [Spec(job(0xB0, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=16),
+             Spec(job(0xB1, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("stray", 2),))])
     return out
 
 

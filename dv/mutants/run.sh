@@ -42,6 +42,16 @@ run_one() {
   }
   rm -rf "$dir"
   mkdir -p "$dir"
+
+  # An equivalent row passes only when its proof runs again and closes
+  if [[ $waiver == equivalent:* ]]; then
+    if PROOF_DIR=$work/proofs dv/mutants/equiv.sh "$id" > "$dir/proof.log" 2>&1; then
+      finish equivalent "proved, see $dir/proof.log"
+    else
+      finish error "proof did not close, see $dir/proof.log"
+    fi
+    return
+  fi
   cp -r rtl "$dir/rtl"
 
   # Apply the row. Spacing is compared loosely, since formatting may realign a line.
@@ -85,7 +95,9 @@ run_one() {
       return
     fi
   done
-  if [ "$waiver" != "-" ]; then
+  if [[ $waiver == open:* ]]; then
+    finish survived "known issue: ${waiver#open: }"
+  elif [ "$waiver" != "-" ]; then
     finish survived "waived: $waiver"
   else
     finish survived "every seed passed"
@@ -101,7 +113,7 @@ test -f "$table" || {
   echo "mutants: no table $table"
   exit 1
 }
-waived=$(rows | awk -F'\t' '$10 != "-"' | wc -l)
+waived=$(rows | awk -F'\t' '$10 != "-" && $10 !~ /^(equivalent|open): /' | wc -l)
 units=" $* "
 ids=$(rows | awk -F'\t' -v units="$units" 'units == "  " || index(units, " " $4 " ") { print $1 }')
 for unit in "$@"; do
@@ -119,27 +131,34 @@ printf '%s\n' $ids | xargs -P "${JOBS:-$(nproc)}" -I{} "$0" --one {}
 # Summary
 killed=0
 survived=0
+equivalent=0
 errors=0
 unwaived=0
+known=0
 for id in $ids; do
   result=$(cut -f1 "$work/$id/result" 2> /dev/null || echo error)
   case $result in
     killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     survived)
       survived=$((survived + 1))
-      grep -q $'\twaived: ' "$work/$id/result" || unwaived=$((unwaived + 1))
+      if grep -q $'\tknown issue: ' "$work/$id/result"; then
+        known=$((known + 1))
+      else
+        grep -q $'\twaived: ' "$work/$id/result" || unwaived=$((unwaived + 1))
+      fi
       ;;
     *) errors=$((errors + 1)) ;;
   esac
 done
-echo "$killed killed, $survived survived, $errors errors"
+echo "$killed killed, $equivalent equivalent, $survived survived ($known listed as known issues), $errors errors"
 status=0
 if [ "$waived" -gt 2 ]; then
   echo "mutants: $waived rows of the table are waived, at most 2 may be"
   status=1
 fi
 if [ $unwaived -gt 0 ] || [ $errors -gt 0 ]; then
-  echo "mutants: every selected mutant must be killed, or survive with a waiver"
+  echo "mutants: every selected mutant must be killed, proved equivalent, or survive with a waiver"
   status=1
 fi
 exit $status

@@ -5,4 +5,5 @@ dv/top/tb_top_sink.sv
 dv/top/tb_top_host.sv
 dv/top/tb_top_score.sv
 dv/top/tb_top_protocol.sv
+dv/top/tb_top_cover.sv
 dv/top/tb_top.sv

@@ -17,6 +17,7 @@ module tb_top;
   localparam logic [11:0] ADDR_COMMIT = 12'h070;
   localparam logic [31:0] ID_VALUE = 32'h4C43_5731;
   localparam logic [1:0] OKAY = 2'b00;
+  localparam int IRQ_ERROR = 2;
   localparam int IRQ_FLUSH_DONE = 3;
   localparam int SPEC_LAT = 137;
   localparam int MODE_MU = 1;
@@ -244,6 +245,73 @@ module tb_top;
       .i_irq       (irq)
   );
 
+  // Scoreboard state for the cover points, taken between clock edges
+  int cover_mode;
+  int cover_rank;
+  int cover_mod;
+  bit cover_ant2;
+  int cover_beat_index;
+  int cover_outstanding;
+  int cover_pending;
+  int cover_sfbc_gaps;
+
+  always @(negedge clk) begin
+    cover_mode = -1;
+    cover_rank = 0;
+    cover_mod  = -1;
+    cover_ant2 = 0;
+    if (u_score.jobs.size() > 0) begin
+      cover_mode = u_score.jobs[0].mode;
+      cover_rank = u_score.jobs[0].rank;
+      cover_mod  = u_score.jobs[0].first_mod;
+      cover_ant2 = u_score.jobs[0].ant2;
+    end
+    cover_beat_index = u_score.beat_index;
+    cover_outstanding = u_score.rx_handshakes.size() - u_score.groups_seen;
+    cover_pending = u_score.expected.size();
+    cover_sfbc_gaps = u_score.lat_gap_count;
+  end
+
+  tb_top_cover u_cover (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_awvalid    (awvalid),
+      .i_awready    (awready),
+      .i_awaddr     (awaddr),
+      .i_wvalid     (wvalid),
+      .i_wready     (wready),
+      .i_wdata      (wdata),
+      .i_wstrb      (wstrb),
+      .i_bvalid     (bvalid),
+      .i_bready     (bready),
+      .i_bresp      (bresp),
+      .i_arvalid    (arvalid),
+      .i_arready    (arready),
+      .i_araddr     (araddr),
+      .i_rvalid     (rvalid),
+      .i_rready     (rready),
+      .i_rdata      (rdata),
+      .i_rx_tvalid  (rx_tvalid),
+      .i_rx_tready  (rx_tready),
+      .i_ch_tvalid  (ch_tvalid),
+      .i_ch_tready  (ch_tready),
+      .i_ch_tlast   (ch_tlast),
+      .i_llr_tvalid (llr_tvalid),
+      .i_llr_tready (llr_tready),
+      .i_llr_tkeep  (llr_tkeep),
+      .i_llr_tuser  (llr_tuser),
+      .i_llr_tlast  (llr_tlast),
+      .i_irq        (irq),
+      .i_job_mode   (cover_mode),
+      .i_job_rank   (cover_rank),
+      .i_job_mod    (cover_mod),
+      .i_job_ant2   (cover_ant2),
+      .i_beat_index (cover_beat_index),
+      .i_outstanding(cover_outstanding),
+      .i_pending    (cover_pending),
+      .i_sfbc_gaps  (cover_sfbc_gaps)
+  );
+
   // Case files
   string case_dir;
   string case_name;
@@ -318,6 +386,9 @@ module tb_top;
     job.re_count = int'(shadow[ADDR_DESC_SIZE][15:0]);
     job.group_size = int'(shadow[ADDR_DESC_SIZE][23:16]);
     job.clip = int'(shadow[ADDR_DESC_LLR][22:16]);
+    job.rank = rank;
+    job.ant2 = cfg[4];
+    job.first_mod = job.mode == MODE_MU ? int'(cfg[16+2*cfg[7:6]+:2]) : int'(cfg[17:16]);
     if (job.mode == MODE_MU) job.n_llr = 2 * (int'(cfg[16+2*cfg[7:6]+:2]) + 1);
     else if (job.mode == MODE_SFBC) job.n_llr = 2 * (int'(cfg[17:16]) + 1);
     else begin
@@ -466,13 +537,23 @@ module tb_top;
 
   task automatic final_checks();
     logic [31:0] data;
+    logic [31:0] errors_seen;
+    logic [ 1:0] resp;
     host_read(ADDR_ID, data);
     if (data !== ID_VALUE) fail($sformatf("ID reads %h", data));
-    if (meta.check_err) begin
-      host_read(ADDR_ERR_STATUS, data);
-      if (data !== meta.err_status)
-        fail($sformatf("ERR_STATUS reads %h, expected %h", data, meta.err_status));
-    end
+    host_read(ADDR_ERR_STATUS, errors_seen);
+    if (meta.check_err && errors_seen !== meta.err_status)
+      fail($sformatf("ERR_STATUS reads %h, expected %h", errors_seen, meta.err_status));
+
+    // ERROR is raised with every error bit, and o_irq follows it once enabled
+    host_read(ADDR_IRQ_STATUS, data);
+    if (data[IRQ_ERROR] !== (errors_seen != 0))
+      fail($sformatf("IRQ_STATUS %h with ERR_STATUS %h", data, errors_seen));
+    if (irq !== 1'b0) fail("o_irq high with IRQ_ENABLE clear");
+    u_host.write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_ERROR, resp);
+    if (resp !== OKAY) fail($sformatf("IRQ_ENABLE write got BRESP %0d", resp));
+    wait_cycles(2);
+    if (irq !== data[IRQ_ERROR]) fail($sformatf("o_irq is %b with ERROR enabled", irq));
     deadline = 0;
   endtask
 

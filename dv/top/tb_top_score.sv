@@ -185,8 +185,9 @@ module tb_top_score
     end
     exp = expected.pop_front();
     for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{exp.keep[i]}};
-    if ((data & mask) != (exp.data & mask) || keep != exp.keep || user != exp.user ||
-        last != exp.last) begin
+    // Case inequality, so that an unknown LLR never matches
+    if ((data & mask) !== (exp.data & mask) || keep !== exp.keep || user !== exp.user ||
+        last !== exp.last) begin
       fail($sformatf("LLR beat %0d differs (tag %0d, RE %0d)", beats_seen, user[7:0], user[23:8]));
       $display("  expected tdata=%h tkeep=%h tuser=%h tlast=%b", exp.data & mask, exp.keep,
                exp.user, exp.last);

@@ -327,4 +327,15 @@ module tb_chyp;
     $fatal(1);
   end
 
+`ifndef SYNTHESIS
+  rank2 :
+  cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].rank_m1 == 2'd1);
+  rank3 :
+  cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].rank_m1 == 2'd2);
+  rank4 :
+  cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].rank_m1 == 2'd3);
+  qam256_on_top :
+  cover property (@(posedge clk) rst_n && tap.valid && sb.mods[0] == MOD_QAM256);
+`endif
+
 endmodule

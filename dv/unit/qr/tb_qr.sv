@@ -603,4 +603,25 @@ module tb_qr;
     $fatal(1);
   end
 
+`ifndef SYNTHESIS
+  rank1_taken :
+  cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].rank_m1 == 2'd0);
+  rank2_taken :
+  cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].rank_m1 == 2'd1);
+  rank3_taken :
+  cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].rank_m1 == 2'd2);
+  rank4_taken :
+  cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].rank_m1 == 2'd3);
+  two_antennas_taken :
+  cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].ant2);
+  group_waits :
+  cover property (@(posedge clk) rst_n && grp_valid && !grp_ready);
+  all_records_in_use :
+  cover property (@(posedge clk) rst_n && taken - released == REC_N);
+  store_read_refused :
+  cover property (@(posedge clk) rst_n && st_rd_en && !st_rd_gnt);
+  flush_in_flight :
+  cover property (@(posedge clk) rst_n && flush && taken != released);
+`endif
+
 endmodule

@@ -1338,6 +1338,39 @@ module tb_regs;
     rready_pct = 70;
   endtask
 
+  // CTRL and STATUS read in the FLUSH write's cycle, so that they are answered while it runs
+  task automatic test_flush_read();
+    int wid;
+    int rid[2];
+    int resp;
+    logic [31:0] data[2];
+    settle();
+    retire_all();
+    bready_pct = 100;
+    rready_pct = 100;
+    wid = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
+    rid[0] = read_nb(A_CTRL, 0);
+    wait_read(rid[0], data[0], resp);
+    check(ar_cycle[rid[0]] == aw_cycle[wid] && ar_cycle[rid[0]] == w_cycle[wid],
+          "CTRL read and FLUSH write were not in one cycle");
+    check(data[0] == 32'h1, $sformatf("CTRL read in the flush got %08h, expected 1", data[0]));
+    settle();
+    active_ctx.delete();
+
+    wid = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
+    rid[1] = read_nb(A_STATUS, 0);
+    wait_read(rid[1], data[1], resp);
+    check(ar_cycle[rid[1]] == aw_cycle[wid], "STATUS read and FLUSH write were not in one cycle");
+    check(data[1] == 32'h2, $sformatf(
+          "STATUS read as the flush starts got %08h, expected FLUSHING alone", data[1]));
+    settle();
+    active_ctx.delete();
+    expect_read(A_CTRL, 32'h0, OKAY, "FLUSH reads 0 when done");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    bready_pct = 70;
+    rready_pct = 70;
+  endtask
+
   // Reset in mid-traffic, then requests waiting in the first cycle after reset
   task automatic test_reset_under_traffic();
     int ids[3];
@@ -1516,6 +1549,7 @@ module tb_regs;
     test_pending();
     test_commit_meets_job_done();
     test_flush();
+    test_flush_read();
     test_reset_under_traffic();
     test_slot_line();
     test_random(3000);
@@ -1543,5 +1577,49 @@ module tb_regs;
     $display("TEST FAILED: time-out");
     $finish;
   end
+
+  // Write halves ahead of each other, and the address of each read in flight
+  int cover_aw_count;
+  int cover_w_count;
+  logic [11:0] cover_read_addr[$];
+  logic cover_busy_read;
+
+  always @(posedge clk) begin
+    cover_busy_read <= 1'b0;
+    if (!rst_n) begin
+      cover_aw_count = 0;
+      cover_w_count  = 0;
+      cover_read_addr.delete();
+    end else begin
+      if (awvalid && awready) cover_aw_count++;
+      if (wvalid && wready) cover_w_count++;
+      if (arvalid && arready) cover_read_addr.push_back(araddr);
+      if (rvalid && rready && cover_read_addr.size() > 0) begin
+        cover_busy_read <= cover_read_addr[0] == A_ERR_STATUS && rdata[E_BUSY];
+        void'(cover_read_addr.pop_front());
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  aw_before_w :
+  cover property (@(posedge clk) rst_n && awvalid && awready && !(wvalid && wready) &&
+                  cover_aw_count >= cover_w_count);
+  w_before_aw :
+  cover property (@(posedge clk) rst_n && wvalid && wready && !(awvalid && awready) &&
+                  cover_w_count >= cover_aw_count);
+  aw_with_w :
+  cover property (@(posedge clk) rst_n && awvalid && awready && wvalid && wready);
+  write_slverr :
+  cover property (@(posedge clk) rst_n && bvalid && bready && bresp == 2'(SLVERR));
+  read_slverr :
+  cover property (@(posedge clk) rst_n && rvalid && rready && rresp == 2'(SLVERR));
+  busy_error_read :
+  cover property (@(posedge clk) cover_busy_read);
+  irq_raised :
+  cover property (@(posedge clk) rst_n && !irq ##1 rst_n && irq);
+  contexts_full :
+  cover property (@(posedge clk) rst_n && ctx_used == (CTX_W + 1)'(CTX_N));
+`endif
 
 endmodule

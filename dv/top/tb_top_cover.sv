@@ -1,0 +1,267 @@
+// Cover points of the top-level test plan
+module tb_top_cover (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    // AXI4-Lite
+    input logic        i_awvalid,
+    input logic        i_awready,
+    input logic [11:0] i_awaddr,
+    input logic        i_wvalid,
+    input logic        i_wready,
+    input logic [31:0] i_wdata,
+    input logic [ 3:0] i_wstrb,
+    input logic        i_bvalid,
+    input logic        i_bready,
+    input logic [ 1:0] i_bresp,
+    input logic        i_arvalid,
+    input logic        i_arready,
+    input logic [11:0] i_araddr,
+    input logic        i_rvalid,
+    input logic        i_rready,
+    input logic [31:0] i_rdata,
+    // Streams
+    input logic        i_rx_tvalid,
+    input logic        i_rx_tready,
+    input logic        i_ch_tvalid,
+    input logic        i_ch_tready,
+    input logic        i_ch_tlast,
+    input logic        i_llr_tvalid,
+    input logic        i_llr_tready,
+    input logic [15:0] i_llr_tkeep,
+    input logic [26:0] i_llr_tuser,
+    input logic        i_llr_tlast,
+    input logic        i_irq,
+    // Testbench state, settled before each rising edge
+    input int          i_job_mode,
+    input int          i_job_rank,
+    input int          i_job_mod,
+    input bit          i_job_ant2,
+    input int          i_beat_index,
+    input int          i_outstanding,
+    input int          i_pending,
+    input int          i_sfbc_gaps
+);
+
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_ERR_STATUS = 12'h018;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int MODE_SU = 0;
+  localparam int MODE_MU = 1;
+  localparam int MODE_SFBC = 2;
+  localparam int OUTBUF_ENTRIES = 64;
+  localparam int EOG = 24;
+  localparam int ERROR = 25;
+  localparam int FLUSH = 26;
+
+  logic aw_hs;
+  logic w_hs;
+  logic ar_hs;
+  logic b_hs;
+  logic r_hs;
+  logic ch_hs;
+  logic llr_hs;
+  assign aw_hs  = i_awvalid && i_awready;
+  assign w_hs   = i_wvalid && i_wready;
+  assign ar_hs  = i_arvalid && i_arready;
+  assign b_hs   = i_bvalid && i_bready;
+  assign r_hs   = i_rvalid && i_rready;
+  assign ch_hs  = i_ch_tvalid && i_ch_tready;
+  assign llr_hs = i_llr_tvalid && i_llr_tready;
+
+  // Write halves, read address and open packets
+  logic        aw_done_r;
+  logic        w_done_r;
+  logic [11:0] write_addr_r;
+  logic [31:0] write_data_r;
+  logic [ 3:0] write_strb_r;
+  logic [11:0] read_addr_r;
+  logic        ch_open_r;
+  logic        llr_open_r;
+
+  logic        write_fire;
+  logic [11:0] write_addr;
+  logic [31:0] write_data;
+  logic [ 3:0] write_strb;
+  logic        flush_write;
+  logic        beat_first;
+
+  assign write_fire  = (aw_hs || aw_done_r) && (w_hs || w_done_r);
+  assign write_addr  = aw_hs ? i_awaddr : write_addr_r;
+  assign write_data  = w_hs ? i_wdata : write_data_r;
+  assign write_strb  = w_hs ? i_wstrb : write_strb_r;
+  assign flush_write = write_fire && write_addr == ADDR_CTRL && write_data[0] && write_strb[0];
+  assign beat_first  = i_beat_index == 0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_done_r    <= 1'b0;
+      w_done_r     <= 1'b0;
+      write_addr_r <= '0;
+      write_data_r <= '0;
+      write_strb_r <= '0;
+      read_addr_r  <= '0;
+      ch_open_r    <= 1'b0;
+      llr_open_r   <= 1'b0;
+    end else begin
+      aw_done_r <= (aw_hs || aw_done_r) && !write_fire;
+      w_done_r  <= (w_hs || w_done_r) && !write_fire;
+      if (aw_hs) write_addr_r <= i_awaddr;
+      if (w_hs) begin
+        write_data_r <= i_wdata;
+        write_strb_r <= i_wstrb;
+      end
+      if (ar_hs) read_addr_r <= i_araddr;
+      if (ch_hs) ch_open_r <= !i_ch_tlast;
+      if (llr_hs) llr_open_r <= !i_llr_tlast;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Mode, rank and antennas of the job at the output
+  su_rank1 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 1);
+  su_rank2 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 2);
+  su_rank3 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 3);
+  su_rank4 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 4);
+  mu_rank2 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_MU && i_job_rank == 2);
+  mu_rank3 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_MU && i_job_rank == 3);
+  mu_rank4 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_MU && i_job_rank == 4);
+  sfbc :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SFBC);
+  two_antennas :
+  cover property (@(posedge i_clk) llr_hs && i_job_ant2);
+
+  // Modulation of the first layer sent
+  mod_qpsk :
+  cover property (@(posedge i_clk) llr_hs && i_job_mod == 0);
+  mod_qam16 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mod == 1);
+  mod_qam64 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mod == 2);
+  mod_qam256 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mod == 3);
+
+  // TKEEP of a group's first beat
+  keep_first_2 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h0003);
+  keep_first_4 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h000F);
+  keep_first_6 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h003F);
+  keep_first_8 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h00FF);
+  keep_first_10 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h03FF);
+  keep_first_12 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h0FFF);
+  keep_first_14 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'h3FFF);
+  keep_first_16 :
+  cover property (@(posedge i_clk) llr_hs && beat_first && i_llr_tkeep == 16'hFFFF);
+
+  // TKEEP of a group's second beat
+  keep_second_2 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h0003);
+  keep_second_4 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h000F);
+  keep_second_6 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h003F);
+  keep_second_8 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h00FF);
+  keep_second_10 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h03FF);
+  keep_second_12 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h0FFF);
+  keep_second_14 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h3FFF);
+  keep_second_16 :
+  cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'hFFFF);
+
+  // Output framing and flow
+  two_beat_group :
+  cover property (@(posedge i_clk) llr_hs && !i_llr_tuser[EOG] ##1 llr_hs && i_llr_tuser[EOG]);
+  jobs_back_to_back :
+  cover property (@(posedge i_clk) llr_hs && i_llr_tlast ##1 llr_hs);
+  llr_beat_held :
+  cover property (@(posedge i_clk) i_llr_tvalid && !i_llr_tready ##1 llr_hs);
+  outbuf_full :
+  cover property (@(posedge i_clk) i_rst_n && i_outstanding == OUTBUF_ENTRIES);
+  rx_waits :
+  cover property (@(posedge i_clk) i_rst_n && i_rx_tvalid && !i_rx_tready);
+  ch_waits :
+  cover property (@(posedge i_clk) i_rst_n && i_ch_tvalid && !i_ch_tready);
+  sfbc_pair_gap :
+  cover property (@(posedge i_clk) $changed(i_sfbc_gaps) && i_sfbc_gaps > 0);
+
+  // Error flags on the output
+  flagged_group :
+  cover property (@(posedge i_clk) llr_hs && i_llr_tuser[ERROR] && !i_llr_tlast);
+  fill_group :
+  cover property (@(posedge i_clk) llr_hs && i_llr_tuser[ERROR] && i_llr_tlast &&
+                  !i_llr_tuser[FLUSH]);
+
+  // ERR_STATUS bits read back set
+  err_desc :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[0]);
+  err_rx_short :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[2]);
+  err_rx_long :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[3]);
+  err_rx_start :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[4]);
+  err_ch_short :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[5]);
+  err_ch_long :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[6]);
+  err_ch_start :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[7]);
+  err_ch_end_early :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[8]);
+  err_ch_end_missing :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[9]);
+  err_sfbc_lone :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[10]);
+  err_job_cut :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[11]);
+
+  // Register port
+  aw_before_w :
+  cover property (@(posedge i_clk) aw_hs && !w_hs && !w_done_r);
+  w_before_aw :
+  cover property (@(posedge i_clk) w_hs && !aw_hs && !aw_done_r);
+  aw_with_w :
+  cover property (@(posedge i_clk) aw_hs && w_hs);
+  write_slverr :
+  cover property (@(posedge i_clk) b_hs && i_bresp == SLVERR);
+  shadow_pending_read :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_STATUS && i_rdata[0]);
+  irq_raised :
+  cover property (@(posedge i_clk) i_rst_n && !i_irq ##1 i_irq);
+
+  // Flush
+  flush_group_held :
+  cover property (@(posedge i_clk) flush_write && i_llr_tvalid && !i_llr_tready &&
+                  i_beat_index == 1);
+  flush_output_idle :
+  cover property (@(posedge i_clk) flush_write && !i_llr_tvalid && llr_open_r);
+  flush_channel_cut :
+  cover property (@(posedge i_clk) flush_write && ch_open_r);
+  flush_closing_beat :
+  cover property (@(posedge i_clk) llr_hs && i_llr_tuser[FLUSH] && i_llr_tlast);
+
+  // Reset under traffic, then every port asked in the first cycle after it
+  reset_in_traffic :
+  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 ##1 !i_rst_n);
+  reset_first_cycle :
+  cover property (@(posedge i_clk) !i_rst_n ##1 i_rst_n && i_awvalid && i_wvalid && i_arvalid &&
+                  i_rx_tvalid && i_ch_tvalid && i_llr_tready);
+`endif
+
+endmodule

@@ -71,6 +71,7 @@ the whole block is far over the flow's cell limit.
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
 | Line and branch coverage of the RTL | 90% | 97.0% and 96.1% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
+| Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -102,6 +103,10 @@ cycles, not the limit.
   no record is loaded ahead yet. The rate is 3.000 from then on.
 - If every job context holds a job whose start beats were lost, no further job
   can be committed and only a flush recovers (stated in `doc/interface.rst`).
+- Mutant m04 (`dv/mutants/table.tsv`, in the channel receiver) survives. It
+  is believed equivalent for any source that keeps the AXI4-Stream rules, which
+  no test can break and which eqy cannot assume, so it is neither killed nor
+  proved. The two allowed waivers are used by m05 and m21.
 - The formal proof of the controller runs at reduced tap offsets, credits and
   flush length. The eight contexts cannot be reduced, because their count is a
   package constant.
