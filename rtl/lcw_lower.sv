@@ -27,8 +27,6 @@ module lcw_lower
   localparam int unsigned PAD_N = LAT_LOWER - LAT_LANE_POS - 2;
   localparam int unsigned SB_DELAY = LAT_LOWER - 1;
   localparam int unsigned SB_DEPTH = (SB_DELAY + PHASE_N - 1) / PHASE_N;
-  localparam int unsigned SB_W = $bits(lcw_sb_t);
-  localparam int unsigned SB_PTR_W = $clog2(SB_DEPTH);
 
   typedef logic [$clog2(POS_N)-1:0] pos_t;
 
@@ -198,40 +196,25 @@ module lcw_lower
 
   // Sideband store, read one cycle ahead of the output
   logic [SB_DELAY:1] tap_d;
-  logic [SB_PTR_W-1:0] sb_wr_ptr_r;
-  logic [SB_PTR_W-1:0] sb_rd_ptr_r;
-  logic [SB_W-1:0] sb_rd_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_d       <= '0;
-      sb_wr_ptr_r <= '0;
-      sb_rd_ptr_r <= '0;
+      tap_d <= '0;
     end else begin
       tap_d <= {tap_d[SB_DELAY-1:1], i_tap.valid};
-      if (i_tap.valid) begin
-        sb_wr_ptr_r <= (sb_wr_ptr_r == SB_PTR_W'(SB_DEPTH - 1)) ? '0 : sb_wr_ptr_r + 1'b1;
-      end
-      if (tap_d[SB_DELAY]) begin
-        sb_rd_ptr_r <= (sb_rd_ptr_r == SB_PTR_W'(SB_DEPTH - 1)) ? '0 : sb_rd_ptr_r + 1'b1;
-      end
     end
   end
 
-  lcw_ram_1r1w #(
-      .DEPTH(SB_DEPTH),
-      .WIDTH(SB_W)
+  lcw_sb_fifo #(
+      .DEPTH(SB_DEPTH)
   ) u_sb_store (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_tap.valid),
-      .i_wr_addr(sb_wr_ptr_r),
-      .i_wr_data(i_sb),
-      .i_rd_en  (tap_d[SB_DELAY]),
-      .i_rd_addr(sb_rd_ptr_r),
-      .o_rd_data(sb_rd_data)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_wr   (i_tap.valid),
+      .i_sb   (i_sb),
+      .i_rd   (tap_d[SB_DELAY]),
+      .o_sb   (o_sb)
   );
-
-  assign o_sb = lcw_sb_t'(sb_rd_data);
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

@@ -32,8 +32,6 @@ module lcw_top
   localparam int unsigned SEL_PTR_W = $clog2(SEL_DEPTH);
   localparam int unsigned SB_READ_AT = LAT_TOP - 2;
   localparam int unsigned SB_DEPTH = (SB_READ_AT + PHASE_N - 1) / PHASE_N;
-  localparam int unsigned SB_W = $bits(lcw_sb_t);
-  localparam int unsigned SB_PTR_W = $clog2(SB_DEPTH);
   localparam int unsigned SQ_W = 2 * DIST_SAT_W;
 
   typedef logic [$clog2(POS_N)-1:0] pos_t;
@@ -294,41 +292,23 @@ module lcw_top
   assign o_lane = lane_r;
 
   // Sideband store, read two cycles ahead of the output
-  logic [SB_PTR_W-1:0] sb_wr_ptr_r;
-  logic [SB_PTR_W-1:0] sb_rd_ptr_r;
-  logic [SB_W-1:0] sb_rd_data;
+  lcw_sb_t sb_rd_data;
   lcw_sb_t sb_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sb_wr_ptr_r <= '0;
-      sb_rd_ptr_r <= '0;
-    end else begin
-      if (i_tap.valid) begin
-        sb_wr_ptr_r <= (sb_wr_ptr_r == SB_PTR_W'(SB_DEPTH - 1)) ? '0 : sb_wr_ptr_r + 1'b1;
-      end
-      if (valid_d[SB_READ_AT]) begin
-        sb_rd_ptr_r <= (sb_rd_ptr_r == SB_PTR_W'(SB_DEPTH - 1)) ? '0 : sb_rd_ptr_r + 1'b1;
-      end
-    end
-  end
-
-  lcw_ram_1r1w #(
-      .DEPTH(SB_DEPTH),
-      .WIDTH(SB_W)
+  lcw_sb_fifo #(
+      .DEPTH(SB_DEPTH)
   ) u_sb_store (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_tap.valid),
-      .i_wr_addr(sb_wr_ptr_r),
-      .i_wr_data(i_sb),
-      .i_rd_en  (valid_d[SB_READ_AT]),
-      .i_rd_addr(sb_rd_ptr_r),
-      .o_rd_data(sb_rd_data)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_wr   (i_tap.valid),
+      .i_sb   (i_sb),
+      .i_rd   (valid_d[SB_READ_AT]),
+      .o_sb   (sb_rd_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (valid_d[SB_READ_AT+1]) begin
-      sb_r <= lcw_sb_t'(sb_rd_data);
+      sb_r <= sb_rd_data;
     end
   end
 
