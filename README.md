@@ -84,7 +84,7 @@ cycles, not the limit.
 - `make pnr` fails for the units over the flow's 40,000-cell limit: the QR unit,
   the top stage, the lower stage, the counter-hypothesis unit and the LLR unit.
   The register unit, the controller, the lane pipeline and the packer route with
-  no violation and meet setup and hold at both corners, and eqcheck proves them
+  no violation and meet setup and hold at both corners, and the equivalence checker proves them
   equal to the RTL. A release needs the large units split or taken at reduced
   sizes.
 - Timing at 400 MHz is shown only by the synthesis tool's layout estimate. The
