@@ -2,7 +2,7 @@
 dv/top/tb_top_pkg.sv
 dv/top/tb_top_source.sv
 dv/top/tb_top_sink.sv
-dv/top/tb_top_host.sv
+dv/common/lcw_axil_host.sv
 dv/top/tb_top_score.sv
 dv/top/tb_top_protocol.sv
 dv/top/tb_top_cover.sv

@@ -135,8 +135,9 @@ module tb_top;
   );
 
   // Bus-functional models
-  tb_top_host u_host (
+  lcw_axil_host u_host (
       .i_clk    (clk),
+      .i_rst_n  (rst_n),
       .o_awvalid(awvalid),
       .i_awready(awready),
       .o_awaddr (awaddr),

@@ -183,142 +183,61 @@ module tb_regs;
     end
   endtask
 
-  // Host bus-functional model: one queue per request channel, random gaps and ready
-  typedef struct {
-    logic [11:0] addr;
-    int delay;
-  } addr_item_t;
-
-  typedef struct {
-    logic [31:0] data;
-    logic [3:0] strb;
-    int delay;
-  } data_item_t;
-
-  addr_item_t aw_q[$];
-  addr_item_t ar_q[$];
-  data_item_t w_q[$];
-  bit aw_taken;
-  bit w_taken;
-  bit ar_taken;
-  int bready_pct;
-  int rready_pct;
-  int wr_issued;
-  int rd_issued;
+  // Host bus-functional model, and handshake counts by request number
   int aw_count;
   int w_count;
   int ar_count;
   int b_count;
-  int r_count;
-  int b_log[int];
-  logic [33:0] r_log[int];
   int aw_cycle[int];
   int w_cycle[int];
   int ar_cycle[int];
   int exec_cycle[int];
 
-  initial begin
-    awvalid = 1'b0;
-    awaddr  = '0;
-    forever begin
-      @(negedge clk);
-      if (aw_taken) begin
-        awvalid  = 1'b0;
-        aw_taken = 1'b0;
-      end
-      if (!rst_n) begin
-        awvalid = 1'b0;
-      end else if (!awvalid && aw_q.size() > 0) begin
-        if (aw_q[0].delay > 0) begin
-          aw_q[0].delay--;
-        end else begin
-          awaddr  = aw_q[0].addr;
-          awvalid = 1'b1;
-          void'(aw_q.pop_front());
-        end
-      end
-    end
-  end
-
-  initial begin
-    wvalid = 1'b0;
-    wdata  = '0;
-    wstrb  = '0;
-    forever begin
-      @(negedge clk);
-      if (w_taken) begin
-        wvalid  = 1'b0;
-        w_taken = 1'b0;
-      end
-      if (!rst_n) begin
-        wvalid = 1'b0;
-      end else if (!wvalid && w_q.size() > 0) begin
-        if (w_q[0].delay > 0) begin
-          w_q[0].delay--;
-        end else begin
-          wdata  = w_q[0].data;
-          wstrb  = w_q[0].strb;
-          wvalid = 1'b1;
-          void'(w_q.pop_front());
-        end
-      end
-    end
-  end
-
-  initial begin
-    arvalid = 1'b0;
-    araddr  = '0;
-    forever begin
-      @(negedge clk);
-      if (ar_taken) begin
-        arvalid  = 1'b0;
-        ar_taken = 1'b0;
-      end
-      if (!rst_n) begin
-        arvalid = 1'b0;
-      end else if (!arvalid && ar_q.size() > 0) begin
-        if (ar_q[0].delay > 0) begin
-          ar_q[0].delay--;
-        end else begin
-          araddr  = ar_q[0].addr;
-          arvalid = 1'b1;
-          void'(ar_q.pop_front());
-        end
-      end
-    end
-  end
-
-  initial begin
-    bready = 1'b0;
-    rready = 1'b0;
-    forever begin
-      @(negedge clk);
-      bready = $urandom_range(0, 99) < bready_pct;
-      rready = $urandom_range(0, 99) < rready_pct;
-    end
-  end
+  lcw_axil_host u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_awaddr (awaddr),
+      .o_wvalid (wvalid),
+      .i_wready (wready),
+      .o_wdata  (wdata),
+      .o_wstrb  (wstrb),
+      .i_bvalid (bvalid),
+      .o_bready (bready),
+      .i_bresp  (bresp),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .o_araddr (araddr),
+      .i_rvalid (rvalid),
+      .o_rready (rready),
+      .i_rdata  (rdata),
+      .i_rresp  (rresp)
+  );
 
   function automatic int write_nb(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
                                   int aw_delay, int w_delay);
-    aw_q.push_back('{addr: addr, delay: aw_delay});
-    w_q.push_back('{data: data, strb: strb, delay: w_delay});
-    return wr_issued++;
+    return u_host.write_nb(addr, data, strb, aw_delay, w_delay);
   endfunction
 
   function automatic int read_nb(logic [11:0] addr, int delay);
-    ar_q.push_back('{addr: addr, delay: delay});
-    return rd_issued++;
+    return u_host.read_nb(addr, delay);
+  endfunction
+
+  function automatic int response(logic [1:0] resp);
+    return $isunknown(resp) ? DROPPED : int'(resp);
   endfunction
 
   task automatic wait_write(int id, output int resp);
-    wait (b_count > id);
-    resp = b_log[id];
+    logic [1:0] bus_resp;
+    u_host.wait_write(id, bus_resp);
+    resp = response(bus_resp);
   endtask
 
   task automatic wait_read(int id, output logic [31:0] data, output int resp);
-    wait (r_count > id);
-    data = r_log[id][31:0];
-    resp = (r_log[id] === 'x) ? DROPPED : int'(r_log[id][33:32]);
+    logic [1:0] bus_resp;
+    u_host.wait_read(id, data, bus_resp);
+    resp = response(bus_resp);
   endtask
 
   task automatic write(logic [11:0] addr, logic [31:0] data, output int resp);
@@ -643,19 +562,10 @@ module tb_regs;
       m_w.delete();
       m_rd_due = 1'b0;
       m_wr_due = 1'b0;
-      aw_q.delete();
-      w_q.delete();
-      ar_q.delete();
-      aw_taken = 1'b0;
-      w_taken  = 1'b0;
-      ar_taken = 1'b0;
-      for (int id = b_count; id < wr_issued; id++) b_log[id] = DROPPED;
-      for (int id = r_count; id < rd_issued; id++) r_log[id] = 'x;
-      aw_count = wr_issued;
-      w_count  = wr_issued;
-      b_count  = wr_issued;
-      ar_count = rd_issued;
-      r_count  = rd_issued;
+      aw_count = u_host.writes_issued;
+      w_count  = u_host.writes_issued;
+      b_count  = u_host.writes_issued;
+      ar_count = u_host.reads_issued;
       active_ctx.delete();
       outstanding = 0;
       m_adm_hist.delete();
@@ -721,17 +631,14 @@ module tb_regs;
         m_rd_due = 1'b1;
         m_rd_addr = araddr;
         ar_cycle[ar_count++] = cycle;
-        ar_taken = 1'b1;
       end
       if (awvalid && awready) begin
         m_aw.push_back(awaddr);
         aw_cycle[aw_count++] = cycle;
-        aw_taken = 1'b1;
       end
       if (wvalid && wready) begin
         m_w.push_back({wstrb, wdata});
         w_cycle[w_count++] = cycle;
-        w_taken = 1'b1;
       end
       if (m_aw.size() > 0 && m_w.size() > 0) begin
         m_wr_due = 1'b1;
@@ -749,7 +656,7 @@ module tb_regs;
           check(bresp == exp_b[0], $sformatf("write response %0d, expected %0d", bresp, exp_b[0]));
           void'(exp_b.pop_front());
         end
-        b_log[b_count++] = int'(bresp);
+        b_count++;
       end
       if (rvalid && rready) begin
         check(exp_r.size() > 0, "read response with no read");
@@ -758,7 +665,6 @@ module tb_regs;
                 "read %08h/%0d, expected %08h/%0d", rdata, rresp, exp_r[0][31:0], exp_r[0][33:32]));
           void'(exp_r.pop_front());
         end
-        r_log[r_count++] = {rresp, rdata};
       end
 
       // Hardware events, which win over a clear in the same cycle
@@ -896,8 +802,7 @@ module tb_regs;
   endtask
 
   task automatic settle();
-    wait (aw_q.size() == 0 && w_q.size() == 0 && ar_q.size() == 0);
-    wait (b_count == wr_issued && r_count == rd_issued);
+    u_host.wait_idle();
     @(posedge clk);
     #1;
   endtask
@@ -1005,8 +910,8 @@ module tb_regs;
           "write with late address takes place after AW");
     check(exec_cycle[ids[1]] == w_cycle[ids[1]] + 1, "write with late data takes place after W");
     settle();
-    bready_pct = 100;
-    rready_pct = 100;
+    u_host.bready_pct = 100;
+    u_host.rready_pct = 100;
     for (int i = 0; i < 8; i++) ids[i] = write_nb(A_IRQ_ENABLE, 32'(i), 4'hF, 0, 0);
     wait_write(ids[7], resp);
     first = aw_cycle[ids[0]];
@@ -1024,8 +929,8 @@ module tb_regs;
       check(ar_cycle[ids[i]] == first + i, "reads back to back at full rate");
     end
     expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "restore");
-    bready_pct = 70;
-    rready_pct = 70;
+    u_host.bready_pct = 70;
+    u_host.rready_pct = 70;
   endtask
 
   // A read and a write of one address in one cycle
@@ -1187,12 +1092,13 @@ module tb_regs;
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
 
     // A descriptor write right after a commit meets SHADOW_PENDING, one later does not
-    bready_pct = 100;
+    u_host.bready_pct = 100;
     ids[0] = write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0);
     ids[1] = write_nb(A_DESC_SIZE, 32'h0001_0002, 4'hF, 0, 0);
     wait_write(ids[1], resp);
     check(exec_cycle[ids[1]] == exec_cycle[ids[0]] + 1, "write was not right after the commit");
-    check(b_log[ids[0]] == OKAY && resp == SLVERR, "descriptor write in the cycle after a commit");
+    check(response(u_host.write_resp[ids[0]]) == OKAY && resp == SLVERR,
+          "descriptor write in the cycle after a commit");
     expect_read(A_DESC_SIZE, 32'h0001_0001, OKAY, "refused write changed nothing");
     expect_read(A_ERR_STATUS, 32'h2, OKAY, "BUSY error");
     expect_read(A_IRQ_STATUS, 32'h6, OKAY, "SHADOW_FREE and ERROR");
@@ -1258,7 +1164,7 @@ module tb_regs;
     expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
     expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
-    bready_pct = 70;
+    u_host.bready_pct = 70;
   endtask
 
   // Commit and a job's end in one cycle, with one context free for the copy
@@ -1305,8 +1211,8 @@ module tb_regs;
     end
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
     expect_write(A_IRQ_ENABLE, 32'h8, OKAY, "enable FLUSH_DONE");
-    bready_pct = 100;
-    rready_pct = 100;
+    u_host.bready_pct = 100;
+    u_host.rready_pct = 100;
     id = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
     ids[0] = read_nb(A_IRQ_STATUS, 1);
     ids[1] = write_nb(A_IRQ_ENABLE, 32'h8, 4'hF, 1, 1);
@@ -1334,8 +1240,8 @@ module tb_regs;
     settle();
     repeat (10) @(negedge clk);
     expect_read(A_STATUS, 32'h0, OKAY, "copy in the flush write's cycle dropped");
-    bready_pct = 70;
-    rready_pct = 70;
+    u_host.bready_pct = 70;
+    u_host.rready_pct = 70;
   endtask
 
   // CTRL and STATUS read in the FLUSH write's cycle, so that they are answered while it runs
@@ -1346,8 +1252,8 @@ module tb_regs;
     logic [31:0] data[2];
     settle();
     retire_all();
-    bready_pct = 100;
-    rready_pct = 100;
+    u_host.bready_pct = 100;
+    u_host.rready_pct = 100;
     wid = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
     rid[0] = read_nb(A_CTRL, 0);
     wait_read(rid[0], data[0], resp);
@@ -1367,8 +1273,8 @@ module tb_regs;
     active_ctx.delete();
     expect_read(A_CTRL, 32'h0, OKAY, "FLUSH reads 0 when done");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
-    bready_pct = 70;
-    rready_pct = 70;
+    u_host.bready_pct = 70;
+    u_host.rready_pct = 70;
   endtask
 
   // Reset in mid-traffic, then requests waiting in the first cycle after reset
@@ -1467,9 +1373,9 @@ module tb_regs;
         void'(read_nb(addr, $urandom_range(0, 3)));
       end
       if (i % 20 == 0) begin
-        bready_pct = $urandom_range(20, 100);
-        rready_pct = $urandom_range(20, 100);
-        wait (aw_q.size() < 4 && ar_q.size() < 4);
+        u_host.bready_pct = $urandom_range(20, 100);
+        u_host.rready_pct = $urandom_range(20, 100);
+        wait (u_host.aw_queue.size() < 4 && u_host.ar_queue.size() < 4);
       end
     end
     settle();
@@ -1528,8 +1434,8 @@ module tb_regs;
     cycle = 0;
     errors = 0;
     checks = 0;
-    bready_pct = 70;
-    rready_pct = 70;
+    u_host.bready_pct = 70;
+    u_host.rready_pct = 70;
     events_on = 1'b0;
     traffic_on = 1'b0;
     adm_pct = 67;
