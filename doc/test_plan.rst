@@ -124,6 +124,9 @@ whose name ends in the scenario runs an all-zero channel case.
      - Groups of 1, 6 and odd sizes, with latency checked
    * - jobs
      - Ten back-to-back jobs of 12 REs in mixed modes at full rate (R2)
+   * - jobs_random
+     - The jobs case with input TVALID and output TREADY at 70% per cycle
+       (``+lcw_valid=70 +lcw_ready=70``), without its latency and rate figures
    * - keep
      - Rank-4 jobs whose second beats hold 6, 10, 12 and 14 LLRs
    * - deficient

@@ -344,6 +344,36 @@ module tb_top;
     end
   endfunction
 
+  // Random input valid (+lcw_valid=PCT) and output ready (+lcw_ready=PCT) in place of the
+  // case's own. The case's latency and rate figures hold only at its own timing, so they are
+  // not measured then.
+  function automatic void override_timing();
+    int percent;
+    bit changed;
+    changed = 0;
+    if ($value$plusargs("lcw_valid=%d", percent)) begin
+      meta.rx_valid = percent;
+      meta.ch_valid = percent;
+      changed = 1;
+    end
+    if ($value$plusargs("lcw_ready=%d", percent)) begin
+      meta.llr_ready = percent;
+      meta.llr_stall = 0;
+      changed = 1;
+    end
+    if (!changed) return;
+    if (!(meta.rx_valid inside {[1 : 100]}) || !(meta.llr_ready inside {[1 : 100]})) begin
+      $display("TEST FAILED: +lcw_valid and +lcw_ready take 1 to 100");
+      $fatal(1, "timing plusargs");
+    end
+    meta.measure_lat = 0;
+    meta.measure_rate = 0;
+    meta.measure_chlat = 0;
+    meta.measure_qr = 0;
+    $display("timing: RX valid %0d%%, channel valid %0d%%, LLR ready %0d%%", meta.rx_valid,
+             meta.ch_valid, meta.llr_ready);
+  endfunction
+
   function automatic void load_case();
     string error;
     error = "";
@@ -361,6 +391,7 @@ module tb_top;
       $display("TEST FAILED: %s", error);
       $fatal(1, "case files");
     end
+    override_timing();
     budget = meta.budget > 0 ? meta.budget :
         20000 + 60 * (rx_beats.size() + ch_beats.size() + expected.size());
     if (meta.budget == 0 && (meta.llr_stall > 0 || meta.llr_ready < 50)) budget = 4 * budget;
