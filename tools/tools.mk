@@ -16,3 +16,9 @@ synth_lint = gatesyn lint --top $(1) $(addprefix -G ,$(2)) --rules chip --no-lat
 # Compile and elaborate alone, so that a caller can tell a build error from a failed run
 # $(call sim_check,FILE_LIST,TOP)
 sim_check = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --lint-only
+
+# Gate-level run of a netlist with the cells' specify blocks off, so no timing, and every
+# register starting unknown. FILES holds the cell and macro models, the netlist and the
+# testbench, and may hold -f lists.
+# $(call sim_netlist_run,FILES,TOP,SEED,DEFINES)
+sim_netlist_run = poppy sim --timescale 1ns/1ps -nospecify $(addprefix -D,$(4)) $(1) --top $(2) --seed $(3)
