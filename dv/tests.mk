@@ -5,6 +5,8 @@ $(call add_test,ram,tb_ram,dv/unit/ram/tb_ram.f,1 2 3)
 $(call add_test,regs,tb_regs,dv/unit/regs/tb_regs.f,1 2 3)
 $(call add_test,qr,tb_qr,dv/unit/qr/tb_qr.f,1 2 3)
 $(call add_test,chyp,tb_chyp,dv/unit/chyp/tb_chyp.f,1 2 3)
+# Whole block from unknown registers through reset, with a request on every port after it
+$(call add_test,reset_x,tb_reset_x,dv/top/tb_reset_x.f,1 2 3)
 # Top level: tb_top on one case folder of dv/tests/cases/top, some with a scenario around it
 $(call add_test,top_ant2,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=ant2)
 $(call add_test,top_deficient,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=deficient)
