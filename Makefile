@@ -251,6 +251,52 @@ pnr-unit:
 	  test $$equiv = pass || { echo "FAIL pnr $(PNR_UNIT): equivalence ($(PNR_OUT)/equiv/check.log)"; exit 1; }; \
 	  echo "PASS pnr $(PNR_UNIT)"
 
+# Netlist checks, outside the per-landing checks, on the whole block as make synth leaves it:
+# the jobs case at random valid and ready in tb_top, and the start from unknown registers in
+# tb_reset_x. Both fail if the netlist or a cell model is missing, or the netlist is older than
+# the RTL. The cells are the platform's regular-threshold models.
+.PHONY: netlist-test netlist-reset
+NETLIST := $(SYN_DIR)/$(TOP)/netlist.v
+NETLIST_DIR := build/netlist
+NETLIST_SEED ?= 1
+NETLIST_TIMEOUT ?= 1800
+NETLIST_DEFINES := LCW_NETLIST
+NETLIST_CELLS := $(addprefix $(ASAP7_DIR)/verilog/stdcell/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  empty.v)
+RTL_FILES := $(filter-out -f %.f,$(file < $(RTL_LIST)))
+
+# A testbench list without the design's own list, then the models and the netlist before it
+bench_files = $(filter-out -f $(SIM_LIST),$(file < $(1)))
+netlist_files = $(NETLIST_CELLS) $(MACRO_MODELS) $(NETLIST) $(call bench_files,$(1))
+
+# $(call netlist_run,NAME,BENCH_LIST,TOP,PLUSARGS)
+define netlist_run
+	@mkdir -p $(NETLIST_DIR)
+	@for file in $(NETLIST) $(NETLIST_CELLS) $(MACRO_MODELS); do \
+	  test -f $$file || { echo "FAIL $(1): $$file is missing (the netlist comes from make synth)"; exit 1; }; \
+	done
+	@for file in $(RTL_FILES); do \
+	  test ! $$file -nt $(NETLIST) || { echo "FAIL $(1): $$file is newer than $(NETLIST)"; exit 1; }; \
+	done
+	@log=$(NETLIST_DIR)/$(1).log; start=$$(date +%s); \
+	  if timeout $(NETLIST_TIMEOUT) \
+	    $(call sim_netlist_run,$(call netlist_files,$(2)),$(3),$(NETLIST_SEED),$(NETLIST_DEFINES)) $(4) \
+	    > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	  then echo "PASS $(1), $$(($$(date +%s) - start)) s"; \
+	  else echo "FAIL $(1) ($$log)"; exit 1; fi
+endef
+
+netlist-test:
+	$(call netlist_run,netlist-test,dv/top/tb_top.f,tb_top,+lcw_case=jobs +lcw_valid=70 +lcw_ready=70)
+
+netlist-reset:
+	$(call netlist_run,netlist-reset,dv/top/tb_reset_x.f,tb_reset_x,)
+
 # Figures of the reference model, outside the per-landing checks
 .PHONY: ber accuracy
 PYTHON ?= python3

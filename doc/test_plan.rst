@@ -16,7 +16,9 @@ Top-level testbench
 ``tb_top`` instantiates ``lcw_top_mimo`` with bus-functional models on every
 port: an AXI4-Lite host with random delays on each channel and random BREADY and
 RREADY, two AXI4-Stream sources with random TVALID, and an LLR sink with random
-TREADY and optional long stalls. A case folder in ``dv/tests/cases/top`` holds
+TREADY and optional long stalls. The host model (``dv/common/lcw_axil_host.sv``)
+is the one ``tb_regs`` uses, and queues requests on each channel so that
+several can be in flight. A case folder in ``dv/tests/cases/top`` holds
 the register actions (``regs.txt``), the RX and channel beats, the expected LLR
 beats and the run settings (``meta.txt``, with valid and ready percentages,
 stall length, latency and measurement requests and the expected ERR_STATUS).
@@ -167,6 +169,41 @@ whose name ends in the scenario runs an all-zero channel case.
      - Reset in mid-traffic and an access on every port in the first cycle after
        it
 
+Reset from unknown state
+------------------------
+
+``tb_reset_x`` (test ``reset_x``) starts the whole block with every register
+unknown, holds reset for two to four cycles and raises it with a request on
+every port in the first cycle after it: a COMMIT of the reset descriptor, an ID
+read, the job's one RE and the first beat of its channel group, and TREADY on
+the LLR stream. From the first reset edge to 600 cycles after reset it checks
+on every cycle that the AXI4-Lite ready and valid outputs, every TVALID and
+TREADY, ``o_llr_tlast`` and ``o_irq`` are known, and that every port is closed
+and ``o_llr_tvalid`` and ``o_irq`` are low while reset is low and in the cycle
+after it. The job must give one LLR beat with TKEEP 0x0003, end-of-group and
+TLAST, ``o_irq`` must rise once IRQ_ENABLE is set, and IRQ_STATUS and
+ERR_STATUS must read JOB_DONE and SHADOW_FREE alone at the end. A one-cycle
+reset is not used, because the RTL's assertions read the reset's value at the
+end of the edge's time step and so check the unknown state before it.
+
+Synthesized netlist
+-------------------
+
+Two targets run outside CI on the whole block as ``make synth`` leaves it, with
+the platform's regular-threshold cell models and the macro models of
+``rtl/asap7``, with the cells' timing off. ``make netlist-test`` runs ``tb_top``
+on the ``jobs`` case with input TVALID and output TREADY at 70%, checked
+bit-exact against the same ``expected.txt``. ``make netlist-reset`` runs
+``tb_reset_x``. Both fail if the netlist or a cell model is missing, or if an
+RTL file is newer than the netlist.
+
+The netlist build defines ``LCW_NETLIST``, which a testbench uses to leave out
+anything that reaches into the design hierarchy. ``tb_top`` and ``tb_reset_x``
+watch the ports alone, so nothing is left out today. A netlist run does not
+check the RTL's own assertions, which synthesis drops, nor timing. Synthesis
+turns registers whose value never changes into constants, so they start known
+in the netlist where the RTL starts them unknown.
+
 R12 is a choice of detection rule, measured by the floating-point BER runs of
 ``make ber``, and the timing half of R11 is checked by synthesis.
 
@@ -269,7 +306,8 @@ Not covered
 * All eight contexts in use is a cover point of the register unit's test only,
   since the top-level testbench does not watch STATUS. No test loses the start
   beats of a job in every context, the state from which only a flush recovers.
-* The synthesized netlist is not run in a top-level test.
+* The synthesized netlist runs one top-level case (``make netlist-test``), not
+  the whole suite.
 * The RTL lines that no test reaches are marked with ``%`` in
   ``build/coverage/report/annotated`` after ``make coverage``. Most of them are
   in the channel aligner (``lcw_align_ch``), the LLR minimum search

@@ -49,7 +49,9 @@ make lint test elab
 
 CI runs it through `.ci/run`, followed by `make coverage formal mutants`.
 `make test-verilator` runs the same testbenches in Verilator. `make synth`,
-`make pnr`, `make ber` and `make accuracy` run outside CI. `tools/README.rst`
+`make pnr`, `make ber` and `make accuracy` run outside CI, and so do
+`make netlist-test` and `make netlist-reset`, which simulate the netlist that
+`make synth` leaves. `tools/README.rst`
 says which tool runs each step and lists their versions. The reference model in
 `dv/model/` needs the Python packages of `dv/model/requirements.txt` (NumPy and
 py3gpp, both served by PyPI). Layout goes unit by unit from one configuration
@@ -72,6 +74,8 @@ the whole block is far over the flow's cell limit.
 | Line and branch coverage of the RTL | 90% | 96.9% and 96.0% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
+| Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known but `o_llr_tlast` | `make netlist-reset` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -95,8 +99,11 @@ cycles, not the limit.
 - Some stages go past the design's timing rules while meeting the estimate: two
   levels of 27-bit compare in the counter-hypothesis trees and three-input adds
   in the QR projection.
-- The synthesized netlist has not been run in a top-level test, nor started
-  from X to check that it leaves reset with every control output known.
+- `o_llr_tlast` is unknown from reset until the first LLR beat leaves (259
+  cycles in `tb_reset_x`), while TVALID is low, in the RTL and in the
+  synthesized netlist alike. Every other control output is known from the first
+  reset edge. The test `reset_x` is listed in `dv/known_failures.txt`, and
+  `make netlist-reset` fails on it.
 - Candidate paths are clock-gated only in the LLR unit. The search lanes and idle
   lower stages are not gated yet.
 - When both input streams start together, the first job loses one slot because
