@@ -277,8 +277,9 @@ netlist_files = $(NETLIST_CELLS) $(MACRO_MODELS) $(NETLIST) $(call bench_files,$
 # $(call netlist_run,NAME,BENCH_LIST,TOP,PLUSARGS)
 define netlist_run
 	@mkdir -p $(NETLIST_DIR)
-	@for file in $(NETLIST) $(NETLIST_CELLS) $(MACRO_MODELS); do \
-	  test -f $$file || { echo "FAIL $(1): $$file is missing (the netlist comes from make synth)"; exit 1; }; \
+	@test -f $(NETLIST) || { echo "FAIL $(1): no netlist at $(NETLIST), run make synth"; exit 1; }
+	@for file in $(NETLIST_CELLS) $(MACRO_MODELS); do \
+	  test -f $$file || { echo "FAIL $(1): cell or macro model $$file is missing"; exit 1; }; \
 	done
 	@for file in $(RTL_FILES); do \
 	  test ! $$file -nt $(NETLIST) || { echo "FAIL $(1): $$file is newer than $(NETLIST)"; exit 1; }; \
