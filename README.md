@@ -51,8 +51,8 @@ CI runs it through `.ci/run`, followed by `make coverage formal mutants`.
 `make test-verilator` runs the same testbenches in Verilator. `make synth`,
 `make pnr`, `make ber` and `make accuracy` run outside CI, and so do
 `make netlist-test` and `make netlist-reset`, which simulate the netlist that
-`make synth` leaves. `tools/README.rst`
-says which tool runs each step and lists their versions. The reference model in
+`make synth` leaves. `tools/README.rst` says which tool runs each step and
+lists their versions. The reference model in
 `dv/model/` needs the Python packages of `dv/model/requirements.txt` (NumPy and
 py3gpp, both served by PyPI). Layout goes unit by unit from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`), because
