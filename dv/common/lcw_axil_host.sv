@@ -45,8 +45,8 @@ module lcw_axil_host #(
     time queued;
   } data_request_t;
 
-  // Settings, changed by the caller at any time; set here, so that a caller's own setting at
-  // time 0 wins
+  // Settings, which a caller may change at any time. They are set in their declarations, so
+  // that a caller's own setting at time 0 wins.
   int valid_pct = 60;
   int bready_pct = 60;
   int rready_pct = 60;
