@@ -71,7 +71,7 @@ the whole block is far over the flow's cell limit.
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.12 dB | `make ber` |
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
-| Line and branch coverage of the RTL | 90% | 96.9% and 96.0% | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 97.5% and 96.5% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
 | Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats | `make netlist-test` |
