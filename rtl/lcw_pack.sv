@@ -393,7 +393,8 @@ module lcw_pack
     o_llr_tuser[LLR_USER_EOG] = head_eog && !head_close_r;
     o_llr_tuser[LLR_USER_ERR] = head_r.tags.err;
     o_llr_tuser[LLR_USER_FLUSH] = head_close_r;
-    o_llr_tlast = head_close_r || (head_eog && head_r.tags.job_last);
+    // Qualified by the valid so that TLAST is known from reset, while head_r is not
+    o_llr_tlast = head_valid_r && (head_close_r || (head_eog && head_r.tags.job_last));
   end
 
 `ifndef SYNTHESIS
