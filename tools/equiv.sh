@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Prove a synthesized or routed netlist equal to the RTL with eqcheck
-# usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES LIBERTY..
-# DIR is a real folder; the inputs are copied into DIR/in, one folder below the job.
+# usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS LIBERTY..
+# DIR is a real folder; the inputs are copied into DIR/in, one folder below the job. PARAMETERS
+# are NAME=VALUE words for the top, as given to synthesis.
 set -euo pipefail
 
-if [ $# -lt 7 ]; then
-  echo "usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES LIBERTY.." >&2
+if [ $# -lt 8 ]; then
+  echo "usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS LIBERTY.." >&2
   exit 2
 fi
 dir=$1
@@ -14,7 +15,8 @@ list=$3
 netlist=$4
 stages=$5
 defines=$6
-shift 6
+parameters=$7
+shift 7
 libs=("$@")
 
 rm -rf "$dir"
@@ -27,13 +29,18 @@ define_flags=()
 for name in $defines; do
   define_flags+=(-D "$name")
 done
+parameter_flags=()
+for setting in $parameters; do
+  parameter_flags+=(-G "$setting")
+done
 lib_flags=()
 for lib in "${libs[@]}"; do
   lib_flags+=(--lib "$lib")
 done
 
 # Word-level reference of the RTL, with its findings
-gatesyn ref --top "$top" "${lib_flags[@]}" "${define_flags[@]}" --ignore-assertions \
+gatesyn ref --top "$top" "${lib_flags[@]}" "${define_flags[@]}" "${parameter_flags[@]}" \
+  --ignore-assertions \
   --findings "$dir/in/ref.findings" -o "$dir/in/ref.v" -f "$list" > "$dir/ref.log" 2>&1
 
 # An x or a case left open in the RTL lets the netlist take any value there

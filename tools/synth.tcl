@@ -1,8 +1,8 @@
 # gatesyn script: one unit or the whole block to ASAP7 cells
 # Words: top=T out=DIR list=FILE_LIST sdc=FILE libs=LIBERTY.. [dont_use=PATTERNS] [define=NAME..]
-#        [stages=0|1] [threads=N]
+#        [parameter=NAME=VALUE..] [stages=0|1] [threads=N]
 
-array set arg {dont_use {} define {} stages 0 threads 1}
+array set arg {dont_use {} define {} parameter {} stages 0 threads 1}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -43,6 +43,9 @@ read_liberty -dont_use $arg(dont_use) $arg(libs)
 set read_options [list -top $arg(top)]
 foreach name $arg(define) {
   lappend read_options -define $name
+}
+foreach setting $arg(parameter) {
+  lappend read_options -parameter $setting
 }
 read_rtl {*}$read_options [list_files $arg(list)]
 
