@@ -144,7 +144,7 @@ test-info:
 
 # Formal: the controller's proof at reduced size, its cover points, and the same harness on
 # random stimulus in the simulator, so that every proved property also runs there
-.PHONY: formal synth pnr pnr-unit
+.PHONY: formal synth pnr pnr-job
 FORMAL_DIR := build/formal
 FORMAL_SEEDS := 1 2 3
 FORMAL_TIMEOUT ?= 1200
@@ -167,14 +167,16 @@ formal:
 	  exit $$status
 
 # Synthesis and layout. Synthesis takes the top once it is listed in rtl/lcw.f and each listed
-# unit alone until then. UNIT=NAME picks one, for example make pnr UNIT=lcw_regs
+# unit alone until then; UNIT=NAME picks one, for example make synth UNIT=lcw_regs. Layout runs
+# the plan of syn/syn.mk; JOB=NAME picks one job, for example make pnr JOB=lcw_qr_pivot:STEP=2
 include syn/syn.mk
 include tools/flow.mk
 
 SYN_DIR := build/syn
 PNR_DIR := $(SYN_DIR)/pnr
-PNR_TIMEOUT ?= 1200
+PNR_TIMEOUT ?= 1800
 UNIT ?=
+JOB ?=
 listed = $(filter rtl/$(1).sv,$(file < $(RTL_LIST)))
 LISTED_UNITS := $(foreach unit,$(SYN_UNITS),$(if $(call listed,$(unit)),$(unit)))
 ifneq ($(UNIT),)
@@ -185,9 +187,6 @@ else
 SYN_TARGETS := $(LISTED_UNITS)
 endif
 
-# The whole block is far over the layout's cell limit, so the layout always goes unit by unit
-PNR_TARGETS := $(or $(UNIT),$(LISTED_UNITS))
-
 synth:
 	@mkdir -p $(SYN_DIR)
 	@echo "unit cells registers area_um2 slack_ps netlist_slack_ps" > $(SYN_DIR)/summary.txt
@@ -195,7 +194,7 @@ synth:
 	  for unit in $(SYN_TARGETS); do \
 	    out=$(SYN_DIR)/$$unit; rm -rf $$out; mkdir -p $$out; \
 	    row="$$unit failed"; \
-	    if $(call synth_run,$$unit,$$out,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),0) && \
+	    if $(call synth_run,$$unit,$$out,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),0,) && \
 	      row=$$($(call synth_check,$$out,$$unit)); \
 	    then echo "PASS synth $$unit"; else echo "FAIL synth $$unit ($$out/synth.log)"; status=1; fi; \
 	    echo "$${row:-$$unit failed}" >> $(SYN_DIR)/summary.txt; \
@@ -203,53 +202,62 @@ synth:
 	  column -t $(SYN_DIR)/summary.txt; \
 	  exit $$status
 
+# Every job of the plan, one at a time, then the table of syn/pnr_report.py, which fails on any
+# job that did not pass and on every split unit that has no reduced job
+PNR_JOBS := $(or $(JOB),$(PNR_PLAN))
+
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@echo "unit cells unrouted drc setup_wc_ps hold_wc_ps setup_bc_ps hold_bc_ps equivalence" \
-	  > $(PNR_DIR)/summary.txt
-	@status=0; \
-	  for unit in $(PNR_TARGETS); do \
-	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	@rm -f $(PNR_DIR)/plan.txt
+	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job)) $(call pnr_how,$(job))" \
+	  >> $(PNR_DIR)/plan.txt;)
+	@$(if $(JOB),,$(foreach unit,$(PNR_MISSES),echo "unsplit $(unit)" >> $(PNR_DIR)/plan.txt;))
+	@start=$$(date +%s); \
+	  for job in $(PNR_JOBS); do \
+	    $(MAKE) --no-print-directory pnr-job PNR_JOB=$$job || true; \
 	  done; \
-	  column -t $(PNR_DIR)/summary.txt; \
-	  exit $$status
+	  echo "total_seconds $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/plan.txt; \
+	  $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_CELL_LIMIT)
 
-# One unit: synthesis with its stages kept, the layout, its checks, then the equivalence of the
-# routed netlist with the RTL
-PNR_OUT = $(PNR_DIR)/$(PNR_UNIT)
-PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/$(PNR_UNIT)/base
-PNR_NETLIST = $(PNR_OUT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v
-pnr_row = echo "$(PNR_UNIT) $$cells $(1)" >> $(PNR_DIR)/summary.txt
+# One job: synthesis with its stages kept, the layout, its checks, then the equivalence of the
+# routed netlist with the RTL. The figures go into the job's own status file.
+PNR_MODULE = $(call build_top,$(PNR_JOB))
+PNR_PARAMETERS = $(call build_parameters,$(PNR_JOB))
+PNR_OUT = $(PNR_DIR)/$(call build_name,$(PNR_JOB))
+PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/$(PNR_MODULE)/base
+PNR_NETLIST = $(PNR_OUT)/flow/results/asap7/$(PNR_MODULE)/base/6_final.v
+pnr_status = echo "$(1)" >> $(PNR_OUT)/status.txt
 
-pnr-unit:
-	$(if $(call listed,$(PNR_UNIT)),,$(error $(PNR_UNIT) is not in $(RTL_LIST)))
+pnr-job:
+	$(if $(call listed,$(PNR_MODULE)),,$(error $(PNR_MODULE) is not in $(RTL_LIST)))
 	@rm -rf $(PNR_OUT)
 	@mkdir -p $(PNR_OUT)/synth
-	@cells=-; \
-	  $(call synth_run,$(PNR_UNIT),$(PNR_OUT)/synth,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),1) && \
-	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_UNIT))) || \
-	  { $(call pnr_row,synthesis_failed); echo "FAIL pnr $(PNR_UNIT): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
+	@start=$$(date +%s); \
+	  $(call pnr_status,job $(PNR_JOB)); \
+	  trap 'echo "seconds $$(( $$(date +%s) - start ))" >> $(PNR_OUT)/status.txt' EXIT; \
+	  $(call synth_run,$(PNR_MODULE),$(PNR_OUT)/synth,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),1,$(PNR_PARAMETERS)) && \
+	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_MODULE))) || \
+	  { $(call pnr_status,synthesis fail); echo "FAIL pnr $(PNR_JOB): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
 	  cells=$$(echo "$$row" | cut -d' ' -f2); \
+	  $(call pnr_status,cells $$cells); \
+	  $(call pnr_status,synthesis pass); \
 	  test "$$cells" -le $(PNR_CELL_LIMIT) || \
-	  { $(call pnr_row,over_cell_limit); \
-	    echo "FAIL pnr $(PNR_UNIT): $$cells cells, over $(PNR_CELL_LIMIT); take its units one by one"; exit 1; }; \
-	  timeout $(PNR_TIMEOUT) $(call layout_run,$(PNR_CONFIG),$(PNR_UNIT),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,) \
+	  { echo "FAIL pnr $(PNR_JOB): $$cells cells, over $(PNR_CELL_LIMIT)"; exit 1; }; \
+	  timeout $(PNR_TIMEOUT) $(call layout_run,$(PNR_CONFIG),$(PNR_MODULE),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,) \
 	    > $(PNR_OUT)/flow.log 2>&1 || \
-	  { $(call pnr_row,layout_failed); echo "FAIL pnr $(PNR_UNIT): layout ($(PNR_OUT)/flow.log)"; exit 1; }; \
-	  $(call layout_run,$(PNR_CONFIG),$(PNR_UNIT),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,run RUN_SCRIPT=$(abspath syn/signoff.tcl)) \
+	  { $(call pnr_status,layout fail); echo "FAIL pnr $(PNR_JOB): layout ($(PNR_OUT)/flow.log)"; exit 1; }; \
+	  $(call pnr_status,layout pass); \
+	  $(call layout_run,$(PNR_CONFIG),$(PNR_MODULE),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,run RUN_SCRIPT=$(abspath syn/signoff.tcl)) \
 	    > $(PNR_OUT)/signoff.log 2>&1; \
-	  test -f $(PNR_REPORTS)/lcw_signoff.txt || \
-	  { $(call pnr_row,no_layout_checks); echo "FAIL pnr $(PNR_UNIT): checks ($(PNR_OUT)/signoff.log)"; exit 1; }; \
-	  figures=$$(awk '$$1=="setup"||$$1=="hold"{printf "%s ", $$3} $$1=="drc"||$$1=="unrouted"{printf "%s ", $$2}' \
-	    $(PNR_REPORTS)/lcw_signoff.txt); \
-	  signoff=pass; grep -qx 'result pass' $(PNR_REPORTS)/lcw_signoff.txt || signoff=fail; \
+	  cp $(PNR_REPORTS)/lcw_signoff.txt $(PNR_REPORTS)/5_route_drc.rpt $(PNR_OUT)/ 2>/dev/null; \
 	  equiv=fail; \
-	  $(call equiv_run,$(PNR_OUT)/equiv,$(PNR_UNIT),$(RTL_LIST),$(PNR_NETLIST),$(PNR_OUT)/synth/stages,$(SYN_DEFINES),$(SYN_LIBS)) \
+	  $(call equiv_run,$(PNR_OUT)/equiv,$(PNR_MODULE),$(RTL_LIST),$(PNR_NETLIST),$(PNR_OUT)/synth/stages,$(SYN_DEFINES),$(SYN_LIBS),$(PNR_PARAMETERS)) \
 	    && equiv=pass; \
-	  $(call pnr_row,$$figures$$equiv); \
-	  test $$signoff = pass || { echo "FAIL pnr $(PNR_UNIT): layout checks ($(PNR_REPORTS)/lcw_signoff.txt)"; exit 1; }; \
-	  test $$equiv = pass || { echo "FAIL pnr $(PNR_UNIT): equivalence ($(PNR_OUT)/equiv/check.log)"; exit 1; }; \
-	  echo "PASS pnr $(PNR_UNIT)"
+	  $(call pnr_status,equivalence $$equiv); \
+	  grep -qx 'result pass' $(PNR_OUT)/lcw_signoff.txt 2>/dev/null || \
+	  { echo "FAIL pnr $(PNR_JOB): layout checks ($(PNR_OUT)/signoff.log)"; exit 1; }; \
+	  test $$equiv = pass || { echo "FAIL pnr $(PNR_JOB): equivalence ($(PNR_OUT)/equiv/check.log)"; exit 1; }; \
+	  echo "PASS pnr $(PNR_JOB)"
 
 # Figures of the reference model, outside the per-landing checks
 .PHONY: ber accuracy

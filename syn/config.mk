@@ -37,3 +37,13 @@ export PLACE_DENSITY ?= 0.60
 # Hold repair keeps a little margin, because the fast corner sees the same input delay of 0
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
+
+# Pins. Sub-modules such as the QR pivot carry nearly 4,000 port bits on a die sized for 8,000
+# cells, so pins take two layers on each side and may sit one track apart.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# A second hold repair after the clock tree and after global routing
+export POST_CTS_TCL = $(LCW_SYN_DIR)/hold_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(LCW_SYN_DIR)/hold_grt.tcl
