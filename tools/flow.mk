@@ -10,6 +10,10 @@ synth_run = gatesyn tools/synth.tcl top=$(1) out=$(2) list=$(3) sdc=$(4) 'libs=$
 # on negative slack by the layout estimate or a missing report section
 synth_check = python3 tools/synth_report.py $(1) $(2)
 
+# $(call synth_paths,OUT_DIR,TOP) prints the number of clock gates and the negative endpoints of
+# the netlist's own timing, grouped by the instances at both ends, worst first
+synth_paths = python3 tools/synth_report.py --paths $(1) $(2)
+
 # The stock flow with laypnr in place of openroad
 # $(call layout_run,CONFIG,UNIT,NETLIST,WORK_DIR,TARGETS)
 LAYOUT_EXE := $(shell command -v laypnr)

@@ -63,5 +63,6 @@ if {$arg(stages)} {
 report_results > $arg(out)/results.txt
 report_cell_usage > $arg(out)/cells.txt
 report_checks -path_count 5 > $arg(out)/timing.txt
+report_checks -slack_max 0 -path_count 1000000 -format end > $arg(out)/negative.txt
 report_estimate > $arg(out)/estimate.txt
 write_netlist $arg(out)/netlist.v

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check one synthesis run's reports and print its figures as a table row."""
+"""Check one synthesis run's reports: its figures as a table row, or its negative paths."""
 
 import re
 import sys
@@ -11,9 +11,56 @@ def fail(unit, reason):
     sys.exit(1)
 
 
+def group_name(pin):
+    """Instance path of a register pin or a port, with generate indexes folded."""
+    parts = pin.split("/")[0].split(".")
+    if len(parts) == 1:
+        return "(port)"
+    return re.sub(r"\[\d+\]", "[*]", ".".join(parts[:-1]))
+
+
+def paths(run, unit):
+    """Clock gates and negative endpoints of one run, grouped by the instances at both ends."""
+    cells = (run / "cells.txt").read_text()
+    negative = run / "negative.txt"
+    if not negative.is_file():
+        fail(unit, f"{negative} is missing")
+    section = re.search(rf"^=== {re.escape(unit)} ===$(.*?)(^=== |\Z)", cells, re.MULTILINE | re.DOTALL)
+    if not section:
+        fail(unit, "cells.txt has no section for the top")
+    gates = 0
+    for line in section.group(1).splitlines():
+        match = re.match(r"^\s*(\d+)\s+[\d.]+\s+(ICG\S+)$", line)
+        if match:
+            gates += int(match.group(1))
+
+    groups = {}
+    count = 0
+    for number, line in enumerate(negative.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("Note:"):
+            continue
+        match = re.match(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?$", line)
+        if not match:
+            fail(unit, f"negative.txt:{number}: unparsed line '{line}'")
+        count += 1
+        start = group_name(match.group(3)) if match.group(3) else "(port)"
+        key = (start, group_name(match.group(1)))
+        worst, number_of = groups.get(key, (0.0, 0))
+        groups[key] = (min(worst, float(match.group(2))), number_of + 1)
+
+    print(f"clock_gates {gates}")
+    print(f"negative_endpoints {count}")
+    print("slack_ps endpoints from to")
+    for (start, end), (worst, number_of) in sorted(groups.items(), key=lambda item: item[1][0]):
+        print(f"{worst:.1f} {number_of} {start} {end}")
+
+
 def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "--paths":
+        paths(Path(sys.argv[2]), sys.argv[3])
+        return
     if len(sys.argv) != 3:
-        print("usage: synth_report.py RUN_DIR UNIT", file=sys.stderr)
+        print("usage: synth_report.py RUN_DIR UNIT | --paths RUN_DIR UNIT", file=sys.stderr)
         sys.exit(2)
     run = Path(sys.argv[1])
     unit = sys.argv[2]
