@@ -198,6 +198,10 @@ synth:
 	      row=$$($(call synth_check,$$out,$$unit)); \
 	    then echo "PASS synth $$unit"; else echo "FAIL synth $$unit ($$out/synth.log)"; status=1; fi; \
 	    echo "$${row:-$$unit failed}" >> $(SYN_DIR)/summary.txt; \
+	    $(call synth_paths,$$out,$$unit) > $$out/paths.txt || status=1; \
+	  done; \
+	  for unit in $(SYN_TARGETS); do \
+	    echo "$$unit: $$(head -2 $(SYN_DIR)/$$unit/paths.txt | tr '\n' ' ')(paths in $(SYN_DIR)/$$unit/paths.txt)"; \
 	  done; \
 	  column -t $(SYN_DIR)/summary.txt; \
 	  exit $$status
@@ -220,7 +224,8 @@ pnr:
 	  $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_CELL_LIMIT)
 
 # One job: synthesis with its stages kept, the layout, its checks, then the equivalence of the
-# routed netlist with the RTL. The figures go into the job's own status file.
+# routed netlist with the RTL. The figures go into the job's own status file. A negative slack
+# by the synthesis estimate does not stop the job, because the layout's own timing decides.
 PNR_MODULE = $(call build_top,$(PNR_JOB))
 PNR_PARAMETERS = $(call build_parameters,$(PNR_JOB))
 PNR_OUT = $(PNR_DIR)/$(call build_name,$(PNR_JOB))
@@ -236,7 +241,8 @@ pnr-job:
 	  $(call pnr_status,job $(PNR_JOB)); \
 	  trap 'echo "seconds $$(( $$(date +%s) - start ))" >> $(PNR_OUT)/status.txt' EXIT; \
 	  $(call synth_run,$(PNR_MODULE),$(PNR_OUT)/synth,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),1,$(PNR_PARAMETERS)) && \
-	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_MODULE))) || \
+	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_MODULE)) 2> $(PNR_OUT)/synth/check.log); \
+	  test -n "$$row" || \
 	  { $(call pnr_status,synthesis fail); echo "FAIL pnr $(PNR_JOB): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
 	  cells=$$(echo "$$row" | cut -d' ' -f2); \
 	  $(call pnr_status,cells $$cells); \
