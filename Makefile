@@ -213,7 +213,7 @@ PNR_JOBS := $(or $(JOB),$(PNR_PLAN))
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/plan.txt
-	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job)) $(call pnr_how,$(job))" \
+	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job)) $(or $(call pnr_how,$(job)),unplanned)" \
 	  >> $(PNR_DIR)/plan.txt;)
 	@$(if $(JOB),,$(foreach unit,$(PNR_MISSES),echo "unsplit $(unit)" >> $(PNR_DIR)/plan.txt;))
 	@start=$$(date +%s); \
