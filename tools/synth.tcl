@@ -1,8 +1,8 @@
 # gatesyn script: one unit or the whole block to ASAP7 cells
 # Words: top=T out=DIR list=FILE_LIST sdc=FILE libs=LIBERTY.. [dont_use=PATTERNS] [define=NAME..]
-#        [stages=0|1] [threads=N]
+#        [parameter=NAME=VALUE..] [stages=0|1] [threads=N]
 
-array set arg {dont_use {} define {} stages 0 threads 1}
+array set arg {dont_use {} define {} parameter {} stages 0 threads 1}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -44,6 +44,9 @@ set read_options [list -top $arg(top)]
 foreach name $arg(define) {
   lappend read_options -define $name
 }
+foreach setting $arg(parameter) {
+  lappend read_options -parameter $setting
+}
 read_rtl {*}$read_options [list_files $arg(list)]
 
 set_reset_inputs i_rst_n
@@ -60,5 +63,6 @@ if {$arg(stages)} {
 report_results > $arg(out)/results.txt
 report_cell_usage > $arg(out)/cells.txt
 report_checks -path_count 5 > $arg(out)/timing.txt
+report_checks -slack_max 0 -path_count 1000000 -format end > $arg(out)/negative.txt
 report_estimate > $arg(out)/estimate.txt
 write_netlist $arg(out)/netlist.v
