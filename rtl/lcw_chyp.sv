@@ -24,7 +24,7 @@ module lcw_chyp
 );
 
   // The sideband is held up to the last lane_pos pass
-  localparam int unsigned SB_REG_N = CYC_B_OP2 / 3 + 1;
+  localparam int unsigned SB_REG_N = (CYC_B_OP2 - 1) / 3 + 1;
   localparam int unsigned SB_LAST = 3 * SB_REG_N;
   localparam int unsigned M_REG_N = (CYC_GROUP + 2 - CYC_LIST_DONE - 1) / 3 + 1;
 
@@ -120,7 +120,7 @@ module lcw_chyp
       .i_clk     (i_clk),
       .i_lane    (i_lane),
       .i_mods    (list_mods),
-      .i_first   (vld[2]),
+      .i_first   (vld[CYC_LIST_FOLD]),
       .o_min     (list_min),
       .o_min_bits(list_min_bits),
       .o_bit_key (list_key)

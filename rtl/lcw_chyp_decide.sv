@@ -1,11 +1,11 @@
 // Decision and metric differences over the whole hypothesis set
 //
 // The group results arrive in tie order (positions 3, 2 and 1 on the shared
-// reduction, then position 0) and are folded into one set of per-bit minima
-// and one best flip path. The decision D is that path only when it is below
-// M, because the list comes first on ties. A bit whose D value agrees with M
-// takes its counter-hypothesis from the members that differ from M, and
-// otherwise from those that agree with M, M itself included.
+// reduction, then position 0) and are folded one per cycle into one set of
+// per-bit minima and one best flip path. The decision D is that path only when
+// it is below M, because the list comes first on ties. A bit whose D value
+// agrees with M takes its counter-hypothesis from the members that differ from
+// M, and otherwise from those that agree with M, M itself included.
 module lcw_chyp_decide
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
@@ -34,50 +34,56 @@ module lcw_chyp_decide
     return result;
   endfunction
 
-  // Fold of the groups
+  // Fold of the upper groups. The accumulator takes the next RE's first group
+  // while position 0 is merged into a register of its own, so the four groups
+  // of an RE fit in its three cycles at one merge per cycle.
   bit_key_t acc_key_r;
-  bit_key_t acc_key_step;
   bit_key_t acc_key_nxt;
   best_t acc_best_r;
-  best_t acc_best_step;
   best_t acc_best_nxt;
+  bit_key_t low_key_r;
+  best_t low_best_r;
+  bit_key_t all_key_r;
+  best_t all_best_r;
 
   always_comb begin
-    acc_key_step  = i_vld[CYC_MERGE] ? i_upper_key : merge_keys(acc_key_r, i_upper_key);
-    acc_best_step = i_vld[CYC_MERGE] ? i_upper_best : pick_best(acc_best_r, i_upper_best);
-    acc_key_nxt   = acc_key_step;
-    acc_best_nxt  = acc_best_step;
-    if (i_vld[CYC_MERGE+2]) begin
-      acc_key_nxt  = merge_keys(acc_key_step, i_low_key);
-      acc_best_nxt = pick_best(acc_best_step, i_low_best);
-    end
+    acc_key_nxt  = i_vld[CYC_MERGE] ? i_upper_key : merge_keys(acc_key_r, i_upper_key);
+    acc_best_nxt = i_vld[CYC_MERGE] ? i_upper_best : pick_best(acc_best_r, i_upper_best);
   end
 
   always_ff @(posedge i_clk) begin
     acc_key_r  <= acc_key_nxt;
     acc_best_r <= acc_best_nxt;
+    if (i_vld[CYC_MERGE+2]) begin
+      low_key_r  <= i_low_key;
+      low_best_r <= i_low_best;
+    end
+    all_key_r  <= merge_keys(acc_key_r, low_key_r);
+    all_best_r <= pick_best(acc_best_r, low_best_r);
   end
 
-  // Decision and counter-hypothesis metrics
+  // Decision and counter-hypothesis metrics. Both candidates of every counter
+  // are formed beside the decision compare, which then only selects.
   logic take_flip;
   bits_t d_bits;
   lcw_met_t d_metric;
+  key_t [POS_N-1:0][BIT_N-1:0] counter_agree;
+  key_t [POS_N-1:0][BIT_N-1:0] counter_differ;
   key_t [POS_N-1:0][BIT_N-1:0] counter;
   bits_t d_bits_r;
   lcw_met_t d_metric_r;
   key_t [POS_N-1:0][BIT_N-1:0] counter_r;
 
   always_comb begin
-    take_flip = acc_best_r.valid && acc_best_r.metric < i_m.metric;
-    d_bits    = take_flip ? acc_best_r.bits : i_m.bits;
-    d_metric  = take_flip ? acc_best_r.metric : i_m.metric;
+    take_flip = all_best_r.valid && all_best_r.metric < i_m.metric;
+    d_bits    = take_flip ? all_best_r.bits : i_m.bits;
+    d_metric  = take_flip ? all_best_r.metric : i_m.metric;
     for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned b = 0; b < BIT_N; b++) begin
-        if (d_bits[k][b] == i_m.bits[k][b]) begin
-          counter[k][b] = min_key(i_m.list_differ[k][b], acc_key_r[k][b][DIFFER]);
-        end else begin
-          counter[k][b] = min_key({1'b0, i_m.metric}, acc_key_r[k][b][AGREE]);
-        end
+        counter_agree[k][b] = min_key(i_m.list_differ[k][b], all_key_r[k][b][DIFFER]);
+        counter_differ[k][b] = min_key({1'b0, i_m.metric}, all_key_r[k][b][AGREE]);
+        counter[k][b] = (d_bits[k][b] == i_m.bits[k][b]) ? counter_agree[k][b] :
+            counter_differ[k][b];
       end
     end
   end

@@ -4,7 +4,8 @@
 // and among those that differ, and the group's best path is found in tie
 // order. Positions from TREE_POS_N up cannot differ from M in this group, so
 // they take the group minimum as the agreeing value and no differing one.
-// Three cycles from the paths to the result, one group per cycle.
+// Four cycles from the paths to the result, one compare level per cycle and
+// one group per cycle.
 module lcw_chyp_group
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
@@ -22,10 +23,6 @@ module lcw_chyp_group
   localparam int unsigned HALF_N = FLIP_N / 4;
   localparam int unsigned PAIR_N = FLIP_N / 2;
 
-  function automatic key_t tree_of_four(key_t [FLIP_N-1:0] key, int unsigned first);
-    return min_key(min_key(key[first], key[first+1]), min_key(key[first+2], key[first+3]));
-  endfunction
-
   // Labels
   best_t [FLIP_N-1:0] path_r;
 
@@ -37,12 +34,11 @@ module lcw_chyp_group
     end
   end
 
-  // Eight paths to two
+  // Eight paths to four
   key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][FLIP_N-1:0] key;
-  key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][HALF_N-1:0] key_r;
+  key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][PAIR_N-1:0] key_pair_r;
   best_t [FLIP_N-1:0] ordered;
-  best_t [PAIR_N-1:0] best_pair;
-  best_t [HALF_N-1:0] best_r;
+  best_t [PAIR_N-1:0] best_pair_r;
 
   always_comb begin
     for (int unsigned f = 0; f < FLIP_N; f++) begin
@@ -58,21 +54,35 @@ module lcw_chyp_group
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int unsigned p = 0; p < PAIR_N; p++) begin
-      best_pair[p] = pick_best(ordered[2*p], ordered[2*p+1]);
+      for (int unsigned k = 0; k < TREE_POS_N; k++) begin
+        for (int unsigned b = 0; b < BIT_N; b++) begin
+          for (int unsigned v = 0; v < POL_N; v++) begin
+            key_pair_r[k][b][v][p] <= min_key(key[k][b][v][2*p], key[k][b][v][2*p+1]);
+          end
+        end
+      end
+      best_pair_r[p] <= pick_best(ordered[2*p], ordered[2*p+1]);
     end
   end
+
+  // Four to two
+  key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][HALF_N-1:0] key_half_r;
+  best_t [HALF_N-1:0] best_half_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned h = 0; h < HALF_N; h++) begin
       for (int unsigned k = 0; k < TREE_POS_N; k++) begin
         for (int unsigned b = 0; b < BIT_N; b++) begin
           for (int unsigned v = 0; v < POL_N; v++) begin
-            key_r[k][b][v][h] <= tree_of_four(key[k][b][v], 4 * h);
+            key_half_r[k][b][v][h] <= min_key(key_pair_r[k][b][v][2*h], key_pair_r[k][b][v][2*h+1]);
           end
         end
       end
-      best_r[h] <= pick_best(best_pair[2*h], best_pair[2*h+1]);
+      best_half_r[h] <= pick_best(best_pair_r[2*h], best_pair_r[2*h+1]);
     end
   end
 
@@ -81,11 +91,11 @@ module lcw_chyp_group
   best_t best;
 
   always_comb begin
-    best = pick_best(best_r[0], best_r[1]);
+    best = pick_best(best_half_r[0], best_half_r[1]);
     for (int unsigned k = 0; k < TREE_POS_N; k++) begin
       for (int unsigned b = 0; b < BIT_N; b++) begin
         for (int unsigned v = 0; v < POL_N; v++) begin
-          key_min[k][b][v] = min_key(key_r[k][b][v][0], key_r[k][b][v][1]);
+          key_min[k][b][v] = min_key(key_half_r[k][b][v][0], key_half_r[k][b][v][1]);
         end
       end
     end

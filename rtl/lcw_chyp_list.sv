@@ -1,8 +1,8 @@
 // List minimum and per-bit list minima of the counter-hypothesis unit
 //
-// The three phases of a slot stream through one set of trees. Each phase is
-// reduced from 8 lanes to one and folded into the accumulators, which hold the
-// whole list five cycles after phase 0. The list minimum keeps the lowest
+// The three phases of a slot stream through one set of trees, one compare level
+// per cycle, and each phase is folded into the accumulators, which hold the
+// whole list seven cycles after phase 0. The list minimum keeps the lowest
 // slot on ties, and every bit gets the smallest metric with that bit at 0 and
 // at 1, kept as a key whose top bit marks an empty set.
 module lcw_chyp_list
@@ -43,15 +43,11 @@ module lcw_chyp_list
     end
   end
 
-  // Eight lanes to two
+  // Eight lanes to four
   cand_t [LANE_N-1:0] cand;
-  cand_t [PAIR_N-1:0] cand_pair;
-  cand_t [HALF_N-1:0] cand_nxt;
-  cand_t [HALF_N-1:0] cand_r;
+  cand_t [PAIR_N-1:0] cand_pair_r;
   key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][LANE_N-1:0] lane_key;
-  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][PAIR_N-1:0] key_pair;
-  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][HALF_N-1:0] key_nxt;
-  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][HALF_N-1:0] key_r;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][PAIR_N-1:0] key_pair_r;
 
   always_comb begin
     for (int unsigned l = 0; l < LANE_N; l++) begin
@@ -68,47 +64,66 @@ module lcw_chyp_list
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int unsigned p = 0; p < PAIR_N; p++) begin
-      cand_pair[p] = pick(cand[2*p], cand[2*p+1]);
-    end
-    for (int unsigned h = 0; h < HALF_N; h++) begin
-      cand_nxt[h] = pick(cand_pair[2*h], cand_pair[2*h+1]);
-    end
-    for (int unsigned k = 0; k < POS_N; k++) begin
-      for (int unsigned b = 0; b < BIT_N; b++) begin
-        for (int unsigned v = 0; v < POL_N; v++) begin
-          for (int unsigned p = 0; p < PAIR_N; p++) begin
-            key_pair[k][b][v][p] = min_key(lane_key[k][b][v][2*p], lane_key[k][b][v][2*p+1]);
-          end
-          for (int unsigned h = 0; h < HALF_N; h++) begin
-            key_nxt[k][b][v][h] = min_key(key_pair[k][b][v][2*h], key_pair[k][b][v][2*h+1]);
+      cand_pair_r[p] <= pick(cand[2*p], cand[2*p+1]);
+      for (int unsigned k = 0; k < POS_N; k++) begin
+        for (int unsigned b = 0; b < BIT_N; b++) begin
+          for (int unsigned v = 0; v < POL_N; v++) begin
+            key_pair_r[k][b][v][p] <= min_key(lane_key[k][b][v][2*p], lane_key[k][b][v][2*p+1]);
           end
         end
       end
     end
   end
 
+  // Four to two
+  cand_t [HALF_N-1:0] cand_half_r;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][HALF_N-1:0] key_half_r;
+
   always_ff @(posedge i_clk) begin
-    cand_r <= cand_nxt;
-    key_r  <= key_nxt;
+    for (int unsigned h = 0; h < HALF_N; h++) begin
+      cand_half_r[h] <= pick(cand_pair_r[2*h], cand_pair_r[2*h+1]);
+      for (int unsigned k = 0; k < POS_N; k++) begin
+        for (int unsigned b = 0; b < BIT_N; b++) begin
+          for (int unsigned v = 0; v < POL_N; v++) begin
+            key_half_r[k][b][v][h] <= min_key(key_pair_r[k][b][v][2*h], key_pair_r[k][b][v][2*h+1]);
+          end
+        end
+      end
+    end
   end
 
-  // Last level and the fold over phases
-  cand_t cand_acc_r;
-  cand_t cand_phase;
-  cand_t cand_acc_nxt;
-  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] key_acc_r;
-  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] key_acc_nxt;
-  key_t key_phase;
+  // Two to one
+  cand_t cand_phase_r;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] key_phase_r;
 
-  always_comb begin
-    cand_phase   = pick(cand_r[0], cand_r[1]);
-    cand_acc_nxt = i_first ? cand_phase : pick(cand_acc_r, cand_phase);
+  always_ff @(posedge i_clk) begin
+    cand_phase_r <= pick(cand_half_r[0], cand_half_r[1]);
     for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned b = 0; b < BIT_N; b++) begin
         for (int unsigned v = 0; v < POL_N; v++) begin
-          key_phase = min_key(key_r[k][b][v][0], key_r[k][b][v][1]);
-          key_acc_nxt[k][b][v] = i_first ? key_phase : min_key(key_acc_r[k][b][v], key_phase);
+          key_phase_r[k][b][v] <= min_key(key_half_r[k][b][v][0], key_half_r[k][b][v][1]);
+        end
+      end
+    end
+  end
+
+  // Fold over phases
+  cand_t cand_acc_r;
+  cand_t cand_acc_nxt;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] key_acc_r;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] key_acc_nxt;
+
+  always_comb begin
+    cand_acc_nxt = i_first ? cand_phase_r : pick(cand_acc_r, cand_phase_r);
+    for (int unsigned k = 0; k < POS_N; k++) begin
+      for (int unsigned b = 0; b < BIT_N; b++) begin
+        for (int unsigned v = 0; v < POL_N; v++) begin
+          key_acc_nxt[k][b][v] = i_first ? key_phase_r[k][b][v] :
+              min_key(key_acc_r[k][b][v], key_phase_r[k][b][v]);
         end
       end
     end

@@ -14,10 +14,12 @@ package lcw_chyp_pkg;
   // Cancelled observation minus R times a PAM value
   localparam int unsigned DIFF_W = E_W + 1;
 
-  // Cycles after the unit's input at which each step takes its operands
-  localparam int unsigned CYC_LIST_DONE = 5;
-  localparam int unsigned CYC_TOP_FLIP = 5;
-  localparam int unsigned CYC_M_OBS = 6;
+  // Cycles after the unit's input at which each step takes its operands. Every
+  // tree and fold compares one level of keys per cycle.
+  localparam int unsigned CYC_LIST_FOLD = 4;
+  localparam int unsigned CYC_LIST_DONE = CYC_LIST_FOLD + PHASE_N;
+  localparam int unsigned CYC_TOP_FLIP = CYC_LIST_DONE;
+  localparam int unsigned CYC_M_OBS = CYC_LIST_DONE + 1;
   localparam int unsigned CYC_LOW_FLIP = CYC_M_OBS + LAT_LANE_POS;
   localparam int unsigned FLIP_LAT = 6;
   localparam int unsigned CYC_A_OP1 = CYC_TOP_FLIP + FLIP_LAT;
@@ -30,10 +32,10 @@ package lcw_chyp_pkg;
   localparam int unsigned CYC_P0_DONE = CYC_B_OP1 + 2;
   localparam int unsigned CYC_P1_DONE = CYC_B_OP3 + LAT_LANE_POS;
   localparam int unsigned CYC_P2_DONE = CYC_B_OP2 + LAT_LANE_POS;
-  localparam int unsigned GROUP_LAT = 3;
+  localparam int unsigned GROUP_LAT = 4;
   localparam int unsigned CYC_GROUP = CYC_A_DONE + 1;
   localparam int unsigned CYC_MERGE = CYC_GROUP + GROUP_LAT;
-  localparam int unsigned CYC_DECIDE = CYC_MERGE + 3;
+  localparam int unsigned CYC_DECIDE = CYC_MERGE + 4;
   localparam int unsigned CYC_DELTA = CYC_DECIDE + 1;
   localparam int unsigned CYC_SOFT = CYC_DELTA + 1;
 
