@@ -22,9 +22,6 @@ package lcw_qr_pkg;
   // Newton step constant, 1.5 with 15 fraction bits
   localparam int unsigned NEWTON_THREE_HALVES = 49152;
 
-  // Rounding constant of rnd(x, 15)
-  localparam int unsigned HALF_Q15 = 1 << 14;
-
   typedef logic signed [COL_W-1:0] lcw_qr_part_t;
   typedef lcw_qr_part_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_col_t;
   typedef lcw_pkg::lcw_q_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_qcol_t;

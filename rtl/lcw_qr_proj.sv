@@ -5,7 +5,9 @@
 // projections onto Q, then for the updates and last for the squares of the
 // updated columns. The columns still to be placed go first in a packed order
 // and the pivot's own projection last, because only its diagonal entry needs
-// it. The last step only needs Q and that diagonal entry.
+// it. The last step only needs Q and that diagonal entry. The bank's operation
+// and column are registered a cycle ahead, so only the operand select stands
+// before the multipliers.
 module lcw_qr_proj
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
@@ -26,9 +28,9 @@ module lcw_qr_proj
   localparam int unsigned PH_QMUL = 0;
   localparam int unsigned PH_RHO = 2;
   localparam int unsigned PH_PIVOT_RHO = LAST ? PH_RHO : PH_RHO + OTHER_N;
-  localparam int unsigned PH_UPD = PH_PIVOT_RHO + 1;
+  localparam int unsigned PH_UPD = PH_PIVOT_RHO + 2;
   localparam int unsigned PH_NORM = PH_UPD + OTHER_N;
-  localparam int unsigned PH_LAST = LAST ? PH_PIVOT_RHO + 3 : PH_NORM + OTHER_N + 2;
+  localparam int unsigned PH_LAST = LAST ? PH_PIVOT_RHO + 4 : PH_NORM + OTHER_N + 2;
   localparam int unsigned SUM1_W = PROD_W + 2;
   localparam int unsigned SUM_W = PROD_W + 4;
   localparam int unsigned MUL_B_W = Y_OUT_W + 1;
@@ -58,8 +60,15 @@ module lcw_qr_proj
   int unsigned                                  order_count;
 
   // Bank, one complex product of four terms per antenna
-  op_e                                          bank_op;
-  logic          [COL_IDX_W-1:0]                bank_col;
+  logic                                         sched_busy;
+  logic          [  PHASE_W-1:0]                sched_phase;
+  logic                                         sched_pick_valid;
+  logic          [COL_IDX_W-1:0]                sched_pick;
+  logic          [    COL_N-1:0]                sched_upd;
+  op_e                                          bank_op_nxt;
+  logic          [COL_IDX_W-1:0]                bank_col_nxt;
+  op_e                                          bank_op_r;
+  logic          [COL_IDX_W-1:0]                bank_col_r;
   lcw_qr_part_t  [    ANT_N-1:0][   TERM_N-1:0] mul_a;
   mul_b_t        [    ANT_N-1:0][   TERM_N-1:0] mul_b;
   prod_t         [    ANT_N-1:0][   TERM_N-1:0] prod_r;
@@ -76,11 +85,17 @@ module lcw_qr_proj
   op_e                                          level2_op_r;
   logic          [COL_IDX_W-1:0]                level2_col_r;
 
+  // Projection sums, rounded in the cycle after
+  sum_t          [    DIM_N-1:0]                level3_r;
+  op_e                                          level3_op_r;
+  logic          [COL_IDX_W-1:0]                level3_col_r;
+
   lcw_r_t        [    COL_N-1:0][    DIM_N-1:0] coef_r;
   lcw_r_t        [    DIM_N-1:0]                coef_nxt;
   lcw_qr_col_t                                  updated;
   lcw_qr_qcol_t                                 qcol_nxt;
-  prod_t                                        qround;
+  prod_t                                        qshift;
+  logic                                         qround_bit;
 
   // Phase counter
   always_ff @(posedge i_clk) begin
@@ -96,13 +111,22 @@ module lcw_qr_proj
     end
   end
 
+  // Bank schedule of the next cycle, from the group that will be held then
+  always_comb begin
+    sched_busy       = i_valid || (busy_r && phase_r != PHASE_W'(PH_LAST));
+    sched_phase      = i_valid ? '0 : phase_r + 1'b1;
+    sched_pick_valid = i_valid ? i_state.pick_valid : state_r.pick_valid;
+    sched_pick       = i_valid ? i_state.pick : state_r.pick;
+    sched_upd        = i_valid ? i_state.upd : state_r.upd;
+  end
+
   // Packed order of the columns to update
   always_comb begin
     order       = '0;
     order_valid = '0;
     order_count = 0;
     for (int s = 0; s < COL_N; s++) begin
-      if (state_r.upd[s] && order_count < OTHER_N) begin
+      if (sched_upd[s] && order_count < OTHER_N) begin
         order[order_count]       = COL_IDX_W'(s);
         order_valid[order_count] = 1'b1;
         order_count++;
@@ -110,37 +134,46 @@ module lcw_qr_proj
     end
   end
 
-  // Bank schedule
   always_comb begin
-    bank_op  = OP_NONE;
-    bank_col = state_r.pick;
-    if (busy_r) begin
-      if (phase_r == PHASE_W'(PH_QMUL)) begin
-        bank_op = OP_Q;
-      end else if (phase_r == PHASE_W'(PH_PIVOT_RHO)) begin
-        bank_op = state_r.pick_valid ? OP_RHO : OP_NONE;
-      end else if (!LAST && phase_r >= PHASE_W'(PH_RHO) && phase_r < PHASE_W'(PH_PIVOT_RHO)) begin
-        bank_col = order[2'(phase_r-PHASE_W'(PH_RHO))];
-        bank_op  = order_valid[2'(phase_r-PHASE_W'(PH_RHO))] ? OP_RHO : OP_NONE;
-      end else if (!LAST && phase_r >= PHASE_W'(PH_UPD) && phase_r < PHASE_W'(PH_NORM)) begin
-        bank_col = order[2'(phase_r-PHASE_W'(PH_UPD))];
-        bank_op  = order_valid[2'(phase_r-PHASE_W'(PH_UPD))] ? OP_UPD : OP_NONE;
-      end else if (!LAST && phase_r >= PHASE_W'(PH_NORM) &&
-                   phase_r < PHASE_W'(PH_NORM + OTHER_N)) begin
-        bank_col = order[2'(phase_r-PHASE_W'(PH_NORM))];
-        bank_op  = order_valid[2'(phase_r-PHASE_W'(PH_NORM))] ? OP_NORM : OP_NONE;
+    bank_op_nxt  = OP_NONE;
+    bank_col_nxt = sched_pick;
+    if (sched_busy) begin
+      if (sched_phase == PHASE_W'(PH_QMUL)) begin
+        bank_op_nxt = OP_Q;
+      end else if (sched_phase == PHASE_W'(PH_PIVOT_RHO)) begin
+        bank_op_nxt = sched_pick_valid ? OP_RHO : OP_NONE;
+      end else if (!LAST && sched_phase >= PHASE_W'(PH_RHO) &&
+                   sched_phase < PHASE_W'(PH_PIVOT_RHO)) begin
+        bank_col_nxt = order[2'(sched_phase-PHASE_W'(PH_RHO))];
+        bank_op_nxt  = order_valid[2'(sched_phase-PHASE_W'(PH_RHO))] ? OP_RHO : OP_NONE;
+      end else if (!LAST && sched_phase >= PHASE_W'(PH_UPD) && sched_phase < PHASE_W'(PH_NORM)) begin
+        bank_col_nxt = order[2'(sched_phase-PHASE_W'(PH_UPD))];
+        bank_op_nxt  = order_valid[2'(sched_phase-PHASE_W'(PH_UPD))] ? OP_UPD : OP_NONE;
+      end else if (!LAST && sched_phase >= PHASE_W'(PH_NORM) &&
+                   sched_phase < PHASE_W'(PH_NORM + OTHER_N)) begin
+        bank_col_nxt = order[2'(sched_phase-PHASE_W'(PH_NORM))];
+        bank_op_nxt  = order_valid[2'(sched_phase-PHASE_W'(PH_NORM))] ? OP_NORM : OP_NONE;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      bank_op_r <= OP_NONE;
+    end else begin
+      bank_op_r <= bank_op_nxt;
+    end
+    bank_col_r <= bank_col_nxt;
   end
 
   // Bank operands: v Y, conj(q) w, q c and |w|^2. Terms are re*re, im*im,
   // re*im and im*re of the two operands.
   always_comb begin
     for (int a = 0; a < ANT_N; a++) begin
-      case (bank_op)
+      case (bank_op_r)
         OP_Q: begin
           mul_a[a] = {
-            COL_W'(0), COL_W'(0), state_r.col[bank_col][a][1], state_r.col[bank_col][a][0]
+            COL_W'(0), COL_W'(0), state_r.col[bank_col_r][a][1], state_r.col[bank_col_r][a][0]
           };
           mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), {1'b0, state_r.y}, {1'b0, state_r.y}};
         end
@@ -149,21 +182,21 @@ module lcw_qr_proj
             state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
           };
           mul_b[a] = {
-            MUL_B_W'(coef_r[bank_col][0]),
-            MUL_B_W'(coef_r[bank_col][1]),
-            MUL_B_W'(coef_r[bank_col][1]),
-            MUL_B_W'(coef_r[bank_col][0])
+            MUL_B_W'(coef_r[bank_col_r][0]),
+            MUL_B_W'(coef_r[bank_col_r][1]),
+            MUL_B_W'(coef_r[bank_col_r][1]),
+            MUL_B_W'(coef_r[bank_col_r][0])
           };
         end
         OP_NORM: begin
           mul_a[a] = {
-            COL_W'(0), COL_W'(0), state_r.col[bank_col][a][1], state_r.col[bank_col][a][0]
+            COL_W'(0), COL_W'(0), state_r.col[bank_col_r][a][1], state_r.col[bank_col_r][a][0]
           };
           mul_b[a] = {
             MUL_B_W'(0),
             MUL_B_W'(0),
-            MUL_B_W'(state_r.col[bank_col][a][1]),
-            MUL_B_W'(state_r.col[bank_col][a][0])
+            MUL_B_W'(state_r.col[bank_col_r][a][1]),
+            MUL_B_W'(state_r.col[bank_col_r][a][0])
           };
         end
         default: begin
@@ -171,10 +204,10 @@ module lcw_qr_proj
             state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
           };
           mul_b[a] = {
-            MUL_B_W'(state_r.col[bank_col][a][0]),
-            MUL_B_W'(state_r.col[bank_col][a][1]),
-            MUL_B_W'(state_r.col[bank_col][a][1]),
-            MUL_B_W'(state_r.col[bank_col][a][0])
+            MUL_B_W'(state_r.col[bank_col_r][a][0]),
+            MUL_B_W'(state_r.col[bank_col_r][a][1]),
+            MUL_B_W'(state_r.col[bank_col_r][a][1]),
+            MUL_B_W'(state_r.col[bank_col_r][a][0])
           };
         end
       endcase
@@ -188,7 +221,7 @@ module lcw_qr_proj
         prod_r[a][t] <= mul_a[a][t] * mul_b[a][t];
       end
     end
-    prod_col_r <= bank_col;
+    prod_col_r <= bank_col_r;
   end
 
   // Operation tags
@@ -197,19 +230,21 @@ module lcw_qr_proj
       prod_op_r   <= OP_NONE;
       level1_op_r <= OP_NONE;
       level2_op_r <= OP_NONE;
+      level3_op_r <= OP_NONE;
     end else begin
-      prod_op_r   <= bank_op;
+      prod_op_r   <= bank_op_r;
       level1_op_r <= prod_op_r;
       level2_op_r <= level1_op_r;
+      level3_op_r <= level2_op_r;
     end
   end
 
-  // Pair sums, with the rounding constant of the update
+  // Pair sums
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < ANT_N; a++) begin
       if (prod_op_r == OP_UPD) begin
-        level1_r[a][0] <= sum1_t'(prod_r[a][0]) - sum1_t'(prod_r[a][1]) + sum1_t'(HALF_Q15);
-        level1_r[a][1] <= sum1_t'(prod_r[a][2]) + sum1_t'(prod_r[a][3]) + sum1_t'(HALF_Q15);
+        level1_r[a][0] <= sum1_t'(prod_r[a][0]) - sum1_t'(prod_r[a][1]);
+        level1_r[a][1] <= sum1_t'(prod_r[a][2]) + sum1_t'(prod_r[a][3]);
       end else begin
         level1_r[a][0] <= sum1_t'(prod_r[a][0]) + sum1_t'(prod_r[a][1]);
         level1_r[a][1] <= sum1_t'(prod_r[a][2]) - sum1_t'(prod_r[a][3]);
@@ -227,32 +262,40 @@ module lcw_qr_proj
     level2_col_r <= level1_col_r;
   end
 
-  // q = sat(rnd(v Y, e), 16), c = sat(rnd(rho, 15), 16) and w - rnd(q c, 15), saturated
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < DIM_N; d++) begin
+      level3_r[d] <= level2_r[0][d] + level2_r[1][d];
+    end
+    level3_col_r <= level2_col_r;
+  end
+
+  // q = sat(rnd(v Y, e), 16), c = sat(rnd(rho, 15), 16) and w - rnd(q c, 15),
+  // saturated. Every rounding shifts first and then adds the last bit shifted
+  // out, as rnd(x, s) = (x >> s) + x[s-1], so no stage holds a three-input add.
+  // The update subtracts that bit through the carry of its own subtraction.
   always_comb begin
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
-        if (state_r.y_exp == '0) begin
-          qround = prod_r[a][d];
-        end else begin
-          qround = (prod_r[a][d] + (prod_t'(1) <<< (state_r.y_exp - 1'b1))) >>> state_r.y_exp;
-        end
-        qcol_nxt[a][d] = saturate(sum_t'(qround));
+        qshift = prod_r[a][d] >>> state_r.y_exp;
+        qround_bit = state_r.y_exp != '0 && prod_r[a][d][state_r.y_exp-1'b1];
+        qcol_nxt[a][d] = saturate(sum_t'(qshift) + sum_t'({1'b0, qround_bit}));
       end
     end
     for (int d = 0; d < DIM_N; d++) begin
-      coef_nxt[d] = saturate((level2_r[0][d] + level2_r[1][d] + sum_t'(HALF_Q15)) >>> 15);
+      coef_nxt[d] = saturate((level3_r[d] >>> 15) + sum_t'({1'b0, level3_r[d][14]}));
     end
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
-        updated[a][d] =
-            saturate(sum_t'(state_r.col[level1_col_r][a][d]) - (sum_t'(level1_r[a][d]) >>> 15));
+        updated[a][d] = saturate(sum_t'(state_r.col[level1_col_r][a][d]) +
+                                 ~(sum_t'(level1_r[a][d]) >>> 15) +
+                                 sum_t'({1'b0, !level1_r[a][d][14]}));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (level2_op_r == OP_RHO) begin
-      coef_r[level2_col_r] <= coef_nxt;
+    if (level3_op_r == OP_RHO) begin
+      coef_r[level3_col_r] <= coef_nxt;
     end
   end
 
@@ -265,12 +308,12 @@ module lcw_qr_proj
         state_nxt.q[state_r.row] = qcol_nxt;
       end
 
-      if (level2_op_r == OP_RHO) begin
-        if (level2_col_r == state_r.pick) begin
+      if (level3_op_r == OP_RHO) begin
+        if (level3_col_r == state_r.pick) begin
           state_nxt.r_diag[state_r.row] = coef_nxt[0];
         end
-        if (state_r.upd[level2_col_r]) begin
-          state_nxt.coef[state_r.row][level2_col_r] = coef_nxt;
+        if (state_r.upd[level3_col_r]) begin
+          state_nxt.coef[state_r.row][level3_col_r] = coef_nxt;
         end
       end
 
