@@ -50,6 +50,7 @@ module lcw_qr_pivot
   logic          [ COL_IDX_W-1:0]            row_nxt;
   logic          [     COL_N-1:0]            upd_nxt;
   logic          [     COL_N-1:0][EXP_W-1:0] col_exp;
+  logic          [     COL_N-1:0]            col_nonzero;
   lcw_qr_norm_t                              norm_r;
   logic          [     EXP_W-1:0]            exp_r;
   logic                                      nonzero_r;
@@ -62,10 +63,13 @@ module lcw_qr_pivot
   isq_t                                      y_step;
   logic          [ISQ_PROD_W-1:0]            prod_r;
   logic          [ISQ_PROD_W-1:0]            newton_w;
+  logic          [   PHASE_W-1:0]            next_phase;
   logic          [   PHASE_W-1:0]            newton_phase;
+  logic          [   PHASE_W-1:0]            mul_sel_r;
   isq_t                                      mul_a;
   isq_t                                      mul_b;
-  logic                                      mul_en;
+  logic                                      mul_en_nxt;
+  logic                                      mul_en_r;
 
   // Phase counter
   always_ff @(posedge i_clk) begin
@@ -100,7 +104,8 @@ module lcw_qr_pivot
       upd_nxt = pick_valid_nxt ? state_r.remain & ~(COL_N'(1) << pick_nxt) : '0;
     end
     for (int s = 0; s < COL_N; s++) begin
-      col_exp[s] = EXP_W'(msb_index(64'(state_r.norm[s])) >> 1);
+      col_exp[s]     = EXP_W'(msb_index(64'(state_r.norm[s])) >> 1);
+      col_nonzero[s] = state_r.norm[s] != '0;
     end
   end
 
@@ -109,14 +114,29 @@ module lcw_qr_pivot
     unit_norm = isq_t'(WIDE_W'({norm_r, UNIT_FRAC'(0)}) >> {exp_r, 1'b0});
   end
 
-  // Newton steps on one multiplier
+  // Newton steps on one multiplier, whose operand select and enable are
+  // registered a cycle ahead
   always_comb begin
-    newton_phase = phase_r - PHASE_W'(PH_NEWTON);
-    y_step = isq_t'(prod_r[ISQ_PROD_W-1:15]);
-    newton_w = prod_r >> 16;
-    mul_en = busy_r && phase_r >= PHASE_W'(PH_NEWTON) && phase_r < PHASE_W'(PH_LAST) &&
+    next_phase = i_valid ? '0 : phase_r + 1'b1;
+    newton_phase = next_phase - PHASE_W'(PH_NEWTON);
+    mul_en_nxt = (i_valid || (busy_r && phase_r != PHASE_W'(PH_LAST))) &&
+        next_phase >= PHASE_W'(PH_NEWTON) && next_phase < PHASE_W'(PH_LAST) &&
         newton_phase != PHASE_W'(NP_SEED_T) && newton_phase != PHASE_W'(NP_T);
-    case (newton_phase)
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mul_en_r <= 1'b0;
+    end else begin
+      mul_en_r <= mul_en_nxt;
+    end
+    mul_sel_r <= newton_phase;
+  end
+
+  always_comb begin
+    y_step   = isq_t'(prod_r[ISQ_PROD_W-1:15]);
+    newton_w = prod_r >> 16;
+    case (mul_sel_r)
       PHASE_W'(NP_SEED_PU): begin
         mul_a = t_r;
         mul_b = u_r;
@@ -142,7 +162,7 @@ module lcw_qr_pivot
       if (phase_r == PHASE_W'(PH_SELECT)) begin
         norm_r    <= pick_valid_nxt ? state_r.norm[pick_nxt] : '0;
         exp_r     <= pick_valid_nxt ? col_exp[pick_nxt] : '0;
-        nonzero_r <= pick_valid_nxt && state_r.norm[pick_nxt] != '0;
+        nonzero_r <= pick_valid_nxt && col_nonzero[pick_nxt];
       end
 
       // seed Y0 and p = (Y0 Y0) >> 14, held in t_r until the first multiply
@@ -152,7 +172,7 @@ module lcw_qr_pivot
         u_r <= unit_norm;
       end
 
-      if (mul_en) begin
+      if (mul_en_r) begin
         prod_r <= mul_a * mul_b;
       end
       if (phase_r == PHASE_W'(PH_NEWTON + NP_SEED_T) || phase_r == PHASE_W'(PH_NEWTON + NP_T)) begin

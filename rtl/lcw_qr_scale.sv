@@ -38,10 +38,10 @@ module lcw_qr_scale
   lcw_qr_state_t                                      state_nxt;
 
   // Multiplier bank, two columns
-  logic                                               in_scale;
-  logic                                               in_square;
-  logic          [         0:0]                       bank_pair;
-  logic          [CSCALE_W-1:0]                       col_scale     [PAIR_N];
+  logic                                               in_scale_r;
+  logic                                               in_square_r;
+  logic          [         0:0]                       bank_pair_r;
+  logic          [CSCALE_W-1:0]                       col_scale_r   [PAIR_N];
   logic signed   [   COL_W-1:0]                       mul_a         [ MUL_N];
   logic signed   [   COL_W+1:0]                       mul_b         [ MUL_N];
   logic signed   [ 2*COL_W+1:0]                       product       [ MUL_N];
@@ -77,20 +77,20 @@ module lcw_qr_scale
   end
 
   // Bank operands: H times the column's scale, then A squared
+  //
+  // The pair, the operation and the scales are registered a cycle ahead in
+  // the bank schedule below. They are taken from the group that the block
+  // will hold in the cycle of the multiply, so only the operand select stands
+  // before the multipliers.
   always_comb begin
-    in_scale = busy_r && (phase_r < PHASE_W'(PH_SCALE + PAIR_N));
-    in_square = busy_r && (phase_r >= PHASE_W'(PH_SQUARE)) &&
-        (phase_r < PHASE_W'(PH_SQUARE + PAIR_N));
-    bank_pair = in_scale ? 1'(phase_r - PHASE_W'(PH_SCALE)) : 1'(phase_r - PHASE_W'(PH_SQUARE));
     for (int c = 0; c < PAIR_N; c++) begin
-      col_scale[c] = mod_scale(state_r.sfbc ? state_r.mods[0] : state_r.mods[2*bank_pair+c]);
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
-          mul_a[c*PART_N+a*DIM_N+d] = state_r.col[2*bank_pair+c][a][d];
-          if (in_scale) begin
-            mul_b[c*PART_N+a*DIM_N+d] = {2'b00, col_scale[c]};
+          mul_a[c*PART_N+a*DIM_N+d] = state_r.col[2*bank_pair_r+c][a][d];
+          if (in_scale_r) begin
+            mul_b[c*PART_N+a*DIM_N+d] = {2'b00, col_scale_r[c]};
           end else begin
-            mul_b[c*PART_N+a*DIM_N+d] = (COL_W + 2)'(state_r.col[2*bank_pair+c][a][d]);
+            mul_b[c*PART_N+a*DIM_N+d] = (COL_W + 2)'(state_r.col[2*bank_pair_r+c][a][d]);
           end
           product[c*PART_N+a*DIM_N+d] = mul_a[c*PART_N+a*DIM_N+d] * mul_b[c*PART_N+a*DIM_N+d];
         end
@@ -99,12 +99,12 @@ module lcw_qr_scale
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_scale || in_square) begin
+    if (in_scale_r || in_square_r) begin
       for (int m = 0; m < MUL_N; m++) begin
         prod_r[m] <= APRIME_W'(product[m]);
       end
     end
-    prod_pair_r <= bank_pair;
+    prod_pair_r <= bank_pair_r;
   end
 
   // Largest magnitude, as an OR of all magnitudes, and the group shift
@@ -162,14 +162,15 @@ module lcw_qr_scale
         state_nxt.gsh = gsh_nxt;
       end
 
-      // A = rnd(A', g)
+      // A = rnd(A', g), shifted first and then incremented by the last bit
+      // shifted out, which keeps the add to the 16 bits that are kept
       if (phase_r >= PHASE_W'(PH_ROUND) && phase_r < PHASE_W'(PH_ROUND + PAIR_N)) begin
         for (int c = 0; c < PAIR_N; c++) begin
           for (int a = 0; a < ANT_N; a++) begin
             for (int d = 0; d < DIM_N; d++) begin
-              state_nxt.col[2*round_pair+c][a][d] = COL_W'(
-                  (aprime_r[2*round_pair+c][a][d] +
-                   (aprime_t'(1) <<< (state_r.gsh - 1'b1))) >>> state_r.gsh);
+              state_nxt.col[2*round_pair+c][a][d] =
+                  COL_W'(aprime_r[2*round_pair+c][a][d] >>> state_r.gsh) + COL_W'(
+                  state_r.gsh != '0 && aprime_r[2*round_pair+c][a][d][state_r.gsh-1'b1]);
             end
           end
         end
@@ -193,6 +194,41 @@ module lcw_qr_scale
       state_r <= i_state;
     end else begin
       state_r <= state_nxt;
+    end
+  end
+
+  // Bank schedule of the next cycle
+  logic                   sched_busy;
+  logic     [PHASE_W-1:0] sched_phase;
+  logic                   sched_sfbc;
+  lcw_mod_e [LAYER_N-1:0] sched_mods;
+  logic                   in_scale_nxt;
+  logic                   in_square_nxt;
+  logic     [        0:0] bank_pair_nxt;
+
+  always_comb begin
+    sched_busy = i_valid || (busy_r && phase_r != PHASE_W'(PH_LAST));
+    sched_phase = i_valid ? '0 : phase_r + 1'b1;
+    sched_sfbc = i_valid ? i_state.sfbc : state_r.sfbc;
+    sched_mods = i_valid ? i_state.mods : state_r.mods;
+    in_scale_nxt = sched_busy && (sched_phase < PHASE_W'(PH_SCALE + PAIR_N));
+    in_square_nxt = sched_busy && (sched_phase >= PHASE_W'(PH_SQUARE)) &&
+        (sched_phase < PHASE_W'(PH_SQUARE + PAIR_N));
+    bank_pair_nxt = in_scale_nxt ? 1'(sched_phase - PHASE_W'(PH_SCALE)) :
+        1'(sched_phase - PHASE_W'(PH_SQUARE));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      in_scale_r  <= 1'b0;
+      in_square_r <= 1'b0;
+    end else begin
+      in_scale_r  <= in_scale_nxt;
+      in_square_r <= in_square_nxt;
+    end
+    bank_pair_r <= bank_pair_nxt;
+    for (int c = 0; c < PAIR_N; c++) begin
+      col_scale_r[c] <= mod_scale(sched_sfbc ? sched_mods[0] : sched_mods[2*bank_pair_nxt+c]);
     end
   end
 
