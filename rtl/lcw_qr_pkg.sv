@@ -68,27 +68,33 @@ package lcw_qr_pkg;
   localparam logic [COL_N-1:0][COL_N-1:0] SFBC_UPD = {4'b0000, 4'b0000, 4'b1000, 4'b0010};
   localparam logic [COL_N-1:0][1:0] SFBC_LAYER = {2'd0, 2'd1, 2'd1, 2'd0};
 
-  // Lowest slot of smallest norm among the flagged ones
+  // Lowest slot of smallest norm among the flagged ones, slot 0 when none is
+  // flagged. Every pair of norms is compared at once, so the choice takes one
+  // compare level and the logic that reads the six results.
   function automatic logic [COL_IDX_W-1:0] argmin(input logic [COL_N-1:0] flag,
                                                   input lcw_qr_norm_t [COL_N-1:0] norm);
-    logic                         low_pick;
-    logic                         high_pick;
-    logic                         low_flag;
-    logic                         high_flag;
-    lcw_qr_norm_t                 low_norm;
-    lcw_qr_norm_t                 high_norm;
-    logic         [COL_IDX_W-1:0] low_idx;
-    logic         [COL_IDX_W-1:0] high_idx;
+    logic [COL_N-1:0][COL_N-1:0] beats;
+    logic [COL_N-1:0] wins;
 
-    low_pick = flag[1] && (!flag[0] || norm[1] < norm[0]);
-    high_pick = flag[3] && (!flag[2] || norm[3] < norm[2]);
-    low_idx = low_pick ? 2'd1 : 2'd0;
-    high_idx = high_pick ? 2'd3 : 2'd2;
-    low_norm = low_pick ? norm[1] : norm[0];
-    high_norm = high_pick ? norm[3] : norm[2];
-    low_flag = flag[0] || flag[1];
-    high_flag = flag[2] || flag[3];
-    argmin = (high_flag && (!low_flag || high_norm < low_norm)) ? high_idx : low_idx;
+    beats = '0;
+    for (int i = 0; i < COL_N; i++) begin
+      for (int j = i + 1; j < COL_N; j++) begin
+        beats[j][i] = norm[j] < norm[i];
+        beats[i][j] = !beats[j][i];
+      end
+    end
+    argmin = '0;
+    for (int i = 0; i < COL_N; i++) begin
+      wins[i] = flag[i];
+      for (int j = 0; j < COL_N; j++) begin
+        if (j != i && flag[j] && !beats[i][j]) begin
+          wins[i] = 1'b0;
+        end
+      end
+      if (wins[i]) begin
+        argmin = COL_IDX_W'(i);
+      end
+    end
   endfunction
 
   // Index of the most significant set bit, 0 for 0
