@@ -198,10 +198,6 @@ module lcw_qr_pivot
         state_nxt.pos[pick_nxt]    = row_nxt;
       end
     end
-    if (busy_r && phase_r == PHASE_W'(PH_LAST)) begin
-      state_nxt.y     = nonzero_r ? Y_OUT_W'(y_step) : '0;
-      state_nxt.y_exp = exp_r;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -212,8 +208,15 @@ module lcw_qr_pivot
     end
   end
 
+  // The group leaves from the registers, because the projection block
+  // multiplies by Y in this cycle
+  always_comb begin
+    o_state       = state_r;
+    o_state.y     = nonzero_r ? Y_OUT_W'(y_step) : '0;
+    o_state.y_exp = exp_r;
+  end
+
   assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
-  assign o_state = state_nxt;
 
   // SEED[i] = round(2^14 / sqrt((i + 0.5) / 64)), i = 16 ... 63
   function automatic isq_t seed_lookup(input logic [5:0] index);

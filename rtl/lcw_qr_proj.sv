@@ -5,9 +5,10 @@
 // projections onto Q, then for the updates and last for the squares of the
 // updated columns. The columns still to be placed go first in a packed order
 // and the pivot's own projection last, because only its diagonal entry needs
-// it. The last step only needs Q and that diagonal entry. The bank's operation
-// and column are registered a cycle ahead, so only the operand select stands
-// before the multipliers.
+// it. The last step only needs Q and that diagonal entry. The Q products are
+// taken in the cycle the group arrives, from the pivot block's registers, and
+// every later operation and column of the bank is registered a cycle ahead,
+// so only the operand select stands before the multipliers.
 module lcw_qr_proj
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
@@ -25,8 +26,7 @@ module lcw_qr_proj
 
   localparam int unsigned TERM_N = 4;
   localparam int unsigned OTHER_N = COL_N - 1;
-  localparam int unsigned PH_QMUL = 0;
-  localparam int unsigned PH_RHO = 2;
+  localparam int unsigned PH_RHO = 1;
   localparam int unsigned PH_PIVOT_RHO = LAST ? PH_RHO : PH_RHO + OTHER_N;
   localparam int unsigned PH_UPD = PH_PIVOT_RHO + 2;
   localparam int unsigned PH_NORM = PH_UPD + OTHER_N;
@@ -138,9 +138,7 @@ module lcw_qr_proj
     bank_op_nxt  = OP_NONE;
     bank_col_nxt = sched_pick;
     if (sched_busy) begin
-      if (sched_phase == PHASE_W'(PH_QMUL)) begin
-        bank_op_nxt = OP_Q;
-      end else if (sched_phase == PHASE_W'(PH_PIVOT_RHO)) begin
+      if (sched_phase == PHASE_W'(PH_PIVOT_RHO)) begin
         bank_op_nxt = sched_pick_valid ? OP_RHO : OP_NONE;
       end else if (!LAST && sched_phase >= PHASE_W'(PH_RHO) &&
                    sched_phase < PHASE_W'(PH_PIVOT_RHO)) begin
@@ -171,12 +169,6 @@ module lcw_qr_proj
   always_comb begin
     for (int a = 0; a < ANT_N; a++) begin
       case (bank_op_r)
-        OP_Q: begin
-          mul_a[a] = {
-            COL_W'(0), COL_W'(0), state_r.col[bank_col_r][a][1], state_r.col[bank_col_r][a][0]
-          };
-          mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), {1'b0, state_r.y}, {1'b0, state_r.y}};
-        end
         OP_UPD: begin
           mul_a[a] = {
             state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
@@ -211,6 +203,12 @@ module lcw_qr_proj
           };
         end
       endcase
+      if (i_valid) begin
+        mul_a[a] = {
+          COL_W'(0), COL_W'(0), i_state.col[i_state.pick][a][1], i_state.col[i_state.pick][a][0]
+        };
+        mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), {1'b0, i_state.y}, {1'b0, i_state.y}};
+      end
     end
   end
 
@@ -232,7 +230,7 @@ module lcw_qr_proj
       level2_op_r <= OP_NONE;
       level3_op_r <= OP_NONE;
     end else begin
-      prod_op_r   <= bank_op_r;
+      prod_op_r   <= i_valid ? OP_Q : bank_op_r;
       level1_op_r <= prod_op_r;
       level2_op_r <= level1_op_r;
       level3_op_r <= level2_op_r;
