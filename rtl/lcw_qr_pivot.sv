@@ -39,6 +39,7 @@ module lcw_qr_pivot
   typedef logic [ISQ_W-1:0] isq_t;
 
   logic                                      busy_r;
+  logic                                      last_r;
   logic          [   PHASE_W-1:0]            phase_r;
   lcw_qr_state_t                             state_r;
   lcw_qr_state_t                             state_nxt;
@@ -71,17 +72,21 @@ module lcw_qr_pivot
   logic                                      mul_en_nxt;
   logic                                      mul_en_r;
 
-  // Phase counter
+  // Phase counter, with the last phase flagged by a register of its own
+  // because the projection block's operand select hangs on it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       busy_r  <= 1'b0;
       phase_r <= '0;
+      last_r  <= 1'b0;
     end else if (i_valid) begin
       busy_r  <= 1'b1;
       phase_r <= '0;
+      last_r  <= 1'b0;
     end else if (busy_r) begin
       busy_r  <= (phase_r != PHASE_W'(PH_LAST));
       phase_r <= phase_r + 1'b1;
+      last_r  <= (phase_r == PHASE_W'(PH_LAST - 1));
     end
   end
 
@@ -216,7 +221,7 @@ module lcw_qr_pivot
     o_state.y_exp = exp_r;
   end
 
-  assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
+  assign o_valid = last_r;
 
   // SEED[i] = round(2^14 / sqrt((i + 0.5) / 64)), i = 16 ... 63
   function automatic isq_t seed_lookup(input logic [5:0] index);
@@ -340,6 +345,10 @@ module lcw_qr_pivot
   // Newton iterates stay at or below 2^15, which sizes the operands
   a_isqrt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> y_step <= isq_t'(Y_MAX));
+
+  a_last_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_r == (busy_r && phase_r == PHASE_W'(PH_LAST)));
 
   a_seed_defined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
