@@ -203,11 +203,13 @@ module lcw_qr_proj
           };
         end
       endcase
+
+      // Q products of the arriving group, whose terms 2 and 3 are not read
       if (i_valid) begin
-        mul_a[a] = {
-          COL_W'(0), COL_W'(0), i_state.col[i_state.pick][a][1], i_state.col[i_state.pick][a][0]
-        };
-        mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), {1'b0, i_state.y}, {1'b0, i_state.y}};
+        for (int d = 0; d < DIM_N; d++) begin
+          mul_a[a][d] = i_state.col[i_state.pick][a][d];
+          mul_b[a][d] = {1'b0, i_state.y};
+        end
       end
     end
   end
