@@ -36,6 +36,12 @@ module lcw_qr_pivot
   localparam int unsigned NP_PU = 4;
   localparam int unsigned NP_T = 5;
 
+  // Operand choices other than Y t, one flag each
+  localparam int unsigned SEL_SEED_PU = 0;
+  localparam int unsigned SEL_YY = 1;
+  localparam int unsigned SEL_PU = 2;
+  localparam int unsigned SEL_N = 3;
+
   typedef logic [ISQ_W-1:0] isq_t;
 
   logic                                      busy_r;
@@ -66,7 +72,8 @@ module lcw_qr_pivot
   logic          [ISQ_PROD_W-1:0]            newton_w;
   logic          [   PHASE_W-1:0]            next_phase;
   logic          [   PHASE_W-1:0]            newton_phase;
-  logic          [   PHASE_W-1:0]            mul_sel_r;
+  logic          [     SEL_N-1:0]            mul_sel_nxt;
+  logic          [     SEL_N-1:0]            mul_sel_r;
   isq_t                                      mul_a;
   isq_t                                      mul_b;
   logic                                      mul_en_nxt;
@@ -127,6 +134,9 @@ module lcw_qr_pivot
     mul_en_nxt = (i_valid || (busy_r && phase_r != PHASE_W'(PH_LAST))) &&
         next_phase >= PHASE_W'(PH_NEWTON) && next_phase < PHASE_W'(PH_LAST) &&
         newton_phase != PHASE_W'(NP_SEED_T) && newton_phase != PHASE_W'(NP_T);
+    mul_sel_nxt[SEL_SEED_PU] = newton_phase == PHASE_W'(NP_SEED_PU);
+    mul_sel_nxt[SEL_YY] = newton_phase == PHASE_W'(NP_YY);
+    mul_sel_nxt[SEL_PU] = newton_phase == PHASE_W'(NP_PU);
   end
 
   always_ff @(posedge i_clk) begin
@@ -135,31 +145,25 @@ module lcw_qr_pivot
     end else begin
       mul_en_r <= mul_en_nxt;
     end
-    mul_sel_r <= newton_phase;
+    mul_sel_r <= mul_sel_nxt;
   end
 
   always_comb begin
     y_step   = isq_t'(prod_r[ISQ_PROD_W-1:15]);
     newton_w = prod_r >> 16;
-    case (mul_sel_r)
-      PHASE_W'(NP_SEED_PU): begin
-        mul_a = t_r;
-        mul_b = u_r;
-      end
-      PHASE_W'(NP_YY): begin
-        mul_a = y_step;
-        mul_b = y_step;
-      end
-      PHASE_W'(NP_PU): begin
-        mul_a = isq_t'(prod_r[ISQ_PROD_W-1:14]);
-        mul_b = u_r;
-      end
-      // Y t
-      default: begin
-        mul_a = y_r;
-        mul_b = t_r;
-      end
-    endcase
+    if (mul_sel_r[SEL_SEED_PU]) begin
+      mul_a = t_r;
+      mul_b = u_r;
+    end else if (mul_sel_r[SEL_YY]) begin
+      mul_a = y_step;
+      mul_b = y_step;
+    end else if (mul_sel_r[SEL_PU]) begin
+      mul_a = isq_t'(prod_r[ISQ_PROD_W-1:14]);
+      mul_b = u_r;
+    end else begin
+      mul_a = y_r;
+      mul_b = t_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
