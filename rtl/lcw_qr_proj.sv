@@ -356,6 +356,10 @@ module lcw_qr_proj
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && state_nxt.pick_valid |-> !state_nxt.r_diag[state_nxt.row][R_W-1]);
 
+  // The arriving group's Q products take the bank, so it must be idle then
+  a_bank_idle_on_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> bank_op_r == OP_NONE);
+
   a_pivot_not_updated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !state_r.upd[state_r.pick]);
 `endif
