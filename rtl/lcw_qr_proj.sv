@@ -7,8 +7,8 @@
 // and the pivot's own projection last, because only its diagonal entry needs
 // it. The last step only needs Q and that diagonal entry. The Q products are
 // taken in the cycle the group arrives, from the pivot block's registers, and
-// every later operation and column of the bank is registered a cycle ahead,
-// so only the operand select stands before the multipliers.
+// every later operation of the bank has its column and coefficient registered
+// a cycle ahead, so only the operand select stands before the multipliers.
 module lcw_qr_proj
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
@@ -69,6 +69,9 @@ module lcw_qr_proj
   logic          [COL_IDX_W-1:0]                bank_col_nxt;
   op_e                                          bank_op_r;
   logic          [COL_IDX_W-1:0]                bank_col_r;
+  lcw_qr_col_t   [    COL_N-1:0]                col_next;
+  lcw_qr_col_t                                  op_col_r;
+  lcw_r_t        [    DIM_N-1:0]                op_coef_r;
   lcw_qr_part_t  [    ANT_N-1:0][   TERM_N-1:0] mul_a;
   mul_b_t        [    ANT_N-1:0][   TERM_N-1:0] mul_b;
   prod_t         [    ANT_N-1:0][   TERM_N-1:0] prod_r;
@@ -155,6 +158,12 @@ module lcw_qr_proj
     end
   end
 
+  // The column and coefficient are taken as they will stand in the cycle of the
+  // multiply, with this cycle's update or projection already written
+  always_comb begin
+    col_next = i_valid ? i_state.col : state_nxt.col;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       bank_op_r <= OP_NONE;
@@ -162,6 +171,12 @@ module lcw_qr_proj
       bank_op_r <= bank_op_nxt;
     end
     bank_col_r <= bank_col_nxt;
+    op_col_r   <= col_next[bank_col_nxt];
+    if (level3_op_r == OP_RHO && level3_col_r == bank_col_nxt) begin
+      op_coef_r <= coef_nxt;
+    end else begin
+      op_coef_r <= coef_r[bank_col_nxt];
+    end
   end
 
   // Bank operands: v Y, conj(q) w, q c and |w|^2. Terms are re*re, im*im,
@@ -174,32 +189,25 @@ module lcw_qr_proj
             state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
           };
           mul_b[a] = {
-            MUL_B_W'(coef_r[bank_col_r][0]),
-            MUL_B_W'(coef_r[bank_col_r][1]),
-            MUL_B_W'(coef_r[bank_col_r][1]),
-            MUL_B_W'(coef_r[bank_col_r][0])
+            MUL_B_W'(op_coef_r[0]),
+            MUL_B_W'(op_coef_r[1]),
+            MUL_B_W'(op_coef_r[1]),
+            MUL_B_W'(op_coef_r[0])
           };
         end
         OP_NORM: begin
-          mul_a[a] = {
-            COL_W'(0), COL_W'(0), state_r.col[bank_col_r][a][1], state_r.col[bank_col_r][a][0]
-          };
-          mul_b[a] = {
-            MUL_B_W'(0),
-            MUL_B_W'(0),
-            MUL_B_W'(state_r.col[bank_col_r][a][1]),
-            MUL_B_W'(state_r.col[bank_col_r][a][0])
-          };
+          mul_a[a] = {COL_W'(0), COL_W'(0), op_col_r[a][1], op_col_r[a][0]};
+          mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), MUL_B_W'(op_col_r[a][1]), MUL_B_W'(op_col_r[a][0])};
         end
         default: begin
           mul_a[a] = {
             state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
           };
           mul_b[a] = {
-            MUL_B_W'(state_r.col[bank_col_r][a][0]),
-            MUL_B_W'(state_r.col[bank_col_r][a][1]),
-            MUL_B_W'(state_r.col[bank_col_r][a][1]),
-            MUL_B_W'(state_r.col[bank_col_r][a][0])
+            MUL_B_W'(op_col_r[a][0]),
+            MUL_B_W'(op_col_r[a][1]),
+            MUL_B_W'(op_col_r[a][1]),
+            MUL_B_W'(op_col_r[a][0])
           };
         end
       endcase
