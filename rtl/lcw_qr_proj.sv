@@ -68,6 +68,8 @@ module lcw_qr_proj
   op_e                                          bank_op_nxt;
   logic          [COL_IDX_W-1:0]                bank_col_nxt;
   op_e                                          bank_op_r;
+  logic                                         bank_upd_r;
+  logic                                         bank_norm_r;
   logic          [COL_IDX_W-1:0]                bank_col_r;
   lcw_qr_col_t   [    COL_N-1:0]                col_next;
   lcw_qr_col_t                                  op_col_r;
@@ -166,9 +168,13 @@ module lcw_qr_proj
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      bank_op_r <= OP_NONE;
+      bank_op_r   <= OP_NONE;
+      bank_upd_r  <= 1'b0;
+      bank_norm_r <= 1'b0;
     end else begin
-      bank_op_r <= bank_op_nxt;
+      bank_op_r   <= bank_op_nxt;
+      bank_upd_r  <= bank_op_nxt == OP_UPD;
+      bank_norm_r <= bank_op_nxt == OP_NORM;
     end
     bank_col_r <= bank_col_nxt;
     op_col_r   <= col_next[bank_col_nxt];
@@ -183,34 +189,26 @@ module lcw_qr_proj
   // re*im and im*re of the two operands.
   always_comb begin
     for (int a = 0; a < ANT_N; a++) begin
-      case (bank_op_r)
-        OP_UPD: begin
-          mul_a[a] = {
-            state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
-          };
-          mul_b[a] = {
-            MUL_B_W'(op_coef_r[0]),
-            MUL_B_W'(op_coef_r[1]),
-            MUL_B_W'(op_coef_r[1]),
-            MUL_B_W'(op_coef_r[0])
-          };
-        end
-        OP_NORM: begin
-          mul_a[a] = {COL_W'(0), COL_W'(0), op_col_r[a][1], op_col_r[a][0]};
-          mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), MUL_B_W'(op_col_r[a][1]), MUL_B_W'(op_col_r[a][0])};
-        end
-        default: begin
-          mul_a[a] = {
-            state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]
-          };
-          mul_b[a] = {
-            MUL_B_W'(op_col_r[a][0]),
-            MUL_B_W'(op_col_r[a][1]),
-            MUL_B_W'(op_col_r[a][1]),
-            MUL_B_W'(op_col_r[a][0])
-          };
-        end
-      endcase
+      if (bank_upd_r) begin
+        mul_a[a] = {state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]};
+        mul_b[a] = {
+          MUL_B_W'(op_coef_r[0]),
+          MUL_B_W'(op_coef_r[1]),
+          MUL_B_W'(op_coef_r[1]),
+          MUL_B_W'(op_coef_r[0])
+        };
+      end else if (bank_norm_r) begin
+        mul_a[a] = {COL_W'(0), COL_W'(0), op_col_r[a][1], op_col_r[a][0]};
+        mul_b[a] = {MUL_B_W'(0), MUL_B_W'(0), MUL_B_W'(op_col_r[a][1]), MUL_B_W'(op_col_r[a][0])};
+      end else begin
+        mul_a[a] = {state_r.qcol[a][1], state_r.qcol[a][0], state_r.qcol[a][1], state_r.qcol[a][0]};
+        mul_b[a] = {
+          MUL_B_W'(op_col_r[a][0]),
+          MUL_B_W'(op_col_r[a][1]),
+          MUL_B_W'(op_col_r[a][1]),
+          MUL_B_W'(op_col_r[a][0])
+        };
+      end
 
       // Q products of the arriving group, whose terms 2 and 3 are not read
       if (i_valid) begin
@@ -367,6 +365,10 @@ module lcw_qr_proj
   // The arriving group's Q products take the bank, so it must be idle then
   a_bank_idle_on_arrival :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> bank_op_r == OP_NONE);
+
+  a_bank_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_upd_r == (bank_op_r == OP_UPD) && bank_norm_r == (bank_op_r == OP_NORM));
 
   a_pivot_not_updated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !state_r.upd[state_r.pick]);
