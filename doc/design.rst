@@ -73,6 +73,20 @@ modulation per position, group shift, noise weight) is valid in phase 0 only and
 each unit registers what it needs. Mode, rank, L vectors and the LLR scale are
 read from the job context by the tap's context tag.
 
+Stage timing
+------------
+
+Every stage is sized for the 2.5 ns clock at the slow corner. A stage holds at
+most one multiply (a 16x16 multiply takes about 1.5 ns) with no adder behind
+it, or one add of up to 32 bits, or two levels of compare on values of up to 20
+bits. A multiply by a PAM value is a shift-add and may share a stage with one
+add. The 27-bit keys of the counter-hypothesis trees are therefore compared one
+level per cycle, and no add takes a rounding constant as a third input. We
+shift first and then add the last bit shifted out instead, because
+``rnd(x, s) = (x >> s) + x[s-1]``. The QR unit's shared multipliers take their
+operand selects from registers that are set a cycle ahead, so that only a small
+mux stands before each multiply.
+
 Records and admission
 ---------------------
 

@@ -72,7 +72,7 @@ the whole block is far over the flow's cell limit.
 | Line and branch coverage of the RTL | 90% | 96.9% and 96.0% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +3 ps, 915,091 cells, 138,866 um2 | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports includes
@@ -90,11 +90,17 @@ cycles, not the limit.
 - Timing at 400 MHz is shown only by the synthesis tool's layout estimate. The
   synthesized netlist's own timing, with ideal clocks and unbuffered high-fanout
   nets, is negative in the QR unit, the lane pipeline, the top and lower stages,
-  the counter-hypothesis unit and the LLR unit, and -259 ps for the whole block
-  (`make synth`).
-- Some stages go past the design's timing rules while meeting the estimate: two
-  levels of 27-bit compare in the counter-hypothesis trees and three-input adds
-  in the QR projection.
+  the counter-hypothesis unit and the LLR unit, and -262 ps for the whole block
+  (`make synth`). Its worst paths end at the QR unit's multipliers, whose
+  operand selects come from registers but fan out unbuffered.
+- The lane pipeline (`rtl/lcw_lane_pos.sv`) still goes past the design's timing
+  rules (`doc/design.rst`, stage timing) while meeting the estimate. Its second
+  and third stages hold three-input adds. In the netlist its first stage
+  (operand select, symbol negation and shift-add) and its sixth stage (shift-add
+  by the sliced value, subtract and saturation) are the counter-hypothesis
+  unit's worst paths. One more lane stage would fit without changing `LAT`,
+  because the lower stages pad two cycles and the counter-hypothesis unit has
+  its result at cycle 48 of its 54.
 - The synthesized netlist has not been run in a top-level test, nor started
   from X to check that it leaves reset with every control output known.
 - Candidate paths are clock-gated only in the LLR unit. The search lanes and idle
