@@ -36,9 +36,16 @@ module lcw_qr_pivot
   localparam int unsigned NP_PU = 4;
   localparam int unsigned NP_T = 5;
 
+  // Operand choices other than Y t, one flag each
+  localparam int unsigned SEL_SEED_PU = 0;
+  localparam int unsigned SEL_YY = 1;
+  localparam int unsigned SEL_PU = 2;
+  localparam int unsigned SEL_N = 3;
+
   typedef logic [ISQ_W-1:0] isq_t;
 
   logic                                      busy_r;
+  logic                                      last_r;
   logic          [   PHASE_W-1:0]            phase_r;
   lcw_qr_state_t                             state_r;
   lcw_qr_state_t                             state_nxt;
@@ -50,6 +57,7 @@ module lcw_qr_pivot
   logic          [ COL_IDX_W-1:0]            row_nxt;
   logic          [     COL_N-1:0]            upd_nxt;
   logic          [     COL_N-1:0][EXP_W-1:0] col_exp;
+  logic          [     COL_N-1:0]            col_nonzero;
   lcw_qr_norm_t                              norm_r;
   logic          [     EXP_W-1:0]            exp_r;
   logic                                      nonzero_r;
@@ -62,22 +70,30 @@ module lcw_qr_pivot
   isq_t                                      y_step;
   logic          [ISQ_PROD_W-1:0]            prod_r;
   logic          [ISQ_PROD_W-1:0]            newton_w;
+  logic          [   PHASE_W-1:0]            next_phase;
   logic          [   PHASE_W-1:0]            newton_phase;
+  logic          [     SEL_N-1:0]            mul_sel_nxt;
+  logic          [     SEL_N-1:0]            mul_sel_r;
   isq_t                                      mul_a;
   isq_t                                      mul_b;
-  logic                                      mul_en;
+  logic                                      mul_en_nxt;
+  logic                                      mul_en_r;
 
-  // Phase counter
+  // Phase counter, with the last phase flagged by a register of its own
+  // because the projection block's operand select hangs on it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       busy_r  <= 1'b0;
       phase_r <= '0;
+      last_r  <= 1'b0;
     end else if (i_valid) begin
       busy_r  <= 1'b1;
       phase_r <= '0;
+      last_r  <= 1'b0;
     end else if (busy_r) begin
       busy_r  <= (phase_r != PHASE_W'(PH_LAST));
       phase_r <= phase_r + 1'b1;
+      last_r  <= (phase_r == PHASE_W'(PH_LAST - 1));
     end
   end
 
@@ -100,7 +116,8 @@ module lcw_qr_pivot
       upd_nxt = pick_valid_nxt ? state_r.remain & ~(COL_N'(1) << pick_nxt) : '0;
     end
     for (int s = 0; s < COL_N; s++) begin
-      col_exp[s] = EXP_W'(msb_index(64'(state_r.norm[s])) >> 1);
+      col_exp[s]     = EXP_W'(msb_index(64'(state_r.norm[s])) >> 1);
+      col_nonzero[s] = state_r.norm[s] != '0;
     end
   end
 
@@ -109,32 +126,44 @@ module lcw_qr_pivot
     unit_norm = isq_t'(WIDE_W'({norm_r, UNIT_FRAC'(0)}) >> {exp_r, 1'b0});
   end
 
-  // Newton steps on one multiplier
+  // Newton steps on one multiplier, whose operand select and enable are
+  // registered a cycle ahead
   always_comb begin
-    newton_phase = phase_r - PHASE_W'(PH_NEWTON);
-    y_step = isq_t'(prod_r[ISQ_PROD_W-1:15]);
-    newton_w = prod_r >> 16;
-    mul_en = busy_r && phase_r >= PHASE_W'(PH_NEWTON) && phase_r < PHASE_W'(PH_LAST) &&
+    next_phase = i_valid ? '0 : phase_r + 1'b1;
+    newton_phase = next_phase - PHASE_W'(PH_NEWTON);
+    mul_en_nxt = (i_valid || (busy_r && phase_r != PHASE_W'(PH_LAST))) &&
+        next_phase >= PHASE_W'(PH_NEWTON) && next_phase < PHASE_W'(PH_LAST) &&
         newton_phase != PHASE_W'(NP_SEED_T) && newton_phase != PHASE_W'(NP_T);
-    case (newton_phase)
-      PHASE_W'(NP_SEED_PU): begin
-        mul_a = t_r;
-        mul_b = u_r;
-      end
-      PHASE_W'(NP_YY): begin
-        mul_a = y_step;
-        mul_b = y_step;
-      end
-      PHASE_W'(NP_PU): begin
-        mul_a = isq_t'(prod_r[ISQ_PROD_W-1:14]);
-        mul_b = u_r;
-      end
-      // Y t
-      default: begin
-        mul_a = y_r;
-        mul_b = t_r;
-      end
-    endcase
+    mul_sel_nxt[SEL_SEED_PU] = newton_phase == PHASE_W'(NP_SEED_PU);
+    mul_sel_nxt[SEL_YY] = newton_phase == PHASE_W'(NP_YY);
+    mul_sel_nxt[SEL_PU] = newton_phase == PHASE_W'(NP_PU);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mul_en_r <= 1'b0;
+    end else begin
+      mul_en_r <= mul_en_nxt;
+    end
+    mul_sel_r <= mul_sel_nxt;
+  end
+
+  always_comb begin
+    y_step   = isq_t'(prod_r[ISQ_PROD_W-1:15]);
+    newton_w = prod_r >> 16;
+    if (mul_sel_r[SEL_SEED_PU]) begin
+      mul_a = t_r;
+      mul_b = u_r;
+    end else if (mul_sel_r[SEL_YY]) begin
+      mul_a = y_step;
+      mul_b = y_step;
+    end else if (mul_sel_r[SEL_PU]) begin
+      mul_a = isq_t'(prod_r[ISQ_PROD_W-1:14]);
+      mul_b = u_r;
+    end else begin
+      mul_a = y_r;
+      mul_b = t_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -142,7 +171,7 @@ module lcw_qr_pivot
       if (phase_r == PHASE_W'(PH_SELECT)) begin
         norm_r    <= pick_valid_nxt ? state_r.norm[pick_nxt] : '0;
         exp_r     <= pick_valid_nxt ? col_exp[pick_nxt] : '0;
-        nonzero_r <= pick_valid_nxt && state_r.norm[pick_nxt] != '0;
+        nonzero_r <= pick_valid_nxt && col_nonzero[pick_nxt];
       end
 
       // seed Y0 and p = (Y0 Y0) >> 14, held in t_r until the first multiply
@@ -152,7 +181,7 @@ module lcw_qr_pivot
         u_r <= unit_norm;
       end
 
-      if (mul_en) begin
+      if (mul_en_r) begin
         prod_r <= mul_a * mul_b;
       end
       if (phase_r == PHASE_W'(PH_NEWTON + NP_SEED_T) || phase_r == PHASE_W'(PH_NEWTON + NP_T)) begin
@@ -178,10 +207,6 @@ module lcw_qr_pivot
         state_nxt.pos[pick_nxt]    = row_nxt;
       end
     end
-    if (busy_r && phase_r == PHASE_W'(PH_LAST)) begin
-      state_nxt.y     = nonzero_r ? Y_OUT_W'(y_step) : '0;
-      state_nxt.y_exp = exp_r;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -192,8 +217,15 @@ module lcw_qr_pivot
     end
   end
 
-  assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
-  assign o_state = state_nxt;
+  // The group leaves from the registers, because the projection block
+  // multiplies by Y in this cycle
+  always_comb begin
+    o_state       = state_r;
+    o_state.y     = nonzero_r ? Y_OUT_W'(y_step) : '0;
+    o_state.y_exp = exp_r;
+  end
+
+  assign o_valid = last_r;
 
   // SEED[i] = round(2^14 / sqrt((i + 0.5) / 64)), i = 16 ... 63
   function automatic isq_t seed_lookup(input logic [5:0] index);
@@ -317,6 +349,10 @@ module lcw_qr_pivot
   // Newton iterates stay at or below 2^15, which sizes the operands
   a_isqrt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> y_step <= isq_t'(Y_MAX));
+
+  a_last_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_r == (busy_r && phase_r == PHASE_W'(PH_LAST)));
 
   a_seed_defined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

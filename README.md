@@ -76,7 +76,7 @@ the whole block is far over the flow's cell limit.
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
 | Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known but `o_llr_tlast` | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +3 ps, 915,091 cells, 138,866 um2 | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports includes
@@ -94,16 +94,17 @@ cycles, not the limit.
 - Timing at 400 MHz is shown only by the synthesis tool's layout estimate. The
   synthesized netlist's own timing, with ideal clocks and unbuffered high-fanout
   nets, is negative in the QR unit, the lane pipeline, the top and lower stages,
-  the counter-hypothesis unit and the LLR unit, and -259 ps for the whole block
-  (`make synth`).
-- Some stages go past the design's timing rules while meeting the estimate: two
-  levels of 27-bit compare in the counter-hypothesis trees and three-input adds
-  in the QR projection.
-- `o_llr_tlast` is unknown from reset until the first LLR beat leaves (259
-  cycles in `tb_reset_x`), while TVALID is low, in the RTL and in the
-  synthesized netlist alike. Every other control output is known from the first
-  reset edge. The test `reset_x` is listed in `dv/known_failures.txt`, and
-  `make netlist-reset` fails on it.
+  the counter-hypothesis unit and the LLR unit, and -262 ps for the whole block
+  (`make synth`). Its worst paths end at the QR unit's multipliers, whose
+  operand selects come from registers but fan out unbuffered.
+- The lane pipeline (`rtl/lcw_lane_pos.sv`) still goes past the design's timing
+  rules (`doc/design.rst`, stage timing) while meeting the estimate. Its second
+  and third stages hold three-input adds. In the netlist its first stage
+  (operand select, symbol negation and shift-add) and its sixth stage (shift-add
+  by the sliced value, subtract and saturation) are the counter-hypothesis
+  unit's worst paths. One more lane stage would fit without changing `LAT`,
+  because the lower stages pad two cycles and the counter-hypothesis unit has
+  its result at cycle 48 of its 54.
 - Candidate paths are clock-gated only in the LLR unit. The search lanes and idle
   lower stages are not gated yet.
 - When both input streams start together, the first job loses one slot because
