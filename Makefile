@@ -269,3 +269,4 @@ clean:
 	rm -rf build
 
 FORCE:
+include dv/top/random.mk

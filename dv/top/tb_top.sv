@@ -316,6 +316,7 @@ module tb_top;
   string case_dir;
   string case_name;
   string scenario;
+  bit scenario_given;
   meta_t meta;
   reg_op_t ops[$];
   beat_t rx_beats[$];
@@ -325,6 +326,9 @@ module tb_top;
 
   // Descriptor registers as software last wrote them
   logic [31:0] shadow[logic [11:0]];
+
+  // Tags whose starts wait for the descriptor to leave the shadow (meta gate_shadow)
+  int shadow_tags[$];
 
   function automatic void fail(string message);
     errors++;
@@ -403,8 +407,20 @@ module tb_top;
     job_t job;
     job = committed_job();
     u_score.add_job(job);
-    u_rx.allow_start(int'(job.tag));
-    u_ch.allow_start(int'(job.tag));
+    if (meta.gate_shadow) shadow_tags.push_back(int'(job.tag));
+    else begin
+      u_rx.allow_start(int'(job.tag));
+      u_ch.allow_start(int'(job.tag));
+    end
+  endfunction
+
+  // SHADOW_PENDING read back clear: the committed jobs are queued at the inputs
+  function automatic void release_starts();
+    foreach (shadow_tags[i]) begin
+      u_rx.allow_start(shadow_tags[i]);
+      u_ch.allow_start(shadow_tags[i]);
+    end
+    shadow_tags.delete();
   endfunction
 
   // Tags that regs.txt commits
@@ -454,13 +470,17 @@ module tb_top;
     if (polls >= POLL_LIMIT) fail($sformatf("%s never cleared", what));
   endtask
 
-  task automatic run_ops(int first);
+  task automatic run_ops(int first, int stop = -1);
     logic [31:0] data;
     host_busy = 1;
-    for (int i = first; i < ops.size() && !host_stop; i++) begin
+    if (stop < 0 || stop > ops.size()) stop = ops.size();
+    for (int i = first; i < stop && !host_stop; i++) begin
       case (ops[i].kind)
         OP_WRITE: host_write(ops[i].addr, ops[i].data, ops[i].resp, ops[i].line);
-        OP_WAIT_SHADOW: wait_status_clear(0, "SHADOW_PENDING");
+        OP_WAIT_SHADOW: begin
+          wait_status_clear(0, "SHADOW_PENDING");
+          if (!u_host.abort) release_starts();
+        end
         default: begin
           host_read(ops[i].addr, data);
           if (!u_host.abort && (data & ops[i].mask) !== ops[i].data)
@@ -483,6 +503,7 @@ module tb_top;
     @(negedge clk);
     u_rx.clear();
     u_ch.clear();
+    shadow_tags.delete();
     foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
     foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
     foreach (expected[i]) u_score.add_expected(expected[i]);
@@ -758,6 +779,30 @@ module tb_top;
     flush_and_rerun(cut + 2);
   endtask
 
+  // A first pass over the jobs of the case before meta's flush_ops, with the inputs cut at
+  // flush_rx and flush_ch beats, a flush after flush_delay cycles, then the whole case
+  task automatic scenario_flush_random();
+    deadline = cycle + budget;
+    load_traffic();
+    u_rx.limit = meta.flush_rx;
+    u_ch.limit = meta.flush_ch;
+    host_busy = 1;
+    fork
+      run_ops(0, meta.flush_ops);
+    join_none
+    wait_cycles(meta.flush_delay);
+    wait (!host_busy);
+
+    // A start held on an input through the flush would open a job in the next pass
+    @(negedge clk);
+    while (u_rx.start_presented() || u_ch.start_presented()) @(negedge clk);
+    u_rx.keep_presented();
+    u_ch.keep_presented();
+    $display("flush_random: %0d RX and %0d channel beats taken, %0d LLR beats out", u_rx.taken,
+             u_ch.taken, u_score.beats_seen);
+    flush_and_rerun(u_ch.limit);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     host_busy = 0;
@@ -773,12 +818,14 @@ module tb_top;
     scenario = `TB_TOP_STRING(`LCW_SCENARIO);
 `endif
     if ($value$plusargs("lcw_case=%s", case_name)) case_dir = {"dv/tests/cases/top/", case_name};
-    void'($value$plusargs("lcw_scenario=%s", scenario));
+    void'($value$plusargs("lcw_case_dir=%s", case_dir));
+    scenario_given = $value$plusargs("lcw_scenario=%s", scenario);
     if (case_dir == "") begin
       $display("TEST FAILED: no case selected (LCW_CASE or +lcw_case=NAME)");
       $fatal(1, "no case");
     end
     load_case();
+    if (!scenario_given && meta.scenario.len() > 0) scenario = meta.scenario;
     find_committed_tags();
     reset_shadow();
     wait_cycles(8 + $urandom_range(8));
@@ -790,6 +837,7 @@ module tb_top;
       "flush_output": scenario_flush_output();
       "flush_gap": scenario_flush_gap();
       "flush_channel": scenario_flush_channel();
+      "flush_random": scenario_flush_random();
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);

@@ -6,14 +6,18 @@
 //                   <addr> <data> <bresp>       write, WSTRB 0xF, BRESP 0 (OKAY) or 2 (SLVERR)
 //                   wait_shadow                 poll STATUS until SHADOW_PENDING is 0
 //                   read <addr> <data> <mask>   read, expect (RDATA & mask) == data and OKAY
-//   rx.txt        <tdata> <tuser> <tlast> per RX beat
-//   ch.txt        <tdata> <tuser> <tlast> per channel beat
+//   rx.txt        <tdata> <tuser> <tlast> [<gate>] per RX beat
+//   ch.txt        <tdata> <tuser> <tlast> [<gate>] per channel beat, where the optional
+//                 decimal gate holds the beat back until that many commits were accepted
 //   expected.txt  <tdata> <tkeep> <tuser> <tlast> per LLR beat, tdata outside TKEEP ignored
 //   meta.txt      key=value per line: rx_valid, ch_valid, llr_ready (percent per cycle, 100
 //                 when absent), llr_stall (length of long TREADY stalls, 0 for none), lat
 //                 (checked on every RE when llr_ready is 100 and llr_stall 0), measure (comma
 //                 list of lat, rate, chlat, qr), budget (cycle watchdog), err_status (hex,
-//                 ERR_STATUS after the run). Other keys are reported and skipped.
+//                 ERR_STATUS after the run), scenario (used unless +lcw_scenario is given),
+//                 gate_shadow (1: job starts wait until the descriptor has left the shadow),
+//                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
+//                 flush_random scenario). Other keys are reported and skipped.
 package tb_top_pkg;
 
   localparam int BEAT_W = 256;
@@ -24,6 +28,7 @@ package tb_top_pkg;
     logic [BEAT_W-1:0] data;
     logic [USER_MAX_W-1:0] user;
     logic last;
+    int gate;
   } beat_t;
 
   // One expected LLR beat
@@ -77,6 +82,12 @@ package tb_top_pkg;
     int budget;
     bit check_err;
     logic [31:0] err_status;
+    string scenario;
+    bit gate_shadow;
+    int flush_ops;
+    int flush_rx;
+    int flush_ch;
+    int flush_delay;
   } meta_t;
 
   // A line holds nothing but white space and an optional comment
@@ -146,7 +157,9 @@ package tb_top_pkg;
       line_number++;
       if (is_blank(line)) continue;
       split(line, words);
-      if (words.size() != 3 || !is_hex(
+      if (!(words.size() == 3 || (words.size() == 4 && is_dec(
+              words[3]
+          ))) || !is_hex(
               words[0]
           ) || !is_hex(
               words[1]
@@ -157,6 +170,7 @@ package tb_top_pkg;
       end
       beat.user = USER_MAX_W'(words[1].atohex());
       beat.last = words[2] == "1";
+      beat.gate = words.size() == 4 ? words[3].atoi() : 0;
       if (words[0].len() > BEAT_W / 4) begin
         error = $sformatf("%s:%0d: data too wide", path, line_number);
         $fclose(fd);
@@ -284,7 +298,13 @@ package tb_top_pkg;
         measure_qr: 0,
         budget: 0,
         check_err: 0,
-        err_status: '0
+        err_status: '0,
+        scenario: "",
+        gate_shadow: 0,
+        flush_ops: 0,
+        flush_rx: 0,
+        flush_ch: 0,
+        flush_delay: 0
     };
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -333,8 +353,12 @@ package tb_top_pkg;
       end else if (key == "err_status" && is_hex(value)) begin
         meta.check_err  = 1;
         meta.err_status = 32'(value.atohex());
+      end else if (key == "scenario" && value.len() > 0) begin
+        meta.scenario = value;
       end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
-                   key == "llr_stall" || key == "lat" || key == "budget") begin
+                   key == "llr_stall" || key == "lat" || key == "budget" ||
+                   key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
+                   key == "flush_ch" || key == "flush_delay") begin
         if (!is_dec(value)) begin
           error = $sformatf("%s:%0d: %s needs a decimal value", path, line_number, key);
           $fclose(fd);
@@ -346,6 +370,11 @@ package tb_top_pkg;
           "llr_ready": meta.llr_ready = value.atoi();
           "llr_stall": meta.llr_stall = value.atoi();
           "lat": meta.lat = value.atoi();
+          "gate_shadow": meta.gate_shadow = value.atoi() != 0;
+          "flush_ops": meta.flush_ops = value.atoi();
+          "flush_rx": meta.flush_rx = value.atoi();
+          "flush_ch": meta.flush_ch = value.atoi();
+          "flush_delay": meta.flush_delay = value.atoi();
           default: meta.budget = value.atoi();
         endcase
       end else begin

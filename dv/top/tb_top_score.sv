@@ -324,13 +324,17 @@ module tb_top_score
   endfunction
 
   // Closing beat after a flush
-  function automatic void closing(logic [15:0] keep, logic [26:0] user, logic last);
+  function automatic void closing(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
+                                  logic last);
     if (flush_state != FLUSH_WAIT) begin
       fail($sformatf("beat with the flush flag outside a flush (tuser=%h)", user));
       return;
     end
     if (!packet_open) fail("closing beat for a packet that was not open");
     if (keep != 0) fail($sformatf("closing beat with TKEEP %h", keep));
+    if (data !== '0) fail($sformatf("closing beat with TDATA %h", data));
+    if (user[25:8] !== '0)
+      fail($sformatf("closing beat with RE, end-of-group or error set: %h", user));
     if (!last) fail("closing beat without TLAST");
     if (jobs.size() > 0 && user[7:0] != jobs[0].tag)
       fail($sformatf("closing beat carries tag %0d, open job tag %0d", user[7:0], jobs[0].tag));
@@ -343,7 +347,7 @@ module tb_top_score
   always @(posedge i_clk) begin
     if (i_llr_tvalid && i_llr_tready) begin
       if (i_llr_tuser[26]) begin
-        closing(i_llr_tkeep, i_llr_tuser, i_llr_tlast);
+        closing(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
       end else begin
         if (flush_state == FLUSH_CLOSED) fail("LLR beat after the closing beat of a flush");
         else if (flush_state == FLUSH_WAIT) begin

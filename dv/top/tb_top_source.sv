@@ -22,6 +22,7 @@ module tb_top_source
   bit force_next;
   int start_credit[int];
   bit gated[int];
+  int commits;
 
   // Control from the sequencer, which calls these between clock edges
   initial begin
@@ -30,6 +31,7 @@ module tb_top_source
     taken = 0;
     presenting = 0;
     force_next = 0;
+    commits = 0;
   end
 
   function automatic void push(beat_t beat);
@@ -45,12 +47,14 @@ module tb_top_source
     presenting = 0;
     force_next = 0;
     start_credit.delete();
+    commits = 0;
   endfunction
 
   // A job's first beat waits for its commit, where the case commits that tag at all. A start
   // sent earlier could meet a queue that holds an older job and be dropped.
   function automatic void allow_start(int tag);
     start_credit[tag] = start_credit.exists(tag) ? start_credit[tag] + 1 : 1;
+    commits++;
   endfunction
 
   function automatic int next_tag();
@@ -62,6 +66,7 @@ module tb_top_source
   endfunction
 
   function automatic bit may_present();
+    if (beats[0].gate > commits) return 0;
     return !gated_start() || (start_credit.exists(next_tag()) && start_credit[next_tag()] > 0);
   endfunction
 
@@ -76,6 +81,11 @@ module tb_top_source
   // Present the next beat at the coming edge, whatever the probability
   function automatic void present_now();
     force_next = 1;
+  endfunction
+
+  // A job start is on the bus and not yet taken
+  function automatic bit start_presented();
+    return presenting && beats.size() > 0 && beats[0].user[0];
   endfunction
 
   function automatic int pending();

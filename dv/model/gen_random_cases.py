@@ -1,0 +1,400 @@
+#!/usr/bin/env python3
+"""Write one constrained-random top-level case for tb_top from a seed."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+import datapath as dp
+import framing as fr
+import gen_top_cases as gt
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+COMMAND = "dv/model/gen_random_cases.py"
+
+# Descriptor limits of the specification
+GROUP_MAX = 255
+L_TOTAL_MAX = 24
+CLIP_MAX = 127
+SCALE_MAX = 0xFFFF
+
+# Faults that leave a job open until the next job's start, on the RX and channel streams
+RX_NEEDS_NEXT = ("cut", "no_start", "tag")
+CH_NEEDS_NEXT = ("no_start",)
+
+# Modes, kinds and flow profiles with their weights
+MODES = ((dp.SU, 5), (dp.MU, 2), (dp.SFBC, 2))
+KINDS = (("rayleigh", 70), ("deficient", 8), ("zero", 5), ("saturated", 7), ("ties", 4),
+         ("noise_weight", 6))
+FLOWS = (("full", 3), ("busy", 4), ("stall", 2), ("trickle", 1))
+SCENARIOS = (("plain", 6), ("flush_random", 3), ("reset", 2))
+
+
+def pick(rng, table):
+    names = [name for name, _ in table]
+    weights = np.array([weight for _, weight in table], dtype=float)
+    return names[rng.choice(len(names), p=weights / weights.sum())]
+
+
+# descriptors
+
+
+def draw_lvec(rng, mod):
+    """An L vector within the commit checks: entries up to P, entry 0 set, total 1 to 24."""
+    p = 2 << mod
+    roll = rng.random()
+    if roll < 0.25:
+        return dp.DEFAULT_L[mod]
+    top = min(L_TOTAL_MAX, p * p)
+    if roll < 0.4:
+        total = top
+    elif roll < 0.5:
+        total = 1
+    else:
+        total = int(rng.integers(1, top + 1))
+    vec = [0] * p
+    vec[0] = 1
+    # half the vectors crowd the nearest parents, the others spread out with gaps
+    spread = p if rng.random() < 0.5 else max(1, p // 2)
+    for _ in range(total - 1):
+        while True:
+            index = int(rng.integers(spread if rng.random() < 0.8 else p))
+            if vec[index] < p:
+                vec[index] += 1
+                break
+    return tuple(vec)
+
+
+def draw_count(rng, sfbc):
+    roll = rng.random()
+    if roll < 0.35:
+        count = int(rng.integers(1, 13))
+    elif roll < 0.8:
+        count = int(rng.integers(13, 49))
+    elif roll < 0.97:
+        count = int(rng.integers(49, 161))
+    else:
+        count = int(rng.integers(161, 400))
+    if sfbc:
+        count += count % 2
+    return count
+
+
+def draw_group(rng, count, sfbc):
+    roll = rng.random()
+    if roll < 0.3:
+        group = int(rng.integers(1, 7))
+    elif roll < 0.6:
+        group = int(rng.integers(6, 13))
+    elif roll < 0.75:
+        group = count
+    elif roll < 0.85:
+        group = GROUP_MAX
+    else:
+        group = int(rng.integers(1, GROUP_MAX + 1))
+    group = max(1, min(group, GROUP_MAX))
+    if sfbc and group % 2:
+        group = group + 1 if group < GROUP_MAX else group - 1
+    return group
+
+
+def draw_scale(rng):
+    roll = rng.random()
+    if roll < 0.6:
+        return 0x100
+    if roll < 0.7:
+        return int(rng.choice([0, 1, SCALE_MAX]))
+    return int(rng.integers(0x20, 0x800))
+
+
+def draw_clip(rng):
+    roll = rng.random()
+    if roll < 0.6:
+        return CLIP_MAX
+    if roll < 0.75:
+        return int(rng.choice([1, 2]))
+    return int(rng.integers(1, CLIP_MAX + 1))
+
+
+def draw_job(rng, tag):
+    mode = pick(rng, MODES)
+    ant2 = rng.random() < 0.2
+    wanted = 0
+    if mode == dp.SU:
+        rank = int(rng.integers(1, 3 if ant2 else 5))
+    elif mode == dp.MU:
+        rank = int(rng.integers(2, 3 if ant2 else 5))
+        wanted = int(rng.integers(rank))
+    else:
+        rank = 2
+    mods = tuple(int(m) for m in rng.integers(0, 4, size=4))
+    count = draw_count(rng, mode == dp.SFBC)
+    lvec = {mod: draw_lvec(rng, mod) for mod in range(4)}
+    return dp.Job(mode=mode, rank=rank, mods=mods, ant2=ant2, wanted=wanted, tag=tag,
+                  re_count=count, group_size=draw_group(rng, count, mode == dp.SFBC),
+                  llr_scale=draw_scale(rng), llr_clip=draw_clip(rng), lvec=lvec)
+
+
+def draw_snr(rng, j):
+    top = max(j.layer_mod(l) for l in range(j.layers))
+    low = (2.0, 8.0, 14.0, 20.0)[top]
+    return float(rng.uniform(low, low + 16.0))
+
+
+# faults
+
+
+def draw_faults(rng, j, first, last, rate):
+    """At most one input fault per job. The first job keeps its start, because dropping is
+    silent after reset and a flush. The last job needs no later start to end it."""
+    if rng.random() >= rate:
+        return (), ()
+    n, groups = j.re_count, j.group_count()
+    sfbc = j.mode == dp.SFBC
+    rx = []
+    if n >= 2:
+        rx.append(("short", int(rng.integers(0, n - 1))))
+    rx += [("long", int(rng.integers(1, 6))), ("no_tlast",)]
+    if not last:
+        cut = int(rng.integers(0, n))
+        if sfbc:
+            cut -= cut % 2
+        rx.append(("cut", cut))
+        if not first:
+            rx += [("no_start",), ("tag", None), ("stray", int(rng.integers(1, 4)))]
+    ch = [("short", int(rng.integers(groups))), ("long", int(rng.integers(groups))), ("no_end",)]
+    if groups >= 2:
+        ch.append(("early", int(rng.integers(0, groups - 1))))
+    if not last and not first:
+        ch.append(("no_start",))
+    choices = [("rx", f) for f in rx] + [("ch", f) for f in ch]
+    side, fault = choices[rng.integers(len(choices))]
+    return ((fault,), ()) if side == "rx" else ((), (fault,))
+
+
+def needs_next(spec):
+    return any(f[0] in RX_NEEDS_NEXT for f in spec.rx_fault) or \
+        any(f[0] in CH_NEEDS_NEXT for f in spec.ch_fault)
+
+
+# a refused commit ahead of a job, made from its good register words
+
+
+def bad_words(rng, j, words):
+    bad = dict(words)
+    options = ["clip", "count", "group", "mode3", "l_zero", "l_over", "l_sum"]
+    if j.rank > 2:
+        options.append("ant2")
+    if j.mode == dp.SFBC:
+        options += ["sfbc_rank", "sfbc_group", "sfbc_count"]
+    if j.mode == dp.MU:
+        options += ["mu_wanted", "mu_rank"]
+    choice = options[rng.integers(len(options))]
+    cfg, size, llr = words[gt.DESC_CFG], words[gt.DESC_SIZE], words[gt.DESC_LLR]
+    mod = int(rng.integers(4))
+    l_addr = gt.DESC_L[mod][0]
+    if choice == "clip":
+        bad[gt.DESC_LLR] = llr & ~(0x7F << 16)
+    elif choice == "count":
+        bad[gt.DESC_SIZE] = size & ~0xFFFF
+    elif choice == "group":
+        bad[gt.DESC_SIZE] = size & ~(0xFF << 16)
+    elif choice == "mode3":
+        bad[gt.DESC_CFG] = cfg | 3
+    elif choice == "l_zero":
+        bad[l_addr] = words[l_addr] & ~0x1F
+    elif choice == "l_over":
+        bad[l_addr] = (words[l_addr] & ~0x1F) | ((2 << mod) + 1)
+    elif choice == "l_sum":
+        bad[gt.DESC_L[dp.QAM64][0]] = 0x08080808
+        bad[gt.DESC_L[dp.QAM64][1]] = 0x00000001
+    elif choice == "ant2":
+        bad[gt.DESC_CFG] = cfg | 1 << 4
+    elif choice == "sfbc_rank":
+        bad[gt.DESC_CFG] = (cfg & ~(3 << 2)) | (2 << 2)
+    elif choice == "sfbc_group":
+        bad[gt.DESC_SIZE] = size ^ (1 << 16)
+    elif choice == "sfbc_count":
+        bad[gt.DESC_SIZE] = (size & ~0xFFFF) | ((size & 0xFFFF) - 1)
+    elif choice == "mu_wanted":
+        # at rank 4 every wanted layer is in range, so the mode is spoiled instead
+        bad[gt.DESC_CFG] = (cfg & ~(3 << 6)) | j.rank << 6 if j.rank < 4 else cfg | 3
+    else:
+        bad[gt.DESC_CFG] = cfg & ~(3 << 2)
+    return bad
+
+
+def regs_lines(rng, jobs, refuse_rate):
+    """Descriptor writes that differ from the registers, the commit, and a wait until the
+    descriptor has left the shadow. Returns the lines and, per accepted commit, the number
+    of actions up to and including its wait."""
+    lines, held, ends = [], None, []
+
+    def write_changed(words, resp):
+        nonlocal held
+        for addr, data in words.items():
+            if held is None or held[addr] != data:
+                lines.append(f"{addr:03x} {data:08x} 0")
+        lines.append(f"{gt.COMMIT:03x} 00000001 {resp}")
+        held = dict(words)
+
+    for j in jobs:
+        words = gt.register_words(j)
+        if rng.random() < refuse_rate:
+            write_changed(bad_words(rng, j, words), 2)
+        write_changed(words, 0)
+        lines.append("wait_shadow")
+        ends.append(len(lines))
+    return lines, ends
+
+
+# one case
+
+
+def noise_weight(rng, groups):
+    m = rng.integers(0, 1 << 16, size=groups)
+    m[rng.random(groups) < 0.2] = 0
+    e = rng.integers(0, 64, size=groups)
+    return m, e
+
+
+def draw_case(seed, res_target):
+    rng = np.random.default_rng(seed)
+    flow = pick(rng, FLOWS)
+    scenario = pick(rng, SCENARIOS)
+    fault_rate = float(rng.choice([0.0, 0.1, 0.25]))
+    refuse_rate = 0.0 if fault_rate == 0.0 else 0.05
+    tags = [int(t) for t in rng.permutation(256)]
+
+    specs, total = [], 0
+    while total < res_target:
+        j = draw_job(rng, tags[len(specs)])
+        specs.append(gt.Spec(j, kind=pick(rng, KINDS), snr=0.0))
+        total += j.re_count
+        if len(specs) == 200:
+            break
+    bad_tags = tags[len(specs):]
+    for index, spec in enumerate(specs):
+        spec.snr = 55.0 if spec.kind == "saturated" else draw_snr(rng, spec.job)
+        first, last = index == 0, index == len(specs) - 1
+        rx_fault, ch_fault = draw_faults(rng, spec.job, first, last, fault_rate)
+        # no two jobs in a row wait for their successor, so contexts never fill with them
+        if index > 0 and needs_next(specs[index - 1]):
+            rx_fault = tuple(f for f in rx_fault if f[0] not in RX_NEEDS_NEXT + ("stray",))
+            ch_fault = tuple(f for f in ch_fault if f[0] not in CH_NEEDS_NEXT)
+        rx_fault = tuple(("tag", bad_tags[index % len(bad_tags)]) if f[0] == "tag" else f
+                         for f in rx_fault)
+        spec.rx_fault, spec.ch_fault = rx_fault, ch_fault
+
+    meta = {"seed": seed, "flow": flow, "gate_shadow": 1}
+    if flow == "full":
+        pass
+    elif flow == "busy":
+        meta.update(rx_valid=int(rng.integers(40, 101)), ch_valid=int(rng.integers(30, 101)),
+                    llr_ready=int(rng.integers(40, 101)))
+    elif flow == "stall":
+        meta.update(rx_valid=int(rng.integers(70, 101)), ch_valid=int(rng.integers(70, 101)),
+                    llr_ready=int(rng.integers(60, 96)), llr_stall=int(rng.integers(50, 400)))
+    else:
+        meta.update(rx_valid=int(rng.integers(5, 30)), ch_valid=int(rng.integers(5, 30)),
+                    llr_ready=int(rng.integers(20, 60)))
+    return rng, specs, scenario, refuse_rate, meta
+
+
+def build(seed, res_target):
+    rng, specs, scenario, refuse_rate, meta = draw_case(seed, res_target)
+    jobs = [s.job for s in specs]
+    rx, ch, rx_first, ch_first, ch_first_end = [], [], [], [], []
+    for spec in specs:
+        y, h, m, e = gt.job_stimulus(rng, spec)
+        if spec.kind == "noise_weight":
+            m, e = noise_weight(rng, len(m))
+        rx_first.append(len(rx))
+        ch_first.append(len(ch))
+        rx += gt.rx_beats(spec, y)
+        job_ch = gt.ch_beats(spec, h, m, e)
+        ch_first_end.append(len(ch) + next(i + 1 for i, b in enumerate(job_ch) if b.last))
+        ch += job_ch
+    rx_first.append(len(rx))
+    ch_first.append(len(ch))
+
+    out = fr.Outcome()
+    fr.frame_rx(jobs, rx, out)
+    fr.frame_ch(jobs, ch, out)
+    expected, res = [], 0
+    for index, j in enumerate(jobs):
+        taken = out.res[index]
+        llr, flags = gt.job_llrs(j, taken, out.groups[index], out.errors)
+        expected += gt.llr_beats(j, taken, llr, flags)
+        res += len(taken)
+
+    regs, ends = regs_lines(rng, jobs, refuse_rate)
+    if any(line.endswith(" 2") for line in regs):
+        out.errors.add("DESC")
+
+    # Each job's first beat on either input waits for that job's commit
+    rx_lines = [gt.rx_line(b) for b in rx]
+    ch_lines = [gt.ch_line(b) for b in ch]
+    for index in range(len(jobs)):
+        if rx_first[index] < rx_first[index + 1]:
+            rx_lines[rx_first[index]] += f" {index + 1}"
+        if ch_first[index] < ch_first[index + 1]:
+            ch_lines[ch_first[index]] += f" {index + 1}"
+
+    if scenario == "flush_random":
+        meta.update(flush_plan(rng, specs, rx_first, ch_first, ch_first_end, ends))
+    meta["scenario"] = scenario
+    meta["err_status"] = f"{out.error_bits():03x}"
+    return regs, rx_lines, ch_lines, expected, meta, specs, res
+
+
+def flush_plan(rng, specs, rx_first, ch_first, ch_first_end, ends):
+    """A first pass over jobs 0 to M-1 with both inputs cut, a flush, then the whole case.
+
+    Job M-1 must end without a later start. The channel stream sends every group up to the
+    job that the RX cut falls in, so that no job start is left waiting on either input."""
+    candidates = [m for m in range(1, min(4, len(specs) - 1) + 1) if not needs_next(specs[m - 1])]
+    if not candidates:
+        candidates = [1]
+    jobs_before = int(rng.choice(candidates))
+    rx_limit = int(rng.integers(1, rx_first[jobs_before] + 1)) if rx_first[jobs_before] else 0
+    job_cut = max([m for m in range(jobs_before) if rx_first[m] < rx_limit] or [0])
+    ch_floor = ch_first_end[job_cut]
+    if any(f[0] == "no_start" for f in specs[job_cut].ch_fault):
+        ch_floor = ch_first_end[job_cut + 1]
+    ch_limit = int(rng.integers(ch_floor, max(ch_floor, ch_first[job_cut + 1]) + 1))
+    return {"flush_ops": ends[jobs_before - 1], "flush_rx": rx_limit, "flush_ch": ch_limit,
+            "flush_delay": int(rng.integers(0, 3 * rx_limit + 400))}
+
+
+def write(folder, seed, res_target):
+    regs, rx, ch, expected, meta, specs, res = build(seed, res_target)
+    folder.mkdir(parents=True, exist_ok=True)
+    header = f"# generated by {COMMAND} --seed {seed} --res {res_target}"
+    notes = [f"# {len(specs)} random jobs, {res} REs sent"]
+    notes += [f"# job {s.job.tag:02x}: mode {s.job.mode} rank {s.job.rank} mods {s.job.mods}"
+              f" ant2 {int(s.job.ant2)} res {s.job.re_count} group {s.job.group_size}"
+              f" scale {s.job.llr_scale:04x} clip {s.job.llr_clip} {s.kind}"
+              f" rx {s.rx_fault} ch {s.ch_fault}" for s in specs]
+    files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,
+             "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
+    for name, lines in files.items():
+        (folder / name).write_text("\n".join([header] + lines) + "\n")
+    return f"{folder}: seed {seed}, {len(specs)} jobs, {res} REs, {len(expected)} LLR beats, " \
+        f"{meta['scenario']}, {meta['flow']}, ERR_STATUS {meta['err_status']}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--res", type=int, default=2500, help="REs to draw jobs for")
+    parser.add_argument("--out", type=pathlib.Path, required=True, help="case folder")
+    args = parser.parse_args()
+    print(write(args.out, args.seed, args.res))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
