@@ -167,6 +167,70 @@ whose name ends in the scenario runs an all-zero channel case.
 R12 is a choice of detection rule, measured by the floating-point BER runs of
 ``make ber``, and the timing half of R11 is checked by synthesis.
 
+Constrained-random regression
+-----------------------------
+
+The directed cases above are fixed lists of a few dozen jobs. The random
+regression lets the reference model draw the jobs instead, one case per seed,
+so that the combinations of mode, rank, modulation, L vector, group size and RE
+count that no directed case names are run too. ``make test`` runs the tests
+``top_random_1`` to ``top_random_10``, one seed each, and ``make regress
+SEEDS="..."`` runs any other list outside CI (64 seeds from 1001 by default,
+``RANDOM_RES`` sets the REs drawn per seed). The generator
+``dv/model/gen_random_cases.py`` writes each case into ``build/random`` when a
+run needs it, so no random case is committed. It keeps drawing jobs until the
+case holds 2,500 REs, so CI runs about 25,000 REs over the ten seeds.
+
+Each seed draws the following.
+
+* Jobs: mode (single-user rank 1 to 4, multi-user rank 2 to 4 with any wanted
+  layer, SFBC), two receive antennas for one job in five, a modulation per
+  layer, RE counts from 1 to 2,000 with most below 50, group sizes from 1 to 255
+  (both even for SFBC), and LLR scale and clip at their extremes (scale 0, 1,
+  0xFFFF, clip 1, 2, 127) or at random. Tags are distinct within a case.
+* L vectors for all four modulations, since every vector is checked: the
+  defaults, full expansion, or a random vector with entry 0 set, entries up to
+  ``P``, zeros and gaps allowed, and a total from 1 to the smaller of ``P^2``
+  and 24.
+* Channels: i.i.d. Rayleigh at a random SNR, rank-deficient, all-zero,
+  saturated samples with a tiny noise variance, exact metric ties, and a random
+  noise weight (any ``NVI_M``, zero included, and any ``NVI_E``).
+* Faults, at a rate of 0, 10% or 25% of the jobs, at most one per job: every RX
+  and channel fault of the directed error tests (early and late TLAST, lost
+  TLAST, lost start, unknown tag, stray beats, a start inside a job, short and
+  long channel packets, early and missing end flags, lost channel start), and
+  one refused commit ahead of a job in twenty, with a descriptor that fails one
+  commit check.
+* Flow: full rate, random TVALID and TREADY, long output stalls, or a trickle
+  on every stream.
+* Scenario: plain, ``reset`` (the reset scenario above), or ``flush_random``.
+
+The model cannot know when the block queues a job, so the case is built to make
+the order of events fixed where the specification depends on it. Every commit
+is followed by a poll of ``SHADOW_PENDING``, and each job's first beat on either
+input (a start, a stray beat or a beat with a lost start) waits until that poll
+saw the descriptor leave the shadow. The block has therefore queued the job
+when its first beat arrives, as the model assumes. The first job never loses
+its start, because dropping is silent after reset and a flush. No two jobs in a
+row wait for a later start to end, so the contexts never fill with them.
+
+``flush_random`` runs a first pass over the first one to four jobs with the RX
+stream cut at a random beat, the channel stream cut at a random beat from the
+first group of the job that RX stops in to the end of that job, and the flush
+written after a random delay with the output held for four cycles. Which REs
+leave before the flush depends on timing, so the first pass checks only what
+the specification promises: the LLR beats that leave are the expected ones in
+order, a beat held on the bus still leaves, and a closing beat with TDATA and
+TKEEP zero, TLAST, the flush flag, the job's tag, RE index 0 and no other flag
+follows exactly when a packet is open. The flush is written only when no job
+start is on either input, since a start held through the flush would open a job
+in the next pass. The whole case then runs again and is checked bit-exact.
+
+Every group is compared bit-exact with the model, and the scoreboard checks on
+every beat, apart from the expected file, the tag and RE index, TKEEP, the
+end-of-group flag, TLAST, that no LLR is zero or above the job's clip, and the
+latency on every RE when the output is not back-pressured.
+
 Cover points
 ------------
 
@@ -234,6 +298,39 @@ the job at the output.
      - Reset while LLR beats are still expected
    * - reset_first_cycle
      - Requests on every port in the first cycle after reset
+
+The random regression's points are in ``dv/top/tb_top_random_cover.sv`` and
+are counted on the last beat of a group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Random point
+     - Meaning
+   * - su_rankR_M
+     - A single-user job of rank R (1 to 4) whose first layer has modulation M
+       (qpsk, qam16, qam64, qam256)
+   * - mu_rankR_M
+     - A multi-user job of rank R (2 to 4) whose wanted layer has modulation M
+   * - sfbc_M
+     - An SFBC job of modulation M
+   * - su_two_antennas, mu_two_antennas, sfbc_two_antennas
+     - A two-antenna job of each mode
+   * - clip_one, clip_max
+     - A job with LLR_CLIP 1 and 127
+   * - group_one, group_max
+     - A job with GROUP_SIZE 1 and 255
+   * - job_one_re
+     - The TLAST group of a one-RE job
+   * - su_flagged_inside, mu_flagged_inside, sfbc_flagged_inside
+     - A flagged group before the job's last in each mode (a channel fault)
+   * - su_flagged_last, mu_flagged_last, sfbc_flagged_last
+     - A flagged group with TLAST in each mode (an RX fault or a fill RE)
+   * - su_flush, mu_flush, sfbc_flush
+     - A flush with a job of each mode at the output
+   * - su_reset, mu_reset, sfbc_reset
+     - A reset in mid-traffic with a job of each mode at the output
 
 ======  ===================  ===================================================
 Test    Point                Meaning

@@ -75,8 +75,10 @@ def draw_count(rng, sfbc):
         count = int(rng.integers(13, 49))
     elif roll < 0.97:
         count = int(rng.integers(49, 161))
-    else:
+    elif roll < 0.995:
         count = int(rng.integers(161, 400))
+    else:
+        count = int(rng.integers(400, 2000))
     if sfbc:
         count += count % 2
     return count
@@ -163,7 +165,7 @@ def draw_faults(rng, j, first, last, rate):
             cut -= cut % 2
         rx.append(("cut", cut))
         if not first:
-            rx += [("no_start",), ("tag", None), ("stray", int(rng.integers(1, 4)))]
+            rx += [("no_start",), ("tag", None), ("stray", int(rng.integers(1, min(3, n) + 1)))]
     ch = [("short", int(rng.integers(groups))), ("long", int(rng.integers(groups))), ("no_end",)]
     if groups >= 2:
         ch.append(("early", int(rng.integers(0, groups - 1))))

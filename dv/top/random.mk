@@ -14,4 +14,4 @@ $(RANDOM_DIR)/s%-n$(RANDOM_RES)/expected.txt: dv/model/gen_random_cases.py $(wil
 SEEDS ?= $(shell seq 1001 1064)
 .PHONY: regress
 regress:
-	@$(MAKE) --no-print-directory test RANDOM_SEEDS="$(SEEDS)" TESTS="$(addprefix top_random_,$(SEEDS))"
+	@$(MAKE) --no-print-directory -k test RANDOM_SEEDS="$(SEEDS)" TESTS="$(addprefix top_random_,$(SEEDS))"

@@ -6,4 +6,5 @@ dv/top/tb_top_host.sv
 dv/top/tb_top_score.sv
 dv/top/tb_top_protocol.sv
 dv/top/tb_top_cover.sv
+dv/top/tb_top_random_cover.sv
 dv/top/tb_top.sv

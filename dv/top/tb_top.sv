@@ -312,6 +312,42 @@ module tb_top;
       .i_sfbc_gaps  (cover_sfbc_gaps)
   );
 
+  // Job at the output for the random regression's cover points
+  int random_clip;
+  int random_group_size;
+  int random_re_count;
+  bit random_flushing;
+
+  always @(negedge clk) begin
+    random_clip = 0;
+    random_group_size = 0;
+    random_re_count = 0;
+    if (u_score.jobs.size() > 0) begin
+      random_clip = u_score.jobs[0].clip;
+      random_group_size = u_score.jobs[0].group_size;
+      random_re_count = u_score.jobs[0].re_count;
+    end
+    random_flushing = int'(u_score.flush_state) != 0;
+  end
+
+  tb_top_random_cover u_random_cover (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_llr_tvalid    (llr_tvalid),
+      .i_llr_tready    (llr_tready),
+      .i_llr_tuser     (llr_tuser),
+      .i_llr_tlast     (llr_tlast),
+      .i_flushing      (random_flushing),
+      .i_job_mode      (cover_mode),
+      .i_job_rank      (cover_rank),
+      .i_job_mod       (cover_mod),
+      .i_job_ant2      (cover_ant2),
+      .i_job_clip      (random_clip),
+      .i_job_group_size(random_group_size),
+      .i_job_re_count  (random_re_count),
+      .i_pending       (cover_pending)
+  );
+
   // Case files
   string case_dir;
   string case_name;
@@ -786,7 +822,7 @@ module tb_top;
     load_traffic();
     u_rx.limit = meta.flush_rx;
     u_ch.limit = meta.flush_ch;
-    host_busy = 1;
+    host_busy  = 1;
     fork
       run_ops(0, meta.flush_ops);
     join_none

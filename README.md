@@ -48,7 +48,9 @@ make lint test elab
 ```
 
 CI runs it through `.ci/run`, followed by `make coverage formal mutants`.
-`make test-verilator` runs the same testbenches in Verilator. `make synth`,
+`make test-verilator` runs the same testbenches in Verilator. `make test` includes
+a constrained-random top-level regression on fixed seeds, and `make regress
+SEEDS="..."` runs it on any other seeds (`doc/test_plan.rst`). `make synth`,
 `make pnr`, `make ber` and `make accuracy` run outside CI. `tools/README.rst`
 says which tool runs each step and lists their versions. The reference model in
 `dv/model/` needs the Python packages of `dv/model/requirements.txt` (NumPy and
