@@ -195,12 +195,12 @@ Each seed draws the following.
 * Channels: i.i.d. Rayleigh at a random SNR, rank-deficient, all-zero,
   saturated samples with a tiny noise variance, exact metric ties, and a random
   noise weight (any ``NVI_M``, zero included, and any ``NVI_E``).
-* Faults, at a rate of 0, 10% or 25% of the jobs, at most one per job: every RX
-  and channel fault of the directed error tests (early and late TLAST, lost
-  TLAST, lost start, unknown tag, stray beats, a start inside a job, short and
-  long channel packets, early and missing end flags, lost channel start), and
-  one refused commit ahead of a job in twenty, with a descriptor that fails one
-  commit check.
+* Faults, at a rate of 0, 10% or 25% of the jobs, one per job or, in one
+  faulty job in five, one on each input: every RX and channel fault of the
+  directed error tests (early and late TLAST, lost TLAST, lost start, unknown
+  tag, stray beats, a start inside a job, short and long channel packets, early
+  and missing end flags, lost channel start), and a refused commit ahead of one
+  job in twenty, with a descriptor that fails one commit check.
 * Flow: full rate, random TVALID and TREADY, long output stalls, or a trickle
   on every stream.
 * Scenario: plain, ``reset`` (the reset scenario above), or ``flush_random``.

@@ -149,8 +149,8 @@ def draw_snr(rng, j):
 
 
 def draw_faults(rng, j, first, last, rate):
-    """At most one input fault per job. The first job keeps its start, because dropping is
-    silent after reset and a flush. The last job needs no later start to end it."""
+    """At most one fault per input and job. The first job keeps its start, because dropping
+    is silent after reset and a flush. The last job needs no later start to end it."""
     if rng.random() >= rate:
         return (), ()
     n, groups = j.re_count, j.group_count()
@@ -171,6 +171,9 @@ def draw_faults(rng, j, first, last, rate):
         ch.append(("early", int(rng.integers(0, groups - 1))))
     if not last and not first:
         ch.append(("no_start",))
+    # one faulty job in five has a fault on both inputs
+    if rng.random() < 0.2:
+        return (rx[rng.integers(len(rx))],), (ch[rng.integers(len(ch))],)
     choices = [("rx", f) for f in rx] + [("ch", f) for f in ch]
     side, fault = choices[rng.integers(len(choices))]
     return ((fault,), ()) if side == "rx" else ((), (fault,))
@@ -347,6 +350,10 @@ def build(seed, res_target):
 
     if scenario == "flush_random":
         meta.update(flush_plan(rng, specs, rx_first, ch_first, ch_first_end, ends))
+    else:
+        # the jobs of a flushed first pass count as done or not by timing
+        meta["done_job"] = f"{len(jobs) << 16 | jobs[-1].tag:08x}"
+    meta["idle"] = 1
     meta["scenario"] = scenario
     meta["err_status"] = f"{out.error_bits():03x}"
     return regs, rx_lines, ch_lines, expected, meta, specs, res

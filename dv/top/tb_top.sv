@@ -11,6 +11,7 @@ module tb_top;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] ADDR_ERR_STATUS = 12'h018;
+  localparam logic [11:0] ADDR_DONE_JOB = 12'h020;
   localparam logic [11:0] ADDR_DESC_CFG = 12'h040;
   localparam logic [11:0] ADDR_DESC_SIZE = 12'h044;
   localparam logic [11:0] ADDR_DESC_LLR = 12'h048;
@@ -601,6 +602,15 @@ module tb_top;
     host_read(ADDR_ERR_STATUS, errors_seen);
     if (meta.check_err && errors_seen !== meta.err_status)
       fail($sformatf("ERR_STATUS reads %h, expected %h", errors_seen, meta.err_status));
+    if (meta.check_done) begin
+      host_read(ADDR_DONE_JOB, data);
+      if (data !== meta.done_job)
+        fail($sformatf("DONE_JOB reads %h, expected %h", data, meta.done_job));
+    end
+    if (meta.idle) begin
+      host_read(ADDR_STATUS, data);
+      if (data !== 32'h0) fail($sformatf("STATUS reads %h after the run, expected 0", data));
+    end
 
     // ERROR is raised with every error bit, and o_irq follows it once enabled
     host_read(ADDR_IRQ_STATUS, data);

@@ -17,7 +17,8 @@
 //                 ERR_STATUS after the run), scenario (used unless +lcw_scenario is given),
 //                 gate_shadow (1: job starts wait until the descriptor has left the shadow),
 //                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
-//                 flush_random scenario). Other keys are reported and skipped.
+//                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
+//                 (1: STATUS reads 0 after the run). Other keys are reported and skipped.
 package tb_top_pkg;
 
   localparam int BEAT_W = 256;
@@ -88,6 +89,9 @@ package tb_top_pkg;
     int flush_rx;
     int flush_ch;
     int flush_delay;
+    bit check_done;
+    logic [31:0] done_job;
+    bit idle;
   } meta_t;
 
   // A line holds nothing but white space and an optional comment
@@ -304,7 +308,10 @@ package tb_top_pkg;
         flush_ops: 0,
         flush_rx: 0,
         flush_ch: 0,
-        flush_delay: 0
+        flush_delay: 0,
+        check_done: 0,
+        done_job: '0,
+        idle: 0
     };
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -353,12 +360,15 @@ package tb_top_pkg;
       end else if (key == "err_status" && is_hex(value)) begin
         meta.check_err  = 1;
         meta.err_status = 32'(value.atohex());
+      end else if (key == "done_job" && is_hex(value)) begin
+        meta.check_done = 1;
+        meta.done_job   = 32'(value.atohex());
       end else if (key == "scenario" && value.len() > 0) begin
         meta.scenario = value;
       end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
                    key == "llr_stall" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
-                   key == "flush_ch" || key == "flush_delay") begin
+                   key == "flush_ch" || key == "flush_delay" || key == "idle") begin
         if (!is_dec(value)) begin
           error = $sformatf("%s:%0d: %s needs a decimal value", path, line_number, key);
           $fclose(fd);
@@ -375,6 +385,7 @@ package tb_top_pkg;
           "flush_rx": meta.flush_rx = value.atoi();
           "flush_ch": meta.flush_ch = value.atoi();
           "flush_delay": meta.flush_delay = value.atoi();
+          "idle": meta.idle = value.atoi() != 0;
           default: meta.budget = value.atoi();
         endcase
       end else begin
