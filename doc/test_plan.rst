@@ -52,7 +52,9 @@ Every run checks the following.
   exceeds the clip, and every LLR of a fill RE is -1.
 * With the output not back-pressured, the last beat of every group leaves
   exactly 137 cycles after its RE's handshake (134 after the odd RE for an SFBC
-  pair with a gap), and the two beats of a group go in consecutive cycles.
+  pair with a gap), and the two beats of a group go in consecutive cycles. An
+  even SFBC RE whose odd RE is a fill RE has no stated latency, so only its
+  order is checked.
 * RX admissions keep one phase of the three-cycle slot, and at most 64 REs are
   admitted and not yet out.
 * Protocol assertions: presented beats and requests hold until taken, outputs
@@ -142,8 +144,10 @@ whose name ends in the scenario runs an all-zero channel case.
      - Lost RX start while later jobs are committed (S1)
    * - err_s2
      - A 13-RE job in groups of 12, then a job whose first group is factored (S2)
-   * - err_s3, err_s3_sfbc
-     - RX start inside a job, in single-user and SFBC modes (S3)
+   * - err_s3, err_s3_sfbc, err_s3_sfbc_odd
+     - RX start inside a job, in single-user and SFBC modes (S3). In
+       err_s3_sfbc_odd the fill RE falls at an odd position and completes the
+       pair
    * - rate
      - Rank 4, groups of 6, both streams starting together, at full rate, with
        latency and channel-group latency (R1)

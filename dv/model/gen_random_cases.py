@@ -154,16 +154,12 @@ def draw_faults(rng, j, first, last, rate):
     if rng.random() >= rate:
         return (), ()
     n, groups = j.re_count, j.group_count()
-    sfbc = j.mode == dp.SFBC
     rx = []
     if n >= 2:
         rx.append(("short", int(rng.integers(0, n - 1))))
     rx += [("long", int(rng.integers(1, 6))), ("no_tlast",)]
     if not last:
-        cut = int(rng.integers(0, n))
-        if sfbc:
-            cut -= cut % 2
-        rx.append(("cut", cut))
+        rx.append(("cut", int(rng.integers(0, n))))
         if not first:
             rx += [("no_start",), ("tag", None), ("stray", int(rng.integers(1, min(3, n) + 1)))]
     ch = [("short", int(rng.integers(groups))), ("long", int(rng.integers(groups))), ("no_end",)]

@@ -291,7 +291,7 @@ def job_llrs(j, taken, groups, errors):
             for f in ("z", "r_diag", "r_off"):
                 getattr(pair_sb, f)[k] = getattr(sb, f)[i + 1]
         elif i + 1 < n:
-            raise ValueError("an SFBC fill RE after an even RE is not generated")
+            pass  # a fill RE completes the pair as a zero RE
         elif not taken[i].fill:
             errors.add("SFBC_LONE")
             flags[i] = True
@@ -505,6 +505,10 @@ def tests():
     errtest("err_stray", "RX beats without a start between two jobs, then a good job",
             [Spec(job(0xB0, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=16),
              Spec(job(0xB1, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("stray", 2),))])
+    errtest("err_s3_sfbc_odd", "RX start inside an SFBC job after an even RE, a fill RE at an odd"
+            " position completes the pair",
+            [Spec(job(0x3A, 12, 4, dp.SFBC, 2, (1, 0, 0, 0)), snr=14, rx_fault=(("cut", 7),)),
+             Spec(job(0x3B, 12, 4, dp.SFBC, 2, (2, 0, 0, 0)), snr=18)])
     return out
 
 

@@ -64,6 +64,7 @@ module tb_top_score
   int lat_max;
   int lat_count;
   int lat_gap_count;
+  int fill_partner;
   int outstanding_max;
 
   // Channel groups by tag and index
@@ -110,6 +111,7 @@ module tb_top_score
     lat_max = 0;
     lat_count = 0;
     lat_gap_count = 0;
+    fill_partner = -1;
     outstanding_max = 0;
     ch_last_time.delete();
     ch_groups.delete();
@@ -195,12 +197,22 @@ module tb_top_score
     end
   endfunction
 
+  function automatic bit has_handshake(int tag, int re);
+    return rx_time.exists(key(tag, re)) && rx_time[key(tag, re)].size() > 0;
+  endfunction
+
   // Latency of a finished group from its RE's handshake
   function automatic void check_latency(int tag, int re, int mode, bit error, int beats);
     int taken;
     int partner;
     int wanted;
     int seen;
+    if (fill_partner >= 0) begin
+      if (key(tag, re) != fill_partner || !error || has_handshake(tag, re))
+        fail($sformatf("SFBC even RE %0d of tag %0d left before its odd RE was taken", re - 1, tag
+             ));
+      fill_partner = -1;
+    end
     if (!rx_time.exists(key(tag, re)) || rx_time[key(tag, re)].size() == 0) begin
       if (!error) fail($sformatf("group of tag %0d RE %0d has no RX handshake", tag, re));
       return;
@@ -210,8 +222,10 @@ module tb_top_score
     seen   = i_cycle - taken;
     wanted = lat_expected;
     if (mode == MODE_SFBC && re % 2 == 0) begin
+      // The odd RE may be a fill RE, which has no handshake and leaves no gap rule, so the
+      // even RE is judged when the odd RE's group comes
       if (!rx_time.exists(key(tag, re + 1)) || rx_time[key(tag, re+1)].size() == 0) begin
-        fail($sformatf("SFBC even RE %0d of tag %0d left before its odd RE was taken", re, tag));
+        fill_partner = key(tag, re + 1);
         return;
       end
       partner = rx_time[key(tag, re+1)][0];
@@ -432,6 +446,7 @@ module tb_top_score
       fail($sformatf(
            "%0d expected LLR beats never came (next tuser=%h)", expected.size(), expected[0].user));
     foreach (jobs[i]) fail($sformatf("job tag %0d never sent TLAST", jobs[i].tag));
+    if (fill_partner >= 0) fail("an SFBC even RE left and its odd RE never came");
   endfunction
 
   function automatic void report(bit lat, bit rate, bit chlat, bit qr);
