@@ -137,6 +137,10 @@ whose name ends in the scenario runs an all-zero channel case.
    * - err_short, err_long, err_tlast, err_end, err_tag
      - RX TLAST early, RX beats past the RE count, lost RX TLAST, lost end flag
        and a wrong RX tag, each followed by a good job (R8)
+   * - err_short_ch_short
+     - RX TLAST on RE 1 of 40 in groups of 1 and a two-beat channel packet for
+       group 30, which arrives after the RX stream ended and is discarded, then
+       a good job. The minimal case of random seed 2042
    * - err_ch_short, err_ch_long, err_ch_start, err_ch_early
      - Channel packets of two and four beats, a lost channel start and an early
        end flag, each followed by a good job
@@ -175,12 +179,13 @@ Constrained-random regression
 -----------------------------
 
 The directed cases above are fixed lists of a few dozen jobs. The random
-regression lets the reference model draw the jobs instead, one case per seed,
-so that the combinations of mode, rank, modulation, L vector, group size and RE
-count that no directed case names are run too. ``make test`` runs the tests
-``top_random_1`` to ``top_random_10``, one seed each, and ``make regress
-SEEDS="..."`` runs any other list outside CI (64 seeds from 1001 by default,
-``RANDOM_RES`` sets the REs drawn per seed). The generator
+regression lets the reference model draw the jobs instead, one case per seed, so
+that the combinations of mode, rank, modulation, L vector, group size and RE
+count that no directed case names are run too. ``make test`` runs ten seeds as
+the tests ``top_random_N`` (seed N), chosen so that every flow and scenario and
+a flush and a reset with jobs of every mode in flight are among them, and ``make
+regress SEEDS="..."`` runs any other list outside CI (64 seeds from 1001 by
+default, ``RANDOM_RES`` sets the REs drawn per seed). The generator
 ``dv/model/gen_random_cases.py`` writes each case into ``build/random`` when a
 run needs it, so no random case is committed. It keeps drawing jobs until the
 case holds 2,500 REs, so CI runs about 25,000 REs over the ten seeds.
@@ -332,9 +337,10 @@ are counted on the last beat of a group.
    * - su_flagged_last, mu_flagged_last, sfbc_flagged_last
      - A flagged group with TLAST in each mode (an RX fault or a fill RE)
    * - su_flush, mu_flush, sfbc_flush
-     - A flush with a job of each mode at the output
+     - A flush with a job of each mode committed and not yet closed
    * - su_reset, mu_reset, sfbc_reset
-     - A reset in mid-traffic with a job of each mode at the output
+     - A reset in mid-traffic with a job of each mode committed and not yet
+       closed
 
 ======  ===================  ===================================================
 Test    Point                Meaning

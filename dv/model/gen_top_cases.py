@@ -509,6 +509,10 @@ def tests():
             " position completes the pair",
             [Spec(job(0x3A, 12, 4, dp.SFBC, 2, (1, 0, 0, 0)), snr=14, rx_fault=(("cut", 7),)),
              Spec(job(0x3B, 12, 4, dp.SFBC, 2, (2, 0, 0, 0)), snr=18)])
+    errtest("err_short_ch_short", "RX TLAST on RE 1 of 40 in groups of 1, and a two-beat channel"
+            " packet for group 30, which the store cannot hold before RX ends",
+            [Spec(job(0x3E, 40, 1, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("short", 1),),
+                  ch_fault=(("short", 30),))])
     return out
 
 

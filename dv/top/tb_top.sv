@@ -318,11 +318,14 @@ module tb_top;
   int random_group_size;
   int random_re_count;
   bit random_flushing;
+  logic [2:0] random_open_modes;
 
   always @(negedge clk) begin
     random_clip = 0;
     random_group_size = 0;
     random_re_count = 0;
+    random_open_modes = '0;
+    foreach (u_score.jobs[i]) random_open_modes[u_score.jobs[i].mode] = 1'b1;
     if (u_score.jobs.size() > 0) begin
       random_clip = u_score.jobs[0].clip;
       random_group_size = u_score.jobs[0].group_size;
@@ -346,7 +349,8 @@ module tb_top;
       .i_job_clip      (random_clip),
       .i_job_group_size(random_group_size),
       .i_job_re_count  (random_re_count),
-      .i_pending       (cover_pending)
+      .i_pending       (cover_pending),
+      .i_open_modes    (random_open_modes)
   );
 
   // Case files

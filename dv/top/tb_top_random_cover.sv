@@ -15,7 +15,9 @@ module tb_top_random_cover (
     input int          i_job_clip,
     input int          i_job_group_size,
     input int          i_job_re_count,
-    input int          i_pending
+    input int          i_pending,
+    // Modes of the committed jobs not yet closed at the output
+    input logic [ 2:0] i_open_modes
 );
 
   localparam int MODE_SU = 0;
@@ -146,19 +148,19 @@ module tb_top_random_cover (
   sfbc_flagged_last :
   cover property (@(posedge i_clk) group_end && sfbc && i_llr_tuser[ERROR] && i_llr_tlast);
 
-  // Flush and reset by the mode of the job at the output
+  // Flush and reset with a job of each mode in flight
   su_flush :
-  cover property (@(posedge i_clk) i_rst_n && !i_flushing ##1 i_flushing && su);
+  cover property (@(posedge i_clk) i_rst_n && !i_flushing ##1 i_flushing && i_open_modes[MODE_SU]);
   mu_flush :
-  cover property (@(posedge i_clk) i_rst_n && !i_flushing ##1 i_flushing && mu);
+  cover property (@(posedge i_clk) i_rst_n && !i_flushing ##1 i_flushing && i_open_modes[MODE_MU]);
   sfbc_flush :
-  cover property (@(posedge i_clk) i_rst_n && !i_flushing ##1 i_flushing && sfbc);
+  cover property (@(posedge i_clk) i_rst_n && !i_flushing ##1 i_flushing && i_open_modes[MODE_SFBC]);
   su_reset :
-  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 && su ##1 !i_rst_n);
+  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 && i_open_modes[MODE_SU] ##1 !i_rst_n);
   mu_reset :
-  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 && mu ##1 !i_rst_n);
+  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 && i_open_modes[MODE_MU] ##1 !i_rst_n);
   sfbc_reset :
-  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 && sfbc ##1 !i_rst_n);
+  cover property (@(posedge i_clk) i_rst_n && i_pending > 0 && i_open_modes[MODE_SFBC] ##1 !i_rst_n);
 `endif
 
 endmodule
