@@ -238,7 +238,16 @@ in the next pass. The whole case then runs again and is checked bit-exact.
 Every group is compared bit-exact with the model, and the scoreboard checks on
 every beat, apart from the expected file, the tag and RE index, TKEEP, the
 end-of-group flag, TLAST, that no LLR is zero or above the job's clip, and the
-latency on every RE when the output is not back-pressured.
+latency on every RE when the output is not back-pressured. At the end of a run
+ERR_STATUS must equal the model's error bits, STATUS must read 0, and DONE_JOB
+must hold the last job's tag and the number of jobs (not after
+``flush_random``, where the jobs that finish before the flush depend on
+timing).
+
+A seed that fails is listed in ``dv/known_failures.txt`` and its minimal case
+is added to the directed cases. Seeds 2042 and 2077 of ``make regress`` found
+that channel errors in groups discarded after the RX stream ended a job early
+set no ERR_STATUS bit, which ``err_short_ch_short`` reproduces.
 
 Cover points
 ------------
@@ -374,6 +383,10 @@ Not covered
   since the top-level testbench does not watch STATUS. No test loses the start
   beats of a job in every context, the state from which only a flush recovers.
 * The synthesized netlist is not run in a top-level test.
+* The random regression does not read ERR_JOB, because which input reports
+  the first error depends on timing. It draws no descriptor write while the
+  shadow is pending and no job start ahead of its commit, whose outcomes
+  depend on timing too, and its first job keeps its start.
 * The RTL lines that no test reaches are marked with ``%`` in
   ``build/coverage/report/annotated`` after ``make coverage``. Most of them are
   in the channel aligner (``lcw_align_ch``), the LLR minimum search
