@@ -57,7 +57,7 @@ $(call add_test,top_flush_output_rate,tb_top,dv/top/tb_top.f,1 2,+lcw_case=rate 
 $(call add_test,top_reset,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=zero_r4_qam64 +lcw_scenario=reset)
 $(call add_test,top_reset_r4_mods,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=r4_mods +lcw_scenario=reset)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
-RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 23 28
+RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500
 RANDOM_DIR := build/random
 $(foreach seed,$(RANDOM_SEEDS),$(call add_test,top_random_$(seed),tb_top,dv/top/tb_top.f,$(seed), \

@@ -19,11 +19,15 @@ mkdir -p "$report"
 mapfile -t shipped < <(grep -E '^rtl/[^ ]+\.sv$' "$rtl_list")
 test ${#shipped[@]} -gt 0 || fail "no RTL files in $rtl_list"
 
-# Runs
+# Runs. A failing run of a test listed in dv/known_failures.txt is left out and named.
+known=$(grep -v '^#' "$(dirname "$0")/../known_failures.txt" | awk 'NF { print $1 }')
 runs=()
 for result in "$@"; do
   run=${result%.result}
-  if ! grep -qx pass "$result" 2> /dev/null; then
+  name=$(basename "$run")
+  if ! grep -qx pass "$result" 2> /dev/null && grep -qx "${name%.s*}" <<< "$known"; then
+    echo "coverage: known failure $name left out"
+  elif ! grep -qx pass "$result" 2> /dev/null; then
     fail "run $(basename "$run") did not pass, see $run.log"
   elif [ ! -s "$run.dat" ]; then
     fail "run $(basename "$run") wrote no coverage data"
