@@ -245,9 +245,10 @@ must hold the last job's tag and the number of jobs (not after
 timing).
 
 A seed that fails is listed in ``dv/known_failures.txt`` and its minimal case
-is added to the directed cases. Seeds 2042 and 2077 of ``make regress`` found
-that channel errors in groups discarded after the RX stream ended a job early
-set no ERR_STATUS bit, which ``err_short_ch_short`` reproduces.
+is added to the directed cases. Seeds 1002, 1028, 2042 and 2077 of ``make
+regress`` found that channel errors in groups discarded after the RX stream
+ended a job early set no ERR_STATUS bit, which ``err_short_ch_short``
+reproduces.
 
 Cover points
 ------------
