@@ -11,7 +11,6 @@ import datapath as dp
 import framing as fr
 import gen_top_cases as gt
 
-ROOT = pathlib.Path(__file__).resolve().parents[2]
 COMMAND = "dv/model/gen_random_cases.py"
 
 # Descriptor limits of the specification
@@ -281,7 +280,8 @@ def draw_case(seed, res_target):
         spec.snr = 55.0 if spec.kind == "saturated" else draw_snr(rng, spec.job)
         first, last = index == 0, index == len(specs) - 1
         rx_fault, ch_fault = draw_faults(rng, spec.job, first, last, fault_rate)
-        # no two jobs in a row wait for their successor, so contexts never fill with them
+        # No two jobs in a row wait for their successor, so contexts never fill with them.
+        # Stray beats after such a job would join it when it was cut.
         if index > 0 and needs_next(specs[index - 1]):
             rx_fault = tuple(f for f in rx_fault if f[0] not in RX_NEEDS_NEXT + ("stray",))
             ch_fault = tuple(f for f in ch_fault if f[0] not in CH_NEEDS_NEXT)
@@ -289,16 +289,15 @@ def draw_case(seed, res_target):
                          for f in rx_fault)
         spec.rx_fault, spec.ch_fault = rx_fault, ch_fault
 
+    # a full flow keeps every stream at 100%, so latency is checked on every RE
     meta = {"seed": seed, "flow": flow, "gate_shadow": 1}
-    if flow == "full":
-        pass
-    elif flow == "busy":
+    if flow == "busy":
         meta.update(rx_valid=int(rng.integers(40, 101)), ch_valid=int(rng.integers(30, 101)),
                     llr_ready=int(rng.integers(40, 101)))
     elif flow == "stall":
         meta.update(rx_valid=int(rng.integers(70, 101)), ch_valid=int(rng.integers(70, 101)),
                     llr_ready=int(rng.integers(60, 96)), llr_stall=int(rng.integers(50, 400)))
-    else:
+    elif flow == "trickle":
         meta.update(rx_valid=int(rng.integers(5, 30)), ch_valid=int(rng.integers(5, 30)),
                     llr_ready=int(rng.integers(20, 60)))
     return rng, specs, scenario, refuse_rate, meta
