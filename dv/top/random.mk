@@ -7,11 +7,12 @@ $(foreach seed,$(RANDOM_SEEDS),$(foreach dir,$(TEST_DIR) $(COVERAGE_DIR), \
 
 $(RANDOM_DIR)/s%-n$(RANDOM_RES)/expected.txt: dv/model/gen_random_cases.py $(wildcard dv/model/*.py)
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/model/gen_random_cases.py --seed $* --res $(RANDOM_RES) --out $(@D) > $(@D).log 2>&1 || \
-	  { cat $(@D).log; rm -f $@; false; }
+	@$(PYTHON) dv/model/gen_random_cases.py --seed $* --res $(RANDOM_RES) --out $(@D) \
+	  > $(@D).log 2>&1 || { cat $(@D).log; rm -f $@; false; }
 
 # Long run outside CI: make regress SEEDS="..." [SIM=verilator] [RANDOM_RES=...]
 SEEDS ?= $(shell seq 1001 1064)
 .PHONY: regress
 regress:
-	@$(MAKE) --no-print-directory -k test RANDOM_SEEDS="$(SEEDS)" TESTS="$(addprefix top_random_,$(SEEDS))"
+	@$(MAKE) --no-print-directory -k test RANDOM_SEEDS="$(SEEDS)" \
+	  TESTS="$(addprefix top_random_,$(SEEDS))"
