@@ -171,6 +171,8 @@ whose name ends in the scenario runs an all-zero channel case.
    * - reset, reset_r4_mods
      - Reset in mid-traffic and an access on every port in the first cycle after
        it
+   * - random_2 ... random_94
+     - Ten constrained-random cases of about 2,500 REs each, below
 
 R12 is a choice of detection rule, measured by the floating-point BER runs of
 ``make ber``, and the timing half of R11 is checked by synthesis.
