@@ -330,3 +330,4 @@ clean:
 	rm -rf build
 
 FORCE:
+include dv/top/random.mk

@@ -54,7 +54,9 @@ Every run checks the following.
   exceeds the clip, and every LLR of a fill RE is -1.
 * With the output not back-pressured, the last beat of every group leaves
   exactly 137 cycles after its RE's handshake (134 after the odd RE for an SFBC
-  pair with a gap), and the two beats of a group go in consecutive cycles.
+  pair with a gap), and the two beats of a group go in consecutive cycles. An
+  even SFBC RE whose odd RE is a fill RE has no stated latency, so only its
+  order is checked.
 * RX admissions keep one phase of the three-cycle slot, and at most 64 REs are
   admitted and not yet out.
 * Protocol assertions: presented beats and requests hold until taken, outputs
@@ -140,6 +142,10 @@ whose name ends in the scenario runs an all-zero channel case.
    * - err_short, err_long, err_tlast, err_end, err_tag
      - RX TLAST early, RX beats past the RE count, lost RX TLAST, lost end flag
        and a wrong RX tag, each followed by a good job (R8)
+   * - err_short_ch_short
+     - RX TLAST on RE 1 of 40 in groups of 1 and a two-beat channel packet for
+       group 30, which arrives after the RX stream ended and is discarded, then
+       a good job. The minimal case of random seed 2042
    * - err_ch_short, err_ch_long, err_ch_start, err_ch_early
      - Channel packets of two and four beats, a lost channel start and an early
        end flag, each followed by a good job
@@ -147,8 +153,10 @@ whose name ends in the scenario runs an all-zero channel case.
      - Lost RX start while later jobs are committed (S1)
    * - err_s2
      - A 13-RE job in groups of 12, then a job whose first group is factored (S2)
-   * - err_s3, err_s3_sfbc
-     - RX start inside a job, in single-user and SFBC modes (S3)
+   * - err_s3, err_s3_sfbc, err_s3_sfbc_odd
+     - RX start inside a job, in single-user and SFBC modes (S3). In
+       err_s3_sfbc_odd the fill RE falls at an odd position and completes the
+       pair
    * - rate
      - Rank 4, groups of 6, both streams starting together, at full rate, with
        latency and channel-group latency (R1)
@@ -168,6 +176,8 @@ whose name ends in the scenario runs an all-zero channel case.
    * - reset, reset_r4_mods
      - Reset in mid-traffic and an access on every port in the first cycle after
        it
+   * - random_2 ... random_94
+     - Ten constrained-random cases of about 2,500 REs each, below
 
 Reset from unknown state
 ------------------------
@@ -206,6 +216,81 @@ in the netlist where the RTL starts them unknown.
 
 R12 is a choice of detection rule, measured by the floating-point BER runs of
 ``make ber``, and the timing half of R11 is checked by synthesis.
+
+Constrained-random regression
+-----------------------------
+
+The directed cases above are fixed lists of a few dozen jobs. The random
+regression lets the reference model draw the jobs instead, one case per seed, so
+that the combinations of mode, rank, modulation, L vector, group size and RE
+count that no directed case names are run too. ``make test`` runs ten seeds as
+the tests ``top_random_N`` (seed N), chosen so that every flow and scenario and
+a flush and a reset with jobs of every mode in flight are among them, and ``make
+regress SEEDS="..."`` runs any other list outside CI (64 seeds from 1001 by
+default, ``RANDOM_RES`` sets the REs drawn per seed). The generator
+``dv/model/gen_random_cases.py`` writes each case into ``build/random`` when a
+run needs it, so no random case is committed. It keeps drawing jobs until the
+case holds 2,500 REs, so CI runs about 25,000 REs over the ten seeds.
+
+Each seed draws the following.
+
+* Jobs: mode (single-user rank 1 to 4, multi-user rank 2 to 4 with any wanted
+  layer, SFBC), two receive antennas for one job in five, a modulation per
+  layer, RE counts from 1 to 2,000 with most below 50, group sizes from 1 to 255
+  (both even for SFBC), and LLR scale and clip at their extremes (scale 0, 1,
+  0xFFFF, clip 1, 2, 127) or at random. Tags are distinct within a case.
+* L vectors for all four modulations, since every vector is checked: the
+  defaults, full expansion, or a random vector with entry 0 set, entries up to
+  ``P``, zeros and gaps allowed, and a total from 1 to the smaller of ``P^2``
+  and 24.
+* Channels: i.i.d. Rayleigh at a random SNR, rank-deficient, all-zero,
+  saturated samples with a tiny noise variance, exact metric ties, and a random
+  noise weight (any ``NVI_M``, zero included, and any ``NVI_E``).
+* Faults, at a rate of 0, 10% or 25% of the jobs, one per job or, in one
+  faulty job in five, one on each input: every RX and channel fault of the
+  directed error tests (early and late TLAST, lost TLAST, lost start, unknown
+  tag, stray beats, a start inside a job, short and long channel packets, early
+  and missing end flags, lost channel start), and a refused commit ahead of one
+  job in twenty, with a descriptor that fails one commit check.
+* Flow: full rate, random TVALID and TREADY, long output stalls, or a trickle
+  on every stream.
+* Scenario: plain, ``reset`` (the reset scenario above), or ``flush_random``.
+
+The model cannot know when the block queues a job, so the case is built to make
+the order of events fixed where the specification depends on it. Every commit
+is followed by a poll of ``SHADOW_PENDING``, and each job's first beat on either
+input (a start, a stray beat or a beat with a lost start) waits until that poll
+saw the descriptor leave the shadow. The block has therefore queued the job
+when its first beat arrives, as the model assumes. The first job never loses
+its start, because dropping is silent after reset and a flush. No two jobs in a
+row wait for a later start to end, so the contexts never fill with them.
+
+``flush_random`` runs a first pass over the first one to four jobs with the RX
+stream cut at a random beat, the channel stream cut at a random beat from the
+first group of the job that RX stops in to the end of that job, and the flush
+written after a random delay with the output held for four cycles. Which REs
+leave before the flush depends on timing, so the first pass checks only what
+the specification promises: the LLR beats that leave are the expected ones in
+order, a beat held on the bus still leaves, and a closing beat with TDATA and
+TKEEP zero, TLAST, the flush flag, the job's tag, RE index 0 and no other flag
+follows exactly when a packet is open. The flush is written only when no job
+start is on either input, since a start held through the flush would open a job
+in the next pass. The whole case then runs again and is checked bit-exact.
+
+Every group is compared bit-exact with the model, and the scoreboard checks on
+every beat, apart from the expected file, the tag and RE index, TKEEP, the
+end-of-group flag, TLAST, that no LLR is zero or above the job's clip, and the
+latency on every RE when the output is not back-pressured. At the end of a run
+ERR_STATUS must equal the model's error bits, STATUS must read 0, and DONE_JOB
+must hold the last job's tag and the number of jobs (not after
+``flush_random``, where the jobs that finish before the flush depend on
+timing).
+
+A seed that fails is listed in ``dv/known_failures.txt`` and its minimal case
+is added to the directed cases. Seeds 1002, 1028, 2042 and 2077 of ``make
+regress`` found that channel errors in groups discarded after the RX stream
+ended a job early set no ERR_STATUS bit, which ``err_short_ch_short``
+reproduces.
 
 Cover points
 ------------
@@ -275,6 +360,40 @@ the job at the output.
    * - reset_first_cycle
      - Requests on every port in the first cycle after reset
 
+The random regression's points are in ``dv/top/tb_top_random_cover.sv`` and
+are counted on the last beat of a group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Random point
+     - Meaning
+   * - su_rankR_M
+     - A single-user job of rank R (1 to 4) whose first layer has modulation M
+       (qpsk, qam16, qam64, qam256)
+   * - mu_rankR_M
+     - A multi-user job of rank R (2 to 4) whose wanted layer has modulation M
+   * - sfbc_M
+     - An SFBC job of modulation M
+   * - su_two_antennas, mu_two_antennas, sfbc_two_antennas
+     - A two-antenna job of each mode
+   * - clip_one, clip_max
+     - A job with LLR_CLIP 1 and 127
+   * - group_one, group_max
+     - A job with GROUP_SIZE 1 and 255
+   * - job_one_re
+     - The TLAST group of a one-RE job
+   * - su_flagged_inside, mu_flagged_inside, sfbc_flagged_inside
+     - A flagged group before the job's last in each mode (a channel fault)
+   * - su_flagged_last, mu_flagged_last, sfbc_flagged_last
+     - A flagged group with TLAST in each mode (an RX fault or a fill RE)
+   * - su_flush, mu_flush, sfbc_flush
+     - A flush with a job of each mode committed and not yet closed
+   * - su_reset, mu_reset, sfbc_reset
+     - A reset in mid-traffic with a job of each mode committed and not yet
+       closed
+
 ======  ===================  ===================================================
 Test    Point                Meaning
 ======  ===================  ===================================================
@@ -308,6 +427,10 @@ Not covered
   beats of a job in every context, the state from which only a flush recovers.
 * The synthesized netlist runs one top-level case (``make netlist-test``), not
   the whole suite.
+* The random regression does not read ERR_JOB, because which input reports
+  the first error depends on timing. It draws no descriptor write while the
+  shadow is pending and no job start ahead of its commit, whose outcomes
+  depend on timing too, and its first job keeps its start.
 * The RTL lines that no test reaches are marked with ``%`` in
   ``build/coverage/report/annotated`` after ``make coverage``. Most of them are
   in the channel aligner (``lcw_align_ch``), the LLR minimum search

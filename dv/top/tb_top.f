@@ -6,4 +6,5 @@ dv/common/lcw_axil_host.sv
 dv/top/tb_top_score.sv
 dv/top/tb_top_protocol.sv
 dv/top/tb_top_cover.sv
+dv/top/tb_top_random_cover.sv
 dv/top/tb_top.sv

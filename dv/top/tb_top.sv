@@ -11,6 +11,7 @@ module tb_top;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] ADDR_ERR_STATUS = 12'h018;
+  localparam logic [11:0] ADDR_DONE_JOB = 12'h020;
   localparam logic [11:0] ADDR_DESC_CFG = 12'h040;
   localparam logic [11:0] ADDR_DESC_SIZE = 12'h044;
   localparam logic [11:0] ADDR_DESC_LLR = 12'h048;
@@ -313,10 +314,51 @@ module tb_top;
       .i_sfbc_gaps  (cover_sfbc_gaps)
   );
 
+  // Job at the output for the random regression's cover points
+  int random_clip;
+  int random_group_size;
+  int random_re_count;
+  bit random_flushing;
+  logic [2:0] random_open_modes;
+
+  always @(negedge clk) begin
+    random_clip = 0;
+    random_group_size = 0;
+    random_re_count = 0;
+    random_open_modes = '0;
+    foreach (u_score.jobs[i]) random_open_modes[u_score.jobs[i].mode] = 1'b1;
+    if (u_score.jobs.size() > 0) begin
+      random_clip = u_score.jobs[0].clip;
+      random_group_size = u_score.jobs[0].group_size;
+      random_re_count = u_score.jobs[0].re_count;
+    end
+    random_flushing = int'(u_score.flush_state) != 0;
+  end
+
+  tb_top_random_cover u_random_cover (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_llr_tvalid    (llr_tvalid),
+      .i_llr_tready    (llr_tready),
+      .i_llr_tuser     (llr_tuser),
+      .i_llr_tlast     (llr_tlast),
+      .i_flushing      (random_flushing),
+      .i_job_mode      (cover_mode),
+      .i_job_rank      (cover_rank),
+      .i_job_mod       (cover_mod),
+      .i_job_ant2      (cover_ant2),
+      .i_job_clip      (random_clip),
+      .i_job_group_size(random_group_size),
+      .i_job_re_count  (random_re_count),
+      .i_pending       (cover_pending),
+      .i_open_modes    (random_open_modes)
+  );
+
   // Case files
   string case_dir;
   string case_name;
   string scenario;
+  bit scenario_given;
   meta_t meta;
   reg_op_t ops[$];
   beat_t rx_beats[$];
@@ -326,6 +368,9 @@ module tb_top;
 
   // Descriptor registers as software last wrote them
   logic [31:0] shadow[logic [11:0]];
+
+  // Tags whose starts wait for the descriptor to leave the shadow (meta gate_shadow)
+  int shadow_tags[$];
 
   function automatic void fail(string message);
     errors++;
@@ -435,8 +480,20 @@ module tb_top;
     job_t job;
     job = committed_job();
     u_score.add_job(job);
-    u_rx.allow_start(int'(job.tag));
-    u_ch.allow_start(int'(job.tag));
+    if (meta.gate_shadow) shadow_tags.push_back(int'(job.tag));
+    else begin
+      u_rx.allow_start(int'(job.tag));
+      u_ch.allow_start(int'(job.tag));
+    end
+  endfunction
+
+  // SHADOW_PENDING read back clear: the committed jobs are queued at the inputs
+  function automatic void release_starts();
+    foreach (shadow_tags[i]) begin
+      u_rx.allow_start(shadow_tags[i]);
+      u_ch.allow_start(shadow_tags[i]);
+    end
+    shadow_tags.delete();
   endfunction
 
   // Tags that regs.txt commits
@@ -486,13 +543,17 @@ module tb_top;
     if (polls >= POLL_LIMIT) fail($sformatf("%s never cleared", what));
   endtask
 
-  task automatic run_ops(int first);
+  task automatic run_ops(int first, int stop = -1);
     logic [31:0] data;
     host_busy = 1;
-    for (int i = first; i < ops.size() && !host_stop; i++) begin
+    if (stop < 0 || stop > ops.size()) stop = ops.size();
+    for (int i = first; i < stop && !host_stop; i++) begin
       case (ops[i].kind)
         OP_WRITE: host_write(ops[i].addr, ops[i].data, ops[i].resp, ops[i].line);
-        OP_WAIT_SHADOW: wait_status_clear(0, "SHADOW_PENDING");
+        OP_WAIT_SHADOW: begin
+          wait_status_clear(0, "SHADOW_PENDING");
+          if (!u_host.abort) release_starts();
+        end
         default: begin
           host_read(ops[i].addr, data);
           if (!u_host.abort && (data & ops[i].mask) !== ops[i].data)
@@ -515,6 +576,7 @@ module tb_top;
     @(negedge clk);
     u_rx.clear();
     u_ch.clear();
+    shadow_tags.delete();
     foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
     foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
     foreach (expected[i]) u_score.add_expected(expected[i]);
@@ -576,6 +638,15 @@ module tb_top;
     host_read(ADDR_ERR_STATUS, errors_seen);
     if (meta.check_err && errors_seen !== meta.err_status)
       fail($sformatf("ERR_STATUS reads %h, expected %h", errors_seen, meta.err_status));
+    if (meta.check_done) begin
+      host_read(ADDR_DONE_JOB, data);
+      if (data !== meta.done_job)
+        fail($sformatf("DONE_JOB reads %h, expected %h", data, meta.done_job));
+    end
+    if (meta.idle) begin
+      host_read(ADDR_STATUS, data);
+      if (data !== 32'h0) fail($sformatf("STATUS reads %h after the run, expected 0", data));
+    end
 
     // ERROR is raised with every error bit, and o_irq follows it once enabled
     host_read(ADDR_IRQ_STATUS, data);
@@ -790,6 +861,30 @@ module tb_top;
     flush_and_rerun(cut + 2);
   endtask
 
+  // A first pass over the jobs of the case before meta's flush_ops, with the inputs cut at
+  // flush_rx and flush_ch beats, a flush after flush_delay cycles, then the whole case
+  task automatic scenario_flush_random();
+    deadline = cycle + budget;
+    load_traffic();
+    u_rx.limit = meta.flush_rx;
+    u_ch.limit = meta.flush_ch;
+    host_busy  = 1;
+    fork
+      run_ops(0, meta.flush_ops);
+    join_none
+    wait_cycles(meta.flush_delay);
+    wait (!host_busy);
+
+    // A start held on an input through the flush would open a job in the next pass
+    @(negedge clk);
+    while (u_rx.start_presented() || u_ch.start_presented()) @(negedge clk);
+    u_rx.keep_presented();
+    u_ch.keep_presented();
+    $display("flush_random: %0d RX and %0d channel beats taken, %0d LLR beats out", u_rx.taken,
+             u_ch.taken, u_score.beats_seen);
+    flush_and_rerun(u_ch.limit);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     host_busy = 0;
@@ -805,12 +900,14 @@ module tb_top;
     scenario = `TB_TOP_STRING(`LCW_SCENARIO);
 `endif
     if ($value$plusargs("lcw_case=%s", case_name)) case_dir = {"dv/tests/cases/top/", case_name};
-    void'($value$plusargs("lcw_scenario=%s", scenario));
+    void'($value$plusargs("lcw_case_dir=%s", case_dir));
+    scenario_given = $value$plusargs("lcw_scenario=%s", scenario);
     if (case_dir == "") begin
       $display("TEST FAILED: no case selected (LCW_CASE or +lcw_case=NAME)");
       $fatal(1, "no case");
     end
     load_case();
+    if (!scenario_given && meta.scenario.len() > 0) scenario = meta.scenario;
     find_committed_tags();
     reset_shadow();
     wait_cycles(8 + $urandom_range(8));
@@ -822,6 +919,7 @@ module tb_top;
       "flush_output": scenario_flush_output();
       "flush_gap": scenario_flush_gap();
       "flush_channel": scenario_flush_channel();
+      "flush_random": scenario_flush_random();
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
