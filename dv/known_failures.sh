@@ -21,5 +21,5 @@ for run in "$@"; do
     unknown=$((unknown + 1))
   fi
 done
-echo "$passed passed, $failed failed"
+echo "$passed passed, $((failed - unknown)) known failures, $unknown unexpected failures"
 [ "$unknown" -eq 0 ] && [ "$passed" -gt 0 ]
