@@ -1,0 +1,576 @@
+// Proof harness of the input aligner's framing
+// The assumptions describe the sources, the controller, the QR unit and the rotation unit around
+// lcw_align, with jobs of at most MAX_RES REs in groups of at most MAX_GROUP. Jobs are numbered in
+// commit order, and one free record position (i_watch) stands for every record: the REs paired
+// with it must belong to the job and group it was sent for. Every check is a clocked property of
+// one expression, so the proof tool and the simulators read the same text.
+module lcw_align_formal
+  import lcw_pkg::*;
+#(
+    parameter int unsigned MAX_RES   = 4,
+    parameter int unsigned MAX_GROUP = 2,
+    parameter int unsigned MAX_JOBS  = 2,
+    parameter int unsigned CH_WAIT   = 80,
+    parameter int unsigned RX_WAIT   = 12,
+    parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_flush,
+    input logic                      i_rx_tvalid,
+    input logic      [RX_DATA_W-1:0] i_rx_tdata,
+    input logic      [RX_USER_W-1:0] i_rx_tuser,
+    input logic                      i_rx_tlast,
+    input logic                      i_ch_tvalid,
+    input logic      [CH_DATA_W-1:0] i_ch_tdata,
+    input logic      [CH_USER_W-1:0] i_ch_tuser,
+    input logic                      i_ch_tlast,
+    input lcw_desc_t [    CTX_N-1:0] i_ctx,
+    input logic                      i_alloc_valid,
+    input logic      [    CTX_W-1:0] i_alloc_ctx,
+    input logic                      i_retire,
+    input logic      [    CTX_W-1:0] i_retire_ctx,
+    input logic                      i_grp_ready,
+    input logic      [REC_PTR_W-1:0] i_rec_loaded,
+    input logic                      i_credit_ok,
+    input logic      [REC_PTR_W-1:0] i_watch
+);
+
+  localparam int unsigned JOB_ID_W = 4;
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
+  localparam int unsigned REC_BUFFERS = 3;
+
+  logic                             rx_tready;
+  logic                             ch_tready;
+  logic                             grp_valid;
+  lcw_grp_t                         grp;
+  logic                             rec_skip;
+  lcw_slot_t                        adm;
+  lcw_y_t    [ANT_N-1:0][DIM_N-1:0] adm_y;
+  logic      [ERR_N-1:0]            err_set;
+  logic      [TAG_W-1:0]            err_tag;
+  logic      [CTX_N-1:0]            active_r;
+
+  lcw_align u_align (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_rx_tvalid  (i_rx_tvalid),
+      .o_rx_tready  (rx_tready),
+      .i_rx_tdata   (i_rx_tdata),
+      .i_rx_tuser   (i_rx_tuser),
+      .i_rx_tlast   (i_rx_tlast),
+      .i_ch_tvalid  (i_ch_tvalid),
+      .o_ch_tready  (ch_tready),
+      .i_ch_tdata   (i_ch_tdata),
+      .i_ch_tuser   (i_ch_tuser),
+      .i_ch_tlast   (i_ch_tlast),
+      .i_ctx        (i_ctx),
+      .i_ctx_active (active_r),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc_ctx  (i_alloc_ctx),
+      .o_grp_valid  (grp_valid),
+      .i_grp_ready  (i_grp_ready),
+      .o_grp        (grp),
+      .i_rec_loaded (i_rec_loaded),
+      .o_rec_skip   (rec_skip),
+      .i_credit_ok  (i_credit_ok),
+      .o_adm        (adm),
+      .o_adm_y      (adm_y),
+      .o_err_set    (err_set),
+      .o_err_tag    (err_tag)
+  );
+
+  // Descriptor fields the framing reads
+  typedef struct packed {
+    lcw_mode_e mode;
+    logic [1:0] rank_m1;
+    logic ant2;
+    logic [1:0] wanted;
+    logic [TAG_W-1:0] tag;
+    logic [RE_W-1:0] re_count;
+    logic [GS_W-1:0] group_size;
+  } ctx_view_t;
+
+  function automatic logic descriptor_ok(ctx_view_t desc);
+    logic ok;
+    ok = desc.re_count != '0 && desc.re_count <= RE_W'(MAX_RES) && desc.group_size != '0 &&
+        desc.group_size <= GS_W'(MAX_GROUP) && !(desc.ant2 && desc.rank_m1 > 2'd1);
+    case (desc.mode)
+      MODE_SU:   return ok;
+      MODE_MU:   return ok && desc.rank_m1 != '0 && desc.wanted <= desc.rank_m1;
+      MODE_SFBC: return ok && desc.rank_m1 == 2'd1 && !desc.group_size[0] && !desc.re_count[0];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] group_count(ctx_view_t desc);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int re = 0; re < MAX_RES; re++) begin
+      if (RE_W'(re) < desc.re_count && (re == 0 || GS_W'(re) % desc.group_size == '0)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  ctx_view_t [CTX_N-1:0] ctx_view;
+  ctx_view_t [CTX_N-1:0] ctx_view_r;
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      ctx_view[c] = '{
+          mode: i_ctx[c].mode,
+          rank_m1: i_ctx[c].rank_m1,
+          ant2: i_ctx[c].ant2,
+          wanted: i_ctx[c].wanted,
+          tag: i_ctx[c].tag,
+          re_count: i_ctx[c].re_count,
+          group_size: i_ctx[c].group_size
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_view_r <= ctx_view;
+  end
+
+  // The proof starts in reset, and every reset lasts two cycles or more
+  /* verilator lint_off PROCASSINIT */
+  logic       started_r = 1'b0;
+  logic [1:0] rst_n_hist_r = 2'b11;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    rst_n_hist_r <= {rst_n_hist_r[0], i_rst_n};
+  end
+
+  logic after_reset;
+  assign after_reset = i_rst_n && !rst_n_hist_r[0];
+
+  // Flush windows of FLUSH_LEN cycles, at least one cycle apart
+  logic               flush_r;
+  logic               flush_start;
+  logic [FLUSH_W-1:0] flush_left_r;
+
+  assign flush_start = i_rst_n && i_flush && !flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+      flush_left_r <= '0;
+    end else begin
+      flush_r <= i_flush;
+      if (flush_start) begin
+        flush_left_r <= FLUSH_W'(FLUSH_LEN - 1);
+      end else if (flush_left_r != '0) begin
+        flush_left_r <= flush_left_r - 1'b1;
+      end
+    end
+  end
+
+  // Handshakes
+  logic rx_take;
+  logic ch_take;
+  logic grp_take;
+  logic clear;
+
+  assign rx_take  = i_rst_n && i_rx_tvalid && rx_tready;
+  assign ch_take  = i_rst_n && i_ch_tvalid && ch_tready;
+  assign grp_take = i_rst_n && grp_valid && i_grp_ready;
+  assign clear    = !i_rst_n || i_flush;
+
+  // Record counts
+  logic [REC_PTR_W-1:0] sent_r;
+  logic [REC_PTR_W-1:0] loaded_r;
+  logic [REC_PTR_W-1:0] released_r;
+  logic [          1:0] release_count;
+
+  assign release_count = 2'(adm.valid && adm.rec_last) + 2'(rec_skip);
+
+  // Jobs in commit order: their number, whether the context holds one, whether each input still
+  // waits for its start, and whether its last RE was admitted
+  logic [JOB_ID_W-1:0]                job_next_r;
+  logic [   CTX_N-1:0][ JOB_ID_W-1:0] job_r;
+  logic [   CTX_N-1:0]                rx_queued_r;
+  logic [   CTX_N-1:0]                ch_queued_r;
+  logic [   CTX_N-1:0]                ended_r;
+  logic [   CTX_N-1:0][  COUNT_W-1:0] groups_r;
+  logic [   CTX_N-1:0][  COUNT_W-1:0] next_re_r;
+  logic [   CTX_N-1:0][REC_PTR_W-1:0] first_rec_r;
+  logic [   CTX_N-1:0]                alloc_lower;
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      alloc_lower[c] = 1'b0;
+      for (int lower = 0; lower < c; lower++) begin
+        if (!active_r[lower]) begin
+          alloc_lower[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Older of two queued jobs, by commit number
+  function automatic logic older(logic [JOB_ID_W-1:0] first, logic [JOB_ID_W-1:0] second);
+    return JOB_ID_W'(second - first) != '0 && JOB_ID_W'(second - first) <= JOB_ID_W'(CTX_N);
+  endfunction
+
+  // Queued contexts whose tag a start beat carries, and the oldest queued job of an input
+  function automatic logic [CTX_N-1:0] tag_hits(logic [CTX_N-1:0] queued, logic [TAG_W-1:0] tag,
+                                                ctx_view_t [CTX_N-1:0] view);
+    logic [CTX_N-1:0] hits;
+    for (int c = 0; c < CTX_N; c++) begin
+      hits[c] = queued[c] && view[c].tag == tag;
+    end
+    return hits;
+  endfunction
+
+  function automatic logic [CTX_N-1:0] oldest(logic [CTX_N-1:0] queued,
+                                              logic [CTX_N-1:0][JOB_ID_W-1:0] jobs);
+    logic [CTX_N-1:0] first;
+    for (int c = 0; c < CTX_N; c++) begin
+      first[c] = queued[c];
+      for (int other = 0; other < CTX_N; other++) begin
+        if (queued[other] && other != c && older(jobs[other], jobs[c])) begin
+          first[c] = 1'b0;
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  // A start beat taken for a queued job starts it and drops every job queued before it
+  function automatic logic [CTX_N-1:0] after_start(logic [CTX_N-1:0] queued, logic [CTX_N-1:0] hits,
+                                                   logic [CTX_N-1:0][JOB_ID_W-1:0] jobs);
+    logic [CTX_N-1:0] left;
+    left = queued;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (hits[c]) begin
+        for (int other = 0; other < CTX_N; other++) begin
+          if (!older(jobs[c], jobs[other])) begin
+            left[other] = 1'b0;
+          end
+        end
+      end
+    end
+    return left;
+  endfunction
+
+  logic             rx_start;
+  logic             ch_start;
+  logic [TAG_W-1:0] rx_tag;
+  logic [TAG_W-1:0] ch_tag;
+  logic [CTX_N-1:0] rx_hits;
+  logic [CTX_N-1:0] ch_hits;
+  logic [CTX_N-1:0] rx_head;
+
+  assign rx_start = i_rx_tuser[RX_USER_START];
+  assign ch_start = i_ch_tuser[CH_USER_START];
+  assign rx_tag   = i_rx_tuser[RX_USER_TAG+:TAG_W];
+  assign ch_tag   = i_ch_tuser[CH_USER_TAG+:TAG_W];
+  assign rx_hits  = tag_hits(rx_queued_r, rx_tag, ctx_view);
+  assign ch_hits  = tag_hits(ch_queued_r, ch_tag, ctx_view);
+  assign rx_head  = oldest(rx_queued_r, job_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_next_r <= '0;
+    end else if (i_alloc_valid) begin
+      job_next_r <= job_next_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      active_r    <= '0;
+      rx_queued_r <= '0;
+      ch_queued_r <= '0;
+      ended_r     <= '0;
+    end else begin
+      if (rx_take && rx_start) begin
+        rx_queued_r <= after_start(rx_queued_r, rx_hits, job_r);
+      end
+      if (ch_take && ch_start) begin
+        ch_queued_r <= after_start(ch_queued_r, ch_hits, job_r);
+      end
+      if (adm.valid && adm.job_last) begin
+        ended_r[adm.ctx] <= 1'b1;
+      end
+      if (i_retire) begin
+        active_r[i_retire_ctx] <= 1'b0;
+      end
+      if (i_alloc_valid) begin
+        active_r[i_alloc_ctx]    <= 1'b1;
+        rx_queued_r[i_alloc_ctx] <= 1'b1;
+        ch_queued_r[i_alloc_ctx] <= 1'b1;
+        ended_r[i_alloc_ctx]     <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (i_alloc_valid && i_alloc_ctx == CTX_W'(c)) begin
+        job_r[c]     <= job_next_r;
+        groups_r[c]  <= '0;
+        next_re_r[c] <= '0;
+      end else begin
+        if (grp_take && grp.ctx == CTX_W'(c)) begin
+          groups_r[c] <= groups_r[c] + 1'b1;
+          if (groups_r[c] == '0) begin
+            first_rec_r[c] <= sent_r;
+          end
+        end
+        if (adm.valid && adm.ctx == CTX_W'(c)) begin
+          next_re_r[c] <= COUNT_W'(adm.re_index + 1'b1);
+        end
+      end
+    end
+  end
+
+  // Records: sent to the QR unit, loaded by the rotation unit into its three buffers, and
+  // released by the last RE of their group or a skip
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      sent_r     <= '0;
+      loaded_r   <= '0;
+      released_r <= '0;
+    end else begin
+      sent_r     <= sent_r + REC_PTR_W'(grp_take);
+      loaded_r   <= i_rec_loaded;
+      released_r <= released_r + REC_PTR_W'(release_count);
+    end
+  end
+
+  // The watched record
+  logic                 watch_valid_r;
+  logic [    CTX_W-1:0] watch_ctx_r;
+  logic [ JOB_ID_W-1:0] watch_job_r;
+  logic [  COUNT_W-1:0] watch_group_r;
+  logic [REC_PTR_W-1:0] watch_r;
+  logic                 watch_re;
+  logic [     RE_W-1:0] group_first_re;
+  logic [     RE_W-1:0] group_end_re;
+
+  assign watch_re = adm.valid && !adm.fill && adm.rec == i_watch && watch_valid_r;
+  assign group_first_re = RE_W'(watch_group_r) * RE_W'(ctx_view[watch_ctx_r].group_size);
+  assign group_end_re = group_first_re + RE_W'(ctx_view[watch_ctx_r].group_size);
+
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+    if (clear) begin
+      watch_valid_r <= 1'b0;
+    end else if (grp_take && sent_r == i_watch) begin
+      watch_valid_r <= 1'b1;
+      watch_ctx_r   <= grp.ctx;
+      watch_job_r   <= job_r[grp.ctx];
+      watch_group_r <= groups_r[grp.ctx];
+    end else if (REC_PTR_W'(i_watch - released_r) < REC_PTR_W'(release_count)) begin
+      watch_valid_r <= 1'b0;
+    end
+  end
+
+  // Waits of a start beat that carries a queued job's tag
+  logic [WAIT_W-1:0] ch_wait_r;
+  logic [WAIT_W-1:0] rx_wait_r;
+  logic              rx_ready_to_start;
+  logic [ CTX_W-1:0] rx_head_ctx;
+
+  always_comb begin
+    rx_head_ctx = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (rx_head[c]) begin
+        rx_head_ctx = CTX_W'(c);
+      end
+    end
+  end
+
+  // The head job's first record is loaded, and credits and the context are there
+  assign rx_ready_to_start = (rx_hits & rx_head) != '0 && groups_r[rx_head_ctx] != '0 &&
+      REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) != '0 &&
+      REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) <= REC_PTR_W'(REC_N) && i_credit_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_ch_tvalid || !ch_start || ch_hits == '0 || !i_grp_ready || ch_take) begin
+      ch_wait_r <= '0;
+    end else if (ch_wait_r != '1) begin
+      ch_wait_r <= ch_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_rx_tvalid || !rx_start || !rx_ready_to_start || rx_take) begin
+      rx_wait_r <= '0;
+    end else if (rx_wait_r != '1) begin
+      rx_wait_r <= rx_wait_r + 1'b1;
+    end
+  end
+
+  // Stream beats, for the hold rules
+  logic                 rx_stall_r;
+  logic                 ch_stall_r;
+  logic [RX_DATA_W-1:0] rx_tdata_r;
+  logic [RX_USER_W-1:0] rx_tuser_r;
+  logic                 rx_tlast_r;
+  logic [CH_DATA_W-1:0] ch_tdata_r;
+  logic [CH_USER_W-1:0] ch_tuser_r;
+  logic                 ch_tlast_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_stall_r <= 1'b0;
+      ch_stall_r <= 1'b0;
+    end else begin
+      rx_stall_r <= i_rx_tvalid && !rx_tready;
+      ch_stall_r <= i_ch_tvalid && !ch_tready;
+    end
+    rx_tdata_r <= i_rx_tdata;
+    rx_tuser_r <= i_rx_tuser;
+    rx_tlast_r <= i_rx_tlast;
+    ch_tdata_r <= i_ch_tdata;
+    ch_tuser_r <= i_ch_tuser;
+    ch_tlast_r <= i_ch_tlast;
+  end
+
+  // Environment
+  m_start_in_reset :
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  m_reset_length :
+  assume property (@(posedge i_clk) !(i_rst_n && !rst_n_hist_r[0] && rst_n_hist_r[1]));
+
+  m_flush_length :
+  assume property (@(posedge i_clk) !i_rst_n || i_flush == (flush_left_r != '0 || flush_start));
+
+  m_flush_after_reset :
+  assume property (@(posedge i_clk) !i_flush || !after_reset);
+
+  m_rx_quiet_in_reset :
+  assume property (@(posedge i_clk) i_rst_n || !i_rx_tvalid);
+
+  m_ch_quiet_in_reset :
+  assume property (@(posedge i_clk) i_rst_n || !i_ch_tvalid);
+
+  m_rx_held :
+  assume property (@(posedge i_clk) !i_rst_n || !rx_stall_r ||
+    (i_rx_tvalid && i_rx_tdata == rx_tdata_r && i_rx_tuser == rx_tuser_r && i_rx_tlast == rx_tlast_r));
+
+  m_ch_held :
+  assume property (@(posedge i_clk) !i_rst_n || !ch_stall_r ||
+    (i_ch_tvalid && i_ch_tdata == ch_tdata_r && i_ch_tuser == ch_tuser_r && i_ch_tlast == ch_tlast_r));
+
+  m_alloc_lowest_free :
+  assume property (@(posedge i_clk) !i_alloc_valid ||
+    (i_rst_n && !i_flush && !active_r[i_alloc_ctx] && !alloc_lower[i_alloc_ctx]));
+
+  m_alloc_limit :
+  assume property (@(posedge i_clk) !i_alloc_valid || $countones(active_r) < MAX_JOBS);
+
+  m_alloc_descriptor :
+  assume property (@(posedge i_clk) !i_alloc_valid || descriptor_ok(ctx_view[i_alloc_ctx]));
+
+  // Tags of the jobs held are distinct, so that a start beat names one job
+  m_alloc_tag :
+  assume property (@(posedge i_clk) !i_alloc_valid || tag_hits(
+      active_r, ctx_view[i_alloc_ctx].tag, ctx_view
+  ) == '0);
+
+  // A context is retired once its job's last RE was admitted and every one of its groups was
+  // sent. Reuse of a context while the channel receiver still owes groups of its old job is left
+  // out, because a group names its job only by context.
+  m_retire_ended :
+  assume property (@(posedge i_clk) !i_retire ||
+    (i_rst_n && !i_flush && active_r[i_retire_ctx] && ended_r[i_retire_ctx] &&
+     groups_r[i_retire_ctx] == group_count(
+      ctx_view[i_retire_ctx]
+  )));
+
+  for (genvar c = 0; c < CTX_N; c++) begin : g_context_held
+    m_context_held :
+    assume property (@(posedge i_clk)
+      !i_rst_n || !started_r || i_flush || !active_r[c] || ctx_view[c] == ctx_view_r[c]);
+  end
+
+  m_loaded_count :
+  assume property (@(posedge i_clk) clear || i_rec_loaded == loaded_r ||
+    (i_rec_loaded == loaded_r + 1'b1 && loaded_r != sent_r &&
+     REC_PTR_W'(loaded_r - released_r) < REC_PTR_W'(REC_BUFFERS)));
+
+  m_loaded_clear :
+  assume property (@(posedge i_clk) !clear || i_rec_loaded == '0);
+
+  m_watch_held :
+  assume property (@(posedge i_clk) !i_rst_n || !watch_valid_r || i_watch == watch_r);
+
+  // No transfer in reset, in the cycle after it, or during a flush
+  a_rx_closed :
+  assert property (@(posedge i_clk) !rx_tready || (i_rst_n && !after_reset && !i_flush));
+
+  a_ch_closed :
+  assert property (@(posedge i_clk) !ch_tready || (i_rst_n && !after_reset && !i_flush));
+
+  // Groups go to jobs that hold a context, no more than the job's count
+  a_group_job :
+  assert property (@(posedge i_clk) clear || !grp_take || active_r[grp.ctx]);
+
+  a_group_count :
+  assert property (@(posedge i_clk) clear || !grp_take || groups_r[grp.ctx] < group_count(
+      ctx_view[grp.ctx]
+  ));
+
+  // REs go to jobs that hold a context, in order, within the count, and none after the last
+  a_re_job :
+  assert property (@(posedge i_clk) clear || !adm.valid || (active_r[adm.ctx] && !ended_r[adm.ctx]));
+
+  a_re_order :
+  assert property (@(posedge i_clk) clear || !adm.valid || adm.re_index == RE_W'(next_re_r[adm.ctx]));
+
+  a_re_count :
+  assert property (@(posedge i_clk) clear || !adm.valid ||
+    adm.re_index < ctx_view[adm.ctx].re_count);
+
+  a_re_last :
+  assert property (@(posedge i_clk) clear || !adm.valid || adm.job_last ||
+    adm.re_index + 1'b1 < ctx_view[adm.ctx].re_count);
+
+  // Every RE is paired with a record of its own job and group
+  a_pair_job :
+  assert property (@(posedge i_clk) clear || !watch_re ||
+    (adm.ctx == watch_ctx_r && job_r[adm.ctx] == watch_job_r));
+
+  a_pair_group :
+  assert property (@(posedge i_clk) clear || !watch_re ||
+    (adm.re_index >= group_first_re && adm.re_index < group_end_re));
+
+  a_pair_loaded :
+  assert property (@(posedge i_clk) clear || !adm.valid || adm.fill ||
+    (REC_PTR_W'(loaded_r - adm.rec) != '0 && REC_PTR_W'(loaded_r - adm.rec) <= REC_PTR_W'(REC_BUFFERS)));
+
+  // A start beat of a queued job is taken within the bound
+  a_ch_start_taken :
+  assert property (@(posedge i_clk) !i_rst_n || ch_wait_r < WAIT_W'(CH_WAIT));
+
+  a_rx_start_taken :
+  assert property (@(posedge i_clk) !i_rst_n || rx_wait_r < WAIT_W'(RX_WAIT));
+
+  // Reachability
+  c_watched_pair :
+  cover property (@(posedge i_clk) i_rst_n && watch_re && adm.job_last);
+
+  c_second_group :
+  cover property (@(posedge i_clk) i_rst_n && watch_re && watch_group_r != '0);
+
+  c_later_job_start :
+  cover property (@(posedge i_clk) ch_take && ch_start && (ch_hits & oldest(
+      ch_queued_r, job_r
+  )) == '0 && ch_hits != '0);
+
+  c_context_reused :
+  cover property (@(posedge i_clk) i_rst_n && watch_re && job_r[adm.ctx] != JOB_ID_W'(adm.ctx));
+
+endmodule

@@ -1,0 +1,333 @@
+// Random run of the aligner's proof harness, so that its properties also run in simulation
+module tb_align_formal;
+  import lcw_pkg::*;
+
+  localparam int unsigned MAX_RES = 4;
+  localparam int unsigned MAX_GROUP = 2;
+  localparam int unsigned CYCLES = 40000;
+
+  typedef struct {
+    logic [CTX_W-1:0] ctx;
+    logic [TAG_W-1:0] tag;
+    int unsigned      res;
+    int unsigned      groups;
+  } job_t;
+
+  logic                        i_clk;
+  logic                        i_rst_n;
+  logic                        i_flush;
+  logic                        i_rx_tvalid;
+  logic        [RX_DATA_W-1:0] i_rx_tdata;
+  logic        [RX_USER_W-1:0] i_rx_tuser;
+  logic                        i_rx_tlast;
+  logic                        i_ch_tvalid;
+  logic        [CH_DATA_W-1:0] i_ch_tdata;
+  logic        [CH_USER_W-1:0] i_ch_tuser;
+  logic                        i_ch_tlast;
+  lcw_desc_t   [    CTX_N-1:0] i_ctx;
+  logic                        i_alloc_valid;
+  logic        [    CTX_W-1:0] i_alloc_ctx;
+  logic                        i_retire;
+  logic        [    CTX_W-1:0] i_retire_ctx;
+  logic                        i_grp_ready;
+  logic        [REC_PTR_W-1:0] i_rec_loaded;
+  logic                        i_credit_ok;
+  logic        [REC_PTR_W-1:0] i_watch;
+
+  job_t                        rx_jobs       [$];
+  job_t                        ch_jobs       [$];
+  int unsigned                 rx_pos;
+  int unsigned                 ch_pos;
+  int unsigned                 seen_pairs;
+  int unsigned                 seen_jobs;
+  int unsigned                 seen_flush;
+  int unsigned                 seen_starts;
+  logic                        in_flush;
+
+  lcw_align_formal #(
+      .MAX_RES  (MAX_RES),
+      .MAX_GROUP(MAX_GROUP),
+      .MAX_JOBS (CTX_N)
+  ) u_harness (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_rx_tvalid  (i_rx_tvalid),
+      .i_rx_tdata   (i_rx_tdata),
+      .i_rx_tuser   (i_rx_tuser),
+      .i_rx_tlast   (i_rx_tlast),
+      .i_ch_tvalid  (i_ch_tvalid),
+      .i_ch_tdata   (i_ch_tdata),
+      .i_ch_tuser   (i_ch_tuser),
+      .i_ch_tlast   (i_ch_tlast),
+      .i_ctx        (i_ctx),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc_ctx  (i_alloc_ctx),
+      .i_retire     (i_retire),
+      .i_retire_ctx (i_retire_ctx),
+      .i_grp_ready  (i_grp_ready),
+      .i_rec_loaded (i_rec_loaded),
+      .i_credit_ok  (i_credit_ok),
+      .i_watch      (i_watch)
+  );
+
+  initial begin
+    i_clk = 1'b0;
+    forever #5 i_clk = ~i_clk;
+  end
+
+  function automatic logic tag_in_use(logic [TAG_W-1:0] tag);
+    for (int c = 0; c < CTX_N; c++) begin
+      if (u_harness.active_r[c] && i_ctx[c].tag == tag) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A descriptor that passes the commit checks, within the harness's sizes
+  function automatic lcw_desc_t random_desc();
+    lcw_desc_t desc;
+    for (int b = 0; b < $bits(lcw_desc_t); b++) begin
+      desc[b] = 1'($urandom);
+    end
+    desc.ant2 = 1'b0;
+    desc.re_count = RE_W'($urandom_range(MAX_RES, 1));
+    desc.group_size = GS_W'($urandom_range(MAX_GROUP, 1));
+    case ($urandom_range(
+        2
+    ))
+      0: desc.mode = MODE_SU;
+      1: begin
+        desc.mode = MODE_MU;
+        desc.rank_m1 = 2'($urandom_range(3, 1));
+        desc.wanted = 2'($urandom_range(int'(desc.rank_m1)));
+      end
+      default: begin
+        desc.mode = MODE_SFBC;
+        desc.rank_m1 = 2'd1;
+        desc.re_count = RE_W'(2 * $urandom_range(MAX_RES / 2, 1));
+        desc.group_size = GS_W'(2);
+      end
+    endcase
+    do begin
+      desc.tag = TAG_W'($urandom_range(15));
+    end while (tag_in_use(
+        desc.tag
+    ));
+    return desc;
+  endfunction
+
+  task automatic reset_for(int unsigned cycles);
+    i_rst_n = 1'b0;
+    i_flush = 1'b0;
+    i_rx_tvalid = 1'b0;
+    i_ch_tvalid = 1'b0;
+    i_alloc_valid = 1'b0;
+    i_retire = 1'b0;
+    i_rec_loaded = '0;
+    rx_jobs.delete();
+    ch_jobs.delete();
+    rx_pos = 0;
+    ch_pos = 0;
+    repeat (cycles) @(negedge i_clk);
+    i_rst_n = 1'b1;
+  endtask
+
+  // Next RX beat of the job at the head of the RX queue, now and then with a framing error
+  task automatic next_rx_beat();
+    job_t job;
+    job = rx_jobs[0];
+    for (int b = 0; b < RX_DATA_W; b++) begin
+      i_rx_tdata[b] = 1'($urandom);
+    end
+    i_rx_tuser = {job.tag, 1'(rx_pos == 0)};
+    i_rx_tlast = rx_pos == job.res - 1;
+    case ($urandom_range(
+        99
+    ))
+      0: i_rx_tlast = 1'b1;
+      1: i_rx_tlast = 1'b0;
+      2: i_rx_tuser[RX_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
+      3: i_rx_tuser[RX_USER_START] = 1'b1;
+      default: ;
+    endcase
+    rx_pos++;
+    if (rx_pos == job.res) begin
+      void'(rx_jobs.pop_front());
+      rx_pos = 0;
+    end
+  endtask
+
+  // Next channel beat: three per group, the start flag on the job's first beat, the end flag on
+  // its last group, TLAST on each group's third beat
+  task automatic next_ch_beat();
+    job_t job;
+    int unsigned group;
+    job   = ch_jobs[0];
+    group = ch_pos / 3;
+    for (int b = 0; b < CH_DATA_W; b++) begin
+      i_ch_tdata[b] = 1'($urandom);
+    end
+    i_ch_tuser = {job.tag, 1'(group == job.groups - 1), 1'(ch_pos == 0)};
+    i_ch_tlast = ch_pos % 3 == 2;
+    case ($urandom_range(
+        99
+    ))
+      0: i_ch_tlast = 1'b1;
+      1: i_ch_tlast = 1'b0;
+      2: i_ch_tuser[CH_USER_END] = 1'b1;
+      3: i_ch_tuser[CH_USER_START] = 1'b1;
+      4: i_ch_tuser[CH_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
+      default: ;
+    endcase
+    ch_pos++;
+    if (ch_pos == 3 * job.groups) begin
+      void'(ch_jobs.pop_front());
+      ch_pos = 0;
+    end
+  endtask
+
+  // Inputs for one cycle, set at the falling edge from the harness's registered state
+  task automatic drive_cycle();
+    logic clear;
+
+    // Flush windows of eight cycles
+    i_flush = 1'b0;
+    if (u_harness.flush_left_r != '0) begin
+      i_flush = 1'b1;
+    end else if (u_harness.rst_n_hist_r[0] && !u_harness.flush_r && $urandom_range(2999) == 0) begin
+      i_flush = 1'b1;
+      seen_flush++;
+      rx_jobs.delete();
+      ch_jobs.delete();
+      rx_pos = 0;
+      ch_pos = 0;
+    end
+    clear = i_flush;
+
+    // Commit and retire
+    i_alloc_valid = 1'b0;
+    i_retire = 1'b0;
+    if (!clear && $urandom_range(9) < 2) begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (!u_harness.active_r[c]) begin
+          job_t job;
+          i_ctx[c] = random_desc();
+          i_alloc_valid = 1'b1;
+          i_alloc_ctx = CTX_W'(c);
+          job.ctx = CTX_W'(c);
+          job.tag = i_ctx[c].tag;
+          job.res = int'(i_ctx[c].re_count);
+          job.groups = (job.res + int'(i_ctx[c].group_size) - 1) / int'(i_ctx[c].group_size);
+          rx_jobs.push_back(job);
+          ch_jobs.push_back(job);
+          break;
+        end
+      end
+    end
+    if (!clear && $urandom_range(1) == 0) begin
+      int unsigned start;
+      start = $urandom_range(CTX_N - 1);
+      for (int step = 0; step < CTX_N; step++) begin
+        int unsigned c;
+        c = (start + step) % CTX_N;
+        if (u_harness.active_r[c] && u_harness.ended_r[c] &&
+            u_harness.groups_r[c] == u_harness.group_count(
+                u_harness.ctx_view[c]
+            )) begin
+          i_retire = 1'b1;
+          i_retire_ctx = CTX_W'(c);
+          break;
+        end
+      end
+    end
+
+    // Streams: a beat left waiting is held, otherwise a new one may follow
+    if (!u_harness.rx_stall_r) begin
+      i_rx_tvalid = 1'b0;
+      if (rx_jobs.size() != 0 && $urandom_range(9) < 6) begin
+        next_rx_beat();
+        i_rx_tvalid = 1'b1;
+      end
+    end
+    if (!u_harness.ch_stall_r) begin
+      i_ch_tvalid = 1'b0;
+      if (ch_jobs.size() != 0 && $urandom_range(9) < 7) begin
+        next_ch_beat();
+        i_ch_tvalid = 1'b1;
+      end
+    end
+
+    // QR unit, rotation unit and credits
+    i_grp_ready = $urandom_range(9) < 6;
+    i_credit_ok = $urandom_range(9) < 9;
+    if (clear) begin
+      i_rec_loaded = '0;
+    end else begin
+      i_rec_loaded = u_harness.loaded_r;
+      if (u_harness.loaded_r != u_harness.sent_r &&
+          REC_PTR_W'(u_harness.loaded_r - u_harness.released_r) < REC_PTR_W'(3) &&
+          $urandom_range(
+              9
+          ) < 7) begin
+        i_rec_loaded = u_harness.loaded_r + 1'b1;
+      end
+    end
+
+    if (!u_harness.watch_valid_r) begin
+      i_watch = u_harness.sent_r;
+    end
+  endtask
+
+  always @(posedge i_clk) begin
+    if (u_harness.watch_re) begin
+      seen_pairs <= seen_pairs + 1;
+    end
+    if (i_rst_n && u_harness.adm.valid && u_harness.adm.job_last) begin
+      seen_jobs <= seen_jobs + 1;
+    end
+    if (u_harness.rx_take && u_harness.rx_start && (u_harness.rx_hits & u_harness.rx_head) != '0) begin
+      seen_starts <= seen_starts + 1;
+    end
+  end
+
+  initial begin
+    seen_pairs = 0;
+    seen_jobs = 0;
+    seen_flush = 0;
+    seen_starts = 0;
+    i_watch = '0;
+    i_retire_ctx = '0;
+    i_alloc_ctx = '0;
+    i_rx_tdata = '0;
+    i_rx_tuser = '0;
+    i_rx_tlast = 1'b0;
+    i_ch_tdata = '0;
+    i_ch_tuser = '0;
+    i_ch_tlast = 1'b0;
+    i_grp_ready = 1'b0;
+    i_credit_ok = 1'b0;
+    for (int c = 0; c < CTX_N; c++) begin
+      i_ctx[c] = '0;
+    end
+    reset_for(3);
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      if ($urandom_range(9999) == 0) begin
+        reset_for(2 + $urandom_range(2));
+      end
+      drive_cycle();
+      @(negedge i_clk);
+    end
+
+    $display("%0d watched pairs, %0d jobs ended, %0d RX starts, %0d flushes", seen_pairs,
+             seen_jobs, seen_starts, seen_flush);
+    if (seen_pairs < 100 || seen_jobs < 500 || seen_starts < 500 || seen_flush < 5) begin
+      $display("TEST FAILED: too little traffic");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
