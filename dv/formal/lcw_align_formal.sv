@@ -570,7 +570,4 @@ module lcw_align_formal
       ch_queued_r, job_r
   )) == '0 && ch_hits != '0);
 
-  c_context_reused :
-  cover property (@(posedge i_clk) i_rst_n && watch_re && job_r[adm.ctx] != JOB_ID_W'(adm.ctx));
-
 endmodule

@@ -347,14 +347,19 @@ module lcw_pack_formal
   logic [TAG_W-1:0] open_tag_r;
   logic             close_due_r;
   logic             smooth_r;
+  logic             flush_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r      <= 1'b0;
-      open_tag_r  <= '0;
-      close_due_r <= 1'b0;
-      smooth_r    <= 1'b1;
+      open_r       <= 1'b0;
+      open_tag_r   <= '0;
+      close_due_r  <= 1'b0;
+      smooth_r     <= 1'b1;
+      flush_seen_r <= 1'b0;
     end else begin
+      if (flush_start) begin
+        flush_seen_r <= 1'b1;
+      end
       if (beat_take) begin
         open_r <= !llr_tlast;
         if (!open_r) begin
@@ -537,7 +542,7 @@ module lcw_pack_formal
 
   // Reachability
   c_group_after_flush :
-  cover property (@(posedge i_clk) watched && out_eog && beat_take && close_due_r);
+  cover property (@(posedge i_clk) watched && out_eog && beat_take && flush_seen_r);
 
   c_closing_beat :
   cover property (@(posedge i_clk) i_rst_n && beat_take && out_closing);

@@ -34,14 +34,16 @@ module tb_align_formal;
   logic                        i_credit_ok;
   logic        [REC_PTR_W-1:0] i_watch;
 
-  job_t                        rx_jobs       [$];
-  job_t                        ch_jobs       [$];
+  job_t                        rx_jobs       [    $];
+  job_t                        ch_jobs       [    $];
   int unsigned                 rx_pos;
   int unsigned                 ch_pos;
   int unsigned                 seen_pairs;
   int unsigned                 seen_jobs;
   int unsigned                 seen_flush;
   int unsigned                 seen_starts;
+  int unsigned                 seen_reused;
+  int unsigned                 allocs        [CTX_N];
   logic                        in_flush;
 
   lcw_align_formal #(
@@ -283,6 +285,14 @@ module tb_align_formal;
   always @(posedge i_clk) begin
     if (u_harness.watch_re) begin
       seen_pairs <= seen_pairs + 1;
+      if (allocs[u_harness.adm.ctx] > 1) begin
+        seen_reused <= seen_reused + 1;
+      end
+    end
+    if (u_harness.clear) begin
+      allocs <= '{default: 0};
+    end else if (i_alloc_valid) begin
+      allocs[i_alloc_ctx] <= allocs[i_alloc_ctx] + 1;
     end
     if (i_rst_n && u_harness.adm.valid && u_harness.adm.job_last) begin
       seen_jobs <= seen_jobs + 1;
@@ -297,6 +307,7 @@ module tb_align_formal;
     seen_jobs = 0;
     seen_flush = 0;
     seen_starts = 0;
+    seen_reused = 0;
     i_watch = '0;
     i_retire_ctx = '0;
     i_alloc_ctx = '0;
@@ -320,9 +331,11 @@ module tb_align_formal;
       @(negedge i_clk);
     end
 
-    $display("%0d watched pairs, %0d jobs ended, %0d RX starts, %0d flushes", seen_pairs,
-             seen_jobs, seen_starts, seen_flush);
-    if (seen_pairs < 100 || seen_jobs < 500 || seen_starts < 500 || seen_flush < 5) begin
+    $display(
+        "%0d watched pairs (%0d in a reused context), %0d jobs ended, %0d RX starts, %0d flushes",
+        seen_pairs, seen_reused, seen_jobs, seen_starts, seen_flush);
+    if (seen_pairs < 100 || seen_reused < 50 || seen_jobs < 500 || seen_starts < 500 ||
+        seen_flush < 5) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
