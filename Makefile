@@ -142,29 +142,40 @@ test-info:
 	@echo "check $(call sim_check,$(FILES),$($(TEST)_TOP))"
 	@echo "run $(call sim_run,$(FILES),$($(TEST)_TOP),$(SEED)) $($(TEST)_ARGS)"
 
-# Formal: the controller's proof at reduced size, its cover points, and the same harness on
-# random stimulus in the simulator, so that every proved property also runs there
-.PHONY: formal synth pnr pnr-unit
+# Formal: the proofs of the controller, the packer and the aligner at reduced size, their cover
+# points, and each harness on random stimulus in the simulator, so that every proved property also
+# runs there. Runs go in parallel, and any failed, undecided or timed-out run fails the target.
+.PHONY: formal formal-runs synth pnr pnr-unit
 FORMAL_DIR := build/formal
 FORMAL_SEEDS := 1 2 3
 FORMAL_TIMEOUT ?= 1200
+FORMAL_PROOFS := lcw_ctrl.prove lcw_ctrl.cover lcw_pack.prove lcw_pack.data lcw_pack.cover \
+  lcw_align.prove lcw_align.cover
+FORMAL_HARNESSES := ctrl pack align
+FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/proof-,$(addsuffix .result,$(FORMAL_PROOFS))) \
+  $(foreach harness,$(FORMAL_HARNESSES),$(foreach seed,$(FORMAL_SEEDS),$(FORMAL_DIR)/sim-$(harness).s$(seed).result))
 
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) -k formal-runs || true
 	@status=0; \
-	  for task in prove cover; do \
-	    if (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$$task lcw_ctrl.sby $$task) \
-	      > $(FORMAL_DIR)/$$task.log 2>&1 && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$$task.log; \
-	    then echo "PASS formal $$task"; else echo "FAIL formal $$task ($(FORMAL_DIR)/$$task.log)"; status=1; fi; \
-	  done; \
-	  for seed in $(FORMAL_SEEDS); do \
-	    log=$(FORMAL_DIR)/harness.s$$seed.log; \
-	    if timeout $(TEST_TIMEOUT) $(call sim_run,dv/formal/tb_ctrl_formal.f,tb_ctrl_formal,$$seed) > $$log 2>&1 && \
-	      grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
-	    then echo "PASS formal harness seed $$seed"; else echo "FAIL formal harness seed $$seed ($$log)"; status=1; fi; \
-	  done; \
+	  for result in $(FORMAL_RESULTS); do grep -qx pass $$result 2> /dev/null || status=1; done; \
 	  exit $$status
+
+formal-runs: $(FORMAL_RESULTS)
+
+$(FORMAL_DIR)/proof-%.result: FORCE
+	@log=$(FORMAL_DIR)/proof-$*.log; \
+	  if (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* $(basename $*).sby \
+	    $(patsubst .%,%,$(suffix $*))) > $$log 2>&1 && grep -q 'DONE (PASS, rc=0)' $$log; \
+	  then echo pass > $@; echo "PASS formal $*"; else echo fail > $@; echo "FAIL formal $* ($$log)"; fi
+
+$(FORMAL_DIR)/sim-%.result: FORCE
+	@log=$(FORMAL_DIR)/sim-$*.log; harness=$(basename $*); \
+	  if timeout $(TEST_TIMEOUT) $(call sim_run,dv/formal/tb_$${harness}_formal.f,tb_$${harness}_formal,$(patsubst .s%,%,$(suffix $*))) \
+	    > $$log 2>&1 && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; \
+	  then echo pass > $@; echo "PASS formal harness $*"; else echo fail > $@; echo "FAIL formal harness $* ($$log)"; fi
 
 # Synthesis and layout. Synthesis takes the top once it is listed in rtl/lcw.f and each listed
 # unit alone until then. UNIT=NAME picks one, for example make pnr UNIT=lcw_regs

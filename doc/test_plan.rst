@@ -257,6 +257,81 @@ chyp    rank2 ... rank4      An RE of each rank at the unit's input
 chyp    qam256_on_top        An RE with 256-QAM at the top position
 ======  ===================  ===================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on three proof harnesses in ``dv/formal`` and
+runs each harness again in the simulator on random stimulus, three seeds of
+40,000 cycles for the packer and the aligner. A harness holds the unit, small
+reference models and the environment as assumptions. Every property is a
+clocked assertion of one expression, so the proof tool and the simulator check
+the same text. A proof that fails, times out or ends undecided fails the target,
+and so does a cover point that is not reached.
+
+Sizes are reduced through the units' parameters where they have them and
+otherwise through the environment. The packer and the aligner have no size
+parameters, and their buffers and the eight job contexts are package constants,
+so those proofs run the full-size units with a small environment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 30 30
+
+   * - Harness
+     - Sizes and depth
+     - What it shows
+     - What it leaves out
+   * - ``lcw_ctrl_formal``
+     - Taps at 3 to 23 cycles, a four-cycle flush, three credits, the eight
+       contexts. Unbounded (PDR)
+     - Every admitted RE once at every tap, in order, at the tap's offset, and
+       nothing from before a flush. Contexts, credits and the flush window
+     - The real offsets and the 64 credits
+   * - ``lcw_pack_formal``
+     - At most four groups held, flushes of 8 cycles. Bounded: 21 cycles from
+       reset, and 18 cycles for the TDATA checks (``data`` task)
+     - Every group leaves once and in order, with its own tag, RE index, error
+       flag, TKEEP and end-of-group, and TLAST on the last beat of a job's last
+       group only. One tag per packet. After a flush, one closing beat with its
+       fields while a packet is open, within 8 cycles, and no other new beat
+       before it. No beat in reset or the cycle after. A presented beat holds
+       until taken, through a flush. Never back-pressured, a group's last beat
+       is on the bus 6 cycles after it enters. No credit returned that was not
+       held, and after 8 quiet cycles every credit back and 64 entries free,
+       with the credits reloaded from ``o_buf_free`` during a flush
+     - Anything past the depth: at most about six groups and one flush. More
+       than four groups held, a full output buffer and the pointers' wrap,
+       which only the simulation harness and ``top_r4_mods`` reach
+   * - ``lcw_align_formal``
+     - Jobs of at most 4 REs in groups of at most 2, at most two jobs held,
+       three record buffers, flushes of 8 cycles. Bounded: 18 cycles from reset
+     - No transfer on either input in reset, the cycle after or a flush.
+       Groups only for jobs held and no more than ``ceil(RE_COUNT /
+       GROUP_SIZE)`` per job. REs in order, within the count, the last one
+       marked, none after it. Every RE but a fill RE is paired with a loaded
+       record of its own job and of group ``floor(i / GROUP_SIZE)``. A start
+       beat with a queued job's tag is taken within 80 cycles of a ready QR
+       unit on the channel input, and within 12 cycles on the RX input once the
+       oldest queued job's first record is loaded and credits are there
+     - Anything past the depth, which reaches the first RE after reset. The
+       simulation harness, with all eight contexts held, reaches the rest.
+       Reuse of a context while the channel receiver still owes groups of its
+       old job is assumed away, because a group names its job only by context
+       and the harness cannot tell which job such a group belongs to
+
+Each harness follows every group, record or job by one free index that the
+proof holds constant (``i_watch``), so the proof covers every position and the
+reference models stay a few registers wide. In simulation the testbench moves
+the index to the next group or record as soon as the watched one has left.
+
+Mutant m04, in the channel receiver, has a miter of its own
+(``dv/mutants/lcw_align_ch_miter.sv`` and ``m04.sby``, run by
+``dv/mutants/equiv.sh m04``). It feeds the receiver and the mutant from one
+source that keeps the AXI4-Stream rules and compares every output. The proof
+has not closed: PDR did not converge in 25 minutes and BMC stalls at 6 cycles.
+eqy cannot take the input rules, since it proves each partition on free inputs.
+The mutant stays open.
+
 Not covered
 -----------
 

@@ -71,6 +71,8 @@ the whole block is far over the flow's cell limit.
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
 | Line and branch coverage of the RTL | 90% | 96.9% and 96.0% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
+| Packer order, framing, hold and credit proof at small sizes | proved | passes, bounded at 21 cycles (18 with TDATA) | `make formal` |
+| Aligner framing and pairing proof at small sizes | proved | passes, bounded at 18 cycles | `make formal` |
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
 
@@ -105,10 +107,19 @@ cycles, not the limit.
   can be committed and only a flush recovers (stated in `doc/interface.rst`).
 - Mutant m04 (`dv/mutants/table.tsv`, in the channel receiver) survives. It
   is believed equivalent for any source that keeps the AXI4-Stream rules, which
-  no test can break and which eqy cannot assume, so it is neither killed nor
-  proved. The two allowed waivers are used by m05 and m21.
+  no test can break. eqy cannot assume those rules, and the miter that does
+  (`dv/mutants/equiv.sh m04`) does not close within 30 minutes, so it is
+  neither killed nor proved. The two allowed waivers are used by m05 and m21.
 - The formal proof of the controller runs at reduced tap offsets, credits and
   flush length. The eight contexts cannot be reduced, because their count is a
   package constant.
+- The packer and aligner proofs are bounded (21 and 18 cycles from reset),
+  because PDR did not close on them within a CI run. They reach a few groups
+  and one flush in the packer and the first REs in the aligner. Longer runs,
+  a full output buffer and context reuse are checked only by the same
+  properties in simulation (`doc/test_plan.rst`, Formal proofs).
+- The aligner proof assumes that a context is not reused while the channel
+  receiver still owes groups of the context's old job, because a group names
+  its job only by context.
 - The elaboration check reports a same-edge warning wherever a signal reaches the
   clock-gate wrapper's enable, because the wrapper is a black box there.
