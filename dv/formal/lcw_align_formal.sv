@@ -375,7 +375,9 @@ module lcw_align_formal
     end
   end
 
-  // Waits of a start beat that carries a queued job's tag
+  // Waits of a start beat that carries a queued job's tag, counted in the cycles in which the QR
+  // unit is ready (channel input), or the head job's first record is loaded and a credit is
+  // there (RX input)
   logic [WAIT_W-1:0] ch_wait_r;
   logic [WAIT_W-1:0] rx_wait_r;
   logic              rx_ready_to_start;
@@ -396,17 +398,17 @@ module lcw_align_formal
       REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) <= REC_PTR_W'(REC_N) && i_credit_ok;
 
   always_ff @(posedge i_clk) begin
-    if (clear || !i_ch_tvalid || !ch_start || ch_hits == '0 || !i_grp_ready || ch_take) begin
+    if (clear || !i_ch_tvalid || !ch_start || ch_hits == '0 || ch_take) begin
       ch_wait_r <= '0;
-    end else if (ch_wait_r != '1) begin
+    end else if (i_grp_ready && ch_wait_r != '1) begin
       ch_wait_r <= ch_wait_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (clear || !i_rx_tvalid || !rx_start || !rx_ready_to_start || rx_take) begin
+    if (clear || !i_rx_tvalid || !rx_start || (rx_hits & rx_head) == '0 || rx_take) begin
       rx_wait_r <= '0;
-    end else if (rx_wait_r != '1) begin
+    end else if (rx_ready_to_start && rx_wait_r != '1) begin
       rx_wait_r <= rx_wait_r + 1'b1;
     end
   end

@@ -34,8 +34,8 @@ module tb_align_formal;
   logic                        i_credit_ok;
   logic        [REC_PTR_W-1:0] i_watch;
 
-  job_t                        rx_jobs       [    $];
-  job_t                        ch_jobs       [    $];
+  job_t                        rx_jobs         [    $];
+  job_t                        ch_jobs         [    $];
   int unsigned                 rx_pos;
   int unsigned                 ch_pos;
   int unsigned                 seen_pairs;
@@ -43,7 +43,9 @@ module tb_align_formal;
   int unsigned                 seen_flush;
   int unsigned                 seen_starts;
   int unsigned                 seen_reused;
-  int unsigned                 allocs        [CTX_N];
+  int unsigned                 longest_ch_wait;
+  int unsigned                 longest_rx_wait;
+  int unsigned                 allocs          [CTX_N];
   logic                        in_flush;
 
   lcw_align_formal #(
@@ -283,6 +285,12 @@ module tb_align_formal;
   endtask
 
   always @(posedge i_clk) begin
+    if (int'(u_harness.ch_wait_r) > longest_ch_wait) begin
+      longest_ch_wait <= int'(u_harness.ch_wait_r);
+    end
+    if (int'(u_harness.rx_wait_r) > longest_rx_wait) begin
+      longest_rx_wait <= int'(u_harness.rx_wait_r);
+    end
     if (u_harness.watch_re) begin
       seen_pairs <= seen_pairs + 1;
       if (allocs[u_harness.adm.ctx] > 1) begin
@@ -308,6 +316,8 @@ module tb_align_formal;
     seen_flush = 0;
     seen_starts = 0;
     seen_reused = 0;
+    longest_ch_wait = 0;
+    longest_rx_wait = 0;
     i_watch = '0;
     i_retire_ctx = '0;
     i_alloc_ctx = '0;
@@ -334,8 +344,10 @@ module tb_align_formal;
     $display(
         "%0d watched pairs (%0d in a reused context), %0d jobs ended, %0d RX starts, %0d flushes",
         seen_pairs, seen_reused, seen_jobs, seen_starts, seen_flush);
+    $display("longest start waits: %0d cycles on the channel input, %0d on the RX input",
+             longest_ch_wait, longest_rx_wait);
     if (seen_pairs < 100 || seen_reused < 50 || seen_jobs < 500 || seen_starts < 500 ||
-        seen_flush < 5) begin
+        seen_flush < 5 || longest_ch_wait < 8 || longest_rx_wait < 3) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
