@@ -310,11 +310,14 @@ so those proofs run the full-size units with a small environment.
        GROUP_SIZE)`` per job. REs in order, within the count, the last one
        marked, none after it. Every RE but a fill RE is paired with a loaded
        record of its own job and of group ``floor(i / GROUP_SIZE)``. A start
-       beat with a queued job's tag is taken within 80 cycles of a ready QR
-       unit on the channel input, and within 12 cycles on the RX input once the
-       oldest queued job's first record is loaded and credits are there
-     - Anything past the depth, which reaches the first RE after reset. The
-       simulation harness, with all eight contexts held, reaches the rest.
+       beat with a queued job's tag is taken within 80 cycles in which the QR
+       unit is ready on the channel input, and within 12 cycles in which the
+       oldest queued job's first record is loaded and a credit is there on the
+       RX input
+     - Anything past the depth, which reaches the first REs after reset. The
+       simulation harness, with all eight contexts held, reaches the rest. The
+       two start bounds are longer than the depth allows, so only the
+       simulation can break them (each run prints its longest waits).
        Reuse of a context while the channel receiver still owes groups of its
        old job is assumed away, because a group names its job only by context
        and the harness cannot tell which job such a group belongs to

@@ -544,6 +544,9 @@ module lcw_pack_formal
   c_group_after_flush :
   cover property (@(posedge i_clk) watched && out_eog && beat_take && flush_seen_r);
 
+  c_quiet_after_flush :
+  cover property (@(posedge i_clk) i_rst_n && flush_seen_r && quiet_r == WAIT_W'(QUIET));
+
   c_closing_beat :
   cover property (@(posedge i_clk) i_rst_n && beat_take && out_closing);
 
