@@ -301,7 +301,8 @@ so those proofs run the full-size units with a small environment.
        with the credits reloaded from ``o_buf_free`` during a flush
      - Anything past the depth: at most about six groups and one flush. More
        than four groups held, a full output buffer and the pointers' wrap,
-       which only the simulation harness and ``top_r4_mods`` reach
+       which the simulation harness (with all 64 credits and output stalls of
+       up to 300 cycles) and ``top_r4_mods`` reach
    * - ``lcw_align_formal``
      - Jobs of at most 4 REs in groups of at most 2, at most two jobs held,
        three record buffers, flushes of 8 cycles. Bounded: 18 cycles from reset

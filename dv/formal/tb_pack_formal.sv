@@ -2,8 +2,8 @@
 module tb_pack_formal;
   import lcw_pkg::*;
 
-  localparam int unsigned CREDITS = 4;
-  localparam int unsigned IDX_W = 4;
+  localparam int unsigned CREDITS = OUTBUF_N;
+  localparam int unsigned IDX_W = 7;
   localparam int unsigned CYCLES = 40000;
 
   logic                    i_clk;
@@ -24,6 +24,7 @@ module tb_pack_formal;
   logic        [ RE_W-1:0] job_re;
   int unsigned             stall_left;
   int unsigned             seen_timed;
+  int unsigned             seen_full;
   logic                    smooth;
 
   lcw_pack_formal #(
@@ -162,7 +163,7 @@ module tb_pack_formal;
       stall_left--;
       i_llr_tready = 1'b0;
     end else if ($urandom_range(999) == 0) begin
-      stall_left   = $urandom_range(60, 10);
+      stall_left   = $urandom_range(300, 10);
       i_llr_tready = 1'b0;
     end else begin
       i_llr_tready = $urandom_range(9) < 7;
@@ -172,6 +173,9 @@ module tb_pack_formal;
   always @(posedge i_clk) begin
     if (u_harness.beat_take && u_harness.out_closing) begin
       seen_closing <= seen_closing + 1;
+    end
+    if (u_harness.held_r == CREDIT_W'(CREDITS) && u_harness.buf_free == '0) begin
+      seen_full <= seen_full + 1;
     end
     if (u_harness.smooth_r && u_harness.watch_in_r && u_harness.watch_age_r == LAT_PACK) begin
       seen_timed <= seen_timed + 1;
@@ -191,6 +195,7 @@ module tb_pack_formal;
     seen_two_beat = 0;
     stall_left = 0;
     seen_timed = 0;
+    seen_full = 0;
     smooth = 1'b1;
     i_watch = '0;
     for (int c = 0; c < CTX_N; c++) begin
@@ -209,8 +214,9 @@ module tb_pack_formal;
 
     $display("%0d watched groups out (%0d of two beats, %0d timed), %0d closing beats, %0d flushes",
              seen_groups, seen_two_beat, seen_timed, seen_closing, seen_flush);
+    $display("%0d cycles with the output buffer full", seen_full);
     if (seen_groups < CYCLES / 40 || seen_two_beat < 100 || seen_timed < 100 || seen_closing < 10 ||
-        seen_flush < 20) begin
+        seen_flush < 20 || seen_full < 10) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
