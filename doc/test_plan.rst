@@ -288,7 +288,7 @@ so those proofs run the full-size units with a small environment.
        nothing from before a flush. Contexts, credits and the flush window
      - The real offsets and the 64 credits
    * - ``lcw_pack_formal``
-     - At most four groups held, flushes of 8 cycles. Bounded: 21 cycles from
+     - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
        reset, and 18 cycles for the TDATA checks (``data`` task)
      - Every group leaves once and in order, with its own tag, RE index, error
        flag, TKEEP and end-of-group, and TLAST on the last beat of a job's last
@@ -311,12 +311,14 @@ so those proofs run the full-size units with a small environment.
        GROUP_SIZE)`` per job. REs in order, within the count, the last one
        marked, none after it. Every RE but a fill RE is paired with a loaded
        record of its own job and of group ``floor(i / GROUP_SIZE)``. A start
-       beat with a queued job's tag is taken within 80 cycles in which the QR
-       unit is ready on the channel input, and within 12 cycles in which the
-       oldest queued job's first record is loaded and a credit is there on the
-       RX input
+       beat with a queued job's tag is taken on the channel input within two
+       cycles of a ready QR unit for every group the jobs held may still be
+       owed, plus 16 (32 cycles in the proof). On the RX input it is taken
+       within 12 cycles in which the oldest queued job's first record is
+       loaded and a credit is there
      - Anything past the depth, which reaches the first REs after reset. The
-       simulation harness, with all eight contexts held, reaches the rest. The
+       simulation harness, with all eight contexts held and jobs of up to 24
+       REs in groups of up to 6, reaches the rest. The
        two start bounds are longer than the depth allows, so only the
        simulation can break them (each run prints its longest waits).
        Reuse of a context while the channel receiver still owes groups of its

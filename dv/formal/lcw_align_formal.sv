@@ -10,7 +10,7 @@ module lcw_align_formal
     parameter int unsigned MAX_RES   = 4,
     parameter int unsigned MAX_GROUP = 2,
     parameter int unsigned MAX_JOBS  = 2,
-    parameter int unsigned CH_WAIT   = 80,
+    parameter int unsigned CH_WAIT   = 2 * MAX_JOBS * MAX_RES + 16,
     parameter int unsigned RX_WAIT   = 12,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
@@ -37,8 +37,8 @@ module lcw_align_formal
 );
 
   localparam int unsigned JOB_ID_W = 4;
-  localparam int unsigned COUNT_W = 4;
-  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned COUNT_W = $clog2(MAX_RES + 1) + 1;
+  localparam int unsigned WAIT_W = 10;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
   localparam int unsigned REC_BUFFERS = 3;
 
@@ -191,6 +191,15 @@ module lcw_align_formal
   logic [          1:0] release_count;
 
   assign release_count = 2'(adm.valid && adm.rec_last) + 2'(rec_skip);
+
+  // A skip may name a record not loaded yet. The rotation unit then frees it as it loads it, so
+  // the buffers hold nothing while the releases run ahead.
+  logic [REC_PTR_W-1:0] releases_ahead;
+  logic [REC_PTR_W-1:0] buffers_held;
+
+  assign releases_ahead = REC_PTR_W'(released_r - loaded_r);
+  assign buffers_held = (releases_ahead != '0 && releases_ahead <= REC_PTR_W'(REC_N)) ? '0 :
+      REC_PTR_W'(loaded_r - released_r);
 
   // Jobs in commit order: their number, whether the context holds one, whether each input still
   // waits for its start, and whether its last RE was admitted
@@ -501,7 +510,7 @@ module lcw_align_formal
   m_loaded_count :
   assume property (@(posedge i_clk) clear || i_rec_loaded == loaded_r ||
     (i_rec_loaded == loaded_r + 1'b1 && loaded_r != sent_r &&
-     REC_PTR_W'(loaded_r - released_r) < REC_PTR_W'(REC_BUFFERS)));
+     buffers_held < REC_PTR_W'(REC_BUFFERS)));
 
   m_loaded_clear :
   assume property (@(posedge i_clk) !clear || i_rec_loaded == '0);
@@ -553,7 +562,8 @@ module lcw_align_formal
   assert property (@(posedge i_clk) clear || !adm.valid || adm.fill ||
     (REC_PTR_W'(loaded_r - adm.rec) != '0 && REC_PTR_W'(loaded_r - adm.rec) <= REC_PTR_W'(REC_BUFFERS)));
 
-  // A start beat of a queued job is taken within the bound
+  // A start beat of a queued job is taken within its bound. On the channel input that is two
+  // ready cycles for every group the jobs held may still be owed, plus 16.
   a_ch_start_taken :
   assert property (@(posedge i_clk) !i_rst_n || ch_wait_r < WAIT_W'(CH_WAIT));
 

@@ -1,5 +1,5 @@
 # Output packer with at most four groups held and a free watched group position.
-# The prove task is bounded at 21 cycles from reset, with TDATA left out so that the output
+# The prove task is bounded at 24 cycles from reset, with TDATA left out so that the output
 # buffer's data words drop from the model; the data task adds the TDATA checks, bounded at
 # 18 cycles. PDR did not close either within the time of a CI run.
 [tasks]
@@ -9,7 +9,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 21
+prove: depth 24
 data: mode bmc
 data: depth 18
 cover: mode cover

@@ -2,8 +2,8 @@
 module tb_align_formal;
   import lcw_pkg::*;
 
-  localparam int unsigned MAX_RES = 4;
-  localparam int unsigned MAX_GROUP = 2;
+  localparam int unsigned MAX_RES = 24;
+  localparam int unsigned MAX_GROUP = 6;
   localparam int unsigned CYCLES = 40000;
 
   typedef struct {
@@ -111,7 +111,7 @@ module tb_align_formal;
         desc.mode = MODE_SFBC;
         desc.rank_m1 = 2'd1;
         desc.re_count = RE_W'(2 * $urandom_range(MAX_RES / 2, 1));
-        desc.group_size = GS_W'(2);
+        desc.group_size = GS_W'(2 * $urandom_range(MAX_GROUP / 2, 1));
       end
     endcase
     do begin
@@ -271,7 +271,7 @@ module tb_align_formal;
     end else begin
       i_rec_loaded = u_harness.loaded_r;
       if (u_harness.loaded_r != u_harness.sent_r &&
-          REC_PTR_W'(u_harness.loaded_r - u_harness.released_r) < REC_PTR_W'(3) &&
+          u_harness.buffers_held < REC_PTR_W'(3) &&
           $urandom_range(
               9
           ) < 7) begin

@@ -71,7 +71,7 @@ the whole block is far over the flow's cell limit.
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
 | Line and branch coverage of the RTL | 90% | 96.9% and 96.0% | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
-| Packer order, framing, hold and credit proof at small sizes | proved | passes, bounded at 21 cycles (18 with TDATA) | `make formal` |
+| Packer order, framing, hold and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing and pairing proof at small sizes | proved | passes, bounded at 18 cycles | `make formal` |
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +84 ps, 888,248 cells, 133,149 um2 | `make synth` |
@@ -113,7 +113,7 @@ cycles, not the limit.
 - The formal proof of the controller runs at reduced tap offsets, credits and
   flush length. The eight contexts cannot be reduced, because their count is a
   package constant.
-- The packer and aligner proofs are bounded (21 and 18 cycles from reset),
+- The packer and aligner proofs are bounded (24 and 18 cycles from reset),
   because PDR did not close on them within a CI run. They reach a few groups
   and one flush in the packer and the first REs in the aligner. Longer runs,
   a full output buffer and context reuse are checked only by the same
