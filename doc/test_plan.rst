@@ -325,6 +325,10 @@ so those proofs run the full-size units with a small environment.
        old job is assumed away, because a group names its job only by context
        and the harness cannot tell which job such a group belongs to
 
+The bounded proofs still reach real faults: applied to a copy of the RTL,
+mutant m02 fails the packer's ``a_group_keep`` at cycle 10, and mutants m03 and
+m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``.
+
 Each harness follows every group, record or job by one free index that the
 proof holds constant (``i_watch``), so the proof covers every position and the
 reference models stay a few registers wide. In simulation the testbench moves
