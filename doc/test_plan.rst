@@ -338,9 +338,9 @@ Mutant m04, in the channel receiver, has a miter of its own
 (``dv/mutants/lcw_align_ch_miter.sv`` and ``m04.sby``, run by
 ``dv/mutants/equiv.sh m04``). It feeds the receiver and the mutant from one
 source that keeps the AXI4-Stream rules and compares every output. The proof
-has not closed: PDR did not converge in 25 minutes and BMC stalls at 6 cycles.
-eqy cannot take the input rules, since it proves each partition on free inputs.
-The mutant stays open.
+does not close: PDR stops undecided at its 30-minute limit, and bounded model
+checking does not get past 6 cycles in 15 minutes. eqy cannot take the input
+rules, since it proves each partition on free inputs. The mutant stays open.
 
 Not covered
 -----------
