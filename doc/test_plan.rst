@@ -295,8 +295,8 @@ so those proofs run the full-size units with a small environment.
        group only. One tag per packet. After a flush, one closing beat with its
        fields while a packet is open, within 8 cycles, and no other new beat
        before it. No beat in reset or the cycle after. A presented beat holds
-       until taken, through a flush. Never back-pressured, a group's last beat
-       is on the bus 6 cycles after it enters. No credit returned that was not
+       until taken, through a flush. With no backpressure since reset, a
+       group's last beat is on the bus 6 cycles after it enters. No credit returned that was not
        held, and after 8 quiet cycles every credit back and 64 entries free,
        with the credits reloaded from ``o_buf_free`` during a flush
      - Anything past the depth: at most about six groups and one flush. More
@@ -318,12 +318,11 @@ so those proofs run the full-size units with a small environment.
        loaded and a credit is there
      - Anything past the depth, which reaches the first REs after reset. The
        simulation harness, with all eight contexts held and jobs of up to 24
-       REs in groups of up to 6, reaches the rest. The
-       two start bounds are longer than the depth allows, so only the
-       simulation can break them (each run prints its longest waits).
-       Reuse of a context while the channel receiver still owes groups of its
-       old job is assumed away, because a group names its job only by context
-       and the harness cannot tell which job such a group belongs to
+       REs in groups of up to 6, reaches the rest. The two start bounds are
+       longer than the depth allows, so only the simulation can break them
+       (each run prints its longest waits). Reuse of a context while the
+       channel receiver still owes groups of its old job is assumed away,
+       because a group names its job only by context
 
 The bounded proofs still reach real faults: applied to a copy of the RTL,
 mutant m02 fails the packer's ``a_group_keep`` at cycle 10, and mutants m03 and
