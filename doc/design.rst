@@ -111,3 +111,268 @@ then detects both. Every mode carries the same one-slot delay in the LLR unit,
 so the even RE's group leaves in the odd RE's output slot and the odd RE's one
 slot later. The LLR unit passes its own copy of the slot record to the packer
 with each group.
+
+Clock gating
+------------
+
+The search path runs a fixed schedule whatever the job, so a candidate lane or
+a tree position that an RE does not use would still clock its registers. We
+switch those registers off per RE instead, and leave every valid line, pointer
+and control register on the free-running clock. Gating never moves a cycle of the
+schedule, and every output is the same as without it.
+
+Every gate is an ``lcw_clock_gate`` with ``i_test_en`` tied low. Only data
+registers sit behind a gate. A gate's enable is high in a cycle when the
+registers behind it must load at the end of that cycle. Except where the table
+says otherwise, an enable is a register output: the first stage of a pipeline
+takes a run bit registered one cycle ahead, and every later stage takes the run
+line of the stage before it. The rule below is written once, as functions of
+``rtl/lcw_gate_pkg.sv``, and every unit calls them.
+
+The rule
+~~~~~~~~
+
+Everything an RE's gates do follows from its own job context and its group's
+ordering. For an RE of rank ``r`` (``rank_m1 + 1``) let
+
+* ``S``, the RE searches: the mode is not SFBC and ``r >= 2``. Rank-1 and SFBC
+  REs use no search gate at all, only the LLR unit's combining gates.
+* ``m_t``, the top modulation: the modulation at position ``r - 1`` in the
+  group's record (``mods[r-1]`` of the sideband), which the ordering decides.
+* ``N``, the candidate count: the sum of the job's L vector for ``m_t``, between
+  1 and 24.
+* ``on(p, l)``, lane ``l`` carries a candidate in phase ``p``: ``S`` and
+  ``8p + l < N``. This is the top modulation's slot map, slot ``i`` on lane
+  ``i mod 8`` in phase ``floor(i / 8)``. ``n_l`` is the number of phases in
+  which lane ``l`` is on, so the ``n_l`` of all eight lanes add up to ``N``.
+* ``A_k``, lower stage ``k`` (1 to 3) has a tree position: ``S`` and
+  ``r - 1 >= k``. Its position is ``r - 1 - k``. A 2x2 job (rank 2) uses lower
+  stage 1 only, and stages 2 and 3 stay idle.
+* ``sent[k][b]``, bit ``b`` of position ``k`` is sent: ``S``, ``b`` below the
+  bit count of ``mods[k]``, and ``k <= r - 1`` in single-user mode or
+  ``k = r - 1`` in multi-user mode. Flip lane ``f`` of a position carries bit
+  ``f``. ``B_k`` is the number of sent bits at position ``k``.
+
+A stage or lane without work passes its data on as follows, and the
+assertions of each unit check these values:
+
+* A lane that carries no candidate leaves the top stage and every lower stage
+  with all fields zero (valid, symbols and metric).
+* A lower stage without a tree position passes every candidate unchanged,
+  ``LAT_LOWER`` cycles later.
+* An ``lcw_lane_pos`` pipeline gives zero on ``o_e``, ``o_sym`` and ``o_ped`` in
+  every cycle in which it does not deliver a candidate.
+* A flip lane without a sent bit gives zero on ``o_sym`` and ``o_metric``.
+
+Gates
+~~~~~
+
+Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
+0 to 7, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to ``u_lower3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 6 24 24
+
+   * - Group
+     - Instances
+     - Count
+     - Registers behind the gate
+     - Enable
+   * - top_search
+     - ``u_top.g_search[s].u_gate``, ``s`` = 1 to 5
+     - 5
+     - stage ``s`` of both rank units and of the slot map
+     - search line of the slot values
+   * - top_lane
+     - ``u_top.g_lane[l].u_choose_gate``, ``.u_square_gate``, ``.u_out_gate``
+     - 24
+     - the lane's chosen symbol and distance, its squares, its output
+       symbols and metric
+     - the lane's run bit, then its valid line
+   * - lower_slot
+     - ``u_lowerK.u_slot_gate``
+     - 3
+     - the slot's observation, R diagonal, R row and modulation
+     - tap valid and ``A_K``, formed from the tap in the same cycle
+   * - lower_in
+     - ``u_lowerK.g_lane[l].u_in_gate``
+     - 24
+     - the lane's input symbols and metric
+     - the input lane's valid
+   * - lower_pos
+     - ``u_lowerK.g_lane[l].u_lane_pos.g_stage[s].u_gate``, ``s`` = 1 to 8
+     - 192
+     - stage ``s`` of the lane's ``lcw_lane_pos``
+     - the lane's run bit (valid and ``A_K``), then the pipeline's run line
+   * - lower_wait
+     - ``u_lowerK.g_lane[l].g_wait[s].u_gate``, ``s`` = 1 to 11
+     - 264
+     - the candidate waiting beside the pipeline (``s`` = 1 to 8), the
+       updated candidate (9) and the padding (10, 11)
+     - the valid of the stage before
+   * - chyp_obs
+     - ``u_chyp.u_m_obs.g_stage[s].u_gate``, ``s`` = 1 to 8
+     - 8
+     - stage ``s`` of the pipeline that forms M's cancelled observations
+     - run bit, then the pipeline's run line
+   * - chyp_flip_shared
+     - ``u_chyp.u_flip_top.g_stage[s].u_gate`` and
+       ``u_chyp.u_flip_low.g_stage[s].u_gate``, ``s`` = 1 to 6
+     - 12
+     - the flip block's differences, M's distance chain and the metric above
+     - run bit, then the block's run line
+   * - chyp_flip_lane
+     - ``u_chyp.u_flip_top.g_flip[f].g_stage[s].u_gate`` and the same in
+       ``u_flip_low``, ``s`` = 2 to 6
+     - 80
+     - stage ``s`` of flip lane ``f``: nearest values, distance, PED, partial
+       and full metric and the flipped value
+     - the position's sent bit ``f``, then the block's sent line
+   * - chyp_redetect_a
+     - ``u_chyp.u_redetect.g_lane[f].u_a.g_stage[s].u_gate``, ``s`` = 1 to 8
+     - 64
+     - stage ``s`` of bank A's pipeline ``f``
+     - run bit of the pass, then the pipeline's run line
+   * - chyp_redetect_b
+     - ``u_chyp.u_redetect.g_lane[f].u_b.g_stage[s].u_gate``, ``s`` = 1 to 8
+     - 64
+     - stage ``s`` of bank B's pipeline ``f``
+     - run bit of the pass, then the pipeline's run line
+   * - llr_comb
+     - ``u_llr.u_comb_gate``
+     - 1
+     - the rank-1 and SFBC combining datapath (``lcw_llr_comb``)
+     - an OR over the combining control lines
+   * - llr_comb_scale
+     - ``u_llr.u_comb_scale_gate``
+     - 1
+     - the combining path's scaler
+     - an OR over the combining control lines
+   * - llr_search_scale
+     - ``u_llr.u_search_scale_gate``
+     - 1
+     - the search path's scaler
+     - an OR over the search control line
+   * - Total
+     -
+     - 743
+     -
+     -
+
+Open cycles
+~~~~~~~~~~~
+
+The table gives, for every gate, the cycles in which its enable is high for one
+RE, counted from that RE's RX handshake (cycle 0). Phase ``p`` runs over 0 to 2.
+Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
+2 as well. A gate that is not listed for a pass or phase stays closed then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Gate
+     - Open in cycle
+     - When
+   * - top_search, stage ``s``
+     - ``18 + s``
+     - ``S``
+   * - top_lane ``l``, choose, square, out
+     - ``24 + p``, ``25 + p``, ``26 + p``
+     - ``on(p, l)``
+   * - lower_slot of stage ``K``
+     - ``OFS_K``
+     - ``A_K``
+   * - lower_in, lane ``l``
+     - ``OFS_K + p``
+     - ``on(p, l)``
+   * - lower_pos, lane ``l``, stage ``s``
+     - ``OFS_K + s + p``
+     - ``on(p, l)`` and ``A_K``
+   * - lower_wait, lane ``l``, stage ``s``
+     - ``OFS_K + s + p``
+     - ``on(p, l)``
+   * - chyp_obs, stage ``s``
+     - ``68 + j + s``, pass ``j`` for position ``2 - j``
+     - ``S``
+   * - chyp_flip_shared, ``u_flip_top``, stage ``s``
+     - ``67 + s`` (position 3)
+     - ``S``
+   * - chyp_flip_shared, ``u_flip_low``, stage ``s``
+     - ``76 + j + s``, pass ``j`` for position ``2 - j``
+     - ``S``
+   * - chyp_flip_lane, ``u_flip_top``, lane ``f``, stage ``s``
+     - ``67 + s``
+     - ``sent[3][f]``
+   * - chyp_flip_lane, ``u_flip_low``, lane ``f``, stage ``s``
+     - ``76 + j + s``, pass ``j`` for position ``2 - j``
+     - ``sent[2-j][f]``
+   * - chyp_redetect_a, lane ``f``, stage ``s``
+     - ``73 + s``, ``81 + s``, ``89 + s`` (flips of position 3 at positions
+       2, 1 and 0)
+     - ``sent[3][f]``
+   * - chyp_redetect_b, lane ``f``, stage ``s``
+     - ``82 + s`` (flips of position 2 at position 1), ``83 + s`` (flips of
+       position 1 at position 0), ``90 + s`` (flips of position 2 at
+       position 0)
+     - ``sent[2][f]``, ``sent[1][f]`` and ``sent[2][f]`` in that order
+   * - llr_comb
+     - ``117`` to ``124``
+     - rank 1, an SFBC odd RE, or an SFBC even RE that ends its job
+   * - llr_comb_scale
+     - ``122``, ``123`` (x2 of an SFBC odd RE) and ``125``, ``126`` (x1 of a
+       rank-1 RE, of an SFBC even RE that ends its job, and of the pair of an
+       SFBC odd RE whose even RE is held)
+     - as given
+   * - llr_search_scale
+     - ``119`` to ``122``
+     - ``S``
+
+Handshakes are a multiple of three cycles apart, and the passes of a shared
+pipeline have offsets that differ modulo 3 (for example 74, 82 and 90 in bank
+A). Every open cycle of a search gate therefore belongs to exactly one RE and
+one phase or pass, and a monitor finds it by subtracting the offsets of the
+table. The three LLR gates are the exception. Each one stays open over a
+window of several cycles per RE, so the windows of REs one slot apart overlap,
+and the gate is open in the union of the windows of the REs in flight.
+
+Open cycles per RE
+~~~~~~~~~~~~~~~~~~
+
+Summed over the gates of a group, an RE opens the following number of cycles.
+All search terms are zero when ``S`` is false.
+
+================== ====================================================
+Group              Cycles per RE
+================== ====================================================
+top_search         ``5 S``
+top_lane           ``3 N``, of which ``n_l`` per gate of lane ``l``
+lower_slot         ``A_K`` per stage
+lower_in           ``N`` per stage
+lower_pos          ``8 N A_K`` per stage
+lower_wait         ``11 N`` per stage
+chyp_obs           ``24 S``
+chyp_flip_shared   ``6 S`` in ``u_flip_top`` and ``18 S`` in ``u_flip_low``
+chyp_flip_lane     ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``
+                   in ``u_flip_low``
+chyp_redetect_a    ``24 B_3``
+chyp_redetect_b    ``8 (2 B_2 + B_1)``
+================== ====================================================
+
+For example a 4x4 single-user RE with 64-QAM at every position and the
+default 64-QAM L vector has ``N = 20``. Lanes 0 to 3 are on in all three phases
+and lanes 4 to 7 in phases 0 and 1, so ``top_lane`` opens 60 cycles, every
+lower stage has a position and opens ``lower_pos`` 160 cycles, and with
+``B_k = 6`` bank A opens 144 and bank B 144. A 2x2 RE with 256-QAM on top and
+the default 256-QAM L vector has ``N = 24``, opens ``lower_pos`` 192 cycles
+in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
+position 3 and no bank A cycle.
+
+The lower_slot enable is formed from the tap in the same cycle, because the
+slot values load with the tap. The LLR unit's gates keep their OR of control
+lines. Every other enable is a register output.
+
+A flush clears the taps, while the stages whose lines already hold an RE run
+on, so an RE in flight during a flush opens a subset of the cycles above and
+never any other cycle. A monitor should leave such REs out of its counts.
