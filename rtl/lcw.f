@@ -1,4 +1,5 @@
 rtl/lcw_pkg.sv
+rtl/lcw_gate_pkg.sv
 rtl/lcw_qr_pkg.sv
 rtl/lcw_qr_scale.sv
 rtl/lcw_qr_pivot.sv

@@ -5,7 +5,9 @@
 // parent ranks (real part) with child ranks (imaginary part). Slot i leaves on
 // lane i mod 8 in phase i / 8 with its symbol at the top position and the
 // PEDs of both dimensions as its metric. Rank-1 and SFBC jobs do not search,
-// so their lanes stay invalid while the sideband passes on.
+// so their lanes stay invalid while the sideband passes on. The ranking and
+// the slot map run on gated clocks only for REs that search, and each lane
+// stage only for a lane that carries a candidate.
 module lcw_top
   import lcw_pkg::*;
 (
@@ -81,7 +83,7 @@ module lcw_top
 
   always_comb begin
     desc = i_ctx[i_tap.ctx];
-    search_nxt = i_tap.valid && (desc.mode != MODE_SFBC) && (desc.rank_m1 != '0);
+    search_nxt = i_tap.valid && lcw_gate_pkg::searches(desc);
     sel_nxt.top = desc.rank_m1;
     top_mod = i_sb.mods[desc.rank_m1];
     sel_nxt.obs = i_sb.z[desc.rank_m1];
@@ -147,26 +149,29 @@ module lcw_top
   logic [SLOT_N-1:0][RANK_W-1:0] slot_parent;
   lcw_lval_t [SLOT_N-1:0] slot_child;
   logic [SLOT_N-1:0] slot_valid;
+  logic [LANE_N-1:0] phase0_load;
+  logic [RANK_LAT:1] search_clk;
 
   for (genvar d = 0; d < DIM_N; d++) begin : g_dim
     lcw_top_rank u_rank (
-        .i_clk     (i_clk),
-        .i_load    (valid_d[LOAD_AT]),
-        .i_obs     (sel.obs[d]),
-        .i_r_diag  (sel.r_diag),
-        .i_level_ok(sel.level_ok),
-        .o_rank    (rank[d]),
-        .o_dist    (rank_dist[d])
+        .i_stage_clk(search_clk),
+        .i_load     (valid_d[LOAD_AT]),
+        .i_obs      (sel.obs[d]),
+        .i_r_diag   (sel.r_diag),
+        .i_level_ok (sel.level_ok),
+        .o_rank     (rank[d]),
+        .o_dist     (rank_dist[d])
     );
   end
 
   lcw_top_slot_map u_slot_map (
-      .i_clk   (i_clk),
-      .i_load  (valid_d[LOAD_AT]),
-      .i_lvec  (sel.lvec),
-      .o_parent(slot_parent),
-      .o_child (slot_child),
-      .o_valid (slot_valid)
+      .i_stage_clk  (search_clk),
+      .i_load       (valid_d[LOAD_AT]),
+      .i_lvec       (sel.lvec),
+      .o_parent     (slot_parent),
+      .o_child      (slot_child),
+      .o_valid      (slot_valid),
+      .o_phase0_load(phase0_load)
   );
 
   // Per-slot values that the ranking does not carry
@@ -200,6 +205,21 @@ module lcw_top
     end
   end
 
+  // Search stages of the ranking and the slot map, one gate each, open when
+  // the RE in the stage searches
+  logic [RANK_LAT:1] search_en;
+
+  assign search_en = {hold_search_d, search_d[SEL_WAIT]};
+
+  for (genvar s = 1; s <= RANK_LAT; s++) begin : g_search
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (search_en[s]),
+        .i_test_en(1'b0),
+        .o_gclk   (search_clk[s])
+    );
+  end
+
   // Lane choice: each lane takes slot 8p + lane in phase p
   logic [PHASE_N-1:0] phase;
   logic [LANE_N-1:0] choose_valid;
@@ -211,17 +231,13 @@ module lcw_top
   always_comb begin
     for (int unsigned l = 0; l < LANE_N; l++) begin
       logic [DIM_N-1:0][RANK_W-1:0] want;
-      logic slot_ok;
       want = '0;
-      slot_ok = 1'b0;
       for (int unsigned p = 0; p < PHASE_N; p++) begin
         if (phase[p]) begin
           want[0] = slot_parent[LANE_N*p+l];
           want[1] = slot_child[LANE_N*p+l][RANK_W-1:0];
-          slot_ok = slot_valid[LANE_N*p+l] && (slot_child[LANE_N*p+l] < lcw_lval_t'(GRID_N));
         end
       end
-      choose_valid[l] = slot_ok && search_r;
       for (int unsigned d = 0; d < DIM_N; d++) begin
         choose_sym[l][d]  = '0;
         choose_dist[l][d] = '0;
@@ -235,61 +251,115 @@ module lcw_top
     end
   end
 
-  // Lane stages: choice, squares, metric
+  // Lane run bits, formed one cycle ahead of the phase from the slot map
+  logic [LANE_N-1:0] lane_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_run_r <= '0;
+    end else if (valid_d[LOAD_AT]) begin
+      lane_run_r <= hold_search_d[HOLD_DELAY] ? phase0_load : '0;
+    end else if (phase[0]) begin
+      lane_run_r <= search_r ? slot_valid[2*LANE_N-1:LANE_N] : '0;
+    end else if (phase[1]) begin
+      lane_run_r <= search_r ? slot_valid[3*LANE_N-1:2*LANE_N] : '0;
+    end else begin
+      lane_run_r <= '0;
+    end
+  end
+
+  assign choose_valid = lane_run_r;
+
+  // Lane stages: choice, squares, metric. Valid lines run free, and each
+  // stage's data loads on a gate opened by the valid before it.
   logic [LANE_N-1:0] choose_valid_r;
-  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] choose_sym_r;
-  dist_t [LANE_N-1:0][DIM_N-1:0] choose_dist_r;
   pos_t choose_top_r;
   logic [LANE_N-1:0] square_valid_r;
-  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] square_sym_r;
-  sq_t [LANE_N-1:0][DIM_N-1:0] square_r;
   pos_t square_top_r;
-  lcw_lane_t [LANE_N-1:0] lane_nxt;
-  lcw_lane_t [LANE_N-1:0] lane_r;
+  logic [LANE_N-1:0] lane_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       choose_valid_r <= '0;
       square_valid_r <= '0;
+      lane_valid_r   <= '0;
     end else begin
       choose_valid_r <= choose_valid;
       square_valid_r <= choose_valid_r;
+      lane_valid_r   <= square_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    choose_sym_r  <= choose_sym;
-    choose_dist_r <= choose_dist;
-    choose_top_r  <= top_r;
-    square_sym_r  <= choose_sym_r;
-    square_top_r  <= choose_top_r;
-    for (int unsigned l = 0; l < LANE_N; l++) begin
+    choose_top_r <= top_r;
+    square_top_r <= choose_top_r;
+  end
+
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane
+    logic choose_clk;
+    logic square_clk;
+    logic out_clk;
+    lcw_sym_t [DIM_N-1:0] choose_sym_r;
+    dist_t [DIM_N-1:0] choose_dist_r;
+    lcw_sym_t [DIM_N-1:0] square_sym_r;
+    sq_t [DIM_N-1:0] square_r;
+    lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_nxt;
+    lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_r;
+    lcw_met_t metric_r;
+
+    lcw_clock_gate u_choose_gate (
+        .i_clk    (i_clk),
+        .i_en     (choose_valid[l]),
+        .i_test_en(1'b0),
+        .o_gclk   (choose_clk)
+    );
+
+    lcw_clock_gate u_square_gate (
+        .i_clk    (i_clk),
+        .i_en     (choose_valid_r[l]),
+        .i_test_en(1'b0),
+        .o_gclk   (square_clk)
+    );
+
+    lcw_clock_gate u_out_gate (
+        .i_clk    (i_clk),
+        .i_en     (square_valid_r[l]),
+        .i_test_en(1'b0),
+        .o_gclk   (out_clk)
+    );
+
+    always_ff @(posedge choose_clk) begin
+      choose_sym_r  <= choose_sym[l];
+      choose_dist_r <= choose_dist[l];
+    end
+
+    always_ff @(posedge square_clk) begin
+      square_sym_r <= choose_sym_r;
       for (int unsigned d = 0; d < DIM_N; d++) begin
-        square_r[l][d] <= sq_t'(sq_signed_t'(choose_dist_r[l][d]) * sq_signed_t'(choose_dist_r[l][d]));
+        square_r[d] <= sq_t'(sq_signed_t'(choose_dist_r[d]) * sq_signed_t'(choose_dist_r[d]));
+      end
+    end
+
+    always_comb begin
+      sym_nxt = '0;
+      sym_nxt[square_top_r] = square_sym_r;
+    end
+
+    always_ff @(posedge out_clk) begin
+      sym_r    <= sym_nxt;
+      metric_r <= lcw_met_t'(square_r[0] >> PED_SHIFT) + lcw_met_t'(square_r[1] >> PED_SHIFT);
+    end
+
+    // A lane without a candidate leaves with every field zero
+    always_comb begin
+      o_lane[l] = '0;
+      if (lane_valid_r[l]) begin
+        o_lane[l].valid  = 1'b1;
+        o_lane[l].sym    = sym_r;
+        o_lane[l].metric = metric_r;
       end
     end
   end
-
-  always_comb begin
-    for (int unsigned l = 0; l < LANE_N; l++) begin
-      lane_nxt[l].valid = square_valid_r[l];
-      lane_nxt[l].sym = '0;
-      lane_nxt[l].sym[square_top_r] = square_sym_r[l];
-      lane_nxt[l].metric = lcw_met_t'(square_r[l][0] >> PED_SHIFT)
-          + lcw_met_t'(square_r[l][1] >> PED_SHIFT);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lane_r <= lane_nxt;
-    if (!i_rst_n) begin
-      for (int unsigned l = 0; l < LANE_N; l++) begin
-        lane_r[l].valid <= 1'b0;
-      end
-    end
-  end
-
-  assign o_lane = lane_r;
 
   // Sideband store, read two cycles ahead of the output
   lcw_sb_t sb_rd_data;
@@ -350,14 +420,53 @@ module lcw_top
     return 1'b1;
   endfunction
 
+  // The ranking and the slot map hold values only for REs that search
   for (genvar d = 0; d < DIM_N; d++) begin : g_rank_checks
     a_rank_order :
-    assert property ($past(valid_d[LOAD_AT]) |-> ranks_are_order(rank[d], level_ok_r));
+    assert property ($past(
+        valid_d[LOAD_AT] && hold_search_d[HOLD_DELAY]
+    ) |-> ranks_are_order(
+        rank[d], level_ok_r
+    ));
   end
 
   // Filled slots run from slot 0 without a gap
   a_slot_prefix :
-  assert property ($past(valid_d[LOAD_AT]) |-> (slot_valid & (slot_valid + 1'b1)) == '0);
+  assert property ($past(
+      valid_d[LOAD_AT] && hold_search_d[HOLD_DELAY]
+  ) |-> (slot_valid & (slot_valid + 1'b1)) == '0);
+
+  // Lane run bits follow the slot map: slot 8p + lane, filled and within the grid
+  logic [LANE_N-1:0] lane_rule;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
+      lane_rule[l] = 1'b0;
+      for (int unsigned p = 0; p < PHASE_N; p++) begin
+        if (phase[p]) begin
+          lane_rule[l] = slot_valid[LANE_N*p+l] && (slot_child[LANE_N*p+l] < lcw_lval_t'(GRID_N));
+        end
+      end
+    end
+  end
+
+  a_lane_rule :
+  assert property (choose_valid == (lane_rule & {LANE_N{search_r}}));
+
+  // A lane stage whose gate was closed holds no candidate in the next cycle
+  a_square_open :
+  assert property ((square_valid_r & ~$past(choose_valid_r)) == '0);
+
+  a_out_open :
+  assert property ((lane_valid_out & ~$past(square_valid_r)) == '0);
+
+  for (genvar l = 0; l < LANE_N; l++) begin : g_idle_checks
+    a_idle_zero :
+    assert property (!o_lane[l].valid |-> o_lane[l] == '0);
+  end
+
+  c_last_phase_partial :
+  cover property (search_r && phase[2] && choose_valid != '0 && !choose_valid[LANE_N-1]);
 
   // Slot 0 of a searching slot is never empty, because L[0] >= 1
   a_slot0 :

@@ -7,10 +7,11 @@
 module lcw_top_rank
   import lcw_pkg::*;
 #(
-    localparam int unsigned GRID_N = 2 ** (SYM_W - 1),
-    localparam int unsigned RANK_W = $clog2(GRID_N)
+    localparam int unsigned GRID_N  = 2 ** (SYM_W - 1),
+    localparam int unsigned RANK_W  = $clog2(GRID_N),
+    localparam int unsigned STAGE_N = 5
 ) (
-    input  logic                                     i_clk,
+    input  logic        [ STAGE_N:1]                 i_stage_clk,
     input  logic                                     i_load,
     input  lcw_z_t                                   i_obs,
     input  lcw_r_t                                   i_r_diag,
@@ -43,7 +44,7 @@ module lcw_top_rank
   lcw_z_t obs_r1;
   logic [GRID_N-1:0] ok_r1;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[1]) begin
     mult_r[0] <= mult_t'(i_r_diag);
     mult_r[1] <= (mult_t'(i_r_diag) <<< 1) + mult_t'(i_r_diag);
     mult_r[2] <= (mult_t'(i_r_diag) <<< 2) + mult_t'(i_r_diag);
@@ -60,7 +61,7 @@ module lcw_top_rank
   diff_t [GRID_N-1:0] diff_r;
   logic  [GRID_N-1:0] ok_r2;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[2]) begin
     for (int unsigned b = 0; b < HALF_N; b++) begin
       diff_r[b]        <= diff_t'(obs_r1) + diff_t'(mult_r[HALF_N-1-b]);
       diff_r[HALF_N+b] <= diff_t'(obs_r1) - diff_t'(mult_r[b]);
@@ -73,7 +74,7 @@ module lcw_top_rank
   dist_t [GRID_N-1:0] dist_r3;
   logic  [GRID_N-1:0] ok_r3;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[3]) begin
     for (int unsigned b = 0; b < GRID_N; b++) begin
       mag_r[b]   <= mag_t'(diff_r[b] < 0 ? -diff_r[b] : diff_r[b]);
       dist_r3[b] <= saturate(diff_r[b]);
@@ -86,7 +87,7 @@ module lcw_top_rank
   dist_t [GRID_N-1:0] dist_r4;
   logic [GRID_N-1:0] ok_r4;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[4]) begin
     first_r <= '0;
     for (int unsigned a = 0; a < GRID_N; a++) begin
       for (int unsigned b = a + 1; b < GRID_N; b++) begin
@@ -113,7 +114,7 @@ module lcw_top_rank
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[5]) begin
     if (i_load) begin
       o_rank <= rank_nxt;
       o_dist <= dist_r4;

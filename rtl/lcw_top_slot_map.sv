@@ -7,15 +7,17 @@
 module lcw_top_slot_map
   import lcw_pkg::*;
 #(
-    localparam int unsigned GRID_N = 2 ** (SYM_W - 1),
-    localparam int unsigned RANK_W = $clog2(GRID_N)
+    localparam int unsigned GRID_N  = 2 ** (SYM_W - 1),
+    localparam int unsigned RANK_W  = $clog2(GRID_N),
+    localparam int unsigned STAGE_N = 5
 ) (
-    input  logic                               i_clk,
+    input  logic      [ STAGE_N:1]             i_stage_clk,
     input  logic                               i_load,
     input  lcw_lval_t [GRID_N-1:0]             i_lvec,
     output logic      [SLOT_N-1:0][RANK_W-1:0] o_parent,
     output lcw_lval_t [SLOT_N-1:0]             o_child,
-    output logic      [SLOT_N-1:0]             o_valid
+    output logic      [SLOT_N-1:0]             o_valid,
+    output logic      [LANE_N-1:0]             o_phase0_load
 );
 
   localparam int unsigned GROUP = 4;
@@ -30,7 +32,7 @@ module lcw_top_slot_map
   // Stage 1: running sums inside each group of four parents
   part_t [GRID_N-1:0] part_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[1]) begin
     for (int unsigned g = 0; g < GROUP_N; g++) begin
       part_r[GROUP*g] <= part_t'(i_lvec[GROUP*g]);
       part_r[GROUP*g+1] <= part_t'(i_lvec[GROUP*g]) + part_t'(i_lvec[GROUP*g+1]);
@@ -56,7 +58,7 @@ module lcw_top_slot_map
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[2]) begin
     end_r <= end_nxt;
   end
 
@@ -64,7 +66,7 @@ module lcw_top_slot_map
   logic [SLOT_N-1:0][GRID_N-1:0] passed_r;
   cum_t [GRID_N-1:0] end_r3;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[3]) begin
     for (int unsigned i = 0; i < SLOT_N; i++) begin
       for (int unsigned m = 0; m < GRID_N; m++) begin
         passed_r[i][m] <= end_r[m] <= cum_t'(i);
@@ -87,7 +89,7 @@ module lcw_top_slot_map
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[4]) begin
     parent_r <= parent_nxt;
     end_r4   <= end_r3;
   end
@@ -103,16 +105,18 @@ module lcw_top_slot_map
       start = (parent_r[i] == '0) ? '0 : end_r4[parent_r[i][RANK_W-1:0]-1'b1];
       parent_out_nxt[i] = parent_r[i][RANK_W-1:0];
       child_nxt[i] = lcw_lval_t'(cum_t'(i) - start);
-      valid_nxt[i] = cum_t'(i) < end_r4[GRID_N-1];
+      valid_nxt[i] = lcw_gate_pkg::slot_filled(32'(end_r4[GRID_N-1]), i);
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[5]) begin
     if (i_load) begin
       o_parent <= parent_out_nxt;
       o_child  <= child_nxt;
       o_valid  <= valid_nxt;
     end
   end
+
+  assign o_phase0_load = valid_nxt[LANE_N-1:0];
 
 endmodule
