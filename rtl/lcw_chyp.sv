@@ -76,22 +76,16 @@ module lcw_chyp
   end
 
   // Sent bits and active positions
-  lcw_mode_e mode;
   logic [1:0] rank_m1;
   ctl_t ctl;
 
-  assign mode    = i_ctx[i_tap.ctx].mode;
   assign rank_m1 = i_ctx[i_tap.ctx].rank_m1;
 
   always_comb begin
     for (int unsigned k = 0; k < POS_N; k++) begin
       ctl.active[k] = k <= int'(rank_m1);
-      for (int unsigned b = 0; b < BIT_N; b++) begin
-        ctl.sent[k][b] = i_tap.valid && b < mod_bits(i_sb.mods[k]) &&
-            ((mode == MODE_SU && rank_m1 != 0 && k <= int'(rank_m1)) ||
-             (mode == MODE_MU && k == int'(rank_m1)));
-      end
     end
+    ctl.sent = i_tap.valid ? lcw_gate_pkg::sent_bits(i_ctx[i_tap.ctx], i_sb.mods) : '0;
   end
 
   // Sideband line
@@ -103,6 +97,65 @@ module lcw_chyp
       if (vld[3*m]) begin
         sb_r[m]  <= (m == 0) ? i_sb : sb_r[(m==0)?0 : m-1];
         ctl_r[m] <= (m == 0) ? ctl : ctl_r[(m==0)?0 : m-1];
+      end
+    end
+  end
+
+  // Run and sent bits of the gated pipelines, registered one cycle ahead of
+  // each pass from the RE's own sent bits
+  logic obs_run_r;
+  logic top_run_r;
+  logic [FLIP_N-1:0] top_sent_r;
+  logic low_run_r;
+  logic [FLIP_N-1:0] low_sent_r;
+  logic [FLIP_N-1:0] a_run_r;
+  logic [FLIP_N-1:0] b_run_r;
+
+  function automatic logic searching(bits_t sent);
+    return sent != '0;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      obs_run_r  <= 1'b0;
+      top_run_r  <= 1'b0;
+      top_sent_r <= '0;
+      low_run_r  <= 1'b0;
+      low_sent_r <= '0;
+      a_run_r    <= '0;
+      b_run_r    <= '0;
+    end else begin
+      obs_run_r <= 1'b0;
+      for (int unsigned j = 0; j < 3; j++) begin
+        if (vld[CYC_M_OBS-1+j] && searching(ctl_r[sb_at(CYC_M_OBS-1+j)].sent)) begin
+          obs_run_r <= 1'b1;
+        end
+      end
+      top_run_r  <= vld[CYC_TOP_FLIP-1] && searching(ctl_r[sb_at(CYC_TOP_FLIP-1)].sent);
+      top_sent_r <= vld[CYC_TOP_FLIP-1] ? ctl_r[sb_at(CYC_TOP_FLIP-1)].sent[3] : '0;
+      low_run_r  <= 1'b0;
+      low_sent_r <= '0;
+      for (int unsigned j = 0; j < 3; j++) begin
+        if (vld[CYC_LOW_FLIP-1+j]) begin
+          low_run_r  <= searching(ctl_r[sb_at(CYC_LOW_FLIP-1+j)].sent);
+          low_sent_r <= ctl_r[sb_at(CYC_LOW_FLIP-1+j)].sent[2-j];
+        end
+      end
+      a_run_r <= '0;
+      if (vld[CYC_A_OP1-1]) begin
+        a_run_r <= ctl_r[sb_at(CYC_A_OP1-1)].sent[3];
+      end else if (vld[CYC_A_OP2-1]) begin
+        a_run_r <= ctl_r[sb_at(CYC_A_OP2-1)].sent[3];
+      end else if (vld[CYC_A_OP3-1]) begin
+        a_run_r <= ctl_r[sb_at(CYC_A_OP3-1)].sent[3];
+      end
+      b_run_r <= '0;
+      if (vld[CYC_B_OP1-1]) begin
+        b_run_r <= ctl_r[sb_at(CYC_B_OP1-1)].sent[2];
+      end else if (vld[CYC_B_OP3-1]) begin
+        b_run_r <= ctl_r[sb_at(CYC_B_OP3-1)].sent[1];
+      end else if (vld[CYC_B_OP2-1]) begin
+        b_run_r <= ctl_r[sb_at(CYC_B_OP2-1)].sent[2];
       end
     end
   end
@@ -163,8 +216,12 @@ module lcw_chyp
     end
   end
 
+  logic m_obs_run;
+
   lcw_lane_pos u_m_obs (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (obs_run_r),
       .i_z     (m_op.z),
       .i_r_diag(m_op.r_diag),
       .i_r_row (m_op.r_row),
@@ -172,7 +229,8 @@ module lcw_chyp
       .i_mod   (m_op.mod),
       .o_e     (m_obs),
       .o_sym   (m_obs_sym_unused),
-      .o_ped   (m_obs_ped_unused)
+      .o_ped   (m_obs_ped_unused),
+      .o_run   (m_obs_run)
   );
 
   // Flips of position 3, whose observation is z itself
@@ -190,6 +248,9 @@ module lcw_chyp
 
   lcw_chyp_flip u_flip_top (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (top_run_r),
+      .i_sent  (top_sent_r),
       .i_e     (top_e),
       .i_r_diag(sb_r[TOP_SB].r_diag[3]),
       .i_mod   (sb_r[TOP_SB].mods[3]),
@@ -253,6 +314,9 @@ module lcw_chyp
 
   lcw_chyp_flip u_flip_low (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (low_run_r),
+      .i_sent  (low_sent_r),
       .i_e     (m_obs),
       .i_r_diag(low_r_diag),
       .i_mod   (low_mod),
@@ -279,6 +343,8 @@ module lcw_chyp
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_vld     (vld),
+      .i_a_run   (a_run_r),
+      .i_b_run   (b_run_r),
       .i_top_path(top_path),
       .i_op_a1   (operands(sb_r[SB_A1], ctl_r[SB_A1].active, 2)),
       .i_op_a2   (operands(sb_r[SB_A2], ctl_r[SB_A2].active, 1)),
@@ -476,6 +542,10 @@ module lcw_chyp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vld[CYC_LIST_DONE] && |ctl_r[sb_at(
       CYC_LIST_DONE
   )].sent |-> list_min.valid);
+
+  // M's observations are delivered exactly when the low flips run on them
+  a_obs_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) low_run_r == m_obs_run);
 
   a_tap_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_tap.valid));

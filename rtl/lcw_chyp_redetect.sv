@@ -7,6 +7,8 @@
 // after its operands, which is two cycles on in the slot, so the passes of one
 // RE on one pipeline never meet those of the REs around it. Bank B returns
 // its paths without M's symbols above the flip, which M's line restores.
+// A pipeline runs, on its gated clocks, only for a pass whose path carries a
+// sent bit, and an idle pipeline adds nothing to its path.
 module lcw_chyp_redetect
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
@@ -14,6 +16,8 @@ module lcw_chyp_redetect
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic      [LAT_CHYP:0]            i_vld,
+    input  logic      [FLIP_N-1:0]            i_a_run,
+    input  logic      [FLIP_N-1:0]            i_b_run,
     input  lcw_lane_t [FLIP_N-1:0]            i_top_path,
     input  op_t                               i_op_a1,
     input  op_t                               i_op_a2,
@@ -207,12 +211,17 @@ module lcw_chyp_redetect
   end
 
   // Lane pipelines
+  logic [FLIP_N-1:0] a_run_out;
+  logic [FLIP_N-1:0] b_run_out;
+
   for (genvar f = 0; f < FLIP_N; f++) begin : g_lane
     lcw_e_t [DIM_N-1:0] a_e_unused;
     lcw_e_t [DIM_N-1:0] b_e_unused;
 
     lcw_lane_pos u_a (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_run   (i_a_run[f]),
         .i_z     (a_op.z),
         .i_r_diag(a_op.r_diag),
         .i_r_row (a_op.r_row),
@@ -220,11 +229,14 @@ module lcw_chyp_redetect
         .i_mod   (a_op.mod),
         .o_e     (a_e_unused),
         .o_sym   (a_sym[f]),
-        .o_ped   (a_ped[f])
+        .o_ped   (a_ped[f]),
+        .o_run   (a_run_out[f])
     );
 
     lcw_lane_pos u_b (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_run   (i_b_run[f]),
         .i_z     (b_op.z),
         .i_r_diag(b_op.r_diag),
         .i_r_row (b_op.r_row),
@@ -232,11 +244,41 @@ module lcw_chyp_redetect
         .i_mod   (b_op.mod),
         .o_e     (b_e_unused),
         .o_sym   (b_sym[f]),
-        .o_ped   (b_ped[f])
+        .o_ped   (b_ped[f]),
+        .o_run   (b_run_out[f])
     );
   end
 
 `ifndef SYNTHESIS
+  logic a_pass;
+  logic b_pass;
+  logic a_back;
+  logic b_back;
+  logic [FLIP_N-1:0] a_in_valid;
+  logic [FLIP_N-1:0] b_in_valid;
+
+  assign a_pass = i_vld[CYC_A_OP1] || i_vld[CYC_A_OP2] || i_vld[CYC_A_OP3];
+  assign b_pass = i_vld[CYC_B_OP1] || i_vld[CYC_B_OP2] || i_vld[CYC_B_OP3];
+  assign a_back = i_vld[CYC_A_OP2] || i_vld[CYC_A_OP3] || i_vld[CYC_A_DONE];
+  assign b_back = i_vld[CYC_B_OP2] || i_vld[CYC_P1_DONE] || i_vld[CYC_P2_DONE];
+
+  for (genvar f = 0; f < FLIP_N; f++) begin : g_valid
+    assign a_in_valid[f] = a_in[f].valid;
+    assign b_in_valid[f] = b_in[f].valid;
+  end
+
+  // A pipeline runs for exactly the passes whose path carries a sent bit
+  a_bank_a_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_run == (a_pass ? a_in_valid : '0));
+  a_bank_b_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_run == (b_pass ? b_in_valid : '0));
+
+  // Results come back exactly in the cycles that read them
+  a_bank_a_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_run_out != '0 |-> a_back);
+  a_bank_b_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_run_out != '0 |-> b_back);
+
   // One pass per pipeline and cycle
   a_bank_a_pass_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -2,12 +2,15 @@
 //
 // We cancel the interference of the positions above from the rotated value,
 // slice both dimensions on the position's PAM grid and form the position's
-// PED. The pipeline takes a new candidate every cycle and has no control
-// state, so the user qualifies the outputs with its own valid line.
+// PED. The pipeline takes a new candidate every cycle. Each stage runs on its
+// own gated clock, opened only while the stage before holds a candidate, and
+// the outputs read as zero in every cycle that delivers none.
 module lcw_lane_pos
   import lcw_pkg::*;
 (
     input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_run,
     input  lcw_z_t   [DIM_N-1:0]            i_z,
     input  lcw_r_t                          i_r_diag,
     input  lcw_r_t   [POS_N-1:0][DIM_N-1:0] i_r_row,
@@ -15,7 +18,8 @@ module lcw_lane_pos
     input  lcw_mod_e                        i_mod,
     output lcw_e_t   [DIM_N-1:0]            o_e,
     output lcw_sym_t [DIM_N-1:0]            o_sym,
-    output lcw_met_t                        o_ped
+    output lcw_met_t                        o_ped,
+    output logic                            o_run
 );
 
   // R times a PAM value stays below 2^19 in magnitude, and e below 2^23
@@ -75,13 +79,37 @@ module lcw_lane_pos
     return mask;
   endfunction
 
+  // Run line and one clock gate per stage
+  logic [LAT_LANE_POS:1] run_r;
+  logic [LAT_LANE_POS:1] stage_en;
+  logic [LAT_LANE_POS:1] stage_clk;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= '0;
+    end else begin
+      run_r <= {run_r[LAT_LANE_POS-1:1], i_run};
+    end
+  end
+
+  assign stage_en = {run_r[LAT_LANE_POS-1:1], i_run};
+
+  for (genvar s = 1; s <= LAT_LANE_POS; s++) begin : g_stage
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (stage_en[s]),
+        .i_test_en(1'b0),
+        .o_gclk   (stage_clk[s])
+    );
+  end
+
   // Stage 1: products R(k,j) x_j with the cancellation sign folded in
   prod_t [DIM_N-1:0][TERM_N-1:0] term_r;
   lcw_z_t [DIM_N-1:0] z_r1;
   lcw_r_t r_diag_r1;
   lcw_mod_e mod_r1;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[1]) begin
     for (int unsigned j = 0; j < POS_N; j++) begin
       term_r[0][2*j]   <= pam_mul(i_r_row[j][0], negate_sym(i_sym[j][0]));
       term_r[0][2*j+1] <= pam_mul(i_r_row[j][1], i_sym[j][1]);
@@ -98,7 +126,7 @@ module lcw_lane_pos
   lcw_r_t r_diag_r2;
   lcw_mod_e mod_r2;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[2]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       part_r[d][0] <= sum_t'(z_r1[d]) + sum_t'(term_r[d][0]) + sum_t'(term_r[d][1]);
       part_r[d][1] <= sum_t'(term_r[d][2]) + sum_t'(term_r[d][3]) + sum_t'(term_r[d][4]);
@@ -114,7 +142,7 @@ module lcw_lane_pos
   lcw_r_t r_diag_r3;
   lcw_mod_e mod_r3;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[3]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       e_r3[d] <= part_r[d][0] + part_r[d][1] + part_r[d][2];
     end
@@ -135,7 +163,7 @@ module lcw_lane_pos
   lcw_r_t r_diag_r4;
   lcw_mod_e mod_r4;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[4]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       for (int unsigned i = 0; i < LEVEL_N; i++) begin
         above_r[d][i] <= e_r3[d] + sum_t'(level_r3[LEVEL_N-1-i]) > 0;
@@ -165,7 +193,7 @@ module lcw_lane_pos
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[5]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       sym_r5[d] <= lcw_sym_t'(2 * count[d]) - lcw_sym_t'(pam_size(mod_r4) - 1);
     end
@@ -178,7 +206,7 @@ module lcw_lane_pos
   lcw_sym_t [DIM_N-1:0] sym_r6;
   sum_t [DIM_N-1:0] e_r6;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[6]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       dist_r6[d] <= saturate(e_r5[d] - sum_t'(pam_mul(r_diag_r5, sym_r5[d])));
     end
@@ -191,7 +219,7 @@ module lcw_lane_pos
   lcw_sym_t [DIM_N-1:0] sym_r7;
   sum_t [DIM_N-1:0] e_r7;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk[7]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       square_r7[d] <= sq_t'(sq_signed_t'(dist_r6[d]) * sq_signed_t'(dist_r6[d]));
     end
@@ -200,26 +228,41 @@ module lcw_lane_pos
   end
 
   // Stage 8: PED of both dimensions
-  always_ff @(posedge i_clk) begin
-    o_ped <= lcw_met_t'(square_r7[0] >> PED_SHIFT) + lcw_met_t'(square_r7[1] >> PED_SHIFT);
-    o_sym <= sym_r7;
+  lcw_e_t [DIM_N-1:0] e_r8;
+  lcw_sym_t [DIM_N-1:0] sym_r8;
+  lcw_met_t ped_r8;
+
+  always_ff @(posedge stage_clk[8]) begin
+    ped_r8 <= lcw_met_t'(square_r7[0] >> PED_SHIFT) + lcw_met_t'(square_r7[1] >> PED_SHIFT);
+    sym_r8 <= sym_r7;
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      o_e[d] <= lcw_e_t'(e_r7[d]);
+      e_r8[d] <= lcw_e_t'(e_r7[d]);
     end
   end
 
+  assign o_run = run_r[LAT_LANE_POS];
+  assign o_e   = o_run ? e_r8 : '0;
+  assign o_sym = o_run ? sym_r8 : '0;
+  assign o_ped = o_run ? ped_r8 : '0;
+
 `ifndef SYNTHESIS
-  // Once the pipeline has filled, every output comes from its own stages, so
-  // these hold for any input
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // A delivered candidate passed every stage with its gate open
+  a_run_line :
+  assert property (o_run |-> $past(i_run, LAT_LANE_POS));
+
   a_sym_odd :
-  assert property (@(posedge i_clk) ##LAT_LANE_POS 1'b1 |-> $isunknown(
-      o_sym
-  ) || (o_sym[0][0] && o_sym[1][0]));
+  assert property (o_run |-> o_sym[0][0] && o_sym[1][0]);
 
   a_ped_range :
-  assert property (@(posedge i_clk) ##LAT_LANE_POS 1'b1 |-> $isunknown(
-      o_ped
-  ) || (o_ped <= lcw_met_t'(2 ** (2 * (DIST_SAT_W - 1) - PED_SHIFT + 1))));
+  assert property (o_run |-> o_ped <= lcw_met_t'(2 ** (2 * (DIST_SAT_W - 1) - PED_SHIFT + 1)));
+
+  // Nothing leaves a closed pipeline
+  a_idle_zero :
+  assert property (!o_run |-> o_e == '0 && o_sym == '0 && o_ped == '0);
 `endif
 
 endmodule

@@ -23,12 +23,18 @@ module lcw_lower
     output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
-  // Input register, lane pipeline, metric update, then padding to LAT_LOWER
-  localparam int unsigned PAD_N = LAT_LOWER - LAT_LANE_POS - 2;
+  // Input register, then wait stages up to LAT_LOWER: the lane pipeline, the
+  // metric update and padding
+  localparam int unsigned WAIT_N = LAT_LOWER - 1;
   localparam int unsigned SB_DELAY = LAT_LOWER - 1;
   localparam int unsigned SB_DEPTH = (SB_DELAY + PHASE_N - 1) / PHASE_N;
 
   typedef logic [$clog2(POS_N)-1:0] pos_t;
+
+  typedef struct packed {
+    lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym;
+    lcw_met_t metric;
+  } cand_t;
 
   function automatic lcw_met_t add_saturate(lcw_met_t metric, lcw_met_t ped);
     logic [MET_W:0] sum;
@@ -49,7 +55,7 @@ module lcw_lower
 
   always_comb begin
     desc = i_ctx[i_tap.ctx];
-    active_nxt = (desc.mode != MODE_SFBC) && (32'(desc.rank_m1) >= STAGE);
+    active_nxt = lcw_gate_pkg::stage_active(desc, STAGE);
     pos_nxt = desc.rank_m1 - pos_t'(STAGE);
     z_nxt = i_sb.z[pos_nxt];
     r_diag_nxt = i_sb.r_diag[pos_nxt];
@@ -62,9 +68,11 @@ module lcw_lower
     end
   end
 
-  // Slot values, held for the three phases
+  // Slot values, held for the three phases. They load with the tap, so the
+  // gate takes its enable from the tap in the same cycle.
   logic active_r;
   pos_t pos_r;
+  logic slot_clk;
   lcw_z_t [DIM_N-1:0] z_r;
   lcw_r_t r_diag_r;
   lcw_r_t [POS_N-1:0][DIM_N-1:0] r_row_r;
@@ -80,13 +88,18 @@ module lcw_lower
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_tap.valid) begin
-      z_r      <= z_nxt;
-      r_diag_r <= r_diag_nxt;
-      r_row_r  <= r_row_nxt;
-      mod_r    <= mod_nxt;
-    end
+  lcw_clock_gate u_slot_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_tap.valid && active_nxt),
+      .i_test_en(1'b0),
+      .o_gclk   (slot_clk)
+  );
+
+  always_ff @(posedge slot_clk) begin
+    z_r      <= z_nxt;
+    r_diag_r <= r_diag_nxt;
+    r_row_r  <= r_row_nxt;
+    mod_r    <= mod_nxt;
   end
 
   // Slot window of the three phases after the tap
@@ -103,96 +116,126 @@ module lcw_lower
 
   assign window = i_tap.valid || (|tap_hist_r);
 
-  // Lane input register. Lanes outside the slot window are dropped, because
-  // after a flush the stage above still drains slots whose taps were cleared.
-  lcw_lane_t [LANE_N-1:0] lane_in_r;
+  // Lane valid and run lines. Lanes outside the slot window are dropped,
+  // because after a flush the stage above still drains slots whose taps were
+  // cleared. A lane runs its pipeline when it carries a candidate and the
+  // stage has a position.
+  logic [LANE_N-1:0] valid_in_r;
+  logic [LANE_N-1:0] run_in_r;
+  logic [WAIT_N:1][LANE_N-1:0] valid_r;
+  logic [WAIT_N:0][LANE_N-1:0] valid_d;
+  pos_t pos_d[LAT_LANE_POS+1];
 
   always_ff @(posedge i_clk) begin
-    lane_in_r <= i_lane;
-    for (int unsigned l = 0; l < LANE_N; l++) begin
-      lane_in_r[l].valid <= i_rst_n && i_lane[l].valid && window;
+    if (!i_rst_n) begin
+      valid_in_r <= '0;
+      run_in_r   <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANE_N; l++) begin
+        valid_in_r[l] <= i_lane[l].valid && window;
+        run_in_r[l]   <= i_lane[l].valid && window && (i_tap.valid ? active_nxt : active_r);
+      end
     end
   end
 
-  // Lane pipelines. A lane runs when it carries a candidate and the stage has
-  // a position; its run bit is the enable for a clock gate on the pipeline.
-  logic [LANE_N-1:0] run_in;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_d[WAIT_N-1:0];
+    end
+  end
+
+  assign valid_d  = {valid_r, valid_in_r};
+  assign pos_d[0] = pos_r;
+
+  for (genvar s = 1; s <= LAT_LANE_POS; s++) begin : g_pos
+    always_ff @(posedge i_clk) begin
+      pos_d[s] <= pos_d[s-1];
+    end
+  end
+
+  // Lanes: input register, pipeline, and the candidate waiting beside it
+  logic [LANE_N-1:0] pos_run;
   lcw_sym_t [LANE_N-1:0][DIM_N-1:0] pos_sym;
   lcw_met_t [LANE_N-1:0] pos_ped;
+  cand_t [LANE_N-1:0] cand_upd;
 
   for (genvar l = 0; l < LANE_N; l++) begin : g_lane
-    assign run_in[l] = lane_in_r[l].valid && active_r;
+    logic in_clk;
+    cand_t in_r;
+    cand_t [WAIT_N:0] cand_d;
+
+    lcw_clock_gate u_in_gate (
+        .i_clk    (i_clk),
+        .i_en     (i_lane[l].valid),
+        .i_test_en(1'b0),
+        .o_gclk   (in_clk)
+    );
+
+    always_ff @(posedge in_clk) begin
+      in_r.sym    <= i_lane[l].sym;
+      in_r.metric <= i_lane[l].metric;
+    end
+
+    assign cand_d[0] = in_r;
 
     // The lower stages keep no cancelled observation
     /* verilator lint_off PINCONNECTEMPTY */
     lcw_lane_pos u_lane_pos (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_run   (run_in_r[l]),
         .i_z     (z_r),
         .i_r_diag(r_diag_r),
         .i_r_row (r_row_r),
-        .i_sym   (lane_in_r[l].sym),
+        .i_sym   (cand_d[0].sym),
         .i_mod   (mod_r),
         .o_e     (),
         .o_sym   (pos_sym[l]),
-        .o_ped   (pos_ped[l])
+        .o_ped   (pos_ped[l]),
+        .o_run   (pos_run[l])
     );
     /* verilator lint_on PINCONNECTEMPTY */
-  end
 
-  // Candidates wait beside their lane pipelines
-  lcw_lane_t [LANE_N-1:0] lane_d[LAT_LANE_POS+1];
-  logic [LANE_N-1:0] run_d[LAT_LANE_POS+1];
-  pos_t pos_d[LAT_LANE_POS+1];
+    // Write the sliced symbol and accumulate the metric
+    always_comb begin
+      cand_upd[l] = cand_d[LAT_LANE_POS];
+      if (pos_run[l]) begin
+        cand_upd[l].sym[pos_d[LAT_LANE_POS]] = pos_sym[l];
+        cand_upd[l].metric = add_saturate(cand_d[LAT_LANE_POS].metric, pos_ped[l]);
+      end
+    end
 
-  assign lane_d[0] = lane_in_r;
-  assign run_d[0]  = run_in;
-  assign pos_d[0]  = pos_r;
+    // Wait stages 1 to 8 sit beside the pipeline, 9 holds the update, and the rest pad
+    for (genvar s = 1; s <= WAIT_N; s++) begin : g_wait
+      logic  wait_clk;
+      cand_t wait_r;
 
-  for (genvar s = 1; s <= LAT_LANE_POS; s++) begin : g_wait
-    always_ff @(posedge i_clk) begin
-      lane_d[s] <= lane_d[s-1];
-      run_d[s]  <= run_d[s-1];
-      pos_d[s]  <= pos_d[s-1];
-      if (!i_rst_n) begin
-        for (int unsigned l = 0; l < LANE_N; l++) begin
-          lane_d[s][l].valid <= 1'b0;
-        end
-        run_d[s] <= '0;
+      lcw_clock_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (valid_d[s-1][l]),
+          .i_test_en(1'b0),
+          .o_gclk   (wait_clk)
+      );
+
+      always_ff @(posedge wait_clk) begin
+        wait_r <= (s == LAT_LANE_POS + 1) ? cand_upd[l] : cand_d[s-1];
+      end
+
+      assign cand_d[s] = wait_r;
+    end
+
+    // A lane without a candidate leaves with every field zero
+    always_comb begin
+      o_lane[l] = '0;
+      if (valid_d[WAIT_N][l]) begin
+        o_lane[l].valid  = 1'b1;
+        o_lane[l].sym    = cand_d[WAIT_N].sym;
+        o_lane[l].metric = cand_d[WAIT_N].metric;
       end
     end
   end
-
-  // Write the sliced symbol and accumulate the metric
-  lcw_lane_t [LANE_N-1:0] lane_upd_nxt;
-
-  always_comb begin
-    lane_upd_nxt = lane_d[LAT_LANE_POS];
-    for (int unsigned l = 0; l < LANE_N; l++) begin
-      if (run_d[LAT_LANE_POS][l]) begin
-        lane_upd_nxt[l].sym[pos_d[LAT_LANE_POS]] = pos_sym[l];
-        lane_upd_nxt[l].metric = add_saturate(lane_d[LAT_LANE_POS][l].metric, pos_ped[l]);
-      end
-    end
-  end
-
-  // Update register and padding
-  lcw_lane_t [LANE_N-1:0] lane_out_r[PAD_N+1];
-
-  always_ff @(posedge i_clk) begin
-    lane_out_r[0] <= lane_upd_nxt;
-    for (int unsigned s = 1; s <= PAD_N; s++) begin
-      lane_out_r[s] <= lane_out_r[s-1];
-    end
-    if (!i_rst_n) begin
-      for (int unsigned s = 0; s <= PAD_N; s++) begin
-        for (int unsigned l = 0; l < LANE_N; l++) begin
-          lane_out_r[s][l].valid <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign o_lane = lane_out_r[PAD_N];
 
   // Sideband store, read one cycle ahead of the output
   logic [SB_DELAY:1] tap_d;
@@ -227,12 +270,40 @@ module lcw_lower
 
   // Candidates run only in the three phases of a slot
   a_lane_phase :
-  assert property (|run_in |-> $past(window));
+  assert property (|run_in_r |-> $past(window));
 
-  // Only lanes that carry a candidate run
-  for (genvar l = 0; l < LANE_N; l++) begin : g_run_checks
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane_checks
+    // Only lanes that carry a candidate run, and only when the stage has a position
     a_run_valid :
-    assert property (run_d[LAT_LANE_POS][l] |-> lane_d[LAT_LANE_POS][l].valid);
+    assert property (pos_run[l] |-> valid_d[LAT_LANE_POS][l]);
+
+    a_run_rule :
+    assert property (run_in_r[l] == (valid_in_r[l] && active_r));
+
+    // A wait stage whose gate was closed holds no candidate in the next cycle
+    for (genvar s = 1; s <= WAIT_N; s++) begin : g_wait_checks
+      a_wait_open :
+      assert property (valid_d[s][l] |-> $past(valid_d[s-1][l]));
+    end
+
+    a_in_open :
+    assert property (valid_in_r[l] |-> $past(i_lane[l].valid));
+
+    // Pass-through: a candidate that did not run leaves unchanged
+    /* verilator lint_off TICKCOUNT */
+    a_pass_through :
+    assert property (o_lane[l].valid && !$past(
+        run_in_r[l], LAT_LOWER - 1
+    ) |-> o_lane[l] == $past(
+        i_lane[l], LAT_LOWER
+    ));
+
+    c_pass_through :
+    cover property (o_lane[l].valid && !$past(run_in_r[l], LAT_LOWER - 1));
+    /* verilator lint_on TICKCOUNT */
+
+    a_idle_zero :
+    assert property (!o_lane[l].valid |-> o_lane[l] == '0);
   end
 `endif
 
