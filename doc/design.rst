@@ -127,7 +127,8 @@ registers behind it must load at the end of that cycle. Except where the table
 says otherwise, an enable is a register output: the first stage of a pipeline
 takes a run bit registered one cycle ahead, and every later stage takes the run
 line of the stage before it. The rule below is written once, as functions of
-``rtl/lcw_gate_pkg.sv``, and every unit calls them.
+``rtl/lcw_gate_pkg.sv``, which the search stages and the counter-hypothesis
+unit call.
 
 The rule
 ~~~~~~~~
@@ -259,6 +260,11 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - 743
      -
      -
+
+The sideband stores and lines of every stage, the top stage's slot-value store
+and top position registers, and the counter-hypothesis unit's list minimum,
+delay lines, group reductions and decision are not gated. They load once per
+slot or are shared by every mode.
 
 Open cycles
 ~~~~~~~~~~~
