@@ -227,14 +227,16 @@ module lcw_llr
     comb_r_cross[ODD] = odd_side.r_cross;
   end
 
-  // The combining datapath and both scalers run on gated clocks: their registers are pure data,
-  // read only while the lines below say a result is due.
-  logic comb_clk;
-  logic comb_scale_clk;
-  logic search_scale_clk;
+  // The combining datapath and both scalers run on gated clocks, one per register stage, each
+  // opened only while the stage before holds an RE. Their registers are pure data.
+  localparam int unsigned COMB_STAGE_N = X1_DONE;
+
+  logic [COMB_STAGE_N:1] comb_clk;
+  logic [SCALE_LAT:1] comb_scale_clk;
+  logic [SCALE_LAT:1] search_scale_clk;
 
   lcw_llr_comb u_comb (
-      .i_clk      (comb_clk),
+      .i_stage_clk(comb_clk),
       .i_mod      (desc.mods[0]),
       .i_cancel   (is_sfbc),
       .i_z        (comb_z),
@@ -263,30 +265,50 @@ module lcw_llr
     end
   end
 
-  // Clock enables: an RE in the combining datapath from its input to its x1 results, and each
-  // scaler while one of its calls is in its two register stages
-  logic comb_busy;
-  logic comb_scale_busy;
+  // Run lines of the gated stages: an RE in each combining stage, and each scaler call in its
+  // two register stages. Past the first combining stage they are formed one cycle ahead, so
+  // those enables are registers.
+  logic comb_in;
+  logic [COMB_STAGE_N-1:1] comb_run_r;
+  logic [COMB_STAGE_N:1] comb_en;
+  logic [SCALE_LAT:1] comb_scale_run_r;
 
-  assign comb_busy = lone_in || odd_in || rank1_in ||
-      (pair_line_r[X1_DONE-1:1] | direct_line_r[X1_DONE-1:1] | late_line_r[X1_DONE-1:1]) != '0;
-  assign comb_scale_busy = pair_line_r[X2_DONE] || pair_line_r[X2_DONE+1] ||
-      direct_line_r[X1_DONE] || direct_line_r[X1_DONE+1] || late_line_r[X1_DONE] ||
-      late_line_r[X1_DONE+1];
+  assign comb_in = lone_in || odd_in || rank1_in;
 
-  lcw_clock_gate u_comb_gate (
-      .i_clk    (i_clk),
-      .i_en     (comb_busy),
-      .i_test_en(1'b0),
-      .o_gclk   (comb_clk)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      comb_run_r       <= '0;
+      comb_scale_run_r <= '0;
+    end else begin
+      comb_run_r <= {comb_run_r[COMB_STAGE_N-2:1], comb_in};
+      comb_scale_run_r <= {
+        comb_scale_run_r[SCALE_LAT-1:1],
+        pair_line_r[X2_DONE-1] || direct_line_r[X1_DONE-1] || late_line_r[X1_DONE-1]
+      };
+    end
+  end
 
-  lcw_clock_gate u_comb_scale_gate (
-      .i_clk    (i_clk),
-      .i_en     (comb_scale_busy),
-      .i_test_en(1'b0),
-      .o_gclk   (comb_scale_clk)
-  );
+  // The first stage loads with the tap, so its enable is formed from the tap in the same cycle
+  assign comb_en = {comb_run_r, comb_in};
+
+  for (genvar stage = 1; stage <= COMB_STAGE_N; stage++) begin : g_comb
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (comb_en[stage]),
+        .i_test_en(1'b0),
+        .o_gclk   (comb_clk[stage])
+    );
+  end
+
+  for (genvar stage = 1; stage <= SCALE_LAT; stage++) begin : g_comb_scale
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (comb_scale_run_r[stage]),
+        .i_test_en(1'b0),
+        .o_gclk   (comb_scale_clk[stage])
+    );
+  end
+
 
   // Combining data line: modulations, clip, both REs' gains, the even RE's record
   lcw_mod_e [COMB_END:1][POS_N-1:0] comb_mods_r;
@@ -345,13 +367,13 @@ module lcw_llr
   lcw_llr_scale #(
       .LANES(BIT_N)
   ) u_comb_scale (
-      .i_clk  (comb_scale_clk),
+      .i_stage_clk(comb_scale_clk),
       .i_delta(comb_delta),
-      .i_dec  (comb_dec),
-      .i_gain (comb_gain),
+      .i_dec(comb_dec),
+      .i_gain(comb_gain),
       .i_shift(comb_shift),
-      .i_clip (comb_clip),
-      .o_llr  (comb_llr)
+      .i_clip(comb_clip),
+      .o_llr(comb_llr)
   );
 
   // Bits past the modulation's Qm are sent as zero
@@ -386,6 +408,29 @@ module lcw_llr
     end
   end
 
+  // Search scaler stages, open for the three phases of a call
+  logic [SCALE_LAT:1] search_scale_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      search_scale_run_r <= '0;
+    end else begin
+      search_scale_run_r <= {
+        search_scale_run_r[SCALE_LAT-1:1],
+        search_line_r[SEARCH_START+PHASE_N-2:SEARCH_START-1] != '0
+      };
+    end
+  end
+
+  for (genvar stage = 1; stage <= SCALE_LAT; stage++) begin : g_search_scale
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (search_scale_run_r[stage]),
+        .i_test_en(1'b0),
+        .o_gclk   (search_scale_clk[stage])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     if (search_in) begin
       soft_r1 <= i_soft;
@@ -400,13 +445,6 @@ module lcw_llr
       search_clip_hold_r <= search_clip_r[SEARCH_START];
     end
   end
-
-  lcw_clock_gate u_search_scale_gate (
-      .i_clk    (i_clk),
-      .i_en     (search_line_r[SEARCH_START+SCALE_LAT+PHASE_N-2:SEARCH_START] != '0),
-      .i_test_en(1'b0),
-      .o_gclk   (search_scale_clk)
-  );
 
   // Phase p feeds bits 11p to 11p + 10 of the flattened position-bit index
   logic [PHASE_W-1:0] phase;
@@ -475,13 +513,13 @@ module lcw_llr
   lcw_llr_scale #(
       .LANES(PHASE_LANES)
   ) u_search_scale (
-      .i_clk  (search_scale_clk),
+      .i_stage_clk(search_scale_clk),
       .i_delta(phase_delta),
-      .i_dec  (phase_dec),
-      .i_gain (phase_gain),
+      .i_dec(phase_dec),
+      .i_gain(phase_gain),
       .i_shift(phase_shift),
-      .i_clip (phase_clip),
-      .o_llr  (phase_llr)
+      .i_clip(phase_clip),
+      .o_llr(phase_llr)
   );
 
   // Collect the three phases, dropping bits the counter-hypothesis unit did not send
@@ -617,6 +655,30 @@ module lcw_llr
   a_direct_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     direct_done |-> !tap_line_r[LAT_LLR-1].valid);
+
+  // Results are read only from stages whose gates were open for them
+  a_comb_x2_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) x2_now |-> $past(
+      comb_en[X2_DONE]
+  ));
+
+  a_comb_x1_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) x1_now |-> $past(
+      comb_en[X1_DONE]
+  ));
+
+  a_comb_scale_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    x2_done || late_done || direct_done |-> $past(
+      comb_scale_run_r[SCALE_LAT]
+  ));
+
+  a_search_scale_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    search_line_r[SEARCH_START+SCALE_LAT+PHASE_N-1:SEARCH_START+SCALE_LAT] != '0 |->
+    $past(
+      search_scale_run_r[SCALE_LAT]
+  ));
 
   // Every sent LLR is non-zero with the decision's sign, and within the clip
   logic [CLIP_W-1:0] check_comb_clip;

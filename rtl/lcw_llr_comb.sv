@@ -4,7 +4,9 @@
 // decides x2 per part and hands the metrics to two minimum trees. The x1 pass
 // cancels the decided x2 from both REs, forms x1's summed PEDs and runs its own
 // minimum trees. Rank 1 uses the x1 pass alone with the odd RE and the
-// cancellation at zero. Results: x2 after 5 cycles, x1 after 8. No control state.
+// cancellation at zero. Results: x2 after 5 cycles, x1 after 8. No control state,
+// and register stage k (1 to 8, the minimum trees included) runs on its own
+// clock i_stage_clk[k].
 module lcw_llr_comb
   import lcw_pkg::*;
 #(
@@ -13,7 +15,7 @@ module lcw_llr_comb
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
     localparam int unsigned SIDE_N  = 2
 ) (
-    input  logic                                          i_clk,
+    input  logic     [       8:1]                         i_stage_clk,
     input  lcw_mod_e                                      i_mod,
     input  logic                                          i_cancel,
     // Per RE of the pair (0 even, 1 odd): z and R of positions 0 and 1
@@ -109,7 +111,7 @@ module lcw_llr_comb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[1]) begin
     x2_dist_r1 <= x2_dist_nxt;
     for (int side = 0; side < int'(SIDE_N); side++) begin
       z0_r1[side]  <= i_z[side][0];
@@ -139,7 +141,7 @@ module lcw_llr_comb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[2]) begin
     x2_ped_r2 <= x2_ped_nxt;
     z0_r2 <= z0_r1;
     r00_r2 <= r00_r1;
@@ -151,7 +153,7 @@ module lcw_llr_comb
   // x2 minimum trees
   for (genvar dim = 0; dim < DIM_N; dim++) begin : g_x2_min
     lcw_llr_min u_min (
-        .i_clk   (i_clk),
+        .i_stage_clk(i_stage_clk[5:3]),
         .i_mod   (mod_r2),
         .i_ped_a (x2_ped_r2[EVEN][dim]),
         .i_ped_b (x2_ped_r2[ODD][dim]),
@@ -225,7 +227,7 @@ module lcw_llr_comb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[3]) begin
     x2_hot_r3 <= x2_hot_nxt;
     x1_base_r3 <= x1_base_nxt;
     cross_prod_r3 <= cross_prod_nxt;
@@ -269,7 +271,7 @@ module lcw_llr_comb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[4]) begin
     x1_dist_r4 <= x1_dist_nxt;
     mod_r4 <= mod_r3;
   end
@@ -289,7 +291,7 @@ module lcw_llr_comb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[5]) begin
     x1_ped_r5 <= x1_ped_nxt;
     mod_r5 <= mod_r4;
   end
@@ -297,7 +299,7 @@ module lcw_llr_comb
   // x1 minimum trees
   for (genvar dim = 0; dim < DIM_N; dim++) begin : g_x1_min
     lcw_llr_min u_min (
-        .i_clk   (i_clk),
+        .i_stage_clk(i_stage_clk[8:6]),
         .i_mod   (mod_r5),
         .i_ped_a (x1_ped_r5[EVEN][dim]),
         .i_ped_b (x1_ped_r5[ODD][dim]),

@@ -3,7 +3,8 @@
 // We add the two PED halves of every PAM value, then run one minimum tree per
 // label bit and bit value and one argmin tree over all values. PAM values sit
 // at fixed slots (slot j holds s = 2j - 15), so a tree leaf picks its slot by
-// modulation. Three register stages, no control state.
+// modulation. Three register stages, each on its own clock, and no control
+// state.
 module lcw_llr_min
   import lcw_pkg::*;
 #(
@@ -12,7 +13,7 @@ module lcw_llr_min
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
     localparam int unsigned PED_W   = 2 * DIST_SAT_W - PED_SHIFT + 1
 ) (
-    input  logic                              i_clk,
+    input  logic     [        3:1]            i_stage_clk,
     input  lcw_mod_e                          i_mod,
     input  logic     [  VAL_N-1:0][PED_W-1:0] i_ped_a,
     input  logic     [  VAL_N-1:0][PED_W-1:0] i_ped_b,
@@ -89,7 +90,7 @@ module lcw_llr_min
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[1]) begin
     metric_r1 <= metric_nxt;
     mod_r1 <= i_mod;
   end
@@ -165,7 +166,7 @@ module lcw_llr_min
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[2]) begin
     pair_r2 <= pair_nxt;
     quad_r2 <= quad_nxt;
     quad_index_r2 <= quad_index_nxt;
@@ -212,7 +213,7 @@ module lcw_llr_min
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[3]) begin
     o_delta  <= delta_nxt;
     o_argmin <= argmin_nxt;
   end

@@ -4,14 +4,15 @@
 // group's gain G, rounds at the group's shift T, clips and applies the
 // decision's sign. The lanes of one call share G, T and the clip. Two register
 // stages, then the LLRs leave combinationally so that the user picks the
-// register they land in. There is no control state.
+// register they land in. There is no control state, and each register stage
+// has its own clock so that the user can gate it.
 module lcw_llr_scale
   import lcw_pkg::*;
 #(
     parameter  int unsigned LANES   = 8,
     localparam int unsigned SHIFT_W = 8
 ) (
-    input  logic                      i_clk,
+    input  logic        [        2:1] i_stage_clk,
     input  lcw_met_t    [  LANES-1:0] i_delta,
     input  logic        [  LANES-1:0] i_dec,
     input  logic        [SCALE_W-1:0] i_gain,
@@ -66,7 +67,7 @@ module lcw_llr_scale
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[1]) begin
     prod_low_r1 <= prod_low_nxt;
     prod_high_r1 <= prod_high_nxt;
     dec_r1 <= i_dec;
@@ -91,7 +92,7 @@ module lcw_llr_scale
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk[2]) begin
     prod_r2 <= prod_nxt;
     dec_r2 <= dec_r1;
     rsh_r2 <= rsh_r1;
