@@ -241,23 +241,25 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - stage ``s`` of bank B's pipeline ``f``
      - run bit of the pass, then the pipeline's run line
    * - llr_comb
-     - ``u_llr.u_comb_gate``
-     - 1
-     - the rank-1 and SFBC combining datapath (``lcw_llr_comb``)
-     - an OR over the combining control lines
+     - ``u_llr.g_comb[s].u_gate``, ``s`` = 1 to 8
+     - 8
+     - stage ``s`` of the rank-1 and SFBC combining datapath
+       (``lcw_llr_comb``, its minimum trees included)
+     - the combining input, formed from the tap in the same cycle, then the
+       combining run line
    * - llr_comb_scale
-     - ``u_llr.u_comb_scale_gate``
-     - 1
-     - the combining path's scaler
-     - an OR over the combining control lines
+     - ``u_llr.g_comb_scale[s].u_gate``, ``s`` = 1 and 2
+     - 2
+     - register stage ``s`` of the combining path's scaler
+     - the scaler's run line
    * - llr_search_scale
-     - ``u_llr.u_search_scale_gate``
-     - 1
-     - the search path's scaler
-     - an OR over the search control line
+     - ``u_llr.g_search_scale[s].u_gate``, ``s`` = 1 and 2
+     - 2
+     - register stage ``s`` of the search path's scaler
+     - the scaler's run line
    * - Total
      -
-     - 743
+     - 752
      -
      -
 
@@ -323,25 +325,24 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
        position 1 at position 0), ``90 + s`` (flips of position 2 at
        position 0)
      - ``sent[2][f]``, ``sent[1][f]`` and ``sent[2][f]`` in that order
-   * - llr_comb
-     - ``117`` to ``124``
+   * - llr_comb, stage ``s``
+     - ``116 + s``
      - rank 1, an SFBC odd RE, or an SFBC even RE that ends its job
-   * - llr_comb_scale
-     - ``122``, ``123`` (x2 of an SFBC odd RE) and ``125``, ``126`` (x1 of a
-       rank-1 RE, of an SFBC even RE that ends its job, and of the pair of an
-       SFBC odd RE whose even RE is held)
+   * - llr_comb_scale, stage ``s``
+     - ``121 + s`` (x2 of an SFBC odd RE) and ``124 + s`` (x1 of a rank-1 RE,
+       of an SFBC even RE that ends its job, and of the pair of an SFBC odd
+       RE whose even RE is held)
      - as given
-   * - llr_search_scale
-     - ``119`` to ``122``
+   * - llr_search_scale, stage ``s``
+     - ``118 + s + p``
      - ``S``
 
 Handshakes are a multiple of three cycles apart, and the passes of a shared
 pipeline have offsets that differ modulo 3 (for example 74, 82 and 90 in bank
-A). Every open cycle of a search gate therefore belongs to exactly one RE and
-one phase or pass, and a monitor finds it by subtracting the offsets of the
-table. The three LLR gates are the exception. Each one stays open over a
-window of several cycles per RE, so the windows of REs one slot apart overlap,
-and the gate is open in the union of the windows of the REs in flight.
+A). Every open cycle of a gate therefore belongs to exactly one RE and one
+phase or pass, and a monitor finds it by subtracting the offsets of the table.
+The combining scaler is no exception, because the RE one slot before an SFBC
+odd RE is its own even RE, which opens no gate of its own.
 
 Open cycles per RE
 ~~~~~~~~~~~~~~~~~~
@@ -364,6 +365,10 @@ chyp_flip_lane     ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``
                    in ``u_flip_low``
 chyp_redetect_a    ``24 B_3``
 chyp_redetect_b    ``8 (2 B_2 + B_1)``
+llr_comb           8 for a rank-1 RE, an SFBC odd RE and an SFBC even RE
+                   that ends its job
+llr_comb_scale     2 for each x2 or x1 result given above
+llr_search_scale   ``6 S``
 ================== ====================================================
 
 For example a 4x4 single-user RE with 64-QAM at every position and the
@@ -375,9 +380,9 @@ the default 256-QAM L vector has ``N = 24``, opens ``lower_pos`` 192 cycles
 in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
 position 3 and no bank A cycle.
 
-The lower_slot enable is formed from the tap in the same cycle, because the
-slot values load with the tap. The LLR unit's gates keep their OR of control
-lines. Every other enable is a register output.
+The enables of lower_slot and of the first llr_comb stage are formed from the
+tap in the same cycle, because those registers load with the tap. Every other
+enable is a register output.
 
 A flush clears the taps, while the stages whose lines already hold an RE run
 on, so an RE in flight during a flush opens a subset of the cycles above and
