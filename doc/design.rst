@@ -418,8 +418,9 @@ in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
 position 3 and no bank A cycle.
 
 The enables of lower_slot and of the first llr_comb stage are formed from the
-tap in the same cycle, because those registers load with the tap. Every other
-enable is a register output.
+tap in the same cycle, because those registers load with the tap. Stage 1 of
+lower_shared and of chyp_redetect_shared takes the OR of the run bits of its
+eight pipelines. Every other enable is a register output.
 
 A flush clears the taps, while the stages whose lines already hold an RE run
 on, so an RE in flight during a flush opens a subset of the cycles above and
