@@ -27,7 +27,6 @@ module lcw_chyp
   localparam int unsigned SB_REG_N = CYC_B_OP2 / 3 + 1;
   localparam int unsigned SB_LAST = 3 * SB_REG_N;
   localparam int unsigned M_REG_N = (CYC_GROUP + 2 - CYC_LIST_DONE - 1) / 3 + 1;
-  localparam int unsigned OBS_SHARED_N = 5;
 
   typedef struct packed {
     bits_t sent;
@@ -218,43 +217,20 @@ module lcw_chyp
   end
 
   logic m_obs_run;
-  logic [OBS_SHARED_N-1:1] obs_shared_run_r;
-  logic [OBS_SHARED_N:1] obs_shared_en;
-  logic [OBS_SHARED_N:1] obs_shared_clk;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      obs_shared_run_r <= '0;
-    end else begin
-      obs_shared_run_r <= obs_shared_en[OBS_SHARED_N-1:1];
-    end
-  end
-
-  assign obs_shared_en = {obs_shared_run_r, obs_run_r};
-
-  for (genvar s = 1; s <= OBS_SHARED_N; s++) begin : g_obs_shared
-    lcw_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (obs_shared_en[s]),
-        .i_test_en(1'b0),
-        .o_gclk   (obs_shared_clk[s])
-    );
-  end
 
   lcw_lane_pos u_m_obs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_run       (obs_run_r),
-      .i_shared_clk(obs_shared_clk),
-      .i_z         (m_op.z),
-      .i_r_diag    (m_op.r_diag),
-      .i_r_row     (m_op.r_row),
-      .i_sym       (m_sym_r[m_at(CYC_M_OBS)]),
-      .i_mod       (m_op.mod),
-      .o_e         (m_obs),
-      .o_sym       (m_obs_sym_unused),
-      .o_ped       (m_obs_ped_unused),
-      .o_run       (m_obs_run)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (obs_run_r),
+      .i_z     (m_op.z),
+      .i_r_diag(m_op.r_diag),
+      .i_r_row (m_op.r_row),
+      .i_sym   (m_sym_r[m_at(CYC_M_OBS)]),
+      .i_mod   (m_op.mod),
+      .o_e     (m_obs),
+      .o_sym   (m_obs_sym_unused),
+      .o_ped   (m_obs_ped_unused),
+      .o_run   (m_obs_run)
   );
 
   // Flips of position 3, whose observation is z itself

@@ -210,48 +210,6 @@ module lcw_chyp_redetect
     end
   end
 
-  // Pass operands inside each bank's pipelines, one copy per bank, clocked
-  // while any pipeline of the bank runs there
-  localparam int unsigned SHARED_N = 5;
-
-  logic [SHARED_N-1:1] a_shared_run_r;
-  logic [SHARED_N-1:1] b_shared_run_r;
-  logic [  SHARED_N:1] a_shared_en;
-  logic [  SHARED_N:1] b_shared_en;
-  logic [  SHARED_N:1] a_shared_clk;
-  logic [  SHARED_N:1] b_shared_clk;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_shared_run_r <= '0;
-      b_shared_run_r <= '0;
-    end else begin
-      a_shared_run_r <= a_shared_en[SHARED_N-1:1];
-      b_shared_run_r <= b_shared_en[SHARED_N-1:1];
-    end
-  end
-
-  assign a_shared_en = {a_shared_run_r, i_a_run != '0};
-  assign b_shared_en = {b_shared_run_r, i_b_run != '0};
-
-  for (genvar s = 1; s <= SHARED_N; s++) begin : g_a_shared
-    lcw_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (a_shared_en[s]),
-        .i_test_en(1'b0),
-        .o_gclk   (a_shared_clk[s])
-    );
-  end
-
-  for (genvar s = 1; s <= SHARED_N; s++) begin : g_b_shared
-    lcw_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (b_shared_en[s]),
-        .i_test_en(1'b0),
-        .o_gclk   (b_shared_clk[s])
-    );
-  end
-
   // Lane pipelines
   logic [FLIP_N-1:0] a_run_out;
   logic [FLIP_N-1:0] b_run_out;
@@ -261,35 +219,33 @@ module lcw_chyp_redetect
     lcw_e_t [DIM_N-1:0] b_e_unused;
 
     lcw_lane_pos u_a (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_run       (i_a_run[f]),
-        .i_shared_clk(a_shared_clk),
-        .i_z         (a_op.z),
-        .i_r_diag    (a_op.r_diag),
-        .i_r_row     (a_op.r_row),
-        .i_sym       (a_in[f].sym),
-        .i_mod       (a_op.mod),
-        .o_e         (a_e_unused),
-        .o_sym       (a_sym[f]),
-        .o_ped       (a_ped[f]),
-        .o_run       (a_run_out[f])
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_run   (i_a_run[f]),
+        .i_z     (a_op.z),
+        .i_r_diag(a_op.r_diag),
+        .i_r_row (a_op.r_row),
+        .i_sym   (a_in[f].sym),
+        .i_mod   (a_op.mod),
+        .o_e     (a_e_unused),
+        .o_sym   (a_sym[f]),
+        .o_ped   (a_ped[f]),
+        .o_run   (a_run_out[f])
     );
 
     lcw_lane_pos u_b (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_run       (i_b_run[f]),
-        .i_shared_clk(b_shared_clk),
-        .i_z         (b_op.z),
-        .i_r_diag    (b_op.r_diag),
-        .i_r_row     (b_op.r_row),
-        .i_sym       (b_in[f].sym),
-        .i_mod       (b_op.mod),
-        .o_e         (b_e_unused),
-        .o_sym       (b_sym[f]),
-        .o_ped       (b_ped[f]),
-        .o_run       (b_run_out[f])
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_run   (i_b_run[f]),
+        .i_z     (b_op.z),
+        .i_r_diag(b_op.r_diag),
+        .i_r_row (b_op.r_row),
+        .i_sym   (b_in[f].sym),
+        .i_mod   (b_op.mod),
+        .o_e     (b_e_unused),
+        .o_sym   (b_sym[f]),
+        .o_ped   (b_ped[f]),
+        .o_run   (b_run_out[f])
     );
   end
 

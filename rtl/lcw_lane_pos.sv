@@ -4,28 +4,22 @@
 // slice both dimensions on the position's PAM grid and form the position's
 // PED. The pipeline takes a new candidate every cycle. Each stage runs on its
 // own gated clock, opened only while the stage before holds a candidate, and
-// the outputs read as zero in every cycle that delivers none. The registers
-// that depend only on the slot's operands (observation, R diagonal and its
-// level products, modulation) run on the user's shared clocks instead, so that
-// the lanes of one user can share a single copy of them.
+// the outputs read as zero in every cycle that delivers none.
 module lcw_lane_pos
   import lcw_pkg::*;
-#(
-    localparam int unsigned SHARED_N = 5
-) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_run,
-    input  logic     [SHARED_N:1]            i_shared_clk,
-    input  lcw_z_t   [ DIM_N-1:0]            i_z,
-    input  lcw_r_t                           i_r_diag,
-    input  lcw_r_t   [ POS_N-1:0][DIM_N-1:0] i_r_row,
-    input  lcw_sym_t [ POS_N-1:0][DIM_N-1:0] i_sym,
-    input  lcw_mod_e                         i_mod,
-    output lcw_e_t   [ DIM_N-1:0]            o_e,
-    output lcw_sym_t [ DIM_N-1:0]            o_sym,
-    output lcw_met_t                         o_ped,
-    output logic                             o_run
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_run,
+    input  lcw_z_t   [DIM_N-1:0]            i_z,
+    input  lcw_r_t                          i_r_diag,
+    input  lcw_r_t   [POS_N-1:0][DIM_N-1:0] i_r_row,
+    input  lcw_sym_t [POS_N-1:0][DIM_N-1:0] i_sym,
+    input  lcw_mod_e                        i_mod,
+    output lcw_e_t   [DIM_N-1:0]            o_e,
+    output lcw_sym_t [DIM_N-1:0]            o_sym,
+    output lcw_met_t                        o_ped,
+    output logic                            o_run
 );
 
   // R times a PAM value stays below 2^19 in magnitude, and e below 2^23
@@ -122,9 +116,6 @@ module lcw_lane_pos
       term_r[1][2*j]   <= pam_mul(i_r_row[j][0], negate_sym(i_sym[j][1]));
       term_r[1][2*j+1] <= pam_mul(i_r_row[j][1], negate_sym(i_sym[j][0]));
     end
-  end
-
-  always_ff @(posedge i_shared_clk[1]) begin
     z_r1      <= i_z;
     r_diag_r1 <= i_r_diag;
     mod_r1    <= i_mod;
@@ -141,9 +132,6 @@ module lcw_lane_pos
       part_r[d][1] <= sum_t'(term_r[d][2]) + sum_t'(term_r[d][3]) + sum_t'(term_r[d][4]);
       part_r[d][2] <= sum_t'(term_r[d][5]) + sum_t'(term_r[d][6]) + sum_t'(term_r[d][7]);
     end
-  end
-
-  always_ff @(posedge i_shared_clk[2]) begin
     r_diag_r2 <= r_diag_r1;
     mod_r2    <= mod_r1;
   end
@@ -158,9 +146,6 @@ module lcw_lane_pos
     for (int unsigned d = 0; d < DIM_N; d++) begin
       e_r3[d] <= part_r[d][0] + part_r[d][1] + part_r[d][2];
     end
-  end
-
-  always_ff @(posedge i_shared_clk[3]) begin
     level_r3[0] <= prod_t'(r_diag_r2) <<< 1;
     level_r3[1] <= prod_t'(r_diag_r2) <<< 2;
     level_r3[2] <= (prod_t'(r_diag_r2) <<< 2) + (prod_t'(r_diag_r2) <<< 1);
@@ -186,10 +171,7 @@ module lcw_lane_pos
       end
       above_r[d][LEVEL_N] <= e_r3[d] > 0;
     end
-    e_r4 <= e_r3;
-  end
-
-  always_ff @(posedge i_shared_clk[4]) begin
+    e_r4      <= e_r3;
     r_diag_r4 <= r_diag_r3;
     mod_r4    <= mod_r3;
   end
@@ -215,10 +197,7 @@ module lcw_lane_pos
     for (int unsigned d = 0; d < DIM_N; d++) begin
       sym_r5[d] <= lcw_sym_t'(2 * count[d]) - lcw_sym_t'(pam_size(mod_r4) - 1);
     end
-    e_r5 <= e_r4;
-  end
-
-  always_ff @(posedge i_shared_clk[5]) begin
+    e_r5      <= e_r4;
     r_diag_r5 <= r_diag_r4;
   end
 

@@ -155,33 +155,6 @@ module lcw_lower
     end
   end
 
-  // Slot operands inside the lane pipelines, one copy for all lanes, clocked
-  // while any lane of the stage runs there
-  localparam int unsigned SHARED_N = 5;
-
-  logic [SHARED_N-1:1] shared_run_r;
-  logic [  SHARED_N:1] shared_en;
-  logic [  SHARED_N:1] shared_clk;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shared_run_r <= '0;
-    end else begin
-      shared_run_r <= shared_en[SHARED_N-1:1];
-    end
-  end
-
-  assign shared_en = {shared_run_r, run_in_r != '0};
-
-  for (genvar s = 1; s <= SHARED_N; s++) begin : g_shared
-    lcw_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (shared_en[s]),
-        .i_test_en(1'b0),
-        .o_gclk   (shared_clk[s])
-    );
-  end
-
   // Lanes: input register, pipeline, and the candidate waiting beside it
   logic [LANE_N-1:0] pos_run;
   lcw_sym_t [LANE_N-1:0][DIM_N-1:0] pos_sym;
@@ -210,19 +183,18 @@ module lcw_lower
     // The lower stages keep no cancelled observation
     /* verilator lint_off PINCONNECTEMPTY */
     lcw_lane_pos u_lane_pos (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_run       (run_in_r[l]),
-        .i_shared_clk(shared_clk),
-        .i_z         (z_r),
-        .i_r_diag    (r_diag_r),
-        .i_r_row     (r_row_r),
-        .i_sym       (cand_d[0].sym),
-        .i_mod       (mod_r),
-        .o_e         (),
-        .o_sym       (pos_sym[l]),
-        .o_ped       (pos_ped[l]),
-        .o_run       (pos_run[l])
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_run   (run_in_r[l]),
+        .i_z     (z_r),
+        .i_r_diag(r_diag_r),
+        .i_r_row (r_row_r),
+        .i_sym   (cand_d[0].sym),
+        .i_mod   (mod_r),
+        .o_e     (),
+        .o_sym   (pos_sym[l]),
+        .o_ped   (pos_ped[l]),
+        .o_run   (pos_run[l])
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
