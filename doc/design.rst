@@ -206,12 +206,6 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - 192
      - stage ``s`` of the lane's ``lcw_lane_pos``
      - the lane's run bit (valid and ``A_K``), then the pipeline's run line
-   * - lower_shared
-     - ``u_lowerK.g_shared[s].u_gate``, ``s`` = 1 to 5
-     - 15
-     - the slot operands in stage ``s`` of all eight ``lcw_lane_pos``
-       pipelines (observation, R diagonal, level products, modulation)
-     - the OR of the lanes' run bits, then the stage's shared run line
    * - lower_wait
      - ``u_lowerK.g_lane[l].g_wait[s].u_gate``, ``s`` = 1 to 11
      - 264
@@ -223,11 +217,6 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - 8
      - stage ``s`` of the pipeline that forms M's cancelled observations
      - run bit, then the pipeline's run line
-   * - chyp_obs_shared
-     - ``u_chyp.g_obs_shared[s].u_gate``, ``s`` = 1 to 5
-     - 5
-     - the operands in stage ``s`` of the same pipeline
-     - run bit, then the shared run line
    * - chyp_flip_shared
      - ``u_chyp.u_flip_top.g_stage[s].u_gate`` and
        ``u_chyp.u_flip_low.g_stage[s].u_gate``, ``s`` = 1 to 6
@@ -251,12 +240,6 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - 64
      - stage ``s`` of bank B's pipeline ``f``
      - run bit of the pass, then the pipeline's run line
-   * - chyp_redetect_shared
-     - ``u_chyp.u_redetect.g_a_shared[s].u_gate`` and ``.g_b_shared[s].u_gate``,
-       ``s`` = 1 to 5
-     - 10
-     - the pass operands in stage ``s`` of all eight pipelines of bank A or B
-     - the OR of the bank's run bits, then the bank's shared run line
    * - llr_comb
      - ``u_llr.g_comb[s].u_gate``, ``s`` = 1 to 8
      - 8
@@ -276,14 +259,11 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - the scaler's run line
    * - Total
      -
-     - 782
+     - 752
      -
      -
 
-Every ``lcw_lane_pos`` takes its slot operands on clocks that its user shares
-among all the pipelines of a stage or bank, because the operands are the same
-for every lane and one copy of them is enough. The sideband stores and lines of
-every stage, the top stage's slot-value store
+The sideband stores and lines of every stage, the top stage's slot-value store
 and top position registers, and the counter-hypothesis unit's list minimum,
 delay lines, group reductions and decision are not gated. They load once per
 slot or are shared by every mode.
@@ -318,17 +298,11 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
    * - lower_pos, lane ``l``, stage ``s``
      - ``OFS_K + s + p``
      - ``on(p, l)`` and ``A_K``
-   * - lower_shared, stage ``s``
-     - ``OFS_K + s + p``
-     - ``on(p, 0)`` and ``A_K``
    * - lower_wait, lane ``l``, stage ``s``
      - ``OFS_K + s + p``
      - ``on(p, l)``
    * - chyp_obs, stage ``s``
      - ``68 + j + s``, pass ``j`` for position ``2 - j``
-     - ``S``
-   * - chyp_obs_shared, stage ``s``
-     - ``68 + j + s``
      - ``S``
    * - chyp_flip_shared, ``u_flip_top``, stage ``s``
      - ``67 + s`` (position 3)
@@ -351,12 +325,6 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
        position 1 at position 0), ``90 + s`` (flips of position 2 at
        position 0)
      - ``sent[2][f]``, ``sent[1][f]`` and ``sent[2][f]`` in that order
-   * - chyp_redetect_shared, bank A, stage ``s``
-     - ``73 + s``, ``81 + s``, ``89 + s``
-     - ``B_3 > 0``
-   * - chyp_redetect_shared, bank B, stage ``s``
-     - ``82 + s``, ``83 + s``, ``90 + s``
-     - ``B_2 > 0``, ``B_1 > 0`` and ``B_2 > 0`` in that order
    * - llr_comb, stage ``s``
      - ``116 + s``
      - rank 1, an SFBC odd RE, or an SFBC even RE that ends its job
@@ -380,33 +348,28 @@ Open cycles per RE
 ~~~~~~~~~~~~~~~~~~
 
 Summed over the gates of a group, an RE opens the following number of cycles.
-All search terms are zero when ``S`` is false, and ``[x]`` is 1 when ``x``
-holds and 0 otherwise.
+All search terms are zero when ``S`` is false.
 
-====================== ====================================================
-Group                  Cycles per RE
-====================== ====================================================
-top_search             ``5 S``
-top_lane               ``3 N``, of which ``n_l`` per gate of lane ``l``
-lower_slot             ``A_K`` per stage
-lower_in               ``N`` per stage
-lower_pos              ``8 N A_K`` per stage
-lower_shared           ``5 ceil(N / 8) A_K`` per stage
-lower_wait             ``11 N`` per stage
-chyp_obs               ``24 S``
-chyp_obs_shared        ``15 S``
-chyp_flip_shared       ``6 S`` in ``u_flip_top`` and ``18 S`` in ``u_flip_low``
-chyp_flip_lane         ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``
-                       in ``u_flip_low``
-chyp_redetect_a        ``24 B_3``
-chyp_redetect_b        ``8 (2 B_2 + B_1)``
-chyp_redetect_shared   ``15 [B_3 > 0]`` in bank A and
-                       ``5 (2 [B_2 > 0] + [B_1 > 0])`` in bank B
-llr_comb               8 for a rank-1 RE, an SFBC odd RE and an SFBC even RE
-                       that ends its job
-llr_comb_scale         2 for each x2 or x1 result given above
-llr_search_scale       ``6 S``
-====================== ====================================================
+================== ====================================================
+Group              Cycles per RE
+================== ====================================================
+top_search         ``5 S``
+top_lane           ``3 N``, of which ``n_l`` per gate of lane ``l``
+lower_slot         ``A_K`` per stage
+lower_in           ``N`` per stage
+lower_pos          ``8 N A_K`` per stage
+lower_wait         ``11 N`` per stage
+chyp_obs           ``24 S``
+chyp_flip_shared   ``6 S`` in ``u_flip_top`` and ``18 S`` in ``u_flip_low``
+chyp_flip_lane     ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``
+                   in ``u_flip_low``
+chyp_redetect_a    ``24 B_3``
+chyp_redetect_b    ``8 (2 B_2 + B_1)``
+llr_comb           8 for a rank-1 RE, an SFBC odd RE and an SFBC even RE
+                   that ends its job
+llr_comb_scale     2 for each x2 or x1 result given above
+llr_search_scale   ``6 S``
+================== ====================================================
 
 For example a 4x4 single-user RE with 64-QAM at every position and the
 default 64-QAM L vector has ``N = 20``. Lanes 0 to 3 are on in all three phases
@@ -418,9 +381,8 @@ in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
 position 3 and no bank A cycle.
 
 The enables of lower_slot and of the first llr_comb stage are formed from the
-tap in the same cycle, because those registers load with the tap. Stage 1 of
-lower_shared and of chyp_redetect_shared takes the OR of the run bits of its
-eight pipelines. Every other enable is a register output.
+tap in the same cycle, because those registers load with the tap. Every other
+enable is a register output.
 
 A flush clears the taps, while the stages whose lines already hold an RE run
 on, so an RE in flight during a flush opens a subset of the cycles above and
