@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Write the clock-gating cases and the expected gate counts (gates.txt) of every top case."""
+
+import argparse
+import pathlib
+import sys
+
+import case_reader as cr
+import datapath as dp
+import gating
+import gen_top_cases as gtc
+from gen_top_cases import Spec, Test, job
+
+COMMAND = "build/model/venv/bin/python dv/model/gen_gate_cases.py"
+SEED = 5301
+
+# L vectors by their totals, some with zeros between non-zero entries
+L64 = {1: (1,), 8: (3, 2, 2, 1), 20: dp.DEFAULT_L[dp.QAM64], 24: (6, 6, 4, 4, 2, 2)}
+L64_GAPS = (4, 0, 3, 0, 1)
+L256_GAPS = (5, 0, 5, 0, 5, 0, 5)
+L16_GAPS = (3, 0, 0, 4)
+
+
+def lvec(**entries):
+    """L vectors padded to their modulation's length."""
+    names = {"qpsk": dp.QPSK, "qam16": dp.QAM16, "qam64": dp.QAM64, "qam256": dp.QAM256}
+    out = {}
+    for name, values in entries.items():
+        mod = names[name]
+        out[mod] = tuple(values) + (0,) * (len(dp.DEFAULT_L[mod]) - len(values))
+    return out
+
+
+def tests():
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
+    lat = {"lat": gtc.LAT, "measure": "lat"}
+    out = []
+
+    # Single-user, rank 1 to 4, every modulation on top, then mixed modulations
+    su = []
+    tag = 0x10
+    for rank in (1, 2, 3, 4):
+        for mod in range(4):
+            su.append(Spec(job(tag, 12, 6, rank=rank, mods=(mod,) * 4), snr=8 + 6 * mod))
+            tag += 1
+    for mods in ((0, 1, 2, 3), (3, 2, 1, 0), (2, 3, 0, 1)):
+        su.append(Spec(job(tag, 12, 3, rank=4, mods=mods), snr=22))
+        su.append(Spec(job(tag + 1, 12, 3, rank=3, mods=mods), snr=22))
+        tag += 2
+    out.append(Test("gate_su", "single-user ranks 1 to 4, every modulation on top", su, busy))
+
+    # Multi-user with each modulation wanted, SFBC of every modulation
+    musfbc = []
+    for mod in range(4):
+        for rank in (2, 3, 4):
+            mods = tuple((mod + k) % 4 for k in range(4))
+            musfbc.append(Spec(job(0x30 + 4 * mod + rank, 12, 6, dp.MU, rank, mods,
+                                   wanted=0), snr=20))
+        musfbc.append(Spec(job(0x50 + mod, 12, 4, dp.SFBC, 2, (mod, 0, 0, 0)), snr=8 + 6 * mod))
+    out.append(Test("gate_mu_sfbc", "multi-user with every modulation wanted, SFBC",
+                    musfbc, busy))
+
+    # 2x2 in every mode
+    x2 = [Spec(job(0x60 + mod, 12, 6, ant2=True, mods=(mod,) * 4), snr=8 + 6 * mod)
+          for mod in range(4)]
+    x2 += [Spec(job(0x64 + mod, 12, 6, rank=2, ant2=True, mods=(mod, 3 - mod, 0, 0)), snr=26)
+           for mod in range(4)]
+    x2 += [Spec(job(0x68 + mod, 12, 6, dp.MU, 2, (mod, 2, 0, 0), ant2=True, wanted=0), snr=24)
+           for mod in range(4)]
+    x2 += [Spec(job(0x6C, 12, 4, dp.SFBC, 2, (2, 0, 0, 0), ant2=True), snr=20)]
+    out.append(Test("gate_x2", "2x2 operation in every mode", x2, busy))
+
+    # L totals of 1, 8, 20 and 24, zeros between entries, and mixed modulations on top
+    lt = []
+    tag = 0x70
+    for total, vector in L64.items():
+        for rank in (2, 4):
+            lt.append(Spec(job(tag, 12, 6, rank=rank, mods=(2,) * 4, lvec=lvec(qam64=vector)),
+                           snr=22))
+            tag += 1
+    gaps = lvec(qpsk=(1, 0), qam16=L16_GAPS, qam64=L64_GAPS, qam256=L256_GAPS)
+    for mod in range(4):
+        lt.append(Spec(job(tag, 12, 6, rank=3, mods=(mod,) * 4, lvec=gaps), snr=8 + 6 * mod))
+        lt.append(Spec(job(tag + 1, 12, 6, dp.MU, 4, (mod, 1, 2, 3), wanted=0, lvec=gaps),
+                       snr=22))
+        tag += 2
+    mixed = lvec(qpsk=(1, 1), qam16=(2, 2, 2, 2), qam64=L64[24], qam256=(1,))
+    lt.append(Spec(job(tag, 24, 3, rank=4, mods=(0, 1, 2, 3), lvec=mixed), snr=24))
+    lt.append(Spec(job(tag + 1, 24, 3, rank=2, mods=(3, 2, 0, 0), lvec=mixed), snr=26))
+    out.append(Test("gate_ltotal", "L totals of 1, 8, 20 and 24 and zero entries between", lt,
+                    busy))
+
+    # The gated share per mode at L totals of 8, 20 and 24
+    share = []
+    tag = 0x90
+    for mode, rank, ant2 in ((dp.SU, 2, False), (dp.SU, 3, False), (dp.SU, 4, False),
+                             (dp.MU, 4, False), (dp.SU, 2, True), (dp.MU, 2, True)):
+        for total in (8, 20, 24):
+            share.append(Spec(job(tag, 12, 6, mode, rank, (2,) * 4, ant2=ant2,
+                                  lvec=lvec(qam64=L64[total])), snr=22))
+            tag += 1
+    share.append(Spec(job(tag, 12, 6, mods=(2,) * 4), snr=22))
+    share.append(Spec(job(tag + 1, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)), snr=22))
+    out.append(Test("gate_share", "gated share per mode at L totals of 8, 20 and 24", share,
+                    {"lat": gtc.LAT, "measure": "lat,rate"}))
+
+    # Back-to-back jobs at full rate whose L vectors and ranks change with every job, so that
+    # several contexts are in the pipeline at once. Eight jobs fit the contexts while the flush
+    # scenarios hold the first one open.
+    change = [job(0xA0, 36, 6, rank=4, mods=(2,) * 4, lvec=lvec(qam64=L64[24])),
+              job(0xA1, 12, 6, rank=2, mods=(2,) * 4, lvec=lvec(qam64=L64[1])),
+              job(0xA2, 12, 6, rank=3, mods=(2,) * 4, lvec=lvec(qam64=L64_GAPS)),
+              job(0xA3, 12, 6, dp.MU, 4, (2, 3, 1, 0), wanted=2, lvec=lvec(qam64=L64[8])),
+              job(0xA4, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)),
+              job(0xA5, 12, 6, mods=(3, 0, 0, 0)),
+              job(0xA6, 12, 6, rank=4, mods=(3, 3, 3, 3), lvec=lvec(qam256=(1,))),
+              job(0xA7, 12, 6, rank=2, ant2=True, mods=(2, 2, 0, 0), lvec=lvec(qam64=L64[20]))]
+    out.append(Test("gate_change", "L vectors and ranks change with every job at full rate",
+                    [Spec(j, snr=22) for j in change], lat))
+    return out
+
+
+def write_counts(folder):
+    """gates.txt of one case folder: the gate table, then every RE in output order."""
+    _, res = cr.read_case(folder)
+    lines = [f"# generated by {COMMAND}"]
+    for gate in gating.GATES:
+        lines.append(f"gate {gate.name} {gate.group} {int(gate.lane)} {gate.path} "
+                     + ",".join(str(o) for o in gate.offsets))
+    for re in res:
+        lines.append(f"re {re.job.tag:02x} {re.index} {int(re.fill)} {gating.re_class(re)} "
+                     f"{gating.counts(re)}")
+    (folder / "gates.txt").write_text("\n".join(lines) + "\n")
+    return f"{folder.name}: {len(res)} REs, {len(gating.GATES)} gates"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--counts-only", action="store_true",
+                        help="write gates.txt of the existing cases, no new case")
+    parser.add_argument("cases", nargs="*", help="case folders to write, every one by default")
+    args = parser.parse_args()
+    if not args.counts_only:
+        gtc.COMMAND = COMMAND
+        for index, test in enumerate(tests()):
+            if args.cases and test.name not in args.cases:
+                continue
+            print(gtc.write(test, SEED + index))
+    for folder in sorted(gtc.OUT.iterdir()):
+        if folder.is_dir() and (not args.cases or folder.name in args.cases):
+            print(write_counts(folder))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
