@@ -245,6 +245,31 @@ module tb_top;
       .i_irq       (irq)
   );
 
+  // Clock-gate enables against the gating rule
+  int gate_cover_mode;
+  logic [tb_top_gate_pkg::GROUP_N-1:0] gate_cover_open;
+  logic [tb_top_gate_pkg::GROUP_N-1:0] gate_cover_closed;
+
+  tb_top_gates u_gates (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cycle       (cycle),
+      .i_rx_tvalid   (rx_tvalid),
+      .i_rx_tready   (rx_tready),
+      .i_rx_tuser    (rx_tuser),
+      .i_rx_tlast    (rx_tlast),
+      .i_awvalid     (awvalid),
+      .i_awready     (awready),
+      .i_awaddr      (awaddr),
+      .i_wvalid      (wvalid),
+      .i_wready      (wready),
+      .i_wdata       (wdata),
+      .i_wstrb       (wstrb),
+      .o_cover_mode  (gate_cover_mode),
+      .o_cover_open  (gate_cover_open),
+      .o_cover_closed(gate_cover_closed)
+  );
+
   // Scoreboard state for the cover points, taken between clock edges
   int cover_mode;
   int cover_rank;
@@ -333,7 +358,7 @@ module tb_top;
 
   function automatic void finish();
     int total;
-    total = errors + u_score.errors + u_protocol.errors;
+    total = errors + u_score.errors + u_protocol.errors + u_gates.errors;
     if (total == 0) begin
       $display("TEST PASSED: %s %s, %0d LLR beats", case_dir, scenario, u_score.beats_seen);
       $finish;
@@ -486,6 +511,7 @@ module tb_top;
     foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
     foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
     foreach (expected[i]) u_score.add_expected(expected[i]);
+    u_gates.load_pass(case_dir);
     u_rx.valid_pct = meta.rx_valid;
     u_ch.valid_pct = meta.ch_valid;
     u_sink.ready_pct = meta.llr_ready;
@@ -793,6 +819,7 @@ module tb_top;
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
+    u_gates.report();
     final_checks();
     finish();
   end
