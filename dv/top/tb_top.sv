@@ -334,7 +334,10 @@ module tb_top;
       .i_beat_index (cover_beat_index),
       .i_outstanding(cover_outstanding),
       .i_pending    (cover_pending),
-      .i_sfbc_gaps  (cover_sfbc_gaps)
+      .i_sfbc_gaps  (cover_sfbc_gaps),
+      .i_gate_mode  (gate_cover_mode),
+      .i_gate_open  (gate_cover_open),
+      .i_gate_closed(gate_cover_closed)
   );
 
   // Case files

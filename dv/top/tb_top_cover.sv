@@ -39,7 +39,11 @@ module tb_top_cover (
     input int          i_beat_index,
     input int          i_outstanding,
     input int          i_pending,
-    input int          i_sfbc_gaps
+    input int          i_sfbc_gaps,
+    // Gate groups opened and left closed by the RE the gating monitor checked, and its mode
+    input int          i_gate_mode,
+    input logic [13:0] i_gate_open,
+    input logic [13:0] i_gate_closed
 );
 
   localparam logic [11:0] ADDR_CTRL = 12'h008;
@@ -118,6 +122,171 @@ module tb_top_cover (
   end
 
 `ifndef SYNTHESIS
+  // Gate groups opened and left closed per mode. Modes that the gating rule never opens or
+  // never closes a group in have no bin (doc/test_plan.rst).
+  int gate_open_mode  [tb_top_gate_pkg::GROUP_N];
+  int gate_closed_mode[tb_top_gate_pkg::GROUP_N];
+
+  always_comb begin
+    for (int g = 0; g < tb_top_gate_pkg::GROUP_N; g++) begin
+      gate_open_mode[g]   = i_gate_open[g] ? i_gate_mode : -1;
+      gate_closed_mode[g] = i_gate_closed[g] ? i_gate_mode : -1;
+    end
+  end
+
+  covergroup gate_cover @(posedge i_clk);
+    top_search_open: coverpoint gate_open_mode[tb_top_gate_pkg::TOP_SEARCH] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    top_search_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::TOP_SEARCH] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    top_lane_open: coverpoint gate_open_mode[tb_top_gate_pkg::TOP_LANE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    top_lane_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::TOP_LANE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_slot_open: coverpoint gate_open_mode[tb_top_gate_pkg::LOWER_SLOT] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_slot_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LOWER_SLOT] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_in_open: coverpoint gate_open_mode[tb_top_gate_pkg::LOWER_IN] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_in_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LOWER_IN] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_pos_open: coverpoint gate_open_mode[tb_top_gate_pkg::LOWER_POS] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_pos_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LOWER_POS] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_wait_open: coverpoint gate_open_mode[tb_top_gate_pkg::LOWER_WAIT] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_wait_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LOWER_WAIT] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_obs_open: coverpoint gate_open_mode[tb_top_gate_pkg::CHYP_OBS] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_obs_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::CHYP_OBS] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_flip_shared_open: coverpoint gate_open_mode[tb_top_gate_pkg::CHYP_FLIP_SHARED] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_flip_shared_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::CHYP_FLIP_SHARED] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_flip_lane_open: coverpoint gate_open_mode[tb_top_gate_pkg::CHYP_FLIP_LANE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_flip_lane_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::CHYP_FLIP_LANE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_redetect_a_open: coverpoint gate_open_mode[tb_top_gate_pkg::CHYP_REDETECT_A] {
+      bins su = {tb_top_gate_pkg::COVER_SU}; bins mu = {tb_top_gate_pkg::COVER_MU};
+    }
+    chyp_redetect_a_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::CHYP_REDETECT_A] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_redetect_b_open: coverpoint gate_open_mode[tb_top_gate_pkg::CHYP_REDETECT_B] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    chyp_redetect_b_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::CHYP_REDETECT_B] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    llr_comb_open: coverpoint gate_open_mode[tb_top_gate_pkg::LLR_COMB] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    llr_comb_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LLR_COMB] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    llr_comb_scale_open: coverpoint gate_open_mode[tb_top_gate_pkg::LLR_COMB_SCALE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    llr_comb_scale_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LLR_COMB_SCALE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    llr_search_scale_open: coverpoint gate_open_mode[tb_top_gate_pkg::LLR_SEARCH_SCALE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    llr_search_scale_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LLR_SEARCH_SCALE] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+  endgroup
+
+  gate_cover gate_cover_inst = new;
+
   // Mode, rank and antennas of the job at the output
   su_rank1 :
   cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 1);

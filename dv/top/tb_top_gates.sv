@@ -634,8 +634,8 @@ module tb_top_gates
     if (cut) cut_res++;
     else begin
       checked_res++;
-      share_total[re.label] += lane_total;
-      share_open[re.label] += lane_open;
+      share_total[re.label] += longint'(lane_total);
+      share_open[re.label] += longint'(lane_open);
       share_res[re.label]++;
       o_cover_mode = re.ant2 ? COVER_X2 : re.mode == MODE_MU ? COVER_MU :
           re.mode == MODE_SFBC ? COVER_SFBC : COVER_SU;
