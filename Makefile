@@ -251,6 +251,20 @@ pnr-unit:
 	  test $$equiv = pass || { echo "FAIL pnr $(PNR_UNIT): equivalence ($(PNR_OUT)/equiv/check.log)"; exit 1; }; \
 	  echo "PASS pnr $(PNR_UNIT)"
 
+# Share of lane cycles that the clock gates hold closed, per mode, rank and L total
+.PHONY: gate-share
+GATE_SHARE_RUNS := top_gate_share.s1
+
+gate-share:
+	@mkdir -p $(TEST_DIR)
+	@$(MAKE) --no-print-directory $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(GATE_SHARE_RUNS)))
+	@for run in $(GATE_SHARE_RUNS); do \
+	  grep -qx pass $(TEST_DIR)/$$run.result || { echo "FAIL gate-share: $$run"; exit 1; }; \
+	  grep -q '^MEASURE gate_lane_share' $(TEST_DIR)/$$run.log || { echo "FAIL gate-share: $$run measured nothing"; exit 1; }; \
+	  echo "class gated_share REs"; \
+	  sed -n 's/^MEASURE gate_lane_share\.\([^=]*\)=\([0-9.]*\) (\([0-9]*\) REs.*/\1 \2 \3/p' $(TEST_DIR)/$$run.log; \
+	done | column -t
+
 # Figures of the reference model, outside the per-landing checks
 .PHONY: ber accuracy
 PYTHON ?= python3

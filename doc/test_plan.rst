@@ -69,6 +69,45 @@ asks for them: latency (``lat``), admission rate (at most 3.0 cycles per RE in
 steady state), channel-group latency (at most 200 cycles) and QR rate (a group
 every 18 cycles).
 
+Clock gating
+~~~~~~~~~~~~
+
+Every top-level run also checks the clock gates. A probe bound into each
+``lcw_clock_gate`` samples its enable at the rising edge, and ``tb_top_gates``
+holds the gate table of the design's clock gating section: every instance by
+path, its group and the cycles after the RX handshake in which it may open. A
+gate in the design that the table lacks, or a gate of the table that the design
+lacks, fails the run, and so does an enable that is unknown out of reset.
+
+An open cycle of a search gate belongs to the RE whose handshake lies one of the
+gate's offsets earlier on the admission grid, because the offsets of a gate
+differ modulo 3. When the RE's last offset has passed, the monitor compares the
+cycles each gate opened with the cycles that the gating rule gives for the RE's
+context, and a difference fails the run with the RE, the gate, and the seen and
+expected counts, followed by the counts of the groups that differ. The context
+comes from the reference model, not from the design: ``gates.txt`` in each case
+folder gives, for every RE the case sends, its mode, rank, antennas, the
+modulation at each tree position after the group's ordering, the candidate count
+of the top modulation and the RE's SFBC role. ``dv/model/gen_gate_cases.py``
+writes it by replaying the case's own register, RX and channel files through the
+model, which must reproduce ``expected.txt`` first.
+
+The three LLR gates stay open over windows that overlap between neighbouring
+REs. Each of their open cycles must lie in the window of an RE whose context
+opens it there, and each RE must see the gate open in every cycle of its own
+window. A fill RE has no handshake. It takes the first slot that opens search
+gates without one, or, when its job does not search, the slot that the combining
+gate's window gives. REs in flight at a flush are checked only for opening no
+cycle outside the rule, and REs in flight at a reset are not checked. Open cycles
+during reset and in the cycle after it are ignored.
+
+The monitor prints the share of lane cycles gated per class of RE (mode, rank
+and the top modulation's L total) as ``MEASURE gate_lane_share`` lines. The lane
+gates are those of ``top_lane``, ``lower_in``, ``lower_pos``, ``lower_wait``,
+``chyp_flip_lane``, ``chyp_redetect_a`` and ``chyp_redetect_b``, which have
+2,056 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
+these lines.
+
 Unit testbenches
 ----------------
 
@@ -163,6 +202,25 @@ whose name ends in the scenario runs an all-zero channel case.
    * - reset, reset_r4_mods
      - Reset in mid-traffic and an access on every port in the first cycle after
        it
+   * - gate_su, gate_mu_sfbc, gate_x2
+     - Clock gating in every mode: single-user ranks 1 to 4 with each
+       modulation on top and mixed modulations whose ordering picks the top,
+       multi-user with each modulation wanted, SFBC of every modulation, and
+       2x2 jobs of every mode
+   * - gate_ltotal
+     - L totals of 1, 8, 20 and 24, vectors with zero entries between non-zero
+       ones for every modulation, and mixed modulations with a different L
+       total each
+   * - gate_share
+     - Single-user ranks 2 to 4, multi-user and 2x2 at 64-QAM with L totals of
+       8, 20 and 24, then rank 1 and SFBC, for the gated share
+   * - gate_change
+     - Eight back-to-back jobs at full rate whose L vectors, ranks and modes
+       change with every job, so that the gates follow each slot's own context
+       while older jobs are in flight
+   * - gate_change_reset, gate_change_flush_output, gate_change_flush_gap, gate_change_flush_channel
+     - The reset and flush scenarios on gate_change, with gates open in the first
+       two
 
 R12 is a choice of detection rule, measured by the floating-point BER runs of
 ``make ber``, and the timing half of R11 is checked by synthesis.
@@ -170,8 +228,8 @@ R12 is a choice of detection rule, measured by the floating-point BER runs of
 Cover points
 ------------
 
-The cover points are ``cover property`` statements at the end of the
-testbenches. ``make coverage`` fails unless every one of them is hit, and unless
+The cover points are ``cover property`` statements and covergroup bins at the
+end of the testbenches. ``make coverage`` fails unless every one of them is hit, and unless
 the RTL's lines and branches each reach 90%. The top-level points are in
 ``dv/top/tb_top_cover.sv``, which watches the ports and the scoreboard's view of
 the job at the output.
@@ -234,6 +292,11 @@ the job at the output.
      - Reset while LLR beats are still expected
    * - reset_first_cycle
      - Requests on every port in the first cycle after reset
+   * - gate_cover: GROUP_open, GROUP_closed
+     - An RE of each mode (single-user, multi-user, SFBC, 2x2) that opens at
+       least one gate of the group, and one that leaves at least one gate of
+       the group closed throughout, for each of the 14 gate groups. The LLR
+       gates count by the RE's own window
 
 ======  ===================  ===================================================
 Test    Point                Meaning
@@ -259,6 +322,12 @@ chyp    qam256_on_top        An RE with 256-QAM at the top position
 
 Not covered
 -----------
+
+* The gate cover points have no bin where the gating rule cannot reach it. No
+  search gate opens for an SFBC RE, chyp_redetect_a opens only for flips of
+  position 3 and so never in a 2x2 job, and the combining gates never open for
+  a multi-user RE. A multi-user RE always searches, so top_search, chyp_obs,
+  chyp_flip_shared and llr_search_scale are never closed for it.
 
 * The BUSY error and a SLVERR read response are reached only in the register
   unit's test, since no top-level case writes a descriptor while the shadow is

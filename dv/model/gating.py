@@ -36,9 +36,10 @@ def re_class(job, pos_mods):
 
 def context_line(re, last):
     """One re line of gates.txt: tag, RE, fill, mode, rank, 2x2, modulation per position,
-    candidate count, SFBC role and class."""
+    candidate count, L total of each modulation, SFBC role and class."""
     job = re.job
     mods = " ".join(str(m) for m in re.pos_mods)
+    totals = " ".join(str(sum(job.lvec[m])) for m in range(4))
     return (f"re {job.tag:02x} {re.index} {int(re.fill)} {job.mode} {job.rank} {int(job.ant2)} "
-            f"{mods} {candidates(job, re.pos_mods)} {sfbc_role(job, re.index, last)} "
+            f"{mods} {candidates(job, re.pos_mods)} {totals} {sfbc_role(job, re.index, last)} "
             f"{re_class(job, re.pos_mods)}")

@@ -69,6 +69,7 @@ package tb_top_gate_pkg;
     bit ant2;
     int mods[4];
     int candidates;
+    int l_totals[4];
     int sfbc_role;
     string label;
   } re_ctx_t;

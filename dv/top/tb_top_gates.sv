@@ -345,7 +345,7 @@ module tb_top_gates
       end
       fields = $sscanf(
           line,
-          "re %h %d %d %d %d %d %d %d %d %d %d %d %s",
+          "re %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
           re.tag,
           re.re,
           re.fill,
@@ -357,10 +357,14 @@ module tb_top_gates
           re.mods[2],
           re.mods[3],
           re.candidates,
+          re.l_totals[0],
+          re.l_totals[1],
+          re.l_totals[2],
+          re.l_totals[3],
           re.sfbc_role,
           re.label
       );
-      if (word != "re" || fields != 13) begin
+      if (word != "re" || fields != 17) begin
         fail($sformatf("%s:%0d: unparsed line", case_file, line_number));
         continue;
       end
@@ -554,6 +558,49 @@ module tb_top_gates
     end
   endfunction
 
+  function automatic bit differs(int slot, re_ctx_t re);
+    foreach (gates[g])
+    if (gates[g].probe >= 0 && int'(slot_seen[slot][g]) != expected_mask(gates[g], re)) return 1;
+    return 0;
+  endfunction
+
+  // A fill RE has no group, so the specification leaves its modulations by position open. We
+  // take the first order of the job's layer modulations that explains every gate, and the
+  // model's order when none does.
+  function automatic re_ctx_t fill_order(int slot, re_ctx_t re);
+    re_ctx_t other;
+    int layer_mods[4];
+    int pick[4];
+    int count;
+    count = re.mode == MODE_SFBC ? 1 : re.rank;
+    layer_mods = re.mods;
+    for (int order = 0; order < 256; order++) begin
+      bit distinct;
+      distinct = 1;
+      for (int k = 0; k < POS_N; k++) pick[k] = k < count ? (order >> (2 * k)) % 4 : k;
+      for (int k = 0; k < count; k++) begin
+        if (pick[k] >= count) distinct = 0;
+        for (int j = 0; j < k; j++) if (pick[j] == pick[k]) distinct = 0;
+      end
+      if (!distinct || order >= (1 << (2 * count))) continue;
+      other = re;
+      for (int k = 0; k < count; k++) other.mods[k] = layer_mods[pick[k]];
+      other.candidates = re.l_totals[other.mods[re.rank-1]];
+      if (!differs(slot, other)) begin
+        if (other.mods != re.mods)
+          $display(
+              "gating: %s opens its gates as with modulations %p by position",
+              describe(
+                  slot
+              ),
+              other.mods
+          );
+        return other;
+      end
+    end
+    return re;
+  endfunction
+
   // Compare a finished slot with the rule, and count its lane cycles
   function automatic void close_slot(int slot);
     re_ctx_t re;
@@ -572,6 +619,7 @@ module tb_top_gates
     end
     re  = slot_ctx[slot];
     cut = is_cut(slot);
+    if (re.fill && !cut && differs(slot, re)) re = fill_order(slot, re);
     foreach (open_count[i]) begin
       open_count[i] = 0;
       expected_count[i] = 0;
