@@ -97,7 +97,10 @@ REs. Each of their open cycles must lie in the window of an RE whose context
 opens it there, and each RE must see the gate open in every cycle of its own
 window. A fill RE has no handshake. It takes the first slot that opens search
 gates without one, or, when its job does not search, the slot that the combining
-gate's window gives. REs in flight at a flush are checked only for opening no
+gate's window gives. It has no group either, and the specification does not say
+which modulation each of its tree positions carries, so the monitor accepts the
+first order of the job's layer modulations that explains every gate and prints
+it when it differs from the model's. REs in flight at a flush are checked only for opening no
 cycle outside the rule, and REs in flight at a reset are not checked. Open cycles
 during reset and in the cycle after it are ignored.
 
