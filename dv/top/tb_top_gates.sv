@@ -38,7 +38,6 @@ module tb_top_gates
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
   localparam int LANE_N = 8;
-  localparam int PHASE_N = 3;
   localparam int POS_N = 4;
   localparam int OFS_TOP_SEARCH = 18;
   localparam int OFS_TOP_LANE = 24;
@@ -60,7 +59,6 @@ module tb_top_gates
 
   int errors;
   gate_t gates[$];
-  int gate_of_probe[int];
   int search_last;
   int window_last;
   int window_gates[$];
@@ -242,7 +240,6 @@ module tb_top_gates
         continue;
       end
       gates[by_path[name]].probe = p;
-      gate_of_probe[p] = by_path[name];
     end
     search_last = 0;
     window_last = 0;
