@@ -90,7 +90,9 @@ folder gives, for every RE the case sends, its mode, rank, antennas, the
 modulation at each tree position after the group's ordering, the candidate count
 of the top modulation and the RE's SFBC role. ``dv/model/gen_gate_cases.py``
 writes it by replaying the case's own register, RX and channel files through the
-model, which must reproduce ``expected.txt`` first.
+model, which must reproduce ``expected.txt`` first. A case folder without
+``gates.txt`` fails every run on it, so the command runs again with
+``--counts-only`` whenever a top case is added or written anew.
 
 The three LLR gates stay open over windows that overlap between neighbouring
 REs. Each of their open cycles must lie in the window of an RE whose context
