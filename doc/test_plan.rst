@@ -84,7 +84,9 @@ gate's offsets earlier on the admission grid, because the offsets of a gate
 differ modulo 3. When the RE's last offset has passed, the monitor compares the
 cycles each gate opened with the cycles that the gating rule gives for the RE's
 context, and a difference fails the run with the RE, the gate, and the seen and
-expected counts, followed by the counts of the groups that differ. The context
+expected counts, followed by the counts of the groups that differ. The
+expected cycles of each group, summed over its gates, must also match the
+specification's per-group formula, which checks the gate table itself. The context
 comes from the reference model, not from the design: ``gates.txt`` in each case
 folder gives, for every RE the case sends, its mode, rank, antennas, the
 modulation at each tree position after the group's ordering, the candidate count

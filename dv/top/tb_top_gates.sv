@@ -598,6 +598,47 @@ module tb_top_gates
     return re;
   endfunction
 
+  // The specification also gives each group's open cycles per RE as a formula, which must
+  // agree with the sum over the gate table
+  function automatic void check_totals(int slot, re_ctx_t re, int expected_count[GROUP_N]);
+    int total[GROUP_N];
+    int search;
+    int stages;
+    int sent_bits[POS_N];
+    search = searches(re);
+    stages = 0;
+    for (int k = 1; k <= 3; k++) if (search && re.rank - 1 >= k) stages++;
+    for (int k = 0; k < POS_N; k++) begin
+      sent_bits[k] = 0;
+      for (int b = 0; b < 8; b++) sent_bits[k] += sent(re, k, b);
+    end
+    foreach (total[i]) total[i] = -1;
+    total[TOP_SEARCH] = 5 * search;
+    total[TOP_LANE] = 3 * search * re.candidates;
+    total[LOWER_SLOT] = stages;
+    total[LOWER_IN] = 3 * search * re.candidates;
+    total[LOWER_POS] = 8 * search * re.candidates * stages;
+    total[LOWER_WAIT] = 33 * search * re.candidates;
+    total[CHYP_OBS] = 24 * search;
+    total[CHYP_FLIP_SHARED] = 24 * search;
+    total[CHYP_FLIP_LANE] = 5 * (sent_bits[3] + sent_bits[2] + sent_bits[1] + sent_bits[0]);
+    total[CHYP_REDETECT_A] = 24 * sent_bits[3];
+    total[CHYP_REDETECT_B] = 8 * (2 * sent_bits[2] + sent_bits[1]);
+    foreach (total[i])
+    if (total[i] >= 0 && total[i] != expected_count[i])
+      fail($sformatf(
+           "%s: the gate table gives group %s %0d cycles, the totals %0d",
+           describe(
+               slot
+           ),
+           group_name(
+               group_e'(i)
+           ),
+           expected_count[i],
+           total[i]
+           ));
+  endfunction
+
   // Compare a finished slot with the rule, and count its lane cycles
   function automatic void close_slot(int slot);
     re_ctx_t re;
@@ -661,6 +702,7 @@ module tb_top_gates
                ));
       end
     end
+    check_totals(slot, re, expected_count);
     if (mismatches > 0) begin
       foreach (open_count[i])
       if (open_count[i] != expected_count[i] && !cut)
