@@ -59,6 +59,17 @@ $(call add_test,top_flush_output,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=zero_r4_
 $(call add_test,top_flush_output_rate,tb_top,dv/top/tb_top.f,1 2,+lcw_case=rate +lcw_scenario=flush_output)
 $(call add_test,top_reset,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=zero_r4_qam64 +lcw_scenario=reset)
 $(call add_test,top_reset_r4_mods,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=r4_mods +lcw_scenario=reset)
+# Clock gating: every mode, rank and L total, jobs changing in flight, reset and flush with gates open
+$(call add_test,top_gate_su,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_su)
+$(call add_test,top_gate_mu_sfbc,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_mu_sfbc)
+$(call add_test,top_gate_x2,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_x2)
+$(call add_test,top_gate_ltotal,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_ltotal)
+$(call add_test,top_gate_share,tb_top,dv/top/tb_top.f,1,+lcw_case=gate_share)
+$(call add_test,top_gate_change,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=gate_change)
+$(call add_test,top_gate_change_reset,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=gate_change +lcw_scenario=reset)
+$(call add_test,top_gate_change_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_change +lcw_scenario=flush_output)
+$(call add_test,top_gate_change_flush_gap,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_change +lcw_scenario=flush_gap)
+$(call add_test,top_gate_change_flush_channel,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_change +lcw_scenario=flush_channel)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
 RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500
