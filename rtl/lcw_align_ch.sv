@@ -3,8 +3,9 @@
 // Beats are classified in the cycle before o_ch_tready rises, as on the RX
 // side. A job whose channel data ends early or is skipped gets all-zero
 // flagged groups until its group count is reached or the RX side has finished
-// it, and once the RX side has finished a job its remaining beats are dropped
-// up to the next job start.
+// it. Once the RX side has finished a job, the rest of its packets are still
+// framed and checked up to its last group or the next job start, but no group
+// is sent, so the error bits do not depend on when the RX stream ended.
 module lcw_align_ch
   import lcw_pkg::*;
 #(
@@ -110,7 +111,9 @@ module lcw_align_ch
   logic      [    RE_W-1:0] remain_next;
   logic      [   JOB_W-1:0] rx_age;
   logic                     rx_done;
+  logic                     discard;
   logic                     out_free;
+  logic                     out_room;
 
   // Group assembly and output
   logic      [  HALF_W-1:0] beat0_r;
@@ -163,7 +166,9 @@ module lcw_align_ch
   assign remain_next = cur.remain - RE_W'(cur.group_size);
   assign rx_age      = i_rx_job - state_r.job;
   assign rx_done     = (rx_age != '0) && (rx_age <= JOB_AGE_MAX);
+  assign discard     = (state_r.mode != CH_IDLE) && rx_done;
   assign out_free    = !out_valid_r;
+  assign out_room    = out_free || discard;
 
   assign exec        = !i_flush && ((act_r == ACT_STEP) || (tready_r && i_ch_tvalid));
   assign decide      = !i_flush && (act_r == ACT_NONE);
@@ -195,8 +200,8 @@ module lcw_align_ch
 
     if (!decide) begin
       act_nxt = ACT_NONE;
-    end else if (state_r.mode != CH_IDLE && rx_done) begin
-      // The RX side has finished this job: the rest of it is dropped
+    end else if (state_r.mode == CH_ZERO && discard) begin
+      // No zero groups for a job the RX side has finished
       act_nxt        = ACT_STEP;
       pend_nxt.mode  = CH_IDLE;
       pend_nxt.job   = state_r.job + 1'b1;
@@ -221,9 +226,9 @@ module lcw_align_ch
     end else if (state_r.mode == CH_RECV && i_ch_tvalid && beat_start) begin
       // Start inside a job: a partial group is completed with zeros
       if (cur.beat != '0 && !cur.extra) begin
-        if (out_free) begin
+        if (out_room) begin
           act_nxt                   = ACT_STEP;
-          push_nxt.push             = 1'b1;
+          push_nxt.push             = !discard;
           push_nxt.err              = 1'b1;
           err_nxt[ERR_CH_SHORT]     = 1'b1;
           err_nxt[ERR_CH_END_EARLY] = !last_group;
@@ -273,9 +278,9 @@ module lcw_align_ch
         pend_nxt.beat    = cur.beat + 1'b1;
         pend_nxt.early   = early;
         pend_nxt.missing = missing;
-      end else if (out_free) begin
+      end else if (out_room) begin
         act_nxt               = ACT_BEAT;
-        push_nxt.push         = 1'b1;
+        push_nxt.push         = !discard;
         push_nxt.data         = 1'b1;
         push_nxt.err          = missing || short_packet || long_packet;
         err_nxt[ERR_CH_SHORT] = short_packet;
@@ -421,6 +426,17 @@ module lcw_align_ch
   // The job queue never holds more jobs than contexts
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_job_tail - queue_head) <= JOB_W'(CTX_N));
+
+  // A discarded job is the one the RX side has just left, and stays discarded
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      discard |-> rx_age == JOB_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      discard |=> discard || state_r.mode == CH_IDLE);
+
+  // No group of a discarded job is sent, and none of its beats waits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !push_nxt.push);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && discard && (i_ch_tvalid || state_r.mode == CH_ZERO) |-> act_nxt != ACT_NONE);
 `endif
 
 endmodule
