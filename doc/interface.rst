@@ -172,6 +172,14 @@ rest, flagged, so that its REs still find their groups. The group that carries
 an early end flag is used as sent and is not flagged. A job whose REs end early
 has its remaining channel groups discarded, including any already taken.
 
+The channel input still frames and checks the packets it discards, up to the
+job's last group or the next job start, exactly as the packets it keeps. They
+raise CH_SHORT, CH_LONG, CH_END_EARLY and CH_END_MISSING as usual, so the error
+bits do not depend on when the RX stream ended. A discarded packet is taken at
+the input's normal rate and never waits for room in the factorization store.
+For example, when RX TLAST comes on RE 1 of a 40-RE job in groups of 1 and the
+packet of group 30 has two beats, ERR_STATUS gets both RX_SHORT and CH_SHORT.
+
 A channel packet's start flag, end flag and tag are read from its first beat.
 Beats dropped after RX_LONG or CH_END_MISSING set no other error bit. A fill RE
 at an even position of an SFBC job is detected alone and flagged, without

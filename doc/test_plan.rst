@@ -144,8 +144,9 @@ whose name ends in the scenario runs an all-zero channel case.
        and a wrong RX tag, each followed by a good job (R8)
    * - err_short_ch_short
      - RX TLAST on RE 1 of 40 in groups of 1 and a two-beat channel packet for
-       group 30, which arrives after the RX stream ended and is discarded, then
-       a good job. The minimal case of random seed 2042
+       group 30, which arrives after the RX stream ended and is discarded but
+       still raises CH_SHORT, then a good job. The minimal case of random seed
+       2042
    * - err_ch_short, err_ch_long, err_ch_start, err_ch_early
      - Channel packets of two and four beats, a lost channel start and an early
        end flag, each followed by a good job
@@ -289,8 +290,8 @@ timing).
 A seed that fails is listed in ``dv/known_failures.txt`` and its minimal case
 is added to the directed cases. Seeds 1002, 1028, 2042 and 2077 of ``make
 regress`` found that channel errors in groups discarded after the RX stream
-ended a job early set no ERR_STATUS bit, which ``err_short_ch_short``
-reproduces.
+ended a job early set no ERR_STATUS bit when the aligner had seen the RX end
+first. ``err_short_ch_short`` reproduces it, and it and the four seeds pass.
 
 Cover points
 ------------
