@@ -147,6 +147,11 @@ whose name ends in the scenario runs an all-zero channel case.
        group 30, which arrives after the RX stream ended and is discarded but
        still raises CH_SHORT, then a good job. The minimal case of random seed
        2042
+   * - err_short_ch_end, err_short_ch_cut
+     - The same short job with a four-beat packet for group 25 and no end flag
+       on the last group, and with the channel stream cut after group 30 so
+       that the next job's start ends the job. Every packet named comes after
+       the RX stream ended, and each still raises its error
    * - err_ch_short, err_ch_long, err_ch_start, err_ch_early
      - Channel packets of two and four beats, a lost channel start and an early
        end flag, each followed by a good job

@@ -513,6 +513,14 @@ def tests():
             " packet for group 30, which the store cannot hold before RX ends",
             [Spec(job(0x3E, 40, 1, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("short", 1),),
                   ch_fault=(("short", 30),))])
+    errtest("err_short_ch_end", "RX TLAST on RE 1 of 40 in groups of 1, then a four-beat channel"
+            " packet for group 25 and no end flag on the last group, both after RX ends",
+            [Spec(job(0x5C, 40, 1, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("short", 1),),
+                  ch_fault=(("long", 25), ("no_end",)))])
+    errtest("err_short_ch_cut", "RX TLAST on RE 1 of 40 in groups of 1, and the channel stream"
+            " cut after group 30 without an end flag, so the next job's start ends the job",
+            [Spec(job(0x5E, 40, 1, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("short", 1),),
+                  ch_fault=(("early", 30), ("no_end",)))])
     return out
 
 
