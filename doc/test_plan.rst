@@ -155,6 +155,10 @@ whose name ends in the scenario runs an all-zero channel case.
    * - err_ch_short, err_ch_long, err_ch_start, err_ch_early
      - Channel packets of two and four beats, a lost channel start and an early
        end flag, each followed by a good job
+   * - err_ch_early_stray
+     - An early end flag, then a packet without a start flag while the next job
+       is queued, which must raise CH_START. A long first job makes sure the
+       last job is committed by then. Listed in ``dv/known_failures.txt``
    * - err_s1
      - Lost RX start while later jobs are committed (S1)
    * - err_s2

@@ -236,6 +236,9 @@ def ch_beats(spec, h, nvi_m, nvi_e):
         for b, word in enumerate(words):
             beats.append(fr.ChBeat(data=word, start=g == 0 and b == 0 and "no_start" not in faults,
                                    end=end, tag=j.tag, last=b == len(words) - 1))
+    if "stray_after" in faults:
+        # the last packet again, without start and end flags, after the job's packets
+        beats += [replace(beat, start=False, end=False) for beat in beats[-3:]]
     return beats
 
 
@@ -521,6 +524,11 @@ def tests():
             " cut after group 30 without an end flag, so the next job's start ends the job",
             [Spec(job(0x5E, 40, 1, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("short", 1),),
                   ch_fault=(("early", 30), ("no_end",)))])
+    errtest("err_ch_early_stray", "channel end flag on the second of four groups, then a packet"
+            " without a start flag, behind a long first job so that the last job is committed",
+            [Spec(job(0x4C, 96, 1, rank=2, mods=(1, 1, 0, 0)), snr=20),
+             Spec(job(0x4D, 24, 6, rank=3, mods=(1, 0, 2, 0)), snr=20,
+                  ch_fault=(("early", 1), ("stray_after",)))])
     return out
 
 
