@@ -316,27 +316,27 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
      - ``OFS_K + s + p``
      - ``on(p, l)``
    * - chyp_obs, stage ``s``
-     - ``68 + j + s``, pass ``j`` for position ``2 - j``
+     - ``70 + j + s``, pass ``j`` for position ``2 - j``
      - ``S``
    * - chyp_flip_shared, ``u_flip_top``, stage ``s``
-     - ``67 + s`` (position 3)
+     - ``69 + s`` (position 3)
      - ``S``
    * - chyp_flip_shared, ``u_flip_low``, stage ``s``
-     - ``76 + j + s``, pass ``j`` for position ``2 - j``
+     - ``78 + j + s``, pass ``j`` for position ``2 - j``
      - ``S``
    * - chyp_flip_lane, ``u_flip_top``, lane ``f``, stage ``s``
-     - ``67 + s``
+     - ``69 + s``
      - ``sent[3][f]``
    * - chyp_flip_lane, ``u_flip_low``, lane ``f``, stage ``s``
-     - ``76 + j + s``, pass ``j`` for position ``2 - j``
+     - ``78 + j + s``, pass ``j`` for position ``2 - j``
      - ``sent[2-j][f]``
    * - chyp_redetect_a, lane ``f``, stage ``s``
-     - ``73 + s``, ``81 + s``, ``89 + s`` (flips of position 3 at positions
+     - ``75 + s``, ``83 + s``, ``91 + s`` (flips of position 3 at positions
        2, 1 and 0)
      - ``sent[3][f]``
    * - chyp_redetect_b, lane ``f``, stage ``s``
-     - ``82 + s`` (flips of position 2 at position 1), ``83 + s`` (flips of
-       position 1 at position 0), ``90 + s`` (flips of position 2 at
+     - ``84 + s`` (flips of position 2 at position 1), ``85 + s`` (flips of
+       position 1 at position 0), ``92 + s`` (flips of position 2 at
        position 0)
      - ``sent[2][f]``, ``sent[1][f]`` and ``sent[2][f]`` in that order
    * - llr_comb, stage ``s``
@@ -352,7 +352,7 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
      - ``S``
 
 Handshakes are a multiple of three cycles apart, and the passes of a shared
-pipeline have offsets that differ modulo 3 (for example 74, 82 and 90 in bank
+pipeline have offsets that differ modulo 3 (for example 76, 84 and 92 in bank
 A). Every open cycle of a gate therefore belongs to exactly one RE and one
 phase or pass, and a monitor finds it by subtracting the offsets of the table.
 The combining scaler is no exception, because the RE one slot before an SFBC
