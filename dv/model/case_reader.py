@@ -68,9 +68,10 @@ def read_jobs(folder):
     return jobs
 
 
+# A beat line may end with the commit it waits for, which does not change the beat
 def read_rx(folder):
     beats = []
-    for data, user, last in _lines(folder / "rx.txt"):
+    for data, user, last, *_ in _lines(folder / "rx.txt"):
         word, user = int(data, 16), int(user, 16)
         y = np.zeros((4, 2), dtype=np.int64)
         for a in range(4):
@@ -84,7 +85,7 @@ def read_rx(folder):
 
 def read_ch(folder):
     beats = []
-    for data, user, last in _lines(folder / "ch.txt"):
+    for data, user, last, *_ in _lines(folder / "ch.txt"):
         user = int(user, 16)
         beats.append(fr.ChBeat(data=int(data, 16), start=bool(user & 1), end=bool(user & 2),
                                tag=(user >> 2) & 0xFF, last=last == "1"))

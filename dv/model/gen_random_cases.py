@@ -9,6 +9,7 @@ import numpy as np
 
 import datapath as dp
 import framing as fr
+import gen_gate_cases
 import gen_top_cases as gt
 
 COMMAND = "dv/model/gen_random_cases.py"
@@ -386,6 +387,7 @@ def write(folder, seed, res_target):
              "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
     for name, lines in files.items():
         (folder / name).write_text("\n".join([header] + lines) + "\n")
+    gen_gate_cases.write_counts(folder, f"{COMMAND} --seed {seed} --res {res_target}")
     return f"{folder}: seed {seed}, {len(specs)} jobs, {res} REs, {len(expected)} LLR beats, " \
         f"{meta['scenario']}, {meta['flow']}, ERR_STATUS {meta['err_status']}"
 
