@@ -45,15 +45,18 @@ package tb_top_gate_pkg;
     RULE_COMB_SCALE
   } rule_e;
 
-  // One gate instance, the cycles after the RX handshake in which it may open for an RE
+  // One gate instance, the cycles after the RX handshake in which it may open for an RE, and
+  // the part of its group that a line of the per-RE totals covers (a lower stage, a flip
+  // block or a top lane gate)
   typedef struct {
     string path;
     group_e group;
     rule_e rule;
     int stage;
     int lane;
+    int unit;
+    int part;
     bit lane_gate;
-    bit window;
     int offset_n;
     int offsets[OFFSET_MAX];
     int probe;

@@ -1,11 +1,10 @@
 // Clock-gate monitor: open cycles of every gate, RE by RE, against the gating rule
 //
-// A probe bound into every lcw_clock_gate samples its enable. Each open cycle of a search gate
-// belongs to the RE whose RX handshake lies one of the gate's offsets earlier, on the admission
-// grid, and the RE's open cycles must be exactly those that the rule gives for its context in
-// gates.txt. The LLR gates stay open over windows that overlap between REs, so each of their
-// open cycles must lie in the window of some RE that opens it, and each RE must see the gate
-// open in every cycle of its own window.
+// A probe bound into every lcw_clock_gate samples its enable. Each open cycle of a gate belongs
+// to the RE whose RX handshake lies one of the gate's offsets earlier, on the admission grid,
+// and the RE's open cycles must be exactly those that the rule gives for its context in
+// gates.txt. The combining scaler's two offsets share a cycle phase, and such a cycle goes to
+// the RE whose context opens it.
 module tb_top_gates
   import tb_top_gate_pkg::*;
 (
@@ -47,9 +46,10 @@ module tb_top_gates
   localparam int OFS_FLIP_LOW = 76;
   localparam int OFS_REDETECT_A[3] = '{73, 81, 89};
   localparam int OFS_REDETECT_B[3] = '{82, 83, 90};
-  localparam int OFS_LLR_COMB = 117;
-  localparam int OFS_LLR_SEARCH_SCALE = 119;
-  localparam int COMB_SCALE_OFFSETS[4] = '{122, 123, 125, 126};
+  localparam int OFS_LLR_COMB = 116;
+  localparam int OFS_LLR_SEARCH_SCALE = 118;
+  localparam int OFS_COMB_SCALE_X2 = 121;
+  localparam int OFS_COMB_SCALE_X1 = 124;
   localparam int ERROR_LIMIT = 20;
 
   bind lcw_clock_gate tb_top_gate_probe u_gate_probe (
@@ -59,10 +59,11 @@ module tb_top_gates
 
   int errors;
   gate_t gates[$];
-  int search_last;
-  int window_last;
-  int window_gates[$];
+  int part_gate[$];
+  int resolve_lag;
+  int last_offset;
   int pick_offset[GATE_MAX][3];
+  int pick_shared[GATE_MAX][3];
   string case_file;
 
   // Expected contexts, keyed by tag and RE, and fill REs in output order
@@ -90,7 +91,6 @@ module tb_top_gates
   int rx_tag;
   int rx_re;
   bit rx_in_job;
-  bit comb_open[int];
 
   // Gated share per class of RE
   longint share_total[string];
@@ -114,18 +114,28 @@ module tb_top_gates
 
   // Gate table
   function automatic void add_gate(string path, group_e group, rule_e rule, int stage, int lane,
-                                   bit lane_gate, int offsets[$]);
+                                   bit lane_gate, int offsets[$], int unit = 0);
     gate_t gate;
     gate.path = path;
     gate.group = group;
     gate.rule = rule;
     gate.stage = stage;
     gate.lane = lane;
+    gate.unit = unit;
     gate.lane_gate = lane_gate;
-    gate.window = group inside {LLR_COMB, LLR_COMB_SCALE, LLR_SEARCH_SCALE};
     gate.offset_n = offsets.size();
     foreach (offsets[i]) gate.offsets[i] = offsets[i];
     gate.probe = -1;
+    gate.part  = -1;
+    foreach (part_gate[p]) begin
+      gate_t other;
+      other = gates[part_gate[p]];
+      if (other.group == group && other.unit == unit && group != TOP_LANE) gate.part = p;
+    end
+    if (gate.part < 0) begin
+      gate.part = part_gate.size();
+      part_gate.push_back(gates.size());
+    end
     gates.push_back(gate);
   endfunction
 
@@ -138,11 +148,11 @@ module tb_top_gates
              '{OFS_TOP_SEARCH + s});
     for (int l = 0; l < LANE_N; l++) begin
       add_gate($sformatf("u_top.g_lane[%0d].u_choose_gate", l), TOP_LANE, RULE_LANE, 0, l, 1,
-               '{OFS_TOP_LANE, OFS_TOP_LANE + 1, OFS_TOP_LANE + 2});
+               '{OFS_TOP_LANE, OFS_TOP_LANE + 1, OFS_TOP_LANE + 2}, l);
       add_gate($sformatf("u_top.g_lane[%0d].u_square_gate", l), TOP_LANE, RULE_LANE, 0, l, 1,
-               '{OFS_TOP_LANE + 1, OFS_TOP_LANE + 2, OFS_TOP_LANE + 3});
+               '{OFS_TOP_LANE + 1, OFS_TOP_LANE + 2, OFS_TOP_LANE + 3}, l);
       add_gate($sformatf("u_top.g_lane[%0d].u_out_gate", l), TOP_LANE, RULE_LANE, 0, l, 1,
-               '{OFS_TOP_LANE + 2, OFS_TOP_LANE + 3, OFS_TOP_LANE + 4});
+               '{OFS_TOP_LANE + 2, OFS_TOP_LANE + 3, OFS_TOP_LANE + 4}, l);
     end
 
     // Lower stages
@@ -150,16 +160,16 @@ module tb_top_gates
       int base;
       base  = OFS_LOWER[k-1];
       lower = $sformatf("u_lower%0d", k);
-      add_gate({lower, ".u_slot_gate"}, LOWER_SLOT, RULE_SLOT, k, 0, 0, '{base});
+      add_gate({lower, ".u_slot_gate"}, LOWER_SLOT, RULE_SLOT, k, 0, 0, '{base}, k);
       for (int l = 0; l < LANE_N; l++) begin
         add_gate($sformatf("%s.g_lane[%0d].u_in_gate", lower, l), LOWER_IN, RULE_LANE, k, l, 1,
-                 '{base, base + 1, base + 2});
+                 '{base, base + 1, base + 2}, k);
         for (int s = 1; s <= 8; s++)
         add_gate($sformatf("%s.g_lane[%0d].u_lane_pos.g_stage[%0d].u_gate", lower, l, s), LOWER_POS,
-                 RULE_LANE_POS, k, l, 1, '{base + s, base + s + 1, base + s + 2});
+                 RULE_LANE_POS, k, l, 1, '{base + s, base + s + 1, base + s + 2}, k);
         for (int s = 1; s <= 11; s++)
         add_gate($sformatf("%s.g_lane[%0d].g_wait[%0d].u_gate", lower, l, s), LOWER_WAIT, RULE_LANE,
-                 k, l, 1, '{base + s, base + s + 1, base + s + 2});
+                 k, l, 1, '{base + s, base + s + 1, base + s + 2}, k);
       end
     end
 
@@ -171,7 +181,7 @@ module tb_top_gates
       add_gate($sformatf("u_chyp.u_flip_top.g_stage[%0d].u_gate", s), CHYP_FLIP_SHARED, RULE_SEARCH,
                s, 0, 0, '{OFS_FLIP_TOP + s});
       add_gate($sformatf("u_chyp.u_flip_low.g_stage[%0d].u_gate", s), CHYP_FLIP_SHARED, RULE_SEARCH,
-               s, 0, 0, '{OFS_FLIP_LOW + s, OFS_FLIP_LOW + s + 1, OFS_FLIP_LOW + s + 2});
+               s, 0, 0, '{OFS_FLIP_LOW + s, OFS_FLIP_LOW + s + 1, OFS_FLIP_LOW + s + 2}, 1);
     end
     for (int f = 0; f < LANE_N; f++) begin
       for (int s = 2; s <= 6; s++) begin
@@ -179,7 +189,7 @@ module tb_top_gates
                  CHYP_FLIP_LANE, RULE_FLIP_TOP, s, f, 1, '{OFS_FLIP_TOP + s});
         add_gate($sformatf("u_chyp.u_flip_low.g_flip[%0d].g_stage[%0d].u_gate", f, s),
                  CHYP_FLIP_LANE, RULE_FLIP_LOW, s, f, 1,
-                 '{OFS_FLIP_LOW + s, OFS_FLIP_LOW + s + 1, OFS_FLIP_LOW + s + 2});
+                 '{OFS_FLIP_LOW + s, OFS_FLIP_LOW + s + 1, OFS_FLIP_LOW + s + 2}, 1);
       end
       for (int s = 1; s <= 8; s++) begin
         add_gate($sformatf("u_chyp.u_redetect.g_lane[%0d].u_a.g_stage[%0d].u_gate", f, s),
@@ -191,35 +201,20 @@ module tb_top_gates
       end
     end
 
-    // LLR unit, windows of several cycles
-    add_gate("u_llr.u_comb_gate", LLR_COMB, RULE_COMB, 0, 0, 0,
-             '{
-                 OFS_LLR_COMB,
-                 OFS_LLR_COMB + 1,
-                 OFS_LLR_COMB + 2,
-                 OFS_LLR_COMB + 3,
-                 OFS_LLR_COMB + 4,
-                 OFS_LLR_COMB + 5,
-                 OFS_LLR_COMB + 6,
-                 OFS_LLR_COMB + 7
-             });
-    add_gate("u_llr.u_comb_scale_gate", LLR_COMB_SCALE, RULE_COMB_SCALE, 0, 0, 0,
-             '{
-                 COMB_SCALE_OFFSETS[0],
-                 COMB_SCALE_OFFSETS[1],
-                 COMB_SCALE_OFFSETS[2],
-                 COMB_SCALE_OFFSETS[3]
-             });
-    add_gate("u_llr.u_search_scale_gate", LLR_SEARCH_SCALE, RULE_SEARCH, 0, 0, 0,
-             '{
-                 OFS_LLR_SEARCH_SCALE,
-                 OFS_LLR_SEARCH_SCALE + 1,
-                 OFS_LLR_SEARCH_SCALE + 2,
-                 OFS_LLR_SEARCH_SCALE + 3
-             });
+    // LLR unit, one register stage per gate
+    for (int s = 1; s <= 8; s++)
+    add_gate($sformatf("u_llr.g_comb[%0d].u_gate", s), LLR_COMB, RULE_COMB, s, 0, 0,
+             '{OFS_LLR_COMB + s});
+    for (int s = 1; s <= 2; s++) begin
+      add_gate($sformatf("u_llr.g_comb_scale[%0d].u_gate", s), LLR_COMB_SCALE, RULE_COMB_SCALE, s,
+               0, 0, '{OFS_COMB_SCALE_X2 + s, OFS_COMB_SCALE_X1 + s});
+      add_gate(
+          $sformatf("u_llr.g_search_scale[%0d].u_gate", s), LLR_SEARCH_SCALE, RULE_SEARCH, s, 0, 0,
+          '{OFS_LLR_SEARCH_SCALE + s, OFS_LLR_SEARCH_SCALE + s + 1, OFS_LLR_SEARCH_SCALE + s + 2});
+    end
   endfunction
 
-  // Probes to gates by path, and the offset that each cycle phase of a search gate picks
+  // Probes to gates by path, and the offsets that each cycle phase of a gate picks
   function automatic void match_probes();
     int by_path[string];
     string name;
@@ -241,27 +236,36 @@ module tb_top_gates
       end
       gates[by_path[name]].probe = p;
     end
-    search_last = 0;
-    window_last = 0;
+    last_offset = 0;
+    resolve_lag = -1;
     missing.delete();
     foreach (gates[g]) begin
       if (gates[g].probe < 0) missing.push_back(gates[g].path);
-      for (int r = 0; r < 3; r++) pick_offset[g][r] = -1;
+      for (int r = 0; r < 3; r++) begin
+        pick_offset[g][r] = -1;
+        pick_shared[g][r] = -1;
+      end
       for (int i = 0; i < gates[g].offset_n; i++) begin
-        if (gates[g].window) begin
-          if (gates[g].offsets[i] > window_last) window_last = gates[g].offsets[i];
-          continue;
-        end
-        if (pick_offset[g][gates[g].offsets[i]%3] >= 0)
+        int r;
+        r = gates[g].offsets[i] % 3;
+        if (pick_offset[g][r] < 0) pick_offset[g][r] = i;
+        else if (gates[g].group == LLR_COMB_SCALE && pick_shared[g][r] < 0) pick_shared[g][r] = i;
+        else
           fail($sformatf(
                "%s: two offsets share a cycle phase, so its cycles cannot be told apart",
                gates[g].path
                ));
-        pick_offset[g][gates[g].offsets[i]%3] = i;
-        if (gates[g].offsets[i] > search_last) search_last = gates[g].offsets[i];
+        if (gates[g].offsets[i] > last_offset) last_offset = gates[g].offsets[i];
       end
-      if (gates[g].window) window_gates.push_back(g);
+      // Every fill RE opens a search gate or the first combining stage by then, so its
+      // slot is known before the combining scaler has to tell two slots apart
+      if (gates[g].group == LLR_COMB && (resolve_lag < 0 || gates[g].offsets[0] < resolve_lag))
+        resolve_lag = gates[g].offsets[0];
     end
+    foreach (gates[g])
+    for (int r = 0; r < 3; r++)
+    if (pick_shared[g][r] >= 0 && gates[g].offsets[pick_shared[g][r]] <= resolve_lag)
+      fail($sformatf("%s: a shared cycle phase opens before fill REs are placed", gates[g].path));
     if (missing.size() > 0)
       fail(
           $sformatf(
@@ -284,11 +288,15 @@ module tb_top_gates
     return re.mode == MODE_SU || position == re.rank - 1;
   endfunction
 
+  function automatic bit combines(re_ctx_t re);
+    return (re.mode == MODE_SU && re.rank == 1) || re.sfbc_role inside {ROLE_ODD, ROLE_LONE};
+  endfunction
+
   function automatic int expected_mask(gate_t gate, re_ctx_t re);
     int mask;
     bit comb;
     mask = 0;
-    comb = (re.mode == MODE_SU && re.rank == 1) || re.sfbc_role inside {ROLE_ODD, ROLE_LONE};
+    comb = combines(re);
     for (int i = 0; i < gate.offset_n; i++) begin
       bit open;
       case (gate.rule)
@@ -301,7 +309,8 @@ module tb_top_gates
         RULE_REDETECT_A: open = sent(re, 3, gate.lane);
         RULE_REDETECT_B: open = sent(re, i == 1 ? 1 : 2, gate.lane);
         RULE_COMB: open = comb;
-        default: open = i < 2 ? re.sfbc_role == ROLE_ODD : comb;
+        // x2 of an SFBC odd RE, then x1 of every combining RE
+        default: open = i == 0 ? re.sfbc_role == ROLE_ODD : comb;
       endcase
       if (open) mask |= 1 << i;
     end
@@ -383,12 +392,13 @@ module tb_top_gates
     end else begin
       if (i_rx_tvalid && i_rx_tready) begin
         admitted = 0;
-        if (i_rx_tuser[0] && re_count_of.exists(int'(i_rx_tuser[8:1]))) begin
+        // A start of no committed job ends the job in progress and is dropped
+        if (i_rx_tuser[0]) begin
+          rx_in_job = re_count_of.exists(int'(i_rx_tuser[8:1]));
           rx_tag = int'(i_rx_tuser[8:1]);
           rx_re = 0;
-          rx_in_job = 1;
-          admitted = 1;
-        end else if (!i_rx_tuser[0] && rx_in_job) begin
+          admitted = rx_in_job;
+        end else if (rx_in_job) begin
           rx_re++;
           admitted = rx_re < re_count_of[rx_tag];
         end
@@ -442,7 +452,7 @@ module tb_top_gates
   endfunction
 
   function automatic bit is_cut(int slot);
-    return flush_cycle > slot && flush_cycle <= slot + window_last;
+    return flush_cycle > slot && flush_cycle <= slot + last_offset;
   endfunction
 
   function automatic string describe(int slot);
@@ -458,7 +468,7 @@ module tb_top_gates
     );
   endfunction
 
-  // One open cycle of a search gate, to its slot
+  // One open cycle of a gate, to its slot
   function automatic void attribute(int g, int cycle);
     int index;
     int slot;
@@ -471,88 +481,52 @@ module tb_top_gates
       fail($sformatf("%s open in cycle %0d, which no RE's offsets reach", gates[g].path, cycle));
       return;
     end
+    if (pick_shared[g][((cycle-phase)%3+3)%3] >= 0)
+      index = pick_shared_offset(g, cycle, index, pick_shared[g][((cycle-phase)%3+3)%3]);
     slot = cycle - gates[g].offsets[index];
     if (!slot_active.exists(slot)) clear_slot(slot);
     slot_active[slot] = 1;
     slot_seen[slot][g] |= 8'(1 << index);
   endfunction
 
+  // Of two offsets in one cycle phase, the one whose RE opens the gate there. With neither, an
+  // empty slot takes the cycle, so that an RE in flight at a flush is not blamed for it.
+  function automatic int pick_shared_offset(int g, int cycle, int first, int second);
+    int picks  [2];
+    bit expects[2];
+    picks = '{first, second};
+    foreach (picks[i]) begin
+      int slot;
+      slot = cycle - gates[g].offsets[picks[i]];
+      expects[i] = slot_claimed.exists(slot) &&
+          expected_mask(gates[g], slot_ctx[slot]) >> picks[i] & 1;
+    end
+    if (expects[0] && expects[1]) begin
+      fail($sformatf(
+           "%s open in cycle %0d, which both %s and %s expect",
+           gates[g].path,
+           cycle,
+           describe(
+               cycle - gates[g].offsets[first]
+           ),
+           describe(
+               cycle - gates[g].offsets[second]
+           )
+           ));
+      return first;
+    end
+    if (expects[0]) return first;
+    if (expects[1]) return second;
+    if (!slot_claimed.exists(cycle - gates[g].offsets[first])) return first;
+    if (!slot_claimed.exists(cycle - gates[g].offsets[second])) return second;
+    return first;
+  endfunction
+
   // A slot with open gates and no handshake is the next fill RE
   function automatic void resolve(int slot);
     if (slot_claimed.exists(slot) || !slot_active.exists(slot) || !slot_active[slot]) return;
-    if (is_cut(slot)) return;
-    if (fills.size() > 0 && searches(fills[0])) begin
-      claim(slot, fills.pop_front());
-      return;
-    end
-    foreach (gates[g]) begin
-      if (slot_seen[slot][g] != 0) begin
-        fail($sformatf("%s open for the slot of cycle %0d, which holds no RE", gates[g].path, slot
-             ));
-        return;
-      end
-    end
-  endfunction
-
-  // A fill RE that opens no search gate shows first in the combining gate. Its slot is the
-  // earliest free one whose window has been open from its start to now.
-  function automatic bit infer_fill(int cycle);
-    int slot;
-    bit covered;
-    if (fills.size() == 0 || searches(fills[0]) || phase < 0) return 0;
-    slot = cycle - (OFS_LLR_COMB + 7);
-    while (((slot - phase) % 3 + 3) % 3 != 0) slot++;
-    for (; slot <= cycle - OFS_LLR_COMB; slot += 3) begin
-      if (slot_claimed.exists(slot)) continue;
-      covered = 1;
-      for (int c = slot + OFS_LLR_COMB; c < cycle; c++)
-      if (!comb_open.exists(c) || !comb_open[c]) covered = 0;
-      if (covered) begin
-        claim(slot, fills.pop_front());
-        for (int c = slot + OFS_LLR_COMB; c <= cycle; c++)
-        void'(window_seen(window_gates[0], slot, c));
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // An open cycle of a window gate counts for every RE whose window opens it there
-  function automatic bit window_seen(int g, int slot, int cycle);
-    int mask;
-    bit covered;
-    covered = 0;
-    if (!slot_claimed.exists(slot)) return 0;
-    mask = expected_mask(gates[g], slot_ctx[slot]);
-    for (int i = 0; i < gates[g].offset_n; i++) begin
-      if (slot + gates[g].offsets[i] == cycle && mask[i]) begin
-        slot_seen[slot][g] |= 8'(1 << i);
-        covered = 1;
-      end
-    end
-    return covered;
-  endfunction
-
-  function automatic void check_windows(int cycle);
-    int first;
-    bit covered;
-    foreach (window_gates[w]) begin
-      int g;
-      g = window_gates[w];
-      if (tb_top_gate_pkg::enables[gates[g].probe] !== 1'b1) continue;
-      covered = 0;
-      first   = cycle - window_last;
-      while (phase >= 0 && ((first - phase) % 3 + 3) % 3 != 0) first++;
-      for (int slot = first; phase >= 0 && slot <= cycle; slot += 3)
-      if (window_seen(g, slot, cycle)) covered = 1;
-      if (!covered && gates[g].group == LLR_COMB && infer_fill(cycle)) covered = 1;
-      if (!covered) begin
-        for (int slot = first; phase >= 0 && slot <= cycle; slot += 3)
-        if (is_cut(slot)) covered = 1;
-        if (!covered)
-          fail($sformatf("%s open in cycle %0d, in no RE's window", gates[g].path, cycle));
-      end
-    end
+    if (is_cut(slot) || fills.size() == 0) return;
+    claim(slot, fills.pop_front());
   endfunction
 
   function automatic bit differs(int slot, re_ctx_t re);
@@ -598,9 +572,37 @@ module tb_top_gates
     return re;
   endfunction
 
-  // The specification also gives each group's open cycles per RE as a formula, which must
-  // agree with the sum over the gate table
-  function automatic void check_totals(int slot, re_ctx_t re, int expected_count[GROUP_N]);
+  // The specification also gives each group's open cycles per RE as a formula, and some per
+  // lower stage, flip block or top lane gate, which must agree with the sums over the gate table
+  function automatic int part_total(gate_t gate, re_ctx_t re, int sent_bits[POS_N]);
+    int search;
+    int stage_on;
+    int lane_phases;
+    search = searches(re);
+    stage_on = search && re.rank - 1 >= gate.unit;
+    lane_phases = 0;
+    for (int p = 0; p < 3; p++) lane_phases += lane_on(re, p, gate.lane);
+    case (gate.group)
+      TOP_SEARCH: return 5 * search;
+      TOP_LANE: return lane_phases;
+      LOWER_SLOT: return stage_on;
+      LOWER_IN: return search * re.candidates;
+      LOWER_POS: return 8 * re.candidates * stage_on;
+      LOWER_WAIT: return 11 * search * re.candidates;
+      CHYP_OBS: return 24 * search;
+      CHYP_FLIP_SHARED: return gate.unit == 0 ? 6 * search : 18 * search;
+      CHYP_FLIP_LANE:
+      return gate.unit == 0 ? 5 * sent_bits[3] : 5 * (sent_bits[2] + sent_bits[1] + sent_bits[0]);
+      CHYP_REDETECT_A: return 24 * sent_bits[3];
+      CHYP_REDETECT_B: return 8 * (2 * sent_bits[2] + sent_bits[1]);
+      LLR_COMB: return 8 * combines(re);
+      LLR_COMB_SCALE: return 2 * ((re.sfbc_role == ROLE_ODD) + combines(re));
+      default: return 6 * search;
+    endcase
+  endfunction
+
+  function automatic void check_totals(int slot, re_ctx_t re, int expected_count[GROUP_N],
+                                       int part_count[]);
     int total[GROUP_N];
     int search;
     int stages;
@@ -612,7 +614,6 @@ module tb_top_gates
       sent_bits[k] = 0;
       for (int b = 0; b < 8; b++) sent_bits[k] += sent(re, k, b);
     end
-    foreach (total[i]) total[i] = -1;
     total[TOP_SEARCH] = 5 * search;
     total[TOP_LANE] = 3 * search * re.candidates;
     total[LOWER_SLOT] = stages;
@@ -624,8 +625,11 @@ module tb_top_gates
     total[CHYP_FLIP_LANE] = 5 * (sent_bits[3] + sent_bits[2] + sent_bits[1] + sent_bits[0]);
     total[CHYP_REDETECT_A] = 24 * sent_bits[3];
     total[CHYP_REDETECT_B] = 8 * (2 * sent_bits[2] + sent_bits[1]);
+    total[LLR_COMB] = 8 * combines(re);
+    total[LLR_COMB_SCALE] = 2 * ((re.sfbc_role == ROLE_ODD) + combines(re));
+    total[LLR_SEARCH_SCALE] = 6 * search;
     foreach (total[i])
-    if (total[i] >= 0 && total[i] != expected_count[i])
+    if (total[i] != expected_count[i])
       fail($sformatf(
            "%s: the gate table gives group %s %0d cycles, the totals %0d",
            describe(
@@ -637,6 +641,22 @@ module tb_top_gates
            expected_count[i],
            total[i]
            ));
+    foreach (part_gate[p]) begin
+      gate_t gate;
+      gate = gates[part_gate[p]];
+      if (part_total(gate, re, sent_bits) != part_count[p])
+        fail($sformatf(
+             "%s: the gate table gives %s and the gates of its part %0d cycles, the totals %0d",
+             describe(
+                 slot
+             ),
+             gate.path,
+             part_count[p],
+             part_total(
+                 gate, re, sent_bits
+             )
+             ));
+    end
   endfunction
 
   // Compare a finished slot with the rule, and count its lane cycles
@@ -644,16 +664,23 @@ module tb_top_gates
     re_ctx_t re;
     int open_count[GROUP_N];
     int expected_count[GROUP_N];
+    int part_count[];
     int lane_total;
     int lane_open;
     int mismatches;
     bit cut;
     if (!slot_claimed.exists(slot)) begin
-      if (slot_active.exists(slot) && slot_active[slot] && !is_cut(slot)) resolve(slot);
-      if (!slot_claimed.exists(slot)) begin
-        drop_slot(slot);
-        return;
+      if (slot_active.exists(slot) && slot_active[slot] && !is_cut(slot)) begin
+        foreach (gates[g]) begin
+          if (slot_seen[slot][g] != 0) begin
+            fail($sformatf(
+                 "%s open for the slot of cycle %0d, which holds no RE", gates[g].path, slot));
+            break;
+          end
+        end
       end
+      drop_slot(slot);
+      return;
     end
     re  = slot_ctx[slot];
     cut = is_cut(slot);
@@ -662,6 +689,8 @@ module tb_top_gates
       open_count[i] = 0;
       expected_count[i] = 0;
     end
+    part_count = new[part_gate.size()];
+    foreach (part_count[p]) part_count[p] = 0;
     lane_total = 0;
     lane_open = 0;
     mismatches = 0;
@@ -674,13 +703,14 @@ module tb_top_gates
       seen = int'(slot_seen[slot][g]);
       open_count[gates[g].group] += $countones(seen);
       expected_count[gates[g].group] += $countones(mask);
+      part_count[gates[g].part] += $countones(mask);
       // A lane gate missing from the design leaves its registers on the clock
       if (gates[g].lane_gate) begin
         lane_total += gates[g].offset_n;
         lane_open += gates[g].probe >= 0 ? $countones(seen) : gates[g].offset_n;
       end
-      if ((gates[g].window ? mask : seen) != 0) o_cover_open[gates[g].group] = 1;
-      if ((gates[g].window ? mask : seen) == 0) o_cover_closed[gates[g].group] = 1;
+      if (seen != 0) o_cover_open[gates[g].group] = 1;
+      if (seen == 0) o_cover_closed[gates[g].group] = 1;
       if (gates[g].probe >= 0 && (cut ? (seen & ~mask) != 0 : seen != mask)) begin
         mismatches++;
         if (mismatches <= 3)
@@ -702,7 +732,7 @@ module tb_top_gates
                ));
       end
     end
-    check_totals(slot, re, expected_count);
+    check_totals(slot, re, expected_count, part_count);
     if (mismatches > 0) begin
       foreach (open_count[i])
       if (open_count[i] != expected_count[i] && !cut)
@@ -742,7 +772,6 @@ module tb_top_gates
     slot_ctx.delete();
     slot_seen.delete();
     slot_active.delete();
-    comb_open.delete();
   endfunction
 
   // Each cycle's enables, taken between the edges
@@ -763,14 +792,11 @@ module tb_top_gates
         if (gates[g].probe < 0) continue;
         enable = tb_top_gate_pkg::enables[gates[g].probe];
         if ($isunknown(enable)) fail($sformatf("%s enable is %b", gates[g].path, enable));
-        else if (enable && !gates[g].window) attribute(g, cycle);
+        else if (enable) attribute(g, cycle);
       end
-      if (gates.size() > 0) begin
-        if (phase >= 0) resolve(cycle - search_last - 1);
-        comb_open[cycle] = tb_top_gate_pkg::enables[gates[window_gates[0]].probe] === 1'b1;
-        comb_open.delete(cycle - 2 * window_last);
-        check_windows(cycle);
-        if (phase >= 0) close_slot(cycle - window_last - 1);
+      if (phase >= 0) begin
+        resolve(cycle - resolve_lag);
+        close_slot(cycle - last_offset - 1);
       end
     end
   end
