@@ -83,34 +83,37 @@ path, its group and the cycles after the RX handshake in which it may open. A
 gate in the design that the table lacks, or a gate of the table that the design
 lacks, fails the run, and so does an enable that is unknown out of reset.
 
-An open cycle of a search gate belongs to the RE whose handshake lies one of the
-gate's offsets earlier on the admission grid, because the offsets of a gate
-differ modulo 3. When the RE's last offset has passed, the monitor compares the
-cycles each gate opened with the cycles that the gating rule gives for the RE's
+An open cycle of a gate belongs to the RE whose handshake lies one of the gate's
+offsets earlier on the admission grid, because the offsets of a gate differ
+modulo 3. The combining scaler's gates are the one exception, since their x2 and
+x1 offsets lie three cycles apart. There the cycle goes to the RE whose context
+opens the gate at that offset, and a cycle that both candidate REs expect fails
+the run. When the RE's last offset has passed, the monitor compares the cycles
+each gate opened with the cycles that the gating rule gives for the RE's
 context, and a difference fails the run with the RE, the gate, and the seen and
-expected counts, followed by the counts of the groups that differ. The
-expected cycles of each group, summed over its gates, must also match the
-specification's per-group formula, which checks the gate table itself. The context
-comes from the reference model, not from the design: ``gates.txt`` in each case
-folder gives, for every RE the case sends, its mode, rank, antennas, the
-modulation at each tree position after the group's ordering, the candidate count
-of the top modulation and the RE's SFBC role. ``dv/model/gen_gate_cases.py``
-writes it by replaying the case's own register, RX and channel files through the
-model, which must reproduce ``expected.txt`` first. A case folder without
-``gates.txt`` fails every run on it, so the command runs again with
-``--counts-only`` whenever a top case is added or written anew.
+expected counts, followed by the counts of the groups that differ. The expected
+cycles of each group, summed over its gates, must also match the specification's
+per-RE formula, and so must the sums per lower stage, per flip block and per top
+lane gate where the formula gives them. This checks the gate table itself. The
+context comes from the reference model, not from the design: ``gates.txt`` in
+each case folder gives, for every RE the case sends, its mode, rank, antennas,
+the modulation at each tree position after the group's ordering, the candidate
+count of the top modulation and the RE's SFBC role.
+``dv/model/gen_gate_cases.py`` writes it by replaying the case's own register,
+RX and channel files through the model, which must reproduce ``expected.txt``
+first. A case folder without ``gates.txt`` fails every run on it, so the command
+runs again with ``--counts-only`` whenever a top case is added or written anew.
+The random generator writes ``gates.txt`` of each random case the same way.
 
-The three LLR gates stay open over windows that overlap between neighbouring
-REs. Each of their open cycles must lie in the window of an RE whose context
-opens it there, and each RE must see the gate open in every cycle of its own
-window. A fill RE has no handshake. It takes the first slot that opens search
-gates without one, or, when its job does not search, the slot that the combining
-gate's window gives. It has no group either, and the specification does not say
-which modulation each of its tree positions carries, so the monitor accepts the
-first order of the job's layer modulations that explains every gate and prints
-it when it differs from the model's. REs in flight at a flush are checked only for opening no
-cycle outside the rule, and REs in flight at a reset are not checked. Open cycles
-during reset and in the cycle after it are ignored.
+A fill RE has no handshake. It takes the next slot without one that has opened a
+gate by the cycle of the first combining stage, which every fill RE reaches with
+a search gate or that stage, because a fill RE is the last of its job and never
+an SFBC even RE that is held. It has no group either, and the specification does
+not say which modulation each of its tree positions carries, so the monitor
+accepts the first order of the job's layer modulations that explains every gate
+and prints it when it differs from the model's. REs in flight at a flush are
+checked only for opening no cycle outside the rule, and REs in flight at a reset
+are not checked. Open cycles during reset and in the cycle after it are ignored.
 
 The monitor prints the share of lane cycles gated per class of RE (mode, rank
 and the top modulation's L total) as ``MEASURE gate_lane_share`` lines. The lane
@@ -427,8 +430,7 @@ the job at the output.
    * - gate_cover: GROUP_open, GROUP_closed
      - An RE of each mode (single-user, multi-user, SFBC, 2x2) that opens at
        least one gate of the group, and one that leaves at least one gate of
-       the group closed throughout, for each of the 14 gate groups. The LLR
-       gates count by the RE's own window
+       the group closed throughout, for each of the 14 gate groups
 
 The random regression's points are in ``dv/top/tb_top_random_cover.sv`` and
 are counted on the last beat of a group.
