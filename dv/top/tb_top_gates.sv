@@ -499,7 +499,7 @@ module tb_top_gates
       int slot;
       slot = cycle - gates[g].offsets[picks[i]];
       expects[i] = slot_claimed.exists(slot) &&
-          expected_mask(gates[g], slot_ctx[slot]) >> picks[i] & 1;
+          ((expected_mask(gates[g], slot_ctx[slot]) >> picks[i]) & 1) != 0;
     end
     if (expects[0] && expects[1]) begin
       fail($sformatf(
@@ -578,10 +578,10 @@ module tb_top_gates
     int search;
     int stage_on;
     int lane_phases;
-    search = searches(re);
-    stage_on = search && re.rank - 1 >= gate.unit;
+    search = int'(searches(re));
+    stage_on = int'(search != 0 && re.rank - 1 >= gate.unit);
     lane_phases = 0;
-    for (int p = 0; p < 3; p++) lane_phases += lane_on(re, p, gate.lane);
+    for (int p = 0; p < 3; p++) lane_phases += int'(lane_on(re, p, gate.lane));
     case (gate.group)
       TOP_SEARCH: return 5 * search;
       TOP_LANE: return lane_phases;
@@ -595,8 +595,8 @@ module tb_top_gates
       return gate.unit == 0 ? 5 * sent_bits[3] : 5 * (sent_bits[2] + sent_bits[1] + sent_bits[0]);
       CHYP_REDETECT_A: return 24 * sent_bits[3];
       CHYP_REDETECT_B: return 8 * (2 * sent_bits[2] + sent_bits[1]);
-      LLR_COMB: return 8 * combines(re);
-      LLR_COMB_SCALE: return 2 * ((re.sfbc_role == ROLE_ODD) + combines(re));
+      LLR_COMB: return 8 * int'(combines(re));
+      LLR_COMB_SCALE: return 2 * (int'(re.sfbc_role == ROLE_ODD) + int'(combines(re)));
       default: return 6 * search;
     endcase
   endfunction
@@ -607,12 +607,12 @@ module tb_top_gates
     int search;
     int stages;
     int sent_bits[POS_N];
-    search = searches(re);
+    search = int'(searches(re));
     stages = 0;
-    for (int k = 1; k <= 3; k++) if (search && re.rank - 1 >= k) stages++;
+    for (int k = 1; k <= 3; k++) if (search != 0 && re.rank - 1 >= k) stages++;
     for (int k = 0; k < POS_N; k++) begin
       sent_bits[k] = 0;
-      for (int b = 0; b < 8; b++) sent_bits[k] += sent(re, k, b);
+      for (int b = 0; b < 8; b++) sent_bits[k] += int'(sent(re, k, b));
     end
     total[TOP_SEARCH] = 5 * search;
     total[TOP_LANE] = 3 * search * re.candidates;
@@ -625,8 +625,8 @@ module tb_top_gates
     total[CHYP_FLIP_LANE] = 5 * (sent_bits[3] + sent_bits[2] + sent_bits[1] + sent_bits[0]);
     total[CHYP_REDETECT_A] = 24 * sent_bits[3];
     total[CHYP_REDETECT_B] = 8 * (2 * sent_bits[2] + sent_bits[1]);
-    total[LLR_COMB] = 8 * combines(re);
-    total[LLR_COMB_SCALE] = 2 * ((re.sfbc_role == ROLE_ODD) + combines(re));
+    total[LLR_COMB] = 8 * int'(combines(re));
+    total[LLR_COMB_SCALE] = 2 * (int'(re.sfbc_role == ROLE_ODD) + int'(combines(re)));
     total[LLR_SEARCH_SCALE] = 6 * search;
     foreach (total[i])
     if (total[i] != expected_count[i])
