@@ -216,12 +216,15 @@ module lcw_align_ch
         push_nxt.err    = 1'b1;
         pend_nxt.remain = remain_next;
         if (last_group) begin
-          pend_nxt.mode  = CH_IDLE;
-          pend_nxt.job   = state_r.job + 1'b1;
-          pend_nxt.quiet = 1'b1;
+          pend_nxt.mode = CH_IDLE;
+          pend_nxt.job  = state_r.job + 1'b1;
         end
       end else if (i_ch_tvalid && !beat_start) begin
-        act_nxt = ACT_BEAT;
+        // A beat behind an early end flag is a missing start
+        raise                 = !state_r.quiet && !queue_empty;
+        act_nxt               = ACT_BEAT;
+        err_nxt[ERR_CH_START] = raise;
+        pend_nxt.quiet        = state_r.quiet || raise;
       end
     end else if (state_r.mode == CH_RECV && i_ch_tvalid && beat_start) begin
       // Start inside a job: a partial group is completed with zeros
