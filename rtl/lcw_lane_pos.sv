@@ -31,6 +31,11 @@ module lcw_lane_pos
   localparam int unsigned THR_N = 2 * LEVEL_N + 1;
   localparam int unsigned COUNT_W = $clog2(THR_N + 1);
   localparam int unsigned SQ_W = 2 * DIST_SAT_W;
+  localparam int unsigned ODD_N = LEVEL_N + 1;
+  localparam int unsigned ODD_W = $clog2(ODD_N);
+
+  // Cancellation sign of every product, set where the term is subtracted
+  localparam logic [DIM_N-1:0][TERM_N-1:0] TERM_NEG = {8'hff, 8'h55};
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -53,10 +58,6 @@ module lcw_lane_pos
       sum = sum - (r_wide <<< (SYM_W - 1));
     end
     return sum;
-  endfunction
-
-  function automatic lcw_sym_t negate_sym(lcw_sym_t s);
-    return -s;
   endfunction
 
   function automatic dist_t saturate(sum_t d);
@@ -103,7 +104,7 @@ module lcw_lane_pos
     );
   end
 
-  // Stage 1: products R(k,j) x_j with the cancellation sign folded in
+  // Stage 1: products R(k,j) x_j, signs applied in stage 2
   prod_t [DIM_N-1:0][TERM_N-1:0] term_r;
   lcw_z_t [DIM_N-1:0] z_r1;
   lcw_r_t r_diag_r1;
@@ -111,10 +112,10 @@ module lcw_lane_pos
 
   always_ff @(posedge stage_clk[1]) begin
     for (int unsigned j = 0; j < POS_N; j++) begin
-      term_r[0][2*j]   <= pam_mul(i_r_row[j][0], negate_sym(i_sym[j][0]));
+      term_r[0][2*j]   <= pam_mul(i_r_row[j][0], i_sym[j][0]);
       term_r[0][2*j+1] <= pam_mul(i_r_row[j][1], i_sym[j][1]);
-      term_r[1][2*j]   <= pam_mul(i_r_row[j][0], negate_sym(i_sym[j][1]));
-      term_r[1][2*j+1] <= pam_mul(i_r_row[j][1], negate_sym(i_sym[j][0]));
+      term_r[1][2*j]   <= pam_mul(i_r_row[j][0], i_sym[j][1]);
+      term_r[1][2*j+1] <= pam_mul(i_r_row[j][1], i_sym[j][0]);
     end
     z_r1      <= i_z;
     r_diag_r1 <= i_r_diag;
@@ -122,15 +123,24 @@ module lcw_lane_pos
   end
 
   // Stage 2: three partial sums per dimension
+  sum_t [DIM_N-1:0][TERM_N-1:0] signed_term;
   sum_t [DIM_N-1:0][GROUP_N-1:0] part_r;
   lcw_r_t r_diag_r2;
   lcw_mod_e mod_r2;
 
+  always_comb begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned i = 0; i < TERM_N; i++) begin
+        signed_term[d][i] = TERM_NEG[d][i] ? -sum_t'(term_r[d][i]) : sum_t'(term_r[d][i]);
+      end
+    end
+  end
+
   always_ff @(posedge stage_clk[2]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      part_r[d][0] <= sum_t'(z_r1[d]) + sum_t'(term_r[d][0]) + sum_t'(term_r[d][1]);
-      part_r[d][1] <= sum_t'(term_r[d][2]) + sum_t'(term_r[d][3]) + sum_t'(term_r[d][4]);
-      part_r[d][2] <= sum_t'(term_r[d][5]) + sum_t'(term_r[d][6]) + sum_t'(term_r[d][7]);
+      part_r[d][0] <= sum_t'(z_r1[d]) + signed_term[d][0] + signed_term[d][1];
+      part_r[d][1] <= signed_term[d][2] + signed_term[d][3] + signed_term[d][4];
+      part_r[d][2] <= signed_term[d][5] + signed_term[d][6] + signed_term[d][7];
     end
     r_diag_r2 <= r_diag_r1;
     mod_r2    <= mod_r1;
@@ -157,10 +167,11 @@ module lcw_lane_pos
     mod_r3    <= mod_r2;
   end
 
-  // Stage 4: compare against R times every decision level
+  // Stage 4: compare against R times every decision level, and R times the
+  // odd magnitudes 1 to 15
   logic [DIM_N-1:0][THR_N-1:0] above_r;
   sum_t [DIM_N-1:0] e_r4;
-  lcw_r_t r_diag_r4;
+  prod_t [ODD_N-1:0] odd_r4;
   lcw_mod_e mod_r4;
 
   always_ff @(posedge stage_clk[4]) begin
@@ -171,17 +182,28 @@ module lcw_lane_pos
       end
       above_r[d][LEVEL_N] <= e_r3[d] > 0;
     end
-    e_r4      <= e_r3;
-    r_diag_r4 <= r_diag_r3;
-    mod_r4    <= mod_r3;
+    odd_r4[0] <= prod_t'(r_diag_r3);
+    odd_r4[1] <= (prod_t'(r_diag_r3) <<< 1) + prod_t'(r_diag_r3);
+    odd_r4[2] <= (prod_t'(r_diag_r3) <<< 2) + prod_t'(r_diag_r3);
+    odd_r4[3] <= (prod_t'(r_diag_r3) <<< 3) - prod_t'(r_diag_r3);
+    odd_r4[4] <= (prod_t'(r_diag_r3) <<< 3) + prod_t'(r_diag_r3);
+    odd_r4[5] <= prod_t'(level_r3[4]) + prod_t'(r_diag_r3);
+    odd_r4[6] <= prod_t'(level_r3[5]) + prod_t'(r_diag_r3);
+    odd_r4[7] <= (prod_t'(r_diag_r3) <<< 4) - prod_t'(r_diag_r3);
+    e_r4 <= e_r3;
+    mod_r4 <= mod_r3;
   end
 
-  // Stage 5: sliced value from the count of levels passed
+  // Stage 5: sliced value from the count of levels passed, and R times its
+  // magnitude. For an odd value v the index (|v| - 1) / 2 is v[3:1], inverted
+  // when v is negative.
   logic [THR_N-1:0] active;
   logic [DIM_N-1:0][COUNT_W-1:0] count;
+  lcw_sym_t [DIM_N-1:0] sym;
+  logic [DIM_N-1:0][ODD_W-1:0] odd_index;
   lcw_sym_t [DIM_N-1:0] sym_r5;
+  prod_t [DIM_N-1:0] slice_r5;
   sum_t [DIM_N-1:0] e_r5;
-  lcw_r_t r_diag_r5;
 
   always_comb begin
     active = active_thresholds(mod_r4);
@@ -190,15 +212,17 @@ module lcw_lane_pos
       for (int unsigned i = 0; i < THR_N; i++) begin
         count[d] = count[d] + COUNT_W'(above_r[d][i] && active[i]);
       end
+      sym[d] = lcw_sym_t'(2 * count[d]) - lcw_sym_t'(pam_size(mod_r4) - 1);
+      odd_index[d] = sym[d][ODD_W:1] ^ {ODD_W{sym[d][SYM_W-1]}};
     end
   end
 
   always_ff @(posedge stage_clk[5]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      sym_r5[d] <= lcw_sym_t'(2 * count[d]) - lcw_sym_t'(pam_size(mod_r4) - 1);
+      sym_r5[d]   <= sym[d];
+      slice_r5[d] <= odd_r4[odd_index[d]];
     end
-    e_r5      <= e_r4;
-    r_diag_r5 <= r_diag_r4;
+    e_r5 <= e_r4;
   end
 
   // Stage 6: distance to the sliced point
@@ -208,7 +232,11 @@ module lcw_lane_pos
 
   always_ff @(posedge stage_clk[6]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      dist_r6[d] <= saturate(e_r5[d] - sum_t'(pam_mul(r_diag_r5, sym_r5[d])));
+      if (sym_r5[d][SYM_W-1]) begin
+        dist_r6[d] <= saturate(e_r5[d] + sum_t'(slice_r5[d]));
+      end else begin
+        dist_r6[d] <= saturate(e_r5[d] - sum_t'(slice_r5[d]));
+      end
     end
     sym_r6 <= sym_r5;
     e_r6   <= e_r5;
