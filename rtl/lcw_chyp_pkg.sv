@@ -199,13 +199,29 @@ package lcw_chyp_pkg;
 
   // Positions above k of a flip path are M's, so the delay lines leave them
   // out and they are put back from M's own line where they are read
+  function automatic lcw_lane_t drop_lane_above(lcw_lane_t path, int unsigned k);
+    lcw_lane_t result;
+    result = path;
+    for (int unsigned j = k + 1; j < POS_N; j++) begin
+      result.sym[j] = '0;
+    end
+    return result;
+  endfunction
+
+  function automatic lcw_lane_t restore_lane_above(
+      lcw_lane_t path, lcw_sym_t [POS_N-1:0][DIM_N-1:0] m_sym, int unsigned k);
+    lcw_lane_t result;
+    result = path;
+    for (int unsigned j = k + 1; j < POS_N; j++) begin
+      result.sym[j] = m_sym[j];
+    end
+    return result;
+  endfunction
+
   function automatic paths_t drop_above(paths_t paths, int unsigned k);
     paths_t result;
-    result = paths;
     for (int unsigned f = 0; f < FLIP_N; f++) begin
-      for (int unsigned j = k + 1; j < POS_N; j++) begin
-        result[f].sym[j] = '0;
-      end
+      result[f] = drop_lane_above(paths[f], k);
     end
     return result;
   endfunction
@@ -213,11 +229,8 @@ package lcw_chyp_pkg;
   function automatic paths_t restore_above(paths_t paths, lcw_sym_t [POS_N-1:0][DIM_N-1:0] m_sym,
                                            int unsigned k);
     paths_t result;
-    result = paths;
     for (int unsigned f = 0; f < FLIP_N; f++) begin
-      for (int unsigned j = k + 1; j < POS_N; j++) begin
-        result[f].sym[j] = m_sym[j];
-      end
+      result[f] = restore_lane_above(paths[f], m_sym, k);
     end
     return result;
   endfunction
