@@ -34,15 +34,16 @@ PNR_WHOLE := lcw_rot lcw_align lcw_ctrl lcw_regs lcw_pack
 
 PNR_SPLIT := lcw_lower lcw_chyp lcw_chyp_list lcw_chyp_redetect lcw_llr lcw_llr_comb lcw_top lcw_qr
 
-# None of the split units has a size parameter yet, so none has a reduced job. These would serve:
-#   lcw_lower          LANES (default LANE_N), the lane pipelines, taken at LANES=2
-#   lcw_top            LANES (default LANE_N), the output lanes and their select and square
-#                      registers, taken at LANES=2
-#   lcw_chyp_list      LANES (default LANE_N), the input lanes of the minimum trees, at LANES=4
-#   lcw_chyp_redetect  FLIPS (default FLIP_N), the redetection paths, at FLIPS=2
-#   lcw_llr_comb       VAL_N (default 16), the PAM values per dimension, also in lcw_llr_min
-# lcw_chyp, lcw_llr and lcw_qr stay far over the limit even with their sub-modules reduced, so
-# their own logic has to move into sub-modules of its own before it can be laid out.
+# Reduced jobs take a split unit's own logic at a smaller size set by its parameter, whose
+# default is the full size: the lane count of the lower and top stages and of the list trees,
+# and the flip count of the redetection banks. lcw_llr_comb has no size parameter yet (VAL_N,
+# the PAM values per dimension, also in lcw_llr_min, would serve). lcw_chyp, lcw_llr and lcw_qr
+# stay far over the limit even with their sub-modules reduced, so their own logic has to move
+# into sub-modules of its own before it can be laid out.
+PNR_REDUCED_lcw_lower := lcw_lower:LANES=2
+PNR_REDUCED_lcw_top := lcw_top:LANES=2
+PNR_REDUCED_lcw_chyp_list := lcw_chyp_list:LANES=4
+PNR_REDUCED_lcw_chyp_redetect := lcw_chyp_redetect:FLIPS=2
 
 PNR_PARTS_lcw_lower := lcw_lane_pos lcw_sb_fifo:DEPTH=4
 PNR_PARTS_lcw_chyp := lcw_chyp_list lcw_lane_pos lcw_chyp_flip lcw_chyp_redetect \
