@@ -87,6 +87,32 @@ shift first and then add the last bit shifted out instead, because
 operand selects from registers that are set a cycle ahead, so that only a small
 mux stands before each multiply.
 
+The lane pipeline (``lcw_lane_pos``) has eight stages:
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+1     R times each symbol above, as a shift-add by the symbol as given
+2     three partial sums per dimension, the cancellation signs applied here
+3     the cancelled observation, and R times the levels 2 to 14
+4     compares against every decision level, and R times 1, 3, ..., 15
+5     the sliced value from the count of levels passed, and R times its
+      magnitude selected by that count
+6     one add or subtract and saturation to the distance
+7     squares
+8     PED of both dimensions
+===== =====================================================================
+
+Stages 2 and 3 each hold a three-input add, which the rules above do not
+allow. We accept it because the pipeline can't take a ninth stage. The
+redetection banks of the counter-hypothesis unit chain three passes on one
+pipeline, each starting as the last one's result comes back, and an RE enters
+every three cycles. The passes of one RE then fall on different cycles of a
+slot only if ``LAT_LANE_POS`` is not a multiple of three, and bank B's
+back-to-back first passes need it to be 2 modulo 3. Nine would make RE ``n``'s
+second pass meet RE ``n + 3``'s first. The next length that works is 11, which
+moves bank A's result past the unit's 54 cycles.
+
 Records and admission
 ---------------------
 
