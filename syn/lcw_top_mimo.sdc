@@ -1,7 +1,8 @@
 # Timing constraints of lcw_top_mimo (ASAP7 units, ps)
 
-# 400 MHz
-create_clock -name i_clk -period 2500 [get_ports i_clk]
+# 400 MHz. Sub-modules behind the clock gates take their stage clocks as ports
+# instead, and each of those is the same clock.
+create_clock -name i_clk -period 2500 [get_ports -quiet {i_clk i_stage_clk*}]
 
 # Ports: up to 40% of the period outside the block, and nothing at least.
 # The reset is timed as data.
