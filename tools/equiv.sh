@@ -49,6 +49,18 @@ if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$dir/in/ref.findings"; th
   golden_x=dont_care
 fi
 
+# Clocks: i_clk, or each bit of the stage clock ports of a sub-module behind the clock gates.
+# Several clocks need control_rule off, so glitches on them are not looked for.
+clocks="'i_clk'"
+control_rule=""
+stage_clk=$(sed -n 's/^ *input \[\([0-9]*\):\([0-9]*\)\] i_stage_clk;$/\1 \2/p' "$dir/in/ref.v" | head -1)
+if [ -n "$stage_clk" ]; then
+  read -r high low <<< "$stage_clk"
+  clocks=$(for ((bit = low; bit <= high; bit++)); do printf "'i_stage_clk[%d]', " "$bit"; done)
+  clocks=${clocks%, }
+  control_rule="control_rule: off"
+fi
+
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$dir/job.yaml" << EOF
 input_paths:
@@ -60,7 +72,8 @@ liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['i_clk']
+clock: [$clocks]
+$control_rule
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: 1200
