@@ -58,7 +58,9 @@ lists their versions. The reference model in
 `dv/model/` needs the Python packages of `dv/model/requirements.txt` (NumPy and
 py3gpp, both served by PyPI). Layout goes unit by unit from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`), because
-the whole block is far over the flow's cell limit.
+the whole block is far over the flow's cell limit. A unit over the limit is taken
+as its sub-modules, and its own logic at a reduced size where a parameter sets
+one (for example `lcw_lower:LANES=2`), as the plan in `syn/syn.mk` lists.
 
 ## Measured results
 
@@ -80,7 +82,7 @@ the whole block is far over the flow's cell limit.
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
 | Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known but `o_llr_tlast` | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +3 ps, 915,091 cells, 138,866 um2 | `make synth` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +7 ps, 939,780 cells, 144,445 um2, 752 clock gates | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports includes
@@ -89,26 +91,34 @@ cycles, not the limit.
 
 ## Known issues
 
-- `make pnr` fails for the units over the flow's 40,000-cell limit: the QR unit,
-  the top stage, the lower stage, the counter-hypothesis unit and the LLR unit.
-  The register unit, the controller, the lane pipeline and the packer route with
-  no violation and meet setup and hold at both corners, and the equivalence checker proves them
-  equal to the RTL. A release needs the large units split or taken at reduced
-  sizes.
-- Timing at 400 MHz is shown only by the synthesis tool's layout estimate. The
-  synthesized netlist's own timing, with ideal clocks and unbuffered high-fanout
-  nets, is negative in the QR unit, the lane pipeline, the top and lower stages,
-  the counter-hypothesis unit and the LLR unit, and -262 ps for the whole block
-  (`make synth`). Its worst paths end at the QR unit's multipliers, whose
-  operand selects come from registers but fan out unbuffered.
-- The lane pipeline (`rtl/lcw_lane_pos.sv`) still goes past the design's timing
-  rules (`doc/design.rst`, stage timing) while meeting the estimate. Its second
-  and third stages hold three-input adds. In the netlist its first stage
-  (operand select, symbol negation and shift-add) and its sixth stage (shift-add
-  by the sliced value, subtract and saturation) are the counter-hypothesis
-  unit's worst paths. One more lane stage would fit without changing `LAT`,
-  because the lower stages pad two cycles and the counter-hypothesis unit has
-  its result at cycle 48 of its 54.
+- `make pnr` does not lay out the own logic of the QR unit, the
+  counter-hypothesis unit, the LLR unit and its combining datapath, which stay
+  over the flow's 40,000-cell limit and have no size parameter that brings them
+  under it. The lower and top stages, the list trees and the redetection banks
+  are laid out at reduced sizes (`syn/syn.mk`), and the other sub-modules whole.
+  The counter-hypothesis group reduction with four tree positions
+  (`lcw_chyp_group:TREE_POS_N=4`) has 46,599 cells, so it is not laid out. The
+  reduced jobs and the sub-modules whose RTL changed with the clock gating and
+  the re-pipelining were laid out again, and each of them routes with no
+  violation, meets setup and hold at both corners and is proved equal to its
+  RTL. The other jobs of the plan (the delay lines, the sideband FIFO and the
+  units taken whole) were not run again on this RTL.
+- Timing of the whole block at 400 MHz is shown only by the synthesis tool's
+  layout estimate. The synthesized netlist's own timing, with ideal clocks and
+  unbuffered high-fanout nets, is -293.5 ps for the whole block (`make synth`).
+  Its worst paths are inside the LLR unit's combining minimum trees (-294 ps),
+  the QR unit's pivot and projection steps (-234 ps) and from the controller
+  into the combining datapath (-209 ps). In the counter-hypothesis unit the
+  worst is -71 ps, from a redetection pipeline's output through the next pass's
+  operand select into its first stage. Every sub-module laid out alone meets
+  setup.
+- The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
+  its second and third stages, against the design's timing rules
+  (`doc/design.rst`, stage timing). A ninth stage would split them, but the
+  redetection banks need the pipeline's latency to be 2 modulo 3, and 11
+  stages do not fit in the counter-hypothesis unit's 54 cycles. The lane
+  pipeline's layout meets setup by 152 ps at the slow corner (`make pnr
+  JOB=lcw_lane_pos`).
 - Candidate paths are clock-gated only in the LLR unit. The search lanes and idle
   lower stages are not gated yet.
 - When both input streams start together, the first job loses one slot because
