@@ -286,9 +286,10 @@ bit-exact against the same ``expected.txt``. ``make netlist-reset`` runs
 RTL file is newer than the netlist.
 
 The netlist build defines ``LCW_NETLIST``, which a testbench uses to leave out
-anything that reaches into the design hierarchy. ``tb_top`` and ``tb_reset_x``
-watch the ports alone, so nothing is left out today. A netlist run does not
-check the RTL's own assertions, which synthesis drops, nor timing. Synthesis
+anything that reaches into the design hierarchy. In ``tb_top`` that is the
+clock-gating monitor, which binds a probe into every ``lcw_clock_gate``, so a
+netlist run does not check the gating. ``tb_reset_x`` watches the ports alone.
+A netlist run does not check the RTL's own assertions, which synthesis drops, nor timing. Synthesis
 turns registers whose value never changes into constants, so they start known
 in the netlist where the RTL starts them unknown.
 

@@ -471,9 +471,22 @@ module lcw_top
   c_last_phase_partial :
   cover property (search_r && phase[2] && choose_valid != '0 && !choose_valid[LANES-1]);
 
+  // Reset history, so that a look back over LANE_LAT cycles never reads the state before reset
+  logic [LANE_LAT:1] settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else begin
+      settled_r <= {settled_r[LANE_LAT-1:1], 1'b1};
+    end
+  end
+
   // Slot 0 of a searching slot is never empty, because L[0] >= 1
   a_slot0 :
-  assert property ($past(phase[0] && search_r, LANE_LAT) |-> o_lane[0].valid);
+  assert property (settled_r[LANE_LAT] && $past(
+      phase[0] && search_r, LANE_LAT
+  ) |-> o_lane[0].valid);
 `endif
 
 endmodule

@@ -252,6 +252,7 @@ module tb_top;
   logic [tb_top_gate_pkg::GROUP_N-1:0] gate_cover_open;
   logic [tb_top_gate_pkg::GROUP_N-1:0] gate_cover_closed;
 
+`ifndef LCW_NETLIST
   tb_top_gates u_gates (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -271,6 +272,12 @@ module tb_top;
       .o_cover_open  (gate_cover_open),
       .o_cover_closed(gate_cover_closed)
   );
+`else
+  // The netlist holds cells where lcw_clock_gate was, so the gating monitor stays out
+  assign gate_cover_mode   = 0;
+  assign gate_cover_open   = '0;
+  assign gate_cover_closed = '0;
+`endif
 
   // Scoreboard state for the cover points, taken between clock edges
   int cover_mode;
@@ -407,7 +414,10 @@ module tb_top;
 
   function automatic void finish();
     int total;
-    total = errors + u_score.errors + u_protocol.errors + u_gates.errors;
+    total = errors + u_score.errors + u_protocol.errors;
+`ifndef LCW_NETLIST
+    total += u_gates.errors;
+`endif
     if (total == 0) begin
       $display("TEST PASSED: %s %s, %0d LLR beats", case_dir, scenario, u_score.beats_seen);
       $finish;
@@ -608,7 +618,9 @@ module tb_top;
     foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
     foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
     foreach (expected[i]) u_score.add_expected(expected[i]);
+`ifndef LCW_NETLIST
     u_gates.load_pass(case_dir);
+`endif
     u_rx.valid_pct = meta.rx_valid;
     u_ch.valid_pct = meta.ch_valid;
     u_sink.ready_pct = meta.llr_ready;
@@ -952,7 +964,9 @@ module tb_top;
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
+`ifndef LCW_NETLIST
     u_gates.report();
+`endif
     final_checks();
     finish();
   end
