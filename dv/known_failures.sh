@@ -4,7 +4,7 @@ set -u
 dir=$1
 shift
 list=$(dirname "$0")/known_failures.txt
-known=$(grep -v '^#' "$list" | awk 'NF { print $1 }')
+known=$(awk '!/^#/ && NF { print $1 }' "$list") || exit 1
 passed=0
 failed=0
 unknown=0

@@ -20,7 +20,7 @@ mapfile -t shipped < <(grep -E '^rtl/[^ ]+\.sv$' "$rtl_list")
 test ${#shipped[@]} -gt 0 || fail "no RTL files in $rtl_list"
 
 # Runs. A failing run of a test listed in dv/known_failures.txt is left out and named.
-known=$(grep -v '^#' "$(dirname "$0")/../known_failures.txt" | awk 'NF { print $1 }')
+known=$(awk '!/^#/ && NF { print $1 }' "$(dirname "$0")/../known_failures.txt")
 runs=()
 for result in "$@"; do
   run=${result%.result}

@@ -32,6 +32,9 @@ SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 - Eight job contexts, framing by count, and recovery from malformed, short and
   long jobs on both inputs without hanging.
 - Software flush, and per-entry tags in the 64-entry output buffer.
+- Clock gating of every candidate lane, re-detection lane, flip path and idle
+  search stage, set per RE from its own job context and ordering, with no
+  change to the schedule (`doc/design.rst`, Clock gating).
 
 The specification is in `doc/`: `interface.rst` (ports, streams, registers,
 errors, reset and flush), `detection.rst` (the bit-exact arithmetic) and
