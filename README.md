@@ -78,52 +78,126 @@ one (for example `lcw_lower:LANES=2`), as the plan in `syn/syn.mk` lists.
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.12 dB | `make ber` |
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
-| Line and branch coverage of the RTL | 90% | 97.5% and 96.5% | `make coverage` |
+| Constrained-random top-level REs per run, ten seeds | 20,000 | about 24,600, bit-exact | `make test` (`top_random_*`) |
+| Clock-gate open cycles, every gate and RE, against the gating rule | exact | exact in every top-level test | `make test` |
+| Line and branch coverage of the RTL | 90% | 98.0% and 96.6%, 229 of 229 cover points | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing and pairing proof at small sizes | proved | passes, bounded at 18 cycles | `make formal` |
 | Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
-| Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known but `o_llr_tlast` | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +7 ps, 939,780 cells, 144,445 um2, 752 clock gates | `make synth` |
+| Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats, 19 s | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 5 s | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +4 ps, 940,667 cells, 144,585 um2, 752 clock gates | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -314.6 ps | `make synth` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports includes
 the aligner and the record load, and exceeds the plan's internal budget of 110
 cycles, not the limit.
 
+### Clock gating
+
+The share of lane-cycles that the gates hold closed, out of the 2,056
+lane-cycles of the search path's lane gates per RE, with 64-QAM on top
+(`make gate-share`, test `top_gate_share`, 12 REs a class). Rank-1 and SFBC REs
+open no lane gate, a share of 1.000.
+
+| Mode | L total 8 | L total 20 | L total 24 |
+| --- | --- | --- | --- |
+| Single-user rank 2 | 0.765 | 0.490 | 0.399 |
+| Single-user rank 3 | 0.672 | 0.351 | 0.244 |
+| Single-user rank 4 | 0.556 | 0.189 | 0.066 |
+| Multi-user rank 4 | 0.670 | 0.303 | 0.180 |
+| 2x2 single-user | 0.765 | 0.490 | 0.399 |
+| 2x2 multi-user | 0.779 | 0.505 | 0.413 |
+
+### Layout
+
+`make pnr` runs the plan of `syn/syn.mk` from one configuration
+(`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`), and
+`syn/pnr_report.py` prints the table. Units up to 40,000 cells are laid out
+whole. Larger units are laid out as their sub-modules at full size, with the
+parameters of their instances, and their own logic at a reduced size where a
+parameter sizes it. Slacks are in ps at 2,500 ps, at the slow (WC) and fast
+(BC) corners. Every job listed routes every net with no router DRC violation,
+and the equivalence checker proves each routed netlist equal to its RTL.
+Single jobs ran with four cores each, from 60 to 380 s. The jobs marked with an
+asterisk were laid out on an earlier version of the RTL in which their own
+files were the same.
+
+| Module | Taken | Cells | Setup WC | Hold WC | Setup BC | Hold BC |
+| --- | --- | ---: | ---: | ---: | ---: | ---: |
+| `lcw_lane_pos` | sub-module of lower, chyp, redetect | 7,529 | 151.9 | 40.9 | 870.8 | 17.4 |
+| `lcw_sb_fifo DEPTH=4` * | sub-module of lower, top | 7,405 | 959.0 | 67.0 | 1248.7 | 16.3 |
+| `lcw_top_rank` | sub-module of top | 8,075 | 178.4 | 39.4 | 876.0 | 19.1 |
+| `lcw_top_slot_map` | sub-module of top | 5,121 | 858.8 | 41.6 | 1202.5 | 16.9 |
+| `lcw_top LANES=2` | top, reduced from 8 lanes | 31,188 | 324.6 | 41.3 | 972.0 | 16.6 |
+| `lcw_lower LANES=2` | lower, reduced from 8 lanes | 24,384 | 737.3 | 36.7 | 1147.7 | 14.0 |
+| `lcw_chyp_list LANES=4` | list trees, reduced from 8 lanes | 30,921 | 858.8 | 48.2 | 1203.9 | 19.5 |
+| `lcw_chyp_redetect FLIPS=2` | redetection banks, reduced from 8 flips | 37,938 | 40.2 | 39.7 | 806.8 | 15.7 |
+| `lcw_chyp_flip` | sub-module of chyp | 15,084 | 32.5 | 35.9 | 786.2 | 15.7 |
+| `lcw_chyp_group TREE_POS_N=1` | sub-module of chyp | 15,275 | 1073.7 | 62.3 | 1309.6 | 16.5 |
+| `lcw_chyp_decide` | sub-module of chyp | 27,377 | 281.7 | 53.5 | 909.1 | 11.8 |
+| `lcw_chyp_delay WIDTH=922` * | sub-module of chyp | 36,632 | 817.8 | 72.8 | 1192.5 | 29.9 |
+| `lcw_chyp_delay WIDTH=896` * | sub-module of chyp | 11,010 | 941.3 | 61.6 | 1242.8 | 15.8 |
+| `lcw_chyp_delay WIDTH=536` * | sub-module of redetect | 9,778 | 977.3 | 70.6 | 1264.2 | 17.5 |
+| `lcw_llr_scale LANES=11` | sub-module of llr | 12,150 | 41.8 | 50.4 | 800.4 | 23.3 |
+| `lcw_llr_scale LANES=8` | sub-module of llr | 8,788 | 39.0 | 45.6 | 804.1 | 23.5 |
+| `lcw_llr_min` | sub-module of llr_comb | 8,581 | 32.6 | 62.5 | 795.3 | 19.0 |
+| `lcw_qr_scale` | sub-module of qr | 25,354 | 107.6 | 64.6 | 792.3 | 20.6 |
+| `lcw_qr_pivot STEP=0` | sub-module of qr | 7,586 | 365.9 | 69.3 | 1201.6 | 13.4 |
+| `lcw_qr_pivot STEP=1` | sub-module of qr | 7,588 | 404.9 | 65.9 | 1151.3 | 15.6 |
+| `lcw_qr_pivot STEP=2` | sub-module of qr | 7,560 | 393.8 | 61.0 | 1228.7 | 14.7 |
+| `lcw_qr_pivot STEP=3` | sub-module of qr | 7,580 | 348.2 | 62.0 | 1165.9 | 14.5 |
+| `lcw_qr_proj LAST=0` | sub-module of qr | 22,802 | 56.1 | 63.9 | 811.1 | 18.7 |
+| `lcw_qr_proj LAST=1` | sub-module of qr | 21,094 | 106.2 | 63.6 | 827.1 | 15.7 |
+| `lcw_rot` * | whole | 39,958 | 101.4 | 58.2 | 314.0 | 26.0 |
+| `lcw_align` | whole | 7,610 | 389.1 | 48.9 | 445.0 | 15.4 |
+| `lcw_ctrl` * | whole | 10,699 | 213.7 | 62.8 | 364.3 | 26.3 |
+| `lcw_regs` * | whole | 2,455 | 298.0 | 42.5 | 405.1 | 16.7 |
+| `lcw_pack` | whole | 13,259 | 134.8 | 56.6 | 331.6 | 25.7 |
+
+Not laid out: the own logic of `lcw_qr`, `lcw_chyp`, `lcw_llr` and
+`lcw_llr_comb`, which no size parameter brings under the cell limit, and
+`lcw_chyp_group TREE_POS_N=4` (46,599 cells), so `make pnr` exits non-zero.
+
 ## Known issues
 
 - `make pnr` does not lay out the own logic of the QR unit, the
-  counter-hypothesis unit, the LLR unit and its combining datapath, which stay
-  over the flow's 40,000-cell limit and have no size parameter that brings them
-  under it. The lower and top stages, the list trees and the redetection banks
-  are laid out at reduced sizes (`syn/syn.mk`), and the other sub-modules whole.
-  The counter-hypothesis group reduction with four tree positions
-  (`lcw_chyp_group:TREE_POS_N=4`) has 46,599 cells, so it is not laid out. The
-  reduced jobs and the sub-modules whose RTL changed with the clock gating and
-  the re-pipelining were laid out again, and each of them routes with no
-  violation, meets setup and hold at both corners and is proved equal to its
-  RTL. The other jobs of the plan (the delay lines, the sideband FIFO and the
-  units taken whole) were not run again on this RTL.
-- Timing of the whole block at 400 MHz is shown only by the synthesis tool's
-  layout estimate. The synthesized netlist's own timing, with ideal clocks and
-  unbuffered high-fanout nets, is -293.5 ps for the whole block (`make synth`).
-  Its worst paths are inside the LLR unit's combining minimum trees (-294 ps),
-  the QR unit's pivot and projection steps (-234 ps) and from the controller
-  into the combining datapath (-209 ps). In the counter-hypothesis unit the
-  worst is -71 ps, from a redetection pipeline's output through the next pass's
-  operand select into its first stage. Every sub-module laid out alone meets
-  setup.
+  counter-hypothesis unit, the LLR unit and its combining datapath. They stay
+  over the flow's 40,000-cell limit, and no size parameter brings them under it
+  before their logic is moved into sub-modules. The counter-hypothesis group
+  reduction with four tree positions (46,599 cells) is not laid out either. A
+  release needs these split.
+- The whole block meets 2,500 ps only by the synthesis tool's layout estimate.
+  The synthesized netlist's own timing, with ideal clocks and unbuffered
+  high-fanout nets, is -314.6 ps (`make synth`, `build/syn/lcw_top_mimo/paths.txt`),
+  and this figure moves by about 100 ps from one synthesis run to the next.
+  Paths inside the QR pivot (-314.6) and projection (-232.5) steps, the QR
+  scaling (-144.3), the LLR unit's minimum trees (-284.6), the rotation unit
+  (-135.7), the lane pipelines of the redetection banks (-154.0) and the RX
+  receiver (-127.7) are closed by the layouts of those modules. Paths that cross
+  from one module into another are covered by no layout and stay negative: the
+  counter-hypothesis unit into the redetection banks (-224.7), the controller
+  into the LLR unit's combining datapath (-162.0), the QR pivot into the
+  projection (-145.7), and the LLR unit into its scalers (-88.5). They need
+  registers at the module boundaries.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
   redetection banks need the pipeline's latency to be 2 modulo 3, and 11
   stages do not fit in the counter-hypothesis unit's 54 cycles. The lane
-  pipeline's layout meets setup by 152 ps at the slow corner (`make pnr
-  JOB=lcw_lane_pos`).
-- Candidate paths are clock-gated only in the LLR unit. The search lanes and idle
-  lower stages are not gated yet.
+  pipeline's layout meets setup by 152 ps at the slow corner.
+- Clock gating costs area. Gating each lane keeps synthesis from sharing the
+  slot values (observation, R diagonal and level products) across the eight
+  lanes, so the lower stages grow by about 9% and the whole block by about 3%.
+  An idle lower stage (2x2, rank 2 or 3) still clocks each candidate through
+  its input and wait registers to keep the latency. The sideband stores, the
+  top stage's slot-value store, and the counter-hypothesis unit's list minimum,
+  delay lines, group reductions and decision are not gated.
+- The specification does not say which layer order a fill RE takes, because it
+  has no channel group. The gating monitor accepts any order of the job's
+  modulations that explains every gate of such an RE.
 - When both input streams start together, the first job loses one slot because
   no record is loaded ahead yet. The rate is 3.000 from then on.
 - If every job context holds a job whose start beats were lost, no further job
@@ -144,5 +218,8 @@ cycles, not the limit.
 - The aligner proof assumes that a context is not reused while the channel
   receiver still owes groups of the context's old job, because a group names
   its job only by context.
+- The synthesized netlist runs one top-level case (`make netlist-test`), not the
+  whole suite, and without the clock-gating monitor, which binds into
+  `lcw_clock_gate`.
 - The elaboration check reports a same-edge warning wherever a signal reaches the
   clock-gate wrapper's enable, because the wrapper is a black box there.
