@@ -123,7 +123,9 @@ parameter sizes it. Slacks are in ps at 2,500 ps, at the slow (WC) and fast
 and the equivalence checker proves each routed netlist equal to its RTL.
 Single jobs ran with four cores each, from 60 to 380 s. The jobs marked with an
 asterisk were laid out on an earlier version of the RTL in which their own
-files were the same.
+files were the same. The three delay lines were taken with the instance
+parameters of the counter-hypothesis schedule before its trees were
+re-pipelined, and the plan still names those parameters.
 
 | Module | Taken | Cells | Setup WC | Hold WC | Setup BC | Hold BC |
 | --- | --- | ---: | ---: | ---: | ---: | ---: |
@@ -182,6 +184,10 @@ Not laid out: the own logic of `lcw_qr`, `lcw_chyp`, `lcw_llr` and
   into the LLR unit's combining datapath (-162.0), the QR pivot into the
   projection (-145.7), and the LLR unit into its scalers (-88.5). They need
   registers at the module boundaries.
+- The plan's delay-line jobs (`lcw_chyp_delay` in `syn/syn.mk`) carry the
+  instance parameters of the counter-hypothesis schedule before its trees were
+  re-pipelined, when the list minimum finished two cycles earlier. The current
+  instances' delay lines have not been laid out.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
