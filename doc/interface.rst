@@ -22,6 +22,7 @@ Port                Dir    Bits   Meaning
 ==================  =====  =====  ===============================================
 i_clk               in     1      Clock, 400 MHz
 i_rst_n             in     1      Synchronous reset, active low
+i_test_en           in     1      Scan test enable, static in functional use
 i_s_axil_aw*        in     12     AXI4-Lite write address (awvalid, awready, awaddr)
 i_s_axil_w*         in     32     AXI4-Lite write data (wvalid, wready, wdata, wstrb)
 o_s_axil_b*         out    2      AXI4-Lite write response (bvalid, bready, bresp)
@@ -49,6 +50,20 @@ o_irq               out    1      Interrupt, active high, level
 The AXI4-Lite port has no PROT signals. All streams follow the AXI4-Stream
 rules: a beat transfers in a cycle with TVALID and TREADY high, and a presented
 output beat holds its TVALID and every other signal until it is taken.
+
+Test enable
+-----------
+
+``i_test_en`` is for scan test. While it is high, every internal clock gate is
+open, so every register of the block is clocked on every cycle and a scan chain
+can shift through all of them. It is never used as data.
+
+In functional operation ``i_test_en`` is static. Tie it low, or set it before
+``i_rst_n`` rises and hold it until the next reset. Because the gates only hold
+registers whose values no output reads, the block behaves the same with the
+input high as with it low: every output carries the same values in the same
+cycles, and only the power differs. The block is not specified for a change of
+``i_test_en`` while it is out of reset.
 
 Received vectors
 ----------------
