@@ -34,9 +34,16 @@ def paths(run, unit):
         if match:
             gates += int(match.group(1))
 
+    # A run with no negative endpoint leaves this one line, and nothing else may stand beside it
+    lines = negative.read_text().splitlines()
+    if not any(line.strip() for line in lines):
+        fail(unit, f"{negative} is empty")
+    if [line for line in lines if line.strip()] == ["no path is found"]:
+        lines = []
+
     groups = {}
     count = 0
-    for number, line in enumerate(negative.read_text().splitlines(), 1):
+    for number, line in enumerate(lines, 1):
         if not line.strip() or line.startswith("Note:"):
             continue
         match = re.match(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?$", line)
