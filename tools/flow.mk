@@ -24,3 +24,8 @@ layout_run = env MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -f $(FLOW_HO
 # $(call equiv_run,DIR,TOP,FILE_LIST,NETLIST,STAGES_DIR,DEFINES,LIBERTY,PARAMETERS), passes on exit 0
 # only
 equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) '$(6)' '$(8)' $(7)
+
+# $(call synth_boundary,OUT_DIR,TOP,TOP_RTL,EXCEPTIONS) fails on an output of the unit TOP that
+# feeds another unit and has a cell other than a buffer or inverter after its launching
+# register, unless EXCEPTIONS lists the port
+synth_boundary = python3 tools/synth_report.py --boundary $(1) $(2) $(3) $(4)

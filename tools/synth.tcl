@@ -65,4 +65,12 @@ report_cell_usage > $arg(out)/cells.txt
 report_checks -path_count 5 > $arg(out)/timing.txt
 report_checks -slack_max 0 -path_count 1000000 -format end > $arg(out)/negative.txt
 report_estimate > $arg(out)/estimate.txt
+
+# Every output port and the path that ends there, for the boundary check
+set handle [open $arg(out)/output_ports.txt w]
+foreach port [all_outputs] {
+  puts $handle [get_full_name $port]
+}
+close $handle
+report_checks -to [all_outputs] -format full -path_count 1000000 > $arg(out)/outputs.txt
 write_netlist $arg(out)/netlist.v

@@ -62,12 +62,110 @@ def paths(run, unit):
         print(f"{worst:.1f} {number_of} {start} {end}")
 
 
+def port_base(name):
+    return name.split("[")[0]
+
+
+def external_ports(top_rtl, unit):
+    """Ports of the unit's instances in the top that are wired straight to a port of the top."""
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", Path(top_rtl).read_text(), flags=re.DOTALL)
+    header = re.search(r"\bmodule\s+\w+.*?\)\s*;", text, re.DOTALL)
+    top_ports = set(re.findall(r"\b(?:input|output|inout)\b[^,;)]*?(\w+)\s*(?=[,)])", header.group(0)))
+    ports = set()
+    for instance in re.finditer(rf"\b{re.escape(unit)}\s*(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?\w+\s*\(", text):
+        body = text[instance.end():text.index(");", instance.end())]
+        for port, signal in re.findall(r"\.(\w+)\s*\(\s*(\w+)\s*\)", body):
+            if signal in top_ports:
+                ports.add(port)
+    return ports
+
+
+def read_exceptions(path, unit):
+    """Ports of the unit excepted from the boundary rule; every row needs a reason."""
+    ports = set()
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if number == 1 or not line.strip():
+            continue
+        fields = [field.strip() for field in line.split(",", 2)]
+        if len(fields) != 3 or not all(fields):
+            fail(unit, f"{path}:{number}: expected unit, port and reason")
+        if fields[0] == unit:
+            ports.add(fields[1])
+    return ports
+
+
+def boundary(run, unit, top_rtl, exception_list):
+    """Fail on an output to another unit with a logic cell after its launching register."""
+    for name in ("outputs.txt", "output_ports.txt"):
+        if not (run / name).is_file():
+            fail(unit, f"{run / name} is missing")
+    ports = (run / "output_ports.txt").read_text().split()
+    if not ports:
+        fail(unit, "output_ports.txt lists no port")
+    external = external_ports(top_rtl, unit)
+    excepted = read_exceptions(exception_list, unit)
+    for port in excepted - {port_base(name) for name in ports}:
+        fail(unit, f"{exception_list} excepts {port}, which the unit does not have")
+
+    # One path per endpoint: the start, then a row per cell output
+    faults = {}
+    timed = set()
+    endpoint = None
+    row = re.compile(r"^\s*-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+(\S+) (?:-> \S+ )?\((\S+)\) \S+$")
+    for number, line in enumerate((run / "outputs.txt").read_text().splitlines(), 1):
+        header = re.match(r"^Endpoint (\S+), slack -?[\d.]+$", line)
+        if header:
+            endpoint = header.group(1)
+            timed.add(endpoint)
+            cells = []
+            continue
+        if (not line.strip() or line.startswith(("Startpoint ", "Note:"))
+                or re.match(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$", line)
+                or re.match(r"^\s*-?[\d.]+\s+-?[\d.]+\s+input delay and latency$", line)
+                or re.match(r"^\s*-?[\d.]+\s+(arrival at \S+ \(port\)|required|slack \((met|VIOLATED)\))$", line)):
+            continue
+        match = row.match(line)
+        if not match or endpoint is None:
+            fail(unit, f"outputs.txt:{number}: unparsed line '{line}'")
+        pin, cell = match.groups()
+        if cell == "port":
+            if pin != endpoint:
+                faults.setdefault(endpoint, f"fed from the input {pin}, not a register")
+            continue
+        cells.append(cell)
+        if len(cells) > 1 and not re.match(r"^(BUF|INV|HB)", cell):
+            faults.setdefault(endpoint, f"{cell} after the launching cell {cells[0]}")
+
+    # Faults by port, with the first bit's reason
+    checked = 0
+    failed = {}
+    for port in ports:
+        if port_base(port) in external or port_base(port) in excepted:
+            continue
+        checked += 1
+        fault = faults.get(port) or (None if port in timed else "no timed path")
+        if fault:
+            failed.setdefault(port_base(port), []).append((port, fault))
+    for base, bits in failed.items():
+        more = f" and {len(bits) - 1} more bits" if len(bits) > 1 else ""
+        print(f"FAIL boundary {unit} {bits[0][0]}{more}: {bits[0][1]}")
+    print(f"{unit}: {checked} output bits to other units, "
+          f"{sum(len(bits) for bits in failed.values())} with logic after the register, "
+          f"{len(excepted)} ports excepted")
+    if failed:
+        sys.exit(1)
+
+
 def main():
     if len(sys.argv) == 4 and sys.argv[1] == "--paths":
         paths(Path(sys.argv[2]), sys.argv[3])
         return
+    if len(sys.argv) == 6 and sys.argv[1] == "--boundary":
+        boundary(Path(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5])
+        return
     if len(sys.argv) != 3:
-        print("usage: synth_report.py RUN_DIR UNIT | --paths RUN_DIR UNIT", file=sys.stderr)
+        print("usage: synth_report.py RUN_DIR UNIT | --paths RUN_DIR UNIT | "
+              "--boundary RUN_DIR UNIT TOP_RTL EXCEPTIONS", file=sys.stderr)
         sys.exit(2)
     run = Path(sys.argv[1])
     unit = sys.argv[2]
