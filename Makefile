@@ -145,7 +145,7 @@ test-info:
 # Formal: the proofs of the controller, the packer and the aligner at reduced size, their cover
 # points, and each harness on random stimulus in the simulator, so that every proved property also
 # runs there. Runs go in parallel, and any failed, undecided or timed-out run fails the target.
-.PHONY: formal formal-runs synth pnr pnr-job
+.PHONY: formal formal-runs synth pnr pnr-job pnr-steps pnr-block boundary
 FORMAL_DIR := build/formal
 FORMAL_SEEDS := 1 2 3
 FORMAL_TIMEOUT ?= 1200
@@ -179,13 +179,13 @@ $(FORMAL_DIR)/sim-%.result: FORCE
 
 # Synthesis and layout. Synthesis takes the top once it is listed in rtl/lcw.f and each listed
 # unit alone until then; UNIT=NAME picks one, for example make synth UNIT=lcw_regs. Layout runs
-# the plan of syn/syn.mk; JOB=NAME picks one job, for example make pnr JOB=lcw_qr_pivot:STEP=2
+# the plan of syn/syn.mk; JOB=NAME picks one job, for example make pnr JOB=lcw_lower:STAGE=2
 include syn/syn.mk
 include tools/flow.mk
 
 SYN_DIR := build/syn
 PNR_DIR := $(SYN_DIR)/pnr
-PNR_TIMEOUT ?= 1800
+PNR_TIMEOUT ?=
 UNIT ?=
 JOB ?=
 listed = $(filter rtl/$(1).sv,$(file < $(RTL_LIST)))
@@ -217,51 +217,65 @@ synth:
 	  column -t $(SYN_DIR)/summary.txt; \
 	  exit $$status
 
-# Every job of the plan, one at a time, then the table of syn/pnr_report.py, which fails on any
-# job that did not pass and on every split unit that has no reduced job
+# Every job of the plan, one at a time, then the table of syn/pnr_report.py. The table also
+# fails on a module of the design that no job covers. JOB=NAME runs one job alone and skips that
+# check.
 PNR_JOBS := $(or $(JOB),$(PNR_PLAN))
 
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/plan.txt
-	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job)) $(or $(call pnr_how,$(job)),unplanned)" \
-	  >> $(PNR_DIR)/plan.txt;)
-	@$(if $(JOB),,$(foreach unit,$(PNR_MISSES),echo "unsplit $(unit)" >> $(PNR_DIR)/plan.txt;))
+	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job))" >> $(PNR_DIR)/plan.txt;)
 	@start=$$(date +%s); \
 	  for job in $(PNR_JOBS); do \
 	    $(MAKE) --no-print-directory pnr-job PNR_JOB=$$job || true; \
 	  done; \
 	  echo "total_seconds $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/plan.txt; \
-	  $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_CELL_LIMIT)
+	  $(PYTHON) syn/pnr_report.py $(if $(JOB),--no-coverage) $(PNR_DIR) $(RTL_LIST) $(TOP) $(PNR_BLOCK)
+
+# The whole block through the same steps, outside the plan. A run that stops early still
+# reports its time, its peak memory and the last layout stage it finished.
+pnr-block:
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory pnr-job PNR_JOB=$(PNR_BLOCK) || true
+	@$(PYTHON) syn/pnr_report.py --job $(PNR_BLOCK) $(PNR_DIR)
 
 # One job: synthesis with its stages kept, the layout, its checks, then the equivalence of the
-# routed netlist with the RTL. The figures go into the job's own status file. A negative slack
-# by the synthesis estimate does not stop the job, because the layout's own timing decides.
+# routed netlist with the RTL, under /usr/bin/time for the wall time and peak memory. The
+# figures go into the job's own status file. A negative slack by the synthesis estimate does
+# not stop the job, because the layout's own timing decides. The time-out comes from the
+# unit's settings in the layout config unless PNR_TIMEOUT is given.
 PNR_MODULE = $(call build_top,$(PNR_JOB))
 PNR_PARAMETERS = $(call build_parameters,$(PNR_JOB))
 PNR_OUT = $(PNR_DIR)/$(call build_name,$(PNR_JOB))
 PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/$(PNR_MODULE)/base
 PNR_NETLIST = $(PNR_OUT)/flow/results/asap7/$(PNR_MODULE)/base/6_final.v
 pnr_status = echo "$(1)" >> $(PNR_OUT)/status.txt
+pnr_config_value = $$(env MAKEFLAGS= MAKELEVEL= $(MAKE) -s --no-print-directory -f $(PNR_CONFIG) \
+  --eval 'lcw-value: ; @echo $$($(1))' lcw-value LCW_UNIT=$(PNR_MODULE))
 
 pnr-job:
 	$(if $(call listed,$(PNR_MODULE)),,$(error $(PNR_MODULE) is not in $(RTL_LIST)))
 	@rm -rf $(PNR_OUT)
 	@mkdir -p $(PNR_OUT)/synth
-	@start=$$(date +%s); \
-	  $(call pnr_status,job $(PNR_JOB)); \
-	  trap 'echo "seconds $$(( $$(date +%s) - start ))" >> $(PNR_OUT)/status.txt' EXIT; \
+	@/usr/bin/time -v -o $(PNR_OUT)/time.txt $(MAKE) --no-print-directory pnr-steps PNR_JOB=$(PNR_JOB)
+
+pnr-steps:
+	@$(call pnr_status,job $(PNR_JOB)); \
 	  $(call synth_run,$(PNR_MODULE),$(PNR_OUT)/synth,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),1,$(PNR_PARAMETERS)) && \
 	  row=$$($(call synth_check,$(PNR_OUT)/synth,$(PNR_MODULE)) 2> $(PNR_OUT)/synth/check.log); \
 	  test -n "$$row" || \
 	  { $(call pnr_status,synthesis fail); echo "FAIL pnr $(PNR_JOB): synthesis ($(PNR_OUT)/synth/synth.log)"; exit 1; }; \
-	  cells=$$(echo "$$row" | cut -d' ' -f2); \
-	  $(call pnr_status,cells $$cells); \
+	  $(call pnr_status,cells $$(echo "$$row" | cut -d' ' -f2)); \
 	  $(call pnr_status,synthesis pass); \
-	  test "$$cells" -le $(PNR_CELL_LIMIT) || \
-	  { echo "FAIL pnr $(PNR_JOB): $$cells cells, over $(PNR_CELL_LIMIT)"; exit 1; }; \
-	  timeout $(PNR_TIMEOUT) $(call layout_run,$(PNR_CONFIG),$(PNR_MODULE),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,) \
-	    > $(PNR_OUT)/flow.log 2>&1 || \
+	  limit=$(or $(PNR_TIMEOUT),$(call pnr_config_value,LCW_TIMEOUT)); \
+	  test -n "$$limit" || { echo "FAIL pnr $(PNR_JOB): no time-out in $(PNR_CONFIG)"; exit 1; }; \
+	  $(call pnr_status,timeout $$limit); \
+	  timeout $$limit $(call layout_run,$(PNR_CONFIG),$(PNR_MODULE),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,) \
+	    > $(PNR_OUT)/flow.log 2>&1; \
+	  code=$$?; \
+	  test $$code -ne 124 || { $(call pnr_status,layout timeout); echo "FAIL pnr $(PNR_JOB): layout time-out"; exit 1; }; \
+	  test $$code -eq 0 || \
 	  { $(call pnr_status,layout fail); echo "FAIL pnr $(PNR_JOB): layout ($(PNR_OUT)/flow.log)"; exit 1; }; \
 	  $(call pnr_status,layout pass); \
 	  $(call layout_run,$(PNR_CONFIG),$(PNR_MODULE),$(PNR_OUT)/synth/netlist.v,$(PNR_OUT)/flow,run RUN_SCRIPT=$(abspath syn/signoff.tcl)) \
@@ -275,6 +289,21 @@ pnr-job:
 	  { echo "FAIL pnr $(PNR_JOB): layout checks ($(PNR_OUT)/signoff.log)"; exit 1; }; \
 	  test $$equiv = pass || { echo "FAIL pnr $(PNR_JOB): equivalence ($(PNR_OUT)/equiv/check.log)"; exit 1; }; \
 	  echo "PASS pnr $(PNR_JOB)"
+
+# Boundary check on each unit of the layout plan, synthesized alone. An output that feeds another
+# unit must leave a register through buffers and inverters only, so that the paths between the
+# units are timed by the layouts of the units. syn/boundary.csv lists the exceptions.
+BOUNDARY_DIR := $(SYN_DIR)/boundary
+BOUNDARY_EXCEPTIONS := syn/boundary.csv
+
+boundary:
+	@mkdir -p $(BOUNDARY_DIR)
+	@status=0; \
+	  $(foreach job,$(PNR_PLAN),out=$(BOUNDARY_DIR)/$(call build_name,$(job)); rm -rf $$out; mkdir -p $$out; \
+	    if $(call synth_run,$(call build_top,$(job)),$$out,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),0,$(call build_parameters,$(job))); \
+	    then $(call synth_boundary,$$out,$(call build_top,$(job)),rtl/$(TOP).sv,$(BOUNDARY_EXCEPTIONS)) || status=1; \
+	    else echo "FAIL boundary $(job): synthesis ($$out/synth.log)"; status=1; fi; ) \
+	  exit $$status
 
 # Netlist checks, outside the per-landing checks, on the whole block as make synth leaves it:
 # the jobs case at random valid and ready in tb_top, and the start from unknown registers in

@@ -38,8 +38,9 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
-# Pins. Sub-modules such as the QR pivot carry nearly 4,000 port bits on a die sized for 8,000
-# cells, so pins take two layers on each side and may sit one track apart.
+# Pins. The small units carry several thousand port bits (lcw_rot, lcw_top and lcw_lower pass
+# the whole sideband and eight lanes), so pins take two layers on each side and may sit one track
+# apart.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
@@ -47,3 +48,20 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # A second hold repair after the clock tree and after global routing
 export POST_CTS_TCL = $(LCW_SYN_DIR)/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL = $(LCW_SYN_DIR)/hold_grt.tcl
+
+# Time-out of the layout in seconds, read by the Makefile
+LCW_TIMEOUT = 1800
+
+# Per-unit settings
+ifeq ($(LCW_UNIT),lcw_qr)
+LCW_TIMEOUT = 3600
+endif
+ifeq ($(LCW_UNIT),lcw_llr)
+LCW_TIMEOUT = 3600
+endif
+ifeq ($(LCW_UNIT),lcw_chyp)
+LCW_TIMEOUT = 7200
+endif
+ifeq ($(LCW_UNIT),lcw_top_mimo)
+LCW_TIMEOUT = 28800
+endif

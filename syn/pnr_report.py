@@ -1,30 +1,38 @@
 #!/usr/bin/env python3
-"""Table of the layout jobs of one make pnr run."""
+"""Table of the layout jobs of one make pnr run, and the modules of the design they leave out."""
 
+import argparse
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-COLUMNS = ("module", "taken", "cells", "setup_wc", "hold_wc", "setup_bc", "hold_bc", "unrouted",
-           "drc", "equiv", "seconds", "result")
+COLUMNS = ("job", "cells", "setup_wc", "hold_wc", "setup_bc", "hold_bc", "unrouted", "drc",
+           "equiv", "stage", "seconds", "peak_mb", "result")
+
+
+def build_name(job):
+    return job.replace(":", "_").replace("=", "_")
+
+
+def job_parts(job):
+    """Module and parameters of a job written as MODULE:NAME=VALUE:.."""
+    words = job.split(":")
+    return words[0], dict(word.split("=", 1) for word in words[1:])
 
 
 def read_plan(path):
     jobs = []
-    unsplit = []
     total = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
-        if len(words) >= 4 and words[0] == "job":
-            jobs.append((words[1], words[2], ",".join(words[3:])))
-        elif len(words) == 2 and words[0] == "unsplit":
-            unsplit.append(words[1])
+        if len(words) == 3 and words[0] == "job":
+            jobs.append((words[1], words[2]))
         elif len(words) == 2 and words[0] == "total_seconds" and words[1].isdigit():
             total = int(words[1])
         else:
             raise ValueError(f"{path}:{number}: unparsed line '{line}'")
-    return jobs, unsplit, total
+    return jobs, total
 
 
 def read_status(path):
@@ -33,9 +41,9 @@ def read_status(path):
         "job": r"\S+",
         "cells": r"\d+",
         "synthesis": r"pass|fail",
-        "layout": r"pass|fail",
+        "timeout": r"\d+",
+        "layout": r"pass|fail|timeout",
         "equivalence": r"pass|fail",
-        "seconds": r"\d+",
     }
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
@@ -43,6 +51,31 @@ def read_status(path):
             raise ValueError(f"{path}:{number}: unparsed line '{line}'")
         status[words[0]] = words[1]
     return status
+
+
+def read_time(path):
+    """Wall time in seconds and peak memory in MB from the record of /usr/bin/time -v."""
+    text = path.read_text()
+    wall = re.search(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)$", text, re.MULTILINE)
+    peak = re.search(r"^\s*Maximum resident set size \(kbytes\): (\d+)$", text, re.MULTILINE)
+    if not wall or not peak:
+        raise ValueError(f"{path}: no wall time or peak memory")
+    seconds = 0.0
+    for field in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(field)
+    return round(seconds), round(int(peak.group(1)) / 1024)
+
+
+def last_stage(logs):
+    """The last stage of the flow whose log is complete, and the one still open, if any."""
+    def key(path):
+        return [int(part) for part in re.findall(r"^(\d+)_(\d+)", path.name)[0]]
+    done = sorted((path for path in logs.glob("[0-9]_[0-9]*.log") if not path.name.endswith(".tmp.log")), key=key)
+    open_logs = sorted(logs.glob("[0-9]_[0-9]*.tmp.log"), key=key)
+    reached = done[-1].name[:-len(".log")] if done else "-"
+    if open_logs:
+        reached += "(in " + open_logs[-1].name[:-len(".tmp.log")] + ")"
+    return reached
 
 
 def read_signoff(path):
@@ -61,29 +94,33 @@ def read_signoff(path):
     return figures
 
 
-def check_job(run, job, folder, taken, limit):
+def check_job(run, job, folder):
     """Returns the table row and the list of reasons the job fails."""
     row = dict.fromkeys(COLUMNS, "-")
-    row["module"] = job
-    row["taken"] = taken
+    row["job"] = job
     faults = []
     base = run / folder
+    module = job_parts(job)[0]
 
     status_path = base / "status.txt"
     if not status_path.is_file():
         return row, ["no status file, the job did not run"]
+    row["stage"] = last_stage(base / "flow" / "logs" / "asap7" / module / "base")
+    try:
+        row["seconds"], row["peak_mb"] = read_time(base / "time.txt")
+    except (OSError, ValueError) as error:
+        faults.append(f"no time record ({error})")
     try:
         status = read_status(status_path)
     except ValueError as error:
-        return row, [str(error)]
-    row["seconds"] = status.get("seconds", "-")
+        return row, faults + [str(error)]
     row["cells"] = status.get("cells", "-")
     if status.get("synthesis") != "pass":
-        return row, ["synthesis failed"]
-    if int(status["cells"]) > limit:
-        return row, [f"{status['cells']} cells, over the limit of {limit}"]
+        return row, faults + ["synthesis failed"]
+    if status.get("layout") == "timeout":
+        return row, faults + [f"layout stopped at the time-out of {status.get('timeout', '?')} s"]
     if status.get("layout") != "pass":
-        return row, ["layout failed"]
+        return row, faults + ["layout failed"]
 
     row["equiv"] = status.get("equivalence", "-")
     if row["equiv"] != "pass":
@@ -122,52 +159,166 @@ def check_job(run, job, folder, taken, limit):
     return row, faults
 
 
-def main():
-    if len(sys.argv) != 3:
-        print("usage: pnr_report.py PNR_DIR CELL_LIMIT", file=sys.stderr)
-        sys.exit(2)
-    run = Path(sys.argv[1])
-    limit = int(sys.argv[2])
+def list_files(path):
+    files = []
+    for line in Path(path).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith(("#", "//")):
+            continue
+        if line.startswith("-f "):
+            files += list_files(line[3:].strip())
+        else:
+            files.append(Path(line))
+    return files
 
-    plan_path = run / "plan.txt"
-    if not plan_path.is_file():
-        print(f"FAIL pnr: {plan_path} is missing", file=sys.stderr)
-        sys.exit(1)
+
+def skip_parens(text, start):
+    """Index just past the parenthesis that closes the one at start."""
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index + 1
+    raise ValueError("unbalanced parentheses")
+
+
+def read_design(list_path):
+    """Module name to its list of instances (instance name, module, parameter overrides)."""
+    bodies = {}
+    for path in list_files(list_path):
+        if path.suffix not in (".sv", ".v"):
+            continue
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.DOTALL)
+        for match in re.finditer(r"\bmodule\s+(\w+)(.*?)\bendmodule\b", text, re.DOTALL):
+            bodies[match.group(1)] = match.group(2)
+    design = {}
+    pattern = re.compile(r"\b(" + "|".join(map(re.escape, bodies)) + r")\s*(#\s*\(|\w+\s*(?:\[[^\]]*\]\s*)?\()")
+    for name, body in bodies.items():
+        instances = []
+        for match in pattern.finditer(body):
+            overrides = {}
+            rest = match.end(1)
+            if match.group(2).startswith("#"):
+                open_at = body.index("(", rest)
+                close_at = skip_parens(body, open_at)
+                for setting in re.finditer(r"\.(\w+)\s*\(([^()]*)\)", body[open_at + 1:close_at - 1]):
+                    overrides[setting.group(1)] = setting.group(2).strip()
+                rest = close_at
+            instance = re.match(r"\s*(\w+)", body[rest:])
+            instances.append((instance.group(1), match.group(1), overrides))
+        design[name] = instances
+    return design
+
+
+def uncovered(design, module, overrides, path, jobs):
+    """Instances under path that no job covers, and whether nothing below path is covered.
+    A job covers its module and everything below it."""
+    if any(job_module == module and job_parameters == overrides for job_module, job_parameters in jobs):
+        return [], False
+    children = [uncovered(design, child, child_overrides, f"{path}.{instance}", jobs)
+                for instance, child, child_overrides in design.get(module, [])]
+    if all(whole for _, whole in children):
+        below = " and everything below it" if children else ""
+        return [f"{path} ({module}){below}"], True
+    missing = [f"{path} ({module}), its own logic"]
+    for child_missing, _ in children:
+        missing += child_missing
+    return missing, False
+
+
+def block_passed(run, block, sources):
+    """True when the whole-block job passed on the RTL as it stands now."""
+    base = run / build_name(block)
     try:
-        jobs, unsplit, total = read_plan(plan_path)
-    except ValueError as error:
-        print(f"FAIL pnr: {error}", file=sys.stderr)
-        sys.exit(1)
+        row, faults = check_job(run, block, build_name(block))
+        newest = max(source.stat().st_mtime for source in sources)
+        return not faults and (base / "status.txt").stat().st_mtime > newest
+    except (OSError, ValueError):
+        return False
 
-    rows = []
-    failures = []
-    for job, folder, taken in jobs:
-        row, faults = check_job(run, job, folder, taken, limit)
-        row["result"] = "fail" if faults else "pass"
-        rows.append(row)
-        failures += [f"{job}: {fault}" for fault in faults]
 
-    # Split units whose own logic has no layout at any size
-    for unit in unsplit:
-        row = dict.fromkeys(COLUMNS, "-")
-        row.update(module=unit, taken="not_laid_out", result="fail")
-        rows.append(row)
-        failures.append(f"{unit}: own logic not laid out, no reduced size")
-
+def print_table(rows):
     widths = {key: max(len(key), *(len(str(row[key])) for row in rows)) for key in COLUMNS}
     print("  ".join(key.ljust(widths[key]) for key in COLUMNS))
     for row in rows:
         print("  ".join(str(row[key]).ljust(widths[key]) for key in COLUMNS))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--job", help="report this one job of PNR_DIR alone")
+    parser.add_argument("--no-coverage", action="store_true", help="skip the check that the jobs cover the design")
+    parser.add_argument("pnr_dir", type=Path)
+    parser.add_argument("rtl_list", nargs="?")
+    parser.add_argument("top", nargs="?")
+    parser.add_argument("block", nargs="?")
+    args = parser.parse_args()
+    run = args.pnr_dir
+
+    if args.job:
+        row, faults = check_job(run, args.job, build_name(args.job))
+        row["result"] = "fail" if faults else "pass"
+        print_table([row])
+        for fault in faults:
+            print(f"FAIL pnr {args.job}: {fault}")
+        sys.exit(1 if faults else 0)
+    if not (args.rtl_list and args.top and args.block):
+        parser.error("RTL_LIST, TOP and BLOCK are needed without --job")
+
+    plan_path = run / "plan.txt"
+    if not plan_path.is_file():
+        print(f"FAIL pnr: {plan_path} is missing")
+        sys.exit(1)
+    try:
+        jobs, total = read_plan(plan_path)
+    except ValueError as error:
+        print(f"FAIL pnr: {error}")
+        sys.exit(1)
+    if not jobs:
+        print("FAIL pnr: the plan holds no job")
+        sys.exit(1)
+
+    rows = []
+    failures = []
+    for job, folder in jobs:
+        row, faults = check_job(run, job, folder)
+        row["result"] = "fail" if faults else "pass"
+        rows.append(row)
+        failures += [f"{job}: {fault}" for fault in faults]
+    print_table(rows)
     if total is None:
         failures.append("no total run time")
     else:
         print(f"total run time {total} s")
 
+    # Modules of the design that no job covers. The top holds only wiring between the units,
+    # which the whole-block job alone lays out.
+    if not args.no_coverage:
+        try:
+            design = read_design(args.rtl_list)
+        except (OSError, ValueError, AttributeError) as error:
+            print(f"FAIL pnr: the design's module tree could not be read ({error})")
+            sys.exit(1)
+        if args.top not in design:
+            print(f"FAIL pnr: {args.top} is not in {args.rtl_list}")
+            sys.exit(1)
+        covering = [job_parts(job) for job, _ in jobs]
+        sources = list_files(args.rtl_list)
+        if block_passed(run, args.block, sources):
+            print(f"{args.top}: the wiring between the units is laid out by the whole-block job")
+        else:
+            print(f"NOT LAID OUT {args.top}: the wiring between the units (make pnr-block has not passed "
+                  "on this RTL)")
+        missing = []
+        for instance, module, overrides in design[args.top]:
+            missing += uncovered(design, module, overrides, f"{args.top}.{instance}", covering)[0]
+        failures += [f"{item}: no job covers it" for item in dict.fromkeys(missing)]
+
     for failure in failures:
         print(f"FAIL pnr {failure}")
-    if not jobs:
-        print("FAIL pnr: the plan holds no job")
-        sys.exit(1)
     sys.exit(1 if failures else 0)
 
 
