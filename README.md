@@ -60,10 +60,12 @@ SEEDS="..."` runs it on any other seeds (`doc/test_plan.rst`). `make synth`,
 lists their versions. The reference model in
 `dv/model/` needs the Python packages of `dv/model/requirements.txt` (NumPy and
 py3gpp, both served by PyPI). Layout goes unit by unit from one configuration
-(`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`), because
-the whole block is far over the flow's cell limit. A unit over the limit is taken
-as its sub-modules, and its own logic at a reduced size where a parameter sets
-one (for example `lcw_lower:LANES=2`), as the plan in `syn/syn.mk` lists.
+(`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`). Every
+unit is laid out whole, at full size and with the parameters of its instance,
+as the plan in `syn/syn.mk` lists. `make pnr-block` takes the whole block
+through the same steps, and `make boundary` checks that every output between
+units comes straight from a register (`doc/design.rst`, Unit boundaries). Both
+run outside CI.
 
 ## Measured results
 
@@ -115,62 +117,24 @@ open no lane gate, a share of 1.000.
 
 `make pnr` runs the plan of `syn/syn.mk` from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/lcw_top_mimo.sdc`), and
-`syn/pnr_report.py` prints the table. Units up to 40,000 cells are laid out
-whole. Larger units are laid out as their sub-modules at full size, with the
-parameters of their instances, and their own logic at a reduced size where a
-parameter sizes it. Slacks are in ps at 2,500 ps, at the slow (WC) and fast
-(BC) corners. Every job listed routes every net with no router DRC violation,
-and the equivalence checker proves each routed netlist equal to its RTL.
-Single jobs ran with four cores each, from 60 to 380 s. The jobs marked with an
-asterisk were laid out on an earlier version of the RTL in which their own
-files were the same. The three delay lines were taken with the instance
-parameters of the counter-hypothesis schedule before its trees were
-re-pipelined, and the plan still names those parameters.
+`syn/pnr_report.py` prints the table. Each unit of `lcw_top_mimo` is one job,
+laid out whole with the parameters of its instance, and the three lower stages
+are one job each (`lcw_lower:STAGE=1` to `3`), because their netlists differ.
+Settings that only a large unit needs, such as its time-out, are keyed on the
+unit in `syn/config.mk`. The report fails on any module of the design that no
+job covers. The top itself holds only the wiring between the units, which only
+`make pnr-block` lays out, and the report says so until that run has passed on
+the current RTL. Slacks are in ps at 2,500 ps, at the slow (WC) and fast (BC)
+corners. Time is the wall time of the whole job (synthesis, layout, checks and
+equivalence), and memory is the peak of its largest process.
 
-| Module | Taken | Cells | Setup WC | Hold WC | Setup BC | Hold BC |
-| --- | --- | ---: | ---: | ---: | ---: | ---: |
-| `lcw_lane_pos` | sub-module of lower, chyp, redetect | 7,529 | 151.9 | 40.9 | 870.8 | 17.4 |
-| `lcw_sb_fifo DEPTH=4` * | sub-module of lower, top | 7,405 | 959.0 | 67.0 | 1248.7 | 16.3 |
-| `lcw_top_rank` | sub-module of top | 8,075 | 178.4 | 39.4 | 876.0 | 19.1 |
-| `lcw_top_slot_map` | sub-module of top | 5,121 | 858.8 | 41.6 | 1202.5 | 16.9 |
-| `lcw_top LANES=2` | top, reduced from 8 lanes | 31,188 | 324.6 | 41.3 | 972.0 | 16.6 |
-| `lcw_lower LANES=2` | lower, reduced from 8 lanes | 24,384 | 737.3 | 36.7 | 1147.7 | 14.0 |
-| `lcw_chyp_list LANES=4` | list trees, reduced from 8 lanes | 30,921 | 858.8 | 48.2 | 1203.9 | 19.5 |
-| `lcw_chyp_redetect FLIPS=2` | redetection banks, reduced from 8 flips | 37,938 | 40.2 | 39.7 | 806.8 | 15.7 |
-| `lcw_chyp_flip` | sub-module of chyp | 15,084 | 32.5 | 35.9 | 786.2 | 15.7 |
-| `lcw_chyp_group TREE_POS_N=1` | sub-module of chyp | 15,275 | 1073.7 | 62.3 | 1309.6 | 16.5 |
-| `lcw_chyp_decide` | sub-module of chyp | 27,377 | 281.7 | 53.5 | 909.1 | 11.8 |
-| `lcw_chyp_delay WIDTH=922` * | sub-module of chyp | 36,632 | 817.8 | 72.8 | 1192.5 | 29.9 |
-| `lcw_chyp_delay WIDTH=896` * | sub-module of chyp | 11,010 | 941.3 | 61.6 | 1242.8 | 15.8 |
-| `lcw_chyp_delay WIDTH=536` * | sub-module of redetect | 9,778 | 977.3 | 70.6 | 1264.2 | 17.5 |
-| `lcw_llr_scale LANES=11` | sub-module of llr | 12,150 | 41.8 | 50.4 | 800.4 | 23.3 |
-| `lcw_llr_scale LANES=8` | sub-module of llr | 8,788 | 39.0 | 45.6 | 804.1 | 23.5 |
-| `lcw_llr_min` | sub-module of llr_comb | 8,581 | 32.6 | 62.5 | 795.3 | 19.0 |
-| `lcw_qr_scale` | sub-module of qr | 25,354 | 107.6 | 64.6 | 792.3 | 20.6 |
-| `lcw_qr_pivot STEP=0` | sub-module of qr | 7,586 | 365.9 | 69.3 | 1201.6 | 13.4 |
-| `lcw_qr_pivot STEP=1` | sub-module of qr | 7,588 | 404.9 | 65.9 | 1151.3 | 15.6 |
-| `lcw_qr_pivot STEP=2` | sub-module of qr | 7,560 | 393.8 | 61.0 | 1228.7 | 14.7 |
-| `lcw_qr_pivot STEP=3` | sub-module of qr | 7,580 | 348.2 | 62.0 | 1165.9 | 14.5 |
-| `lcw_qr_proj LAST=0` | sub-module of qr | 22,802 | 56.1 | 63.9 | 811.1 | 18.7 |
-| `lcw_qr_proj LAST=1` | sub-module of qr | 21,094 | 106.2 | 63.6 | 827.1 | 15.7 |
-| `lcw_rot` * | whole | 39,958 | 101.4 | 58.2 | 314.0 | 26.0 |
-| `lcw_align` | whole | 7,610 | 389.1 | 48.9 | 445.0 | 15.4 |
-| `lcw_ctrl` * | whole | 10,699 | 213.7 | 62.8 | 364.3 | 26.3 |
-| `lcw_regs` * | whole | 2,455 | 298.0 | 42.5 | 405.1 | 16.7 |
-| `lcw_pack` | whole | 13,259 | 134.8 | 56.6 | 331.6 | 25.7 |
-
-Not laid out: the own logic of `lcw_qr`, `lcw_chyp`, `lcw_llr` and
-`lcw_llr_comb`, which no size parameter brings under the cell limit, and
-`lcw_chyp_group TREE_POS_N=4` (46,599 cells), so `make pnr` exits non-zero.
+| Job | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
 
 ## Known issues
 
-- `make pnr` does not lay out the own logic of the QR unit, the
-  counter-hypothesis unit, the LLR unit and its combining datapath. They stay
-  over the flow's 40,000-cell limit, and no size parameter brings them under it
-  before their logic is moved into sub-modules. The counter-hypothesis group
-  reduction with four tree positions (46,599 cells) is not laid out either. A
-  release needs these split.
+- `make pnr` has not yet been run on the plan of whole units, so the layout
+  table above has no figures.
 - The whole block meets 2,500 ps only by the synthesis tool's layout estimate.
   The synthesized netlist's own timing, with ideal clocks and unbuffered
   high-fanout nets, is -314.6 ps (`make synth`, `build/syn/lcw_top_mimo/paths.txt`),
@@ -184,10 +148,6 @@ Not laid out: the own logic of `lcw_qr`, `lcw_chyp`, `lcw_llr` and
   into the LLR unit's combining datapath (-162.0), the QR pivot into the
   projection (-145.7), and the LLR unit into its scalers (-88.5). They need
   registers at the module boundaries.
-- The plan's delay-line jobs (`lcw_chyp_delay` in `syn/syn.mk`) carry the
-  instance parameters of the counter-hypothesis schedule before its trees were
-  re-pipelined, when the list minimum finished two cycles earlier. The current
-  instances' delay lines have not been laid out.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
