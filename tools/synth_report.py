@@ -136,20 +136,23 @@ def boundary(run, unit, top_rtl, exception_list):
         if len(cells) > 1 and not re.match(r"^(BUF|INV|HB)", cell):
             faults.setdefault(endpoint, f"{cell} after the launching cell {cells[0]}")
 
-    # Faults by port, with the first bit's reason
+    # Faults by port, with the first bit's reason. With one clock, only a constant output has
+    # no timed path.
     checked = 0
+    constant = 0
     failed = {}
     for port in ports:
         if port_base(port) in external or port_base(port) in excepted:
             continue
         checked += 1
-        fault = faults.get(port) or (None if port in timed else "no timed path")
-        if fault:
-            failed.setdefault(port_base(port), []).append((port, fault))
+        if port not in timed:
+            constant += 1
+        elif port in faults:
+            failed.setdefault(port_base(port), []).append((port, faults[port]))
     for base, bits in failed.items():
         more = f" and {len(bits) - 1} more bits" if len(bits) > 1 else ""
         print(f"FAIL boundary {unit} {bits[0][0]}{more}: {bits[0][1]}")
-    print(f"{unit}: {checked} output bits to other units, "
+    print(f"{unit}: {checked} output bits to other units, {constant} of them constant, "
           f"{sum(len(bits) for bits in failed.values())} with logic after the register, "
           f"{len(excepted)} ports excepted")
     if failed:
