@@ -301,7 +301,8 @@ boundary:
 	@status=0; \
 	  $(foreach job,$(PNR_PLAN),out=$(BOUNDARY_DIR)/$(call build_name,$(job)); rm -rf $$out; mkdir -p $$out; \
 	    if $(call synth_run,$(call build_top,$(job)),$$out,$(RTL_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_DEFINES),0,$(call build_parameters,$(job))); \
-	    then $(call synth_boundary,$$out,$(call build_top,$(job)),rtl/$(TOP).sv,$(BOUNDARY_EXCEPTIONS)) || status=1; \
+	    then $(call synth_boundary,$$out,$(call build_top,$(job)),rtl/$(TOP).sv,$(BOUNDARY_EXCEPTIONS)) && \
+	      echo "PASS boundary $(job)" || { echo "FAIL boundary $(job)"; status=1; }; \
 	    else echo "FAIL boundary $(job): synthesis ($$out/synth.log)"; status=1; fi; ) \
 	  exit $$status
 
