@@ -69,9 +69,10 @@ def read_time(path):
 def last_stage(logs):
     """The last stage of the flow whose log is complete, and the one still open, if any."""
     def key(path):
-        return [int(part) for part in re.findall(r"^(\d+)_(\d+)", path.name)[0]]
-    done = sorted((path for path in logs.glob("[0-9]_[0-9]*.log") if not path.name.endswith(".tmp.log")), key=key)
-    open_logs = sorted(logs.glob("[0-9]_[0-9]*.tmp.log"), key=key)
+        stage, step = re.match(r"^(\d+)_([^_.]+)", path.name).groups()
+        return int(stage), int(step) if step.isdigit() else 99
+    done = sorted((path for path in logs.glob("[0-9]_*.log") if not path.name.endswith(".tmp.log")), key=key)
+    open_logs = sorted(logs.glob("[0-9]_*.tmp.log"), key=key)
     reached = done[-1].name[:-len(".log")] if done else "-"
     if open_logs:
         reached += "(in " + open_logs[-1].name[:-len(".tmp.log")] + ")"
