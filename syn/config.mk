@@ -38,9 +38,9 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
-# Pins. The small units carry several thousand port bits (lcw_rot, lcw_top and lcw_lower pass
-# the whole sideband and eight lanes), so pins take two layers on each side and may sit one track
-# apart.
+# Pins. Every unit takes the eight job contexts, and most pass the sideband or eight lanes on,
+# so the smaller dies carry several thousand port bits. Pins take two layers on each side and
+# may sit one track apart.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
