@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Prove a synthesized or routed netlist equal to the RTL with eqcheck
-# usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS LIBERTY..
+# usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS BUDGET LIBERTY..
 # DIR is a real folder; the inputs are copied into DIR/in, one folder below the job. PARAMETERS
-# are NAME=VALUE words for the top, as given to synthesis.
+# are NAME=VALUE words for the top, as given to synthesis. BUDGET is the wall time in seconds.
 set -euo pipefail
 
-if [ $# -lt 8 ]; then
-  echo "usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS LIBERTY.." >&2
+if [ $# -lt 9 ]; then
+  echo "usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS BUDGET LIBERTY.." >&2
   exit 2
 fi
 dir=$1
@@ -16,7 +16,8 @@ netlist=$4
 stages=$5
 defines=$6
 parameters=$7
-shift 7
+budget=$8
+shift 8
 libs=("$@")
 
 rm -rf "$dir"
@@ -76,7 +77,7 @@ clock: [$clocks]
 $control_rule
 hints: ['in/stages']
 report_json: 'report.json'
-budget_wall_s: 1200
+budget_wall_s: $budget
 EOF
 
 cd "$dir"

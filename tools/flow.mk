@@ -21,9 +21,9 @@ layout_run = env MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -f $(FLOW_HO
   DESIGN_CONFIG=$(abspath $(1)) LCW_UNIT=$(2) LCW_NETLIST=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
   OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) $(5)
 
-# $(call equiv_run,DIR,TOP,FILE_LIST,NETLIST,STAGES_DIR,DEFINES,LIBERTY,PARAMETERS), passes on exit 0
-# only
-equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) '$(6)' '$(8)' $(7)
+# $(call equiv_run,DIR,TOP,FILE_LIST,NETLIST,STAGES_DIR,DEFINES,LIBERTY,PARAMETERS,BUDGET_SECONDS),
+# passes on exit 0 only
+equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) '$(6)' '$(8)' $(9) $(7)
 
 # $(call synth_boundary,OUT_DIR,TOP,TOP_RTL,EXCEPTIONS) fails on an output of the unit TOP that
 # feeds another unit and has a cell other than a buffer or inverter after its launching
