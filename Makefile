@@ -243,8 +243,9 @@ pnr-block:
 # One job: synthesis with its stages kept, the layout, its checks, then the equivalence of the
 # routed netlist with the RTL, under /usr/bin/time for the wall time and peak memory. The
 # figures go into the job's own status file. A negative slack by the synthesis estimate does
-# not stop the job, because the layout's own timing decides. The time-out comes from the
-# unit's settings in the layout config unless PNR_TIMEOUT is given.
+# not stop the job, because the layout's own timing decides. The time-outs of the layout and of
+# the equivalence check come from the unit's settings in the layout config, and PNR_TIMEOUT
+# overrides the first.
 PNR_MODULE = $(call build_top,$(PNR_JOB))
 PNR_PARAMETERS = $(call build_parameters,$(PNR_JOB))
 PNR_OUT = $(PNR_DIR)/$(call build_name,$(PNR_JOB))
@@ -282,7 +283,8 @@ pnr-steps:
 	    > $(PNR_OUT)/signoff.log 2>&1; \
 	  cp $(PNR_REPORTS)/lcw_signoff.txt $(PNR_REPORTS)/5_route_drc.rpt $(PNR_OUT)/ 2>/dev/null; \
 	  equiv=fail; \
-	  $(call equiv_run,$(PNR_OUT)/equiv,$(PNR_MODULE),$(RTL_LIST),$(PNR_NETLIST),$(PNR_OUT)/synth/stages,$(SYN_DEFINES),$(SYN_LIBS),$(PNR_PARAMETERS)) \
+	  budget=$(call pnr_config_value,LCW_EQUIV_BUDGET); \
+	  $(call equiv_run,$(PNR_OUT)/equiv,$(PNR_MODULE),$(RTL_LIST),$(PNR_NETLIST),$(PNR_OUT)/synth/stages,$(SYN_DEFINES),$(SYN_LIBS),$(PNR_PARAMETERS),$$budget) \
 	    && equiv=pass; \
 	  $(call pnr_status,equivalence $$equiv); \
 	  grep -qx 'result pass' $(PNR_OUT)/lcw_signoff.txt 2>/dev/null || \

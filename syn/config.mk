@@ -49,19 +49,33 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export POST_CTS_TCL = $(LCW_SYN_DIR)/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL = $(LCW_SYN_DIR)/hold_grt.tcl
 
-# Time-out of the layout in seconds, read by the Makefile
+# Time-outs in seconds of the layout and of the equivalence check, read by the Makefile
 LCW_TIMEOUT = 1800
+LCW_EQUIV_BUDGET = 1200
 
 # Per-unit settings
 ifeq ($(LCW_UNIT),lcw_qr)
+# 134,000 cells took 25 minutes to lay out on four cores of a loaded machine
 LCW_TIMEOUT = 3600
 endif
+
 ifeq ($(LCW_UNIT),lcw_llr)
+# 142,000 cells took 14 minutes to lay out on four cores
 LCW_TIMEOUT = 3600
+# Hold buffers on the combining inputs took the last 31 ps of setup after routing
+export SETUP_SLACK_MARGIN = 100
 endif
+
 ifeq ($(LCW_UNIT),lcw_chyp)
+# 367,000 cells took 36 minutes to lay out on four cores
 LCW_TIMEOUT = 7200
+# The equivalence check of this unit was still open after 20 minutes
+LCW_EQUIV_BUDGET = 3600
 endif
+
 ifeq ($(LCW_UNIT),lcw_top_mimo)
+# The whole block is about 2.5 times lcw_chyp and has not been laid out yet
 LCW_TIMEOUT = 28800
+# The equivalence check grows faster than the cell count
+LCW_EQUIV_BUDGET = 14400
 endif
