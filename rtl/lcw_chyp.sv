@@ -12,6 +12,7 @@ module lcw_chyp
 (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_test_en,
     input  lcw_desc_t [ CTX_N-1:0] i_ctx,
     // Only the valid bit and the context tag matter here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -219,18 +220,19 @@ module lcw_chyp
   logic m_obs_run;
 
   lcw_lane_pos u_m_obs (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_run   (obs_run_r),
-      .i_z     (m_op.z),
-      .i_r_diag(m_op.r_diag),
-      .i_r_row (m_op.r_row),
-      .i_sym   (m_sym_r[m_at(CYC_M_OBS)]),
-      .i_mod   (m_op.mod),
-      .o_e     (m_obs),
-      .o_sym   (m_obs_sym_unused),
-      .o_ped   (m_obs_ped_unused),
-      .o_run   (m_obs_run)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_run    (obs_run_r),
+      .i_z      (m_op.z),
+      .i_r_diag (m_op.r_diag),
+      .i_r_row  (m_op.r_row),
+      .i_sym    (m_sym_r[m_at(CYC_M_OBS)]),
+      .i_mod    (m_op.mod),
+      .o_e      (m_obs),
+      .o_sym    (m_obs_sym_unused),
+      .o_ped    (m_obs_ped_unused),
+      .o_run    (m_obs_run)
   );
 
   // Flips of position 3, whose observation is z itself
@@ -247,20 +249,21 @@ module lcw_chyp
   end
 
   lcw_chyp_flip u_flip_top (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_run   (top_run_r),
-      .i_sent  (top_sent_r),
-      .i_e     (top_e),
-      .i_r_diag(sb_r[TOP_SB].r_diag[3]),
-      .i_mod   (sb_r[TOP_SB].mods[3]),
-      .i_active(ctl_r[TOP_SB].active[3]),
-      .i_m_sym (m_sym_r[m_at(CYC_TOP_FLIP+1)][3]),
-      .i_first (1'b1),
-      .i_above ('0),
-      .o_sym   (top_sym),
-      .o_metric(top_metric),
-      .o_above (top_above)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_run    (top_run_r),
+      .i_sent   (top_sent_r),
+      .i_e      (top_e),
+      .i_r_diag (sb_r[TOP_SB].r_diag[3]),
+      .i_mod    (sb_r[TOP_SB].mods[3]),
+      .i_active (ctl_r[TOP_SB].active[3]),
+      .i_m_sym  (m_sym_r[m_at(CYC_TOP_FLIP+1)][3]),
+      .i_first  (1'b1),
+      .i_above  ('0),
+      .o_sym    (top_sym),
+      .o_metric (top_metric),
+      .o_above  (top_above)
   );
 
   assign top_path = flip_paths(m_sym_r[M_A1], 3, top_sym, top_metric, ctl_r[SB_A1].sent[3]);
@@ -313,20 +316,21 @@ module lcw_chyp
   );
 
   lcw_chyp_flip u_flip_low (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_run   (low_run_r),
-      .i_sent  (low_sent_r),
-      .i_e     (m_obs),
-      .i_r_diag(low_r_diag),
-      .i_mod   (low_mod),
-      .i_active(low_active),
-      .i_m_sym (low_m_sym),
-      .i_first (vld[CYC_LOW_FLIP+FLIP_LAT-1]),
-      .i_above (low_above_first),
-      .o_sym   (low_sym),
-      .o_metric(low_metric),
-      .o_above (low_above_unused)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_run    (low_run_r),
+      .i_sent   (low_sent_r),
+      .i_e      (m_obs),
+      .i_r_diag (low_r_diag),
+      .i_mod    (low_mod),
+      .i_active (low_active),
+      .i_m_sym  (low_m_sym),
+      .i_first  (vld[CYC_LOW_FLIP+FLIP_LAT-1]),
+      .i_above  (low_above_first),
+      .o_sym    (low_sym),
+      .o_metric (low_metric),
+      .o_above  (low_above_unused)
   );
 
   assign p2_path = flip_paths(m_sym_r[M_B1], 2, low_sym, low_metric, ctl_r[SB_B1].sent[2]);
@@ -342,6 +346,7 @@ module lcw_chyp
   lcw_chyp_redetect u_redetect (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_test_en (i_test_en),
       .i_vld     (vld),
       .i_a_run   (a_run_r),
       .i_b_run   (b_run_r),

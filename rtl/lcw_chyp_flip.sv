@@ -15,6 +15,7 @@ module lcw_chyp_flip
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_test_en,
     input  logic                  i_run,
     input  logic     [FLIP_N-1:0] i_sent,
     input  lcw_e_t   [ DIM_N-1:0] i_e,
@@ -75,7 +76,7 @@ module lcw_chyp_flip
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (run_en[s]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (shared_clk[s])
     );
   end
@@ -224,7 +225,7 @@ module lcw_chyp_flip
       lcw_clock_gate u_gate (
           .i_clk    (i_clk),
           .i_en     (sent_en[s][f]),
-          .i_test_en(1'b0),
+          .i_test_en(i_test_en),
           .o_gclk   (lane_clk[s])
       );
     end

@@ -17,6 +17,7 @@ module lcw_chyp_redetect
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
+    input  logic                              i_test_en,
     input  logic      [LAT_CHYP:0]            i_vld,
     input  logic      [ FLIPS-1:0]            i_a_run,
     input  logic      [ FLIPS-1:0]            i_b_run,
@@ -240,33 +241,35 @@ module lcw_chyp_redetect
     lcw_e_t [DIM_N-1:0] b_e_unused;
 
     lcw_lane_pos u_a (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_run   (i_a_run[f]),
-        .i_z     (a_op.z),
-        .i_r_diag(a_op.r_diag),
-        .i_r_row (a_op.r_row),
-        .i_sym   (a_in[f].sym),
-        .i_mod   (a_op.mod),
-        .o_e     (a_e_unused),
-        .o_sym   (a_sym[f]),
-        .o_ped   (a_ped[f]),
-        .o_run   (a_run_out[f])
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_run    (i_a_run[f]),
+        .i_z      (a_op.z),
+        .i_r_diag (a_op.r_diag),
+        .i_r_row  (a_op.r_row),
+        .i_sym    (a_in[f].sym),
+        .i_mod    (a_op.mod),
+        .o_e      (a_e_unused),
+        .o_sym    (a_sym[f]),
+        .o_ped    (a_ped[f]),
+        .o_run    (a_run_out[f])
     );
 
     lcw_lane_pos u_b (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_run   (i_b_run[f]),
-        .i_z     (b_op.z),
-        .i_r_diag(b_op.r_diag),
-        .i_r_row (b_op.r_row),
-        .i_sym   (b_in[f].sym),
-        .i_mod   (b_op.mod),
-        .o_e     (b_e_unused),
-        .o_sym   (b_sym[f]),
-        .o_ped   (b_ped[f]),
-        .o_run   (b_run_out[f])
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_run    (i_b_run[f]),
+        .i_z      (b_op.z),
+        .i_r_diag (b_op.r_diag),
+        .i_r_row  (b_op.r_row),
+        .i_sym    (b_in[f].sym),
+        .i_mod    (b_op.mod),
+        .o_e      (b_e_unused),
+        .o_sym    (b_sym[f]),
+        .o_ped    (b_ped[f]),
+        .o_run    (b_run_out[f])
     );
   end
 

@@ -10,6 +10,7 @@ module lcw_lane_pos
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_test_en,
     input  logic                            i_run,
     input  lcw_z_t   [DIM_N-1:0]            i_z,
     input  lcw_r_t                          i_r_diag,
@@ -99,7 +100,7 @@ module lcw_lane_pos
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (stage_en[s]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (stage_clk[s])
     );
   end

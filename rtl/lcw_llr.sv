@@ -10,6 +10,7 @@ module lcw_llr
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_test_en,
     input  logic                  i_flush,
     input  lcw_desc_t [CTX_N-1:0] i_ctx,
     input  lcw_slot_t             i_tap,
@@ -295,7 +296,7 @@ module lcw_llr
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (comb_en[stage]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (comb_clk[stage])
     );
   end
@@ -304,7 +305,7 @@ module lcw_llr
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (comb_scale_run_r[stage]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (comb_scale_clk[stage])
     );
   end
@@ -426,7 +427,7 @@ module lcw_llr
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (search_scale_run_r[stage]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (search_scale_clk[stage])
     );
   end

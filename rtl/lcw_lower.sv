@@ -13,6 +13,7 @@ module lcw_lower
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_test_en,
     input  lcw_desc_t [CTX_N-1:0] i_ctx,
     // The stage reads only the valid bit and context of the slot record
     /* verilator lint_off UNUSEDSIGNAL */
@@ -92,7 +93,7 @@ module lcw_lower
   lcw_clock_gate u_slot_gate (
       .i_clk    (i_clk),
       .i_en     (i_tap.valid && active_nxt),
-      .i_test_en(1'b0),
+      .i_test_en(i_test_en),
       .o_gclk   (slot_clk)
   );
 
@@ -170,7 +171,7 @@ module lcw_lower
     lcw_clock_gate u_in_gate (
         .i_clk    (i_clk),
         .i_en     (i_lane[l].valid),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (in_clk)
     );
 
@@ -184,18 +185,19 @@ module lcw_lower
     // The lower stages keep no cancelled observation
     /* verilator lint_off PINCONNECTEMPTY */
     lcw_lane_pos u_lane_pos (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_run   (run_in_r[l]),
-        .i_z     (z_r),
-        .i_r_diag(r_diag_r),
-        .i_r_row (r_row_r),
-        .i_sym   (cand_d[0].sym),
-        .i_mod   (mod_r),
-        .o_e     (),
-        .o_sym   (pos_sym[l]),
-        .o_ped   (pos_ped[l]),
-        .o_run   (pos_run[l])
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_run    (run_in_r[l]),
+        .i_z      (z_r),
+        .i_r_diag (r_diag_r),
+        .i_r_row  (r_row_r),
+        .i_sym    (cand_d[0].sym),
+        .i_mod    (mod_r),
+        .o_e      (),
+        .o_sym    (pos_sym[l]),
+        .o_ped    (pos_ped[l]),
+        .o_run    (pos_run[l])
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
@@ -216,7 +218,7 @@ module lcw_lower
       lcw_clock_gate u_gate (
           .i_clk    (i_clk),
           .i_en     (valid_d[s-1][l]),
-          .i_test_en(1'b0),
+          .i_test_en(i_test_en),
           .o_gclk   (wait_clk)
       );
 

@@ -15,6 +15,7 @@ module lcw_top
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_test_en,
     input  lcw_desc_t [CTX_N-1:0] i_ctx,
     // The stage reads only the valid bit and context of the slot record
     /* verilator lint_off UNUSEDSIGNAL */
@@ -217,7 +218,7 @@ module lcw_top
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (search_en[s]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (search_clk[s])
     );
   end
@@ -313,21 +314,21 @@ module lcw_top
     lcw_clock_gate u_choose_gate (
         .i_clk    (i_clk),
         .i_en     (choose_valid[l]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (choose_clk)
     );
 
     lcw_clock_gate u_square_gate (
         .i_clk    (i_clk),
         .i_en     (choose_valid_r[l]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (square_clk)
     );
 
     lcw_clock_gate u_out_gate (
         .i_clk    (i_clk),
         .i_en     (square_valid_r[l]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (out_clk)
     );
 

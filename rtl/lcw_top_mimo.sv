@@ -4,6 +4,7 @@ module lcw_top_mimo
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_test_en,
     // AXI4-Lite host port
     input  logic                     i_s_axil_awvalid,
     output logic                     o_s_axil_awready,
@@ -241,6 +242,7 @@ module lcw_top_mimo
   lcw_top u_top (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_top),
       .i_sb   (sb_rot),
@@ -253,6 +255,7 @@ module lcw_top_mimo
   ) u_lower1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_low[0]),
       .i_sb   (sb_top),
@@ -266,6 +269,7 @@ module lcw_top_mimo
   ) u_lower2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_low[1]),
       .i_sb   (sb_low[0]),
@@ -279,6 +283,7 @@ module lcw_top_mimo
   ) u_lower3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_low[2]),
       .i_sb   (sb_low[1]),
@@ -290,6 +295,7 @@ module lcw_top_mimo
   lcw_chyp u_chyp (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_chyp),
       .i_sb   (sb_low[2]),
@@ -301,6 +307,7 @@ module lcw_top_mimo
   lcw_llr u_llr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_flush(flush),
       .i_ctx  (ctx),
       .i_tap  (tap_llr),

@@ -72,6 +72,7 @@ module tb_reset_x;
   lcw_top_mimo u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_test_en       (1'b0),
       .i_s_axil_awvalid(awvalid),
       .o_s_axil_awready(awready),
       .i_s_axil_awaddr (awaddr),

@@ -33,6 +33,7 @@ module tb_chyp;
   lcw_chyp u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_test_en(1'b0),
       .i_ctx  (ctx),
       .i_tap  (tap),
       .i_sb   (sb),
