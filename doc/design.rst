@@ -161,8 +161,9 @@ switch those registers off per RE instead, and leave every valid line, pointer
 and control register on the free-running clock. Gating never moves a cycle of the
 schedule, and every output is the same as without it.
 
-Every gate is an ``lcw_clock_gate`` with ``i_test_en`` tied low. Only data
-registers sit behind a gate. A gate's enable is high in a cycle when the
+Every gate is an ``lcw_clock_gate``. Its ``i_test_en`` pin comes straight from
+the top's ``i_test_en`` input, which holds every gate open for scan test and
+feeds no logic of its own. Only data registers sit behind a gate. A gate's enable is high in a cycle when the
 registers behind it must load at the end of that cycle. Except where the table
 says otherwise, an enable is a register output: the first stage of a pipeline
 takes a run bit registered one cycle ahead, and every later stage takes the run
