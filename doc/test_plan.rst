@@ -135,7 +135,7 @@ regs    tb_regs      ``lcw_regs`` and ``lcw_ctrl`` against a register model:
                      order, read and write in one cycle, W1C meeting a set, every
                      commit check, shadow pending and BUSY, commit meeting a job's
                      end, flush, reset under traffic, the slot line and credits,
-                     and random traffic
+                     random traffic, and the software register header
 qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt``: records
                      bit-exact, R diagonal, shift and reconstruction bound, QR
                      latency and rate, a full store, flush and reset in
@@ -144,6 +144,17 @@ chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with ga
                      and through a reset, and the directed R3 case, which must
                      decide on a flip path
 ======  ===========  ============================================================
+
+``tb_regs`` also checks the software header ``sw/lcw_regs.h``. The C file
+``dv/unit/regs/tb_regs_header.c`` includes the header and returns its values by
+macro name through DPI-C, so the header is compiled with the bench in both
+simulators. Every address, field position and width, ID and VERSION value and
+descriptor reset value is compared with the bench's own constants from the
+register map, and a difference prints ``TEST FAILED`` with the register and
+field. Each register is also accessed at least once at the header's address
+(the reset reads, a write and read-back of every writable register, and the
+directed CTRL, STATUS, IRQ_STATUS, ERR_STATUS, ERR_JOB, DONE_JOB and COMMIT
+accesses), so a wrong address also shows as a wrong access.
 
 Top-level tests
 ---------------

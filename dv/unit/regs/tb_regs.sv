@@ -183,6 +183,181 @@ module tb_regs;
     end
   endtask
 
+  // Software register header
+  import "DPI-C" function int lcw_header_value(
+    input string name,
+    output int value
+  );
+
+  typedef struct {
+    string register_name;
+    string field;
+    string macro;
+    logic [31:0] value;
+  } header_row_t;
+
+  function automatic logic [11:0] header_address(string name);
+    int value = 0;
+    if (lcw_header_value({"LCW_REG_", name}, value) == 0) begin
+      errors++;
+      $display("TEST FAILED: sw/lcw_regs.h has no LCW_REG_%s", name);
+    end
+    return 12'(value);
+  endfunction
+
+  // Every value of the header against the register map, fields as masks where the header has them
+  task automatic check_header();
+    header_row_t rows[] = '{
+        '{"ID", "address", "LCW_REG_ID", 32'(A_ID)},
+        '{"VERSION", "address", "LCW_REG_VERSION", 32'(A_VERSION)},
+        '{"CTRL", "address", "LCW_REG_CTRL", 32'(A_CTRL)},
+        '{"STATUS", "address", "LCW_REG_STATUS", 32'(A_STATUS)},
+        '{"IRQ_STATUS", "address", "LCW_REG_IRQ_STATUS", 32'(A_IRQ_STATUS)},
+        '{"IRQ_ENABLE", "address", "LCW_REG_IRQ_ENABLE", 32'(A_IRQ_ENABLE)},
+        '{"ERR_STATUS", "address", "LCW_REG_ERR_STATUS", 32'(A_ERR_STATUS)},
+        '{"ERR_JOB", "address", "LCW_REG_ERR_JOB", 32'(A_ERR_JOB)},
+        '{"DONE_JOB", "address", "LCW_REG_DONE_JOB", 32'(A_DONE_JOB)},
+        '{"DESC_CFG", "address", "LCW_REG_DESC_CFG", 32'(A_DESC_CFG)},
+        '{"DESC_SIZE", "address", "LCW_REG_DESC_SIZE", 32'(A_DESC_SIZE)},
+        '{"DESC_LLR", "address", "LCW_REG_DESC_LLR", 32'(A_DESC_LLR)},
+        '{"DESC_L_QPSK", "address", "LCW_REG_DESC_L_QPSK", 32'(A_L_QPSK)},
+        '{"DESC_L_QAM16", "address", "LCW_REG_DESC_L_QAM16", 32'(A_L_QAM16)},
+        '{"DESC_L_QAM64", "address", "LCW_REG_DESC_L_QAM64", 32'(A_L_QAM64)},
+        '{"DESC_L_QAM256", "address", "LCW_REG_DESC_L_QAM256", 32'(A_L_QAM256)},
+        '{"COMMIT", "address", "LCW_REG_COMMIT", 32'(A_COMMIT)},
+        '{"DESC_L_QAM64", "entry 0", "LCW_REG_DESC_L_QAM64_ENTRY(0)", 32'h058},
+        '{"DESC_L_QAM64", "entry 3", "LCW_REG_DESC_L_QAM64_ENTRY(3)", 32'h058},
+        '{"DESC_L_QAM64", "entry 4", "LCW_REG_DESC_L_QAM64_ENTRY(4)", 32'h05C},
+        '{"DESC_L_QAM64", "entry 7", "LCW_REG_DESC_L_QAM64_ENTRY(7)", 32'h05C},
+        '{"DESC_L_QAM256", "entry 0", "LCW_REG_DESC_L_QAM256_ENTRY(0)", 32'h060},
+        '{"DESC_L_QAM256", "entry 4", "LCW_REG_DESC_L_QAM256_ENTRY(4)", 32'h064},
+        '{"DESC_L_QAM256", "entry 8", "LCW_REG_DESC_L_QAM256_ENTRY(8)", 32'h068},
+        '{"DESC_L_QAM256", "entry 11", "LCW_REG_DESC_L_QAM256_ENTRY(11)", 32'h068},
+        '{"DESC_L_QAM256", "entry 12", "LCW_REG_DESC_L_QAM256_ENTRY(12)", 32'h06C},
+        '{"DESC_L_QAM256", "entry 15", "LCW_REG_DESC_L_QAM256_ENTRY(15)", 32'h06C},
+
+        '{"ID", "value", "LCW_ID_VALUE", 32'h4C43_5731},
+        '{"VERSION", "value", "LCW_VERSION_VALUE", 32'h0001_0000},
+
+        '{"CTRL", "FLUSH", "LCW_CTRL_FLUSH", 32'h0000_0001},
+        '{"STATUS", "SHADOW_PENDING", "LCW_STATUS_SHADOW_PENDING", 32'h0000_0001},
+        '{"STATUS", "FLUSHING", "LCW_STATUS_FLUSHING", 32'h0000_0002},
+        '{"STATUS", "BUSY", "LCW_STATUS_BUSY", 32'h0000_0004},
+        '{"STATUS", "contexts in use", "LCW_STATUS_CTX_USED_SHIFT", 4},
+        '{"STATUS", "contexts in use", "LCW_STATUS_CTX_USED_MASK", 32'h0000_00F0},
+        '{"IRQ_STATUS", "JOB_DONE", "LCW_IRQ_JOB_DONE", 32'(1 << IRQ_JOB)},
+        '{"IRQ_STATUS", "SHADOW_FREE", "LCW_IRQ_SHADOW_FREE", 32'(1 << IRQ_FREE)},
+        '{"IRQ_STATUS", "ERROR", "LCW_IRQ_ERROR", 32'(1 << IRQ_ERR)},
+        '{"IRQ_STATUS", "FLUSH_DONE", "LCW_IRQ_FLUSH_DONE", 32'(1 << IRQ_FLUSH)},
+
+        '{"ERR_STATUS", "DESC", "LCW_ERR_DESC", 32'(1 << E_DESC)},
+        '{"ERR_STATUS", "BUSY", "LCW_ERR_BUSY", 32'(1 << E_BUSY)},
+        '{"ERR_STATUS", "RX_SHORT", "LCW_ERR_RX_SHORT", 32'(1 << 2)},
+        '{"ERR_STATUS", "RX_LONG", "LCW_ERR_RX_LONG", 32'(1 << 3)},
+        '{"ERR_STATUS", "RX_START", "LCW_ERR_RX_START", 32'(1 << 4)},
+        '{"ERR_STATUS", "CH_SHORT", "LCW_ERR_CH_SHORT", 32'(1 << 5)},
+        '{"ERR_STATUS", "CH_LONG", "LCW_ERR_CH_LONG", 32'(1 << 6)},
+        '{"ERR_STATUS", "CH_START", "LCW_ERR_CH_START", 32'(1 << 7)},
+        '{"ERR_STATUS", "CH_END_EARLY", "LCW_ERR_CH_END_EARLY", 32'(1 << 8)},
+        '{"ERR_STATUS", "CH_END_MISSING", "LCW_ERR_CH_END_MISSING", 32'(1 << 9)},
+        '{"ERR_STATUS", "SFBC_LONE", "LCW_ERR_SFBC_LONE", 32'(1 << 10)},
+        '{"ERR_STATUS", "JOB_CUT", "LCW_ERR_JOB_CUT", 32'(1 << 11)},
+        '{"ERR_STATUS", "every error", "LCW_ERR_ALL", 32'((1 << ERRORS) - 1)},
+        '{"ERR_JOB", "tag", "LCW_ERR_JOB_TAG_MASK", 32'h0000_00FF},
+        '{"ERR_JOB", "valid", "LCW_ERR_JOB_VALID", 32'h8000_0000},
+        '{"DONE_JOB", "tag", "LCW_DONE_JOB_TAG_MASK", 32'h0000_00FF},
+        '{"DONE_JOB", "count", "LCW_DONE_JOB_COUNT_SHIFT", 16},
+        '{"DONE_JOB", "count", "LCW_DONE_JOB_COUNT_MASK", 32'hFFFF_0000},
+
+        '{"DESC_CFG", "MODE", "LCW_CFG_MODE_SHIFT", 0},
+        '{"DESC_CFG", "MODE", "LCW_CFG_MODE_MASK", 32'h0000_0003},
+        '{"DESC_CFG", "RANK", "LCW_CFG_RANK_SHIFT", 2},
+        '{"DESC_CFG", "RANK", "LCW_CFG_RANK_MASK", 32'h0000_000C},
+        '{"DESC_CFG", "ANT2", "LCW_CFG_ANT2", 32'h0000_0010},
+        '{"DESC_CFG", "WANTED", "LCW_CFG_WANTED_SHIFT", 6},
+        '{"DESC_CFG", "WANTED", "LCW_CFG_WANTED_MASK", 32'h0000_00C0},
+        '{"DESC_CFG", "TAG", "LCW_CFG_TAG_SHIFT", 8},
+        '{"DESC_CFG", "TAG", "LCW_CFG_TAG_MASK", 32'h0000_FF00},
+        '{"DESC_CFG", "MOD0", "LCW_CFG_MOD_SHIFT(0)", 16},
+        '{"DESC_CFG", "MOD3", "LCW_CFG_MOD_SHIFT(3)", 22},
+        '{"DESC_CFG", "MOD0", "LCW_CFG_MOD_MASK(0)", 32'h0003_0000},
+        '{"DESC_CFG", "MOD1", "LCW_CFG_MOD_MASK(1)", 32'h000C_0000},
+        '{"DESC_CFG", "MOD2", "LCW_CFG_MOD_MASK(2)", 32'h0030_0000},
+        '{"DESC_CFG", "MOD3", "LCW_CFG_MOD_MASK(3)", 32'h00C0_0000},
+        '{"DESC_CFG", "MODE single-user", "LCW_MODE_SU", 0},
+        '{"DESC_CFG", "MODE multi-user", "LCW_MODE_MU", 1},
+        '{"DESC_CFG", "MODE SFBC", "LCW_MODE_SFBC", 2},
+        '{"DESC_CFG", "MOD QPSK", "LCW_MOD_QPSK", 0},
+        '{"DESC_CFG", "MOD 16-QAM", "LCW_MOD_QAM16", 1},
+        '{"DESC_CFG", "MOD 64-QAM", "LCW_MOD_QAM64", 2},
+        '{"DESC_CFG", "MOD 256-QAM", "LCW_MOD_QAM256", 3},
+        '{
+            "DESC_CFG",
+            "MOD0 to MOD3",
+            "LCW_MODS(LCW_MOD_QAM256, LCW_MOD_QAM64, LCW_MOD_QAM16, LCW_MOD_QPSK)",
+            32'h0000_001B
+        },
+        '{
+            "DESC_CFG",
+            "every field",
+            "LCW_CFG(LCW_MODE_MU, 4, 0, 3, 0xA5, LCW_MODS(1, 2, 3, 0))",
+            32'h0039_A5CD
+        },
+        '{"DESC_CFG", "every field", "LCW_CFG(LCW_MODE_SFBC, 2, 1, 0, 0x5A, 0)", 32'h0000_5A16},
+
+        '{"DESC_SIZE", "RE_COUNT", "LCW_SIZE_RE_COUNT_SHIFT", 0},
+        '{"DESC_SIZE", "RE_COUNT", "LCW_SIZE_RE_COUNT_MASK", 32'h0000_FFFF},
+        '{"DESC_SIZE", "GROUP_SIZE", "LCW_SIZE_GROUP_SIZE_SHIFT", 16},
+        '{"DESC_SIZE", "GROUP_SIZE", "LCW_SIZE_GROUP_SIZE_MASK", 32'h00FF_0000},
+        '{"DESC_SIZE", "every field", "LCW_SIZE(0xBEEF, 0x3C)", 32'h003C_BEEF},
+        '{"DESC_LLR", "LLR_SCALE", "LCW_LLR_SCALE_SHIFT", 0},
+        '{"DESC_LLR", "LLR_SCALE", "LCW_LLR_SCALE_MASK", 32'h0000_FFFF},
+        '{"DESC_LLR", "LLR_CLIP", "LCW_LLR_CLIP_SHIFT", 16},
+        '{"DESC_LLR", "LLR_CLIP", "LCW_LLR_CLIP_MASK", 32'h007F_0000},
+        '{"DESC_LLR", "every field", "LCW_LLR(0x0180, 100)", 32'h0064_0180},
+
+        '{"DESC_L", "entry 0", "LCW_L_ENTRY_SHIFT(0)", 0},
+        '{"DESC_L", "entry 3", "LCW_L_ENTRY_SHIFT(3)", 24},
+        '{"DESC_L", "entry 0", "LCW_L_ENTRY_MASK(0)", 32'h0000_001F},
+        '{"DESC_L", "entry 1", "LCW_L_ENTRY_MASK(1)", 32'h0000_1F00},
+        '{"DESC_L", "entry 2", "LCW_L_ENTRY_MASK(2)", 32'h001F_0000},
+        '{"DESC_L", "entry 3", "LCW_L_ENTRY_MASK(3)", 32'h1F00_0000},
+        '{"DESC_L", "every entry", "LCW_L_WORD(16, 9, 1, 31)", 32'h1F01_0910},
+        '{"DESC_L", "largest sum", "LCW_L_SUM_MAX", 24},
+
+        '{"COMMIT", "commit", "LCW_COMMIT_GO", 32'h0000_0001},
+
+        '{"DESC_CFG", "reset", "LCW_RESET_DESC_CFG", 32'h0000_0000},
+        '{"DESC_SIZE", "reset", "LCW_RESET_DESC_SIZE", 32'h0001_0001},
+        '{"DESC_LLR", "reset", "LCW_RESET_DESC_LLR", 32'h007F_0100},
+        '{"DESC_L_QPSK", "reset", "LCW_RESET_L_QPSK", 32'h0000_0202},
+        '{"DESC_L_QAM16", "reset", "LCW_RESET_L_QAM16", 32'h0404_0404},
+        '{"DESC_L_QAM64", "reset of entries 0 to 3", "LCW_RESET_L_QAM64_0", 32'h0303_0505},
+        '{"DESC_L_QAM64", "reset of entries 4 to 7", "LCW_RESET_L_QAM64_1", 32'h0000_0202},
+        '{"DESC_L_QAM256", "reset of entries 0 to 3", "LCW_RESET_L_QAM256_0", 32'h0304_0506},
+        '{"DESC_L_QAM256", "reset of entries 4 to 7", "LCW_RESET_L_QAM256_1", 32'h0001_0203},
+        '{"DESC_L_QAM256", "reset of entries 8 to 11", "LCW_RESET_L_QAM256_2", 32'h0000_0000},
+        '{"DESC_L_QAM256", "reset of entries 12 to 15", "LCW_RESET_L_QAM256_3", 32'h0000_0000}
+    };
+    int mismatches = 0;
+
+    foreach (rows[i]) begin
+      int value = 0;
+      bit found;
+      string shown;
+      found = lcw_header_value(rows[i].macro, value) != 0;
+      shown = found ? $sformatf("%08h", value) : "missing";
+      checks++;
+      if (!found || 32'(value) !== rows[i].value) begin
+        errors++;
+        mismatches++;
+        $display("TEST FAILED: sw/lcw_regs.h %s %s: %s is %s, the register map gives %08h",
+                 rows[i].register_name, rows[i].field, rows[i].macro, shown, rows[i].value);
+      end
+    end
+    $display("%0d header values checked, %0d mismatches", rows.size(), mismatches);
+  endtask
+
   // Host bus-functional model, and handshake counts by request number
   int aw_count;
   int w_count;
@@ -809,28 +984,28 @@ module tb_regs;
 
   // Tests
   task automatic test_reset_values();
-    logic [11:0] addrs[21] = '{
-        A_ID,
-        A_VERSION,
-        A_CTRL,
-        A_STATUS,
-        A_IRQ_STATUS,
-        A_IRQ_ENABLE,
-        A_ERR_STATUS,
-        A_ERR_JOB,
-        A_DONE_JOB,
-        A_DESC_CFG,
-        A_DESC_SIZE,
-        A_DESC_LLR,
-        A_L_QPSK,
-        A_L_QAM16,
-        A_L_QAM64,
-        12'h05C,
-        A_L_QAM256,
-        12'h064,
-        12'h068,
-        12'h06C,
-        A_COMMIT
+    string names[21] = '{
+        "ID",
+        "VERSION",
+        "CTRL",
+        "STATUS",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "ERR_STATUS",
+        "ERR_JOB",
+        "DONE_JOB",
+        "DESC_CFG",
+        "DESC_SIZE",
+        "DESC_LLR",
+        "DESC_L_QPSK",
+        "DESC_L_QAM16",
+        "DESC_L_QAM64",
+        "DESC_L_QAM64_ENTRY(4)",
+        "DESC_L_QAM256",
+        "DESC_L_QAM256_ENTRY(4)",
+        "DESC_L_QAM256_ENTRY(8)",
+        "DESC_L_QAM256_ENTRY(12)",
+        "COMMIT"
     };
     logic [31:0] values[21] = '{
         32'h4C435731,
@@ -856,7 +1031,76 @@ module tb_regs;
         32'h0
     };
     for (int i = 0; i < 21; i++) begin
-      expect_read(addrs[i], values[i], OKAY, "reset value");
+      expect_read(header_address(names[i]), values[i], OKAY, {"reset value of ", names[i]});
+    end
+  endtask
+
+  // Each writable register through its header address, read back through the register map's
+  task automatic test_header_addresses();
+    string names[12] = '{
+        "IRQ_ENABLE",
+        "DESC_CFG",
+        "DESC_SIZE",
+        "DESC_LLR",
+        "DESC_L_QPSK",
+        "DESC_L_QAM16",
+        "DESC_L_QAM64_ENTRY(0)",
+        "DESC_L_QAM64_ENTRY(4)",
+        "DESC_L_QAM256_ENTRY(0)",
+        "DESC_L_QAM256_ENTRY(4)",
+        "DESC_L_QAM256_ENTRY(8)",
+        "DESC_L_QAM256_ENTRY(12)"
+    };
+    logic [11:0] addrs[12] = '{
+        A_IRQ_ENABLE,
+        A_DESC_CFG,
+        A_DESC_SIZE,
+        A_DESC_LLR,
+        A_L_QPSK,
+        A_L_QAM16,
+        A_L_QAM64,
+        12'h05C,
+        A_L_QAM256,
+        12'h064,
+        12'h068,
+        12'h06C
+    };
+    logic [31:0] values[12] = '{
+        32'h0000_0005,
+        32'h0039_A5CD,
+        32'h003C_BEEF,
+        32'h0064_0180,
+        32'h0000_0701,
+        32'h0B0A_0908,
+        32'h0F0E_0D0C,
+        32'h1312_1110,
+        32'h1716_1514,
+        32'h1B1A_1918,
+        32'h1F1E_1D1C,
+        32'h0302_0100
+    };
+    logic [31:0] defaults[12] = '{
+        32'h0,
+        32'h0,
+        32'h0001_0001,
+        32'h007F_0100,
+        32'h0000_0202,
+        32'h0404_0404,
+        32'h0303_0505,
+        32'h0000_0202,
+        32'h0304_0506,
+        32'h0001_0203,
+        32'h0,
+        32'h0
+    };
+    foreach (names[i]) begin
+      expect_write(header_address(names[i]), values[i], OKAY, {"header address of ", names[i]});
+    end
+    foreach (names[i]) begin
+      expect_read(addrs[i], values[i], OKAY, {"written through the header address of ", names[i]});
+    end
+    foreach (names[i]) begin
+      expect_write(addrs[i], defaults[i], OKAY, "restore");
     end
   endtask
 
@@ -903,7 +1147,7 @@ module tb_regs;
     settle();
     ids[0] = write_nb(A_IRQ_ENABLE, 32'h1, 4'hF, 5, 0);
     settle();
-    ids[1] = write_nb(A_IRQ_ENABLE, 32'h2, 4'hF, 0, 4);
+    ids[1] = write_nb(header_address("IRQ_ENABLE"), 32'h2, 4'hF, 0, 4);
     wait_write(ids[1], resp);
     expect_read(A_IRQ_ENABLE, 32'h2, OKAY, "write data before and after address");
     check(exec_cycle[ids[0]] == aw_cycle[ids[0]] + 1,
@@ -940,7 +1184,7 @@ module tb_regs;
     int resp;
     logic [31:0] data;
     settle();
-    wid = write_nb(A_DESC_CFG, 32'h0000_5A00, 4'hF, 0, 0);
+    wid = write_nb(header_address("DESC_CFG"), 32'h0000_5A00, 4'hF, 0, 0);
     rid = read_nb(A_DESC_CFG, 0);
     wait_read(rid, data, resp);
     wait_write(wid, resp);
@@ -974,8 +1218,8 @@ module tb_regs;
     err_set = '0;
     wait_write(id, resp);
     check(exec_cycle[id] == set_cycle, "W1C was not in the setting cycle");
-    expect_read(A_ERR_STATUS, 32'h0000_0220, OKAY, "error bits set while cleared");
-    expect_read(A_ERR_JOB, 32'h8000_0044, OKAY, "ERR_JOB takes the new tag");
+    expect_read(header_address("ERR_STATUS"), 32'h0000_0220, OKAY, "error bits set while cleared");
+    expect_read(header_address("ERR_JOB"), 32'h8000_0044, OKAY, "ERR_JOB takes the new tag");
     expect_write(A_ERR_STATUS, 32'h0000_0FFF, OKAY, "clear");
     expect_read(A_ERR_JOB, 32'h0000_0000, OKAY, "ERR_JOB cleared with ERR_STATUS");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear");
@@ -1008,7 +1252,7 @@ module tb_regs;
     logic [31:0] status;
     logic [31:0] err;
     expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
-    write(A_COMMIT, 32'h1, resp);
+    write(header_address("COMMIT"), 32'h1, resp);
     check(resp == (ok ? OKAY : SLVERR), $sformatf("commit %s: response %0d", what, resp));
     read(A_ERR_STATUS, err, resp);
     check(err[E_DESC] == !ok, $sformatf("commit %s: DESC error %0d", what, err[E_DESC]));
@@ -1101,7 +1345,7 @@ module tb_regs;
           "descriptor write in the cycle after a commit");
     expect_read(A_DESC_SIZE, 32'h0001_0001, OKAY, "refused write changed nothing");
     expect_read(A_ERR_STATUS, 32'h2, OKAY, "BUSY error");
-    expect_read(A_IRQ_STATUS, 32'h6, OKAY, "SHADOW_FREE and ERROR");
+    expect_read(header_address("IRQ_STATUS"), 32'h6, OKAY, "SHADOW_FREE and ERROR");
     ids[0] = write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0);
     ids[1] = write_nb(A_DESC_SIZE, 32'h0001_0002, 4'hF, 2, 2);
     wait_write(ids[1], resp);
@@ -1116,7 +1360,7 @@ module tb_regs;
       expect_write(A_COMMIT, 32'h1, OKAY, "commit into a free context");
     end
     repeat (3) @(negedge clk);
-    expect_read(A_STATUS, 32'h0000_0084, OKAY, "eight contexts in use");
+    expect_read(header_address("STATUS"), 32'h0000_0084, OKAY, "eight contexts in use");
     expect_write(A_DESC_CFG, 32'h0000_2A00, OKAY, "tag");
     expect_write(A_COMMIT, 32'h1, OKAY, "commit with no free context");
     expect_read(A_STATUS, 32'h0000_0085, OKAY, "SHADOW_PENDING");
@@ -1158,8 +1402,8 @@ module tb_regs;
     grp_written_last = 1'b0;
     check(desc_take, "copy not in the cycle after the job ended");
     expect_read(A_IRQ_STATUS, 32'h3, OKAY, "JOB_DONE and SHADOW_FREE");
-    read(A_DONE_JOB, data, resp);
-    check(data[7:0] == 8'h03, "DONE_JOB tag of the finished job");
+    read(header_address("DONE_JOB"), data, resp);
+    check(data[7:0] == 8'h03 && data[31:16] != 0, "DONE_JOB tag and count of the finished job");
     retire_all();
     expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
     expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
@@ -1254,8 +1498,8 @@ module tb_regs;
     retire_all();
     u_host.bready_pct = 100;
     u_host.rready_pct = 100;
-    wid = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
-    rid[0] = read_nb(A_CTRL, 0);
+    wid = write_nb(header_address("CTRL"), 32'h1, 4'hF, 0, 0);
+    rid[0] = read_nb(header_address("CTRL"), 0);
     wait_read(rid[0], data[0], resp);
     check(ar_cycle[rid[0]] == aw_cycle[wid] && ar_cycle[rid[0]] == w_cycle[wid],
           "CTRL read and FLUSH write were not in one cycle");
@@ -1442,10 +1686,12 @@ module tb_regs;
     return_pct = 25;
     retire_permille = 20;
     flush_keep = 1;
+    check_header();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     test_reset_values();
+    test_header_addresses();
     test_unmapped();
     test_wstrb();
     test_channel_order();

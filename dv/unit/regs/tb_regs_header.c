@@ -1,0 +1,160 @@
+/* Values of the software register header, looked up by macro name from tb_regs */
+#include <string.h>
+
+#include "../../../sw/lcw_regs.h"
+
+struct header_value {
+  const char *name;
+  unsigned value;
+};
+
+#define VALUE(macro) {#macro, (unsigned)(macro)}
+
+static const struct header_value values[] = {
+    /* Addresses */
+    VALUE(LCW_REG_ID),
+    VALUE(LCW_REG_VERSION),
+    VALUE(LCW_REG_CTRL),
+    VALUE(LCW_REG_STATUS),
+    VALUE(LCW_REG_IRQ_STATUS),
+    VALUE(LCW_REG_IRQ_ENABLE),
+    VALUE(LCW_REG_ERR_STATUS),
+    VALUE(LCW_REG_ERR_JOB),
+    VALUE(LCW_REG_DONE_JOB),
+    VALUE(LCW_REG_DESC_CFG),
+    VALUE(LCW_REG_DESC_SIZE),
+    VALUE(LCW_REG_DESC_LLR),
+    VALUE(LCW_REG_DESC_L_QPSK),
+    VALUE(LCW_REG_DESC_L_QAM16),
+    VALUE(LCW_REG_DESC_L_QAM64),
+    VALUE(LCW_REG_DESC_L_QAM256),
+    VALUE(LCW_REG_COMMIT),
+    VALUE(LCW_REG_DESC_L_QAM64_ENTRY(0)),
+    VALUE(LCW_REG_DESC_L_QAM64_ENTRY(3)),
+    VALUE(LCW_REG_DESC_L_QAM64_ENTRY(4)),
+    VALUE(LCW_REG_DESC_L_QAM64_ENTRY(7)),
+    VALUE(LCW_REG_DESC_L_QAM256_ENTRY(0)),
+    VALUE(LCW_REG_DESC_L_QAM256_ENTRY(4)),
+    VALUE(LCW_REG_DESC_L_QAM256_ENTRY(8)),
+    VALUE(LCW_REG_DESC_L_QAM256_ENTRY(11)),
+    VALUE(LCW_REG_DESC_L_QAM256_ENTRY(12)),
+    VALUE(LCW_REG_DESC_L_QAM256_ENTRY(15)),
+
+    /* Identity */
+    VALUE(LCW_ID_VALUE),
+    VALUE(LCW_VERSION_VALUE),
+
+    /* CTRL, STATUS and interrupts */
+    VALUE(LCW_CTRL_FLUSH),
+    VALUE(LCW_STATUS_SHADOW_PENDING),
+    VALUE(LCW_STATUS_FLUSHING),
+    VALUE(LCW_STATUS_BUSY),
+    VALUE(LCW_STATUS_CTX_USED_SHIFT),
+    VALUE(LCW_STATUS_CTX_USED_MASK),
+    VALUE(LCW_IRQ_JOB_DONE),
+    VALUE(LCW_IRQ_SHADOW_FREE),
+    VALUE(LCW_IRQ_ERROR),
+    VALUE(LCW_IRQ_FLUSH_DONE),
+
+    /* Errors and finished jobs */
+    VALUE(LCW_ERR_DESC),
+    VALUE(LCW_ERR_BUSY),
+    VALUE(LCW_ERR_RX_SHORT),
+    VALUE(LCW_ERR_RX_LONG),
+    VALUE(LCW_ERR_RX_START),
+    VALUE(LCW_ERR_CH_SHORT),
+    VALUE(LCW_ERR_CH_LONG),
+    VALUE(LCW_ERR_CH_START),
+    VALUE(LCW_ERR_CH_END_EARLY),
+    VALUE(LCW_ERR_CH_END_MISSING),
+    VALUE(LCW_ERR_SFBC_LONE),
+    VALUE(LCW_ERR_JOB_CUT),
+    VALUE(LCW_ERR_ALL),
+    VALUE(LCW_ERR_JOB_TAG_MASK),
+    VALUE(LCW_ERR_JOB_VALID),
+    VALUE(LCW_DONE_JOB_TAG_MASK),
+    VALUE(LCW_DONE_JOB_COUNT_SHIFT),
+    VALUE(LCW_DONE_JOB_COUNT_MASK),
+
+    /* DESC_CFG */
+    VALUE(LCW_CFG_MODE_SHIFT),
+    VALUE(LCW_CFG_MODE_MASK),
+    VALUE(LCW_CFG_RANK_SHIFT),
+    VALUE(LCW_CFG_RANK_MASK),
+    VALUE(LCW_CFG_ANT2),
+    VALUE(LCW_CFG_WANTED_SHIFT),
+    VALUE(LCW_CFG_WANTED_MASK),
+    VALUE(LCW_CFG_TAG_SHIFT),
+    VALUE(LCW_CFG_TAG_MASK),
+    VALUE(LCW_CFG_MOD_SHIFT(0)),
+    VALUE(LCW_CFG_MOD_SHIFT(3)),
+    VALUE(LCW_CFG_MOD_MASK(0)),
+    VALUE(LCW_CFG_MOD_MASK(1)),
+    VALUE(LCW_CFG_MOD_MASK(2)),
+    VALUE(LCW_CFG_MOD_MASK(3)),
+    VALUE(LCW_MODE_SU),
+    VALUE(LCW_MODE_MU),
+    VALUE(LCW_MODE_SFBC),
+    VALUE(LCW_MOD_QPSK),
+    VALUE(LCW_MOD_QAM16),
+    VALUE(LCW_MOD_QAM64),
+    VALUE(LCW_MOD_QAM256),
+    VALUE(LCW_MODS(LCW_MOD_QAM256, LCW_MOD_QAM64, LCW_MOD_QAM16, LCW_MOD_QPSK)),
+    VALUE(LCW_CFG(LCW_MODE_MU, 4, 0, 3, 0xA5, LCW_MODS(1, 2, 3, 0))),
+    VALUE(LCW_CFG(LCW_MODE_SFBC, 2, 1, 0, 0x5A, 0)),
+
+    /* DESC_SIZE and DESC_LLR */
+    VALUE(LCW_SIZE_RE_COUNT_SHIFT),
+    VALUE(LCW_SIZE_RE_COUNT_MASK),
+    VALUE(LCW_SIZE_GROUP_SIZE_SHIFT),
+    VALUE(LCW_SIZE_GROUP_SIZE_MASK),
+    VALUE(LCW_SIZE(0xBEEF, 0x3C)),
+    VALUE(LCW_LLR_SCALE_SHIFT),
+    VALUE(LCW_LLR_SCALE_MASK),
+    VALUE(LCW_LLR_CLIP_SHIFT),
+    VALUE(LCW_LLR_CLIP_MASK),
+    VALUE(LCW_LLR(0x0180, 100)),
+
+    /* L vectors */
+    VALUE(LCW_L_ENTRY_SHIFT(0)),
+    VALUE(LCW_L_ENTRY_SHIFT(3)),
+    VALUE(LCW_L_ENTRY_MASK(0)),
+    VALUE(LCW_L_ENTRY_MASK(1)),
+    VALUE(LCW_L_ENTRY_MASK(2)),
+    VALUE(LCW_L_ENTRY_MASK(3)),
+    VALUE(LCW_L_WORD(16, 9, 1, 31)),
+    VALUE(LCW_L_SUM_MAX),
+
+    /* COMMIT */
+    VALUE(LCW_COMMIT_GO),
+
+    /* Reset values */
+    VALUE(LCW_RESET_DESC_CFG),
+    VALUE(LCW_RESET_DESC_SIZE),
+    VALUE(LCW_RESET_DESC_LLR),
+    VALUE(LCW_RESET_L_QPSK),
+    VALUE(LCW_RESET_L_QAM16),
+    VALUE(LCW_RESET_L_QAM64_0),
+    VALUE(LCW_RESET_L_QAM64_1),
+    VALUE(LCW_RESET_L_QAM256_0),
+    VALUE(LCW_RESET_L_QAM256_1),
+    VALUE(LCW_RESET_L_QAM256_2),
+    VALUE(LCW_RESET_L_QAM256_3),
+};
+
+/* Returns 1 and the value when the header has the name, else 0. Verilator compiles .c files as
+   C++, so the function keeps C linkage by hand for the DPI import to find it. */
+#ifdef __cplusplus
+extern "C"
+#endif
+int lcw_header_value(const char *name, int *value) {
+  size_t i;
+
+  for (i = 0; i < sizeof values / sizeof values[0]; i++) {
+    if (strcmp(values[i].name, name) == 0) {
+      *value = (int)values[i].value;
+      return 1;
+    }
+  }
+  return 0;
+}
