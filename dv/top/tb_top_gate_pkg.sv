@@ -1,7 +1,7 @@
-// Clock gates of the design, their enables at the last rising edge, and the gating monitor's types
+// Clock gates of the design, their enables and gated clock pulses, and the gating monitor's types
 package tb_top_gate_pkg;
 
-  localparam int GATE_MAX = 1024;
+  localparam int GATE_MAX = 2048;
   localparam int OFFSET_MAX = 8;
 
   // Gate groups of the specification's table
@@ -85,6 +85,7 @@ package tb_top_gate_pkg;
 
   string names[$];
   logic enables[GATE_MAX];
+  logic pulses[GATE_MAX];
 
   function automatic string group_name(group_e group);
     case (group)
@@ -109,6 +110,7 @@ package tb_top_gate_pkg;
     if (names.size() >= GATE_MAX) $fatal(1, "more than %0d clock gates", GATE_MAX);
     names.push_back(name);
     enables[names.size()-1] = 1'b0;
+    pulses[names.size()-1]  = 1'b0;
     return names.size() - 1;
   endfunction
 

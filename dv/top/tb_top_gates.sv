@@ -4,12 +4,14 @@
 // to the RE whose RX handshake lies one of the gate's offsets earlier, on the admission grid,
 // and the RE's open cycles must be exactly those that the rule gives for its context in
 // gates.txt. The combining scaler's two offsets share a cycle phase, and such a cycle goes to
-// the RE whose context opens it.
+// the RE whose context opens it. With the test enable high, every gate's clock must also pulse
+// in every cycle, while its enable is still checked against the rule.
 module tb_top_gates
   import tb_top_gate_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_test_en,
     input  int                 i_cycle,
     // RX admissions
     input  logic               i_rx_tvalid,
@@ -32,6 +34,7 @@ module tb_top_gates
 
   localparam string DUT_SCOPE = "tb_top.u_dut.";
   localparam string PROBE_NAME = ".u_gate_probe";
+  localparam string TWIN_SCOPE = "tb_top.u_twin.";
   localparam logic [11:0] ADDR_CTRL = 12'h008;
   localparam int MODE_SU = 0;
   localparam int MODE_MU = 1;
@@ -53,8 +56,9 @@ module tb_top_gates
   localparam int ERROR_LIMIT = 20;
 
   bind lcw_clock_gate tb_top_gate_probe u_gate_probe (
-      .i_clk(i_clk),
-      .i_en (i_en)
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_gclk(o_gclk)
   );
 
   int errors;
@@ -81,6 +85,8 @@ module tb_top_gates
   int phase;
   int sampled_cycle;
   logic sampled_rst_n;
+  logic sampled_test_en;
+  int test_cycles;
   int quiet_until;
   int flush_cycle;
   bit aw_done;
@@ -224,6 +230,7 @@ module tb_top_gates
     foreach (gates[g]) by_path[gates[g].path] = g;
     foreach (names[p]) begin
       name = names[p];
+      if (name.substr(0, TWIN_SCOPE.len() - 1) == TWIN_SCOPE) continue;
       if (name.len() > scope_length + PROBE_NAME.len() && name.substr(
               0, scope_length - 1
           ) == DUT_SCOPE && name.substr(
@@ -383,8 +390,9 @@ module tb_top_gates
   // Admission, grid and flush, taken at the rising edge
   always @(posedge i_clk) begin
     bit admitted;
-    sampled_cycle = i_cycle;
-    sampled_rst_n = i_rst_n;
+    sampled_cycle   = i_cycle;
+    sampled_rst_n   = i_rst_n;
+    sampled_test_en = i_test_en;
     if (!i_rst_n) begin
       rx_in_job = 0;
       aw_done   = 0;
@@ -774,6 +782,29 @@ module tb_top_gates
     slot_active.delete();
   endfunction
 
+  // Every gate pulsed in this cycle, in reset too
+  function automatic void check_open();
+    int closed;
+    string first;
+    closed = 0;
+    foreach (gates[g]) begin
+      if (gates[g].probe < 0) continue;
+      if (tb_top_gate_pkg::pulses[gates[g].probe] !== 1'b1) begin
+        if (closed == 0) first = gates[g].path;
+        closed++;
+      end
+      tb_top_gate_pkg::pulses[gates[g].probe] = 1'b0;
+    end
+    test_cycles++;
+    if (closed > 0)
+      fail($sformatf(
+           "%0d clock gates gave no pulse with the test enable high%s, %s first",
+           closed,
+           sampled_rst_n === 1'b1 ? "" : " in reset",
+           first
+           ));
+  endfunction
+
   // Each cycle's enables, taken between the edges
   always @(negedge i_clk) begin
     int cycle;
@@ -781,6 +812,8 @@ module tb_top_gates
     o_cover_mode = -1;
     o_cover_open = '0;
     o_cover_closed = '0;
+    if ($isunknown(sampled_test_en)) fail("test enable unknown");
+    else if (sampled_test_en) check_open();
     if (sampled_rst_n !== 1'b1) begin
       // Reset clears every RE in flight, and the grid starts afresh after it
       drop_all();
@@ -814,6 +847,10 @@ module tb_top_gates
       left = expect_ctx[k];
       foreach (left[i]) fail($sformatf("tag %0d RE %0d never admitted", left[i].tag, left[i].re));
     end
+    if (i_test_en === 1'b1) begin
+      $display("MEASURE gate_test_open_cycles=%0d", test_cycles);
+      if (test_cycles == 0) fail("no cycle checked with the test enable high");
+    end
     $display("MEASURE gate_res_checked=%0d", checked_res);
     $display("MEASURE gate_res_in_flush=%0d", cut_res);
     foreach (share_total[label])
@@ -837,6 +874,7 @@ module tb_top_gates
     rx_in_job = 0;
     checked_res = 0;
     cut_res = 0;
+    test_cycles = 0;
     build_table();
     // Every probe has registered by the first edge
     @(posedge i_clk);
