@@ -7,6 +7,7 @@ $(call add_test,qr,tb_qr,dv/unit/qr/tb_qr.f,1 2 3)
 $(call add_test,chyp,tb_chyp,dv/unit/chyp/tb_chyp.f,1 2 3)
 # Whole block from unknown registers through reset, with a request on every port after it
 $(call add_test,reset_x,tb_reset_x,dv/top/tb_reset_x.f,1 2 3)
+$(call add_test,reset_x_test_en,tb_reset_x,dv/top/tb_reset_x.f,1 2 3,+lcw_test_en=1)
 # Top level: tb_top on one case folder of dv/tests/cases/top, some with a scenario around it
 $(call add_test,top_ant2,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=ant2)
 $(call add_test,top_deficient,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=deficient)
@@ -73,6 +74,13 @@ $(call add_test,top_gate_change_reset,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=gat
 $(call add_test,top_gate_change_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_change +lcw_scenario=flush_output)
 $(call add_test,top_gate_change_flush_gap,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_change +lcw_scenario=flush_gap)
 $(call add_test,top_gate_change_flush_channel,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_change +lcw_scenario=flush_channel)
+# Test enable high from before reset, beside a second block with it low and compared cycle by cycle
+$(call add_test,top_test_en_jobs,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=jobs +lcw_test_en=1)
+$(call add_test,top_test_en_jobs_random,tb_top,dv/top/tb_top_twin.f,1 2 3,+lcw_case=jobs +lcw_valid=70 +lcw_ready=70 +lcw_test_en=1)
+$(call add_test,top_test_en_sfbc,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=sfbc +lcw_test_en=1)
+$(call add_test,top_test_en_r4_mods,tb_top,dv/top/tb_top_twin.f,1 2,+lcw_case=r4_mods +lcw_test_en=1)
+$(call add_test,top_test_en_reset,tb_top,dv/top/tb_top_twin.f,1 2,+lcw_case=gate_change +lcw_scenario=reset +lcw_test_en=1)
+$(call add_test,top_test_en_flush_output,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=gate_change +lcw_scenario=flush_output +lcw_test_en=1)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
 RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500

@@ -22,6 +22,7 @@ module tb_reset_x;
 
   logic clk;
   logic rst_n;
+  logic test_en;
   int   cycle;
   int   errors;
   int   reset_cycles;
@@ -72,6 +73,7 @@ module tb_reset_x;
   lcw_top_mimo u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_test_en       (test_en),
       .i_s_axil_awvalid(awvalid),
       .o_s_axil_awready(awready),
       .i_s_axil_awaddr (awaddr),
@@ -249,7 +251,10 @@ module tb_reset_x;
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    int test_en_value;
+    rst_n   = 1'b0;
+    test_en = 1'b0;
+    if ($value$plusargs("lcw_test_en=%d", test_en_value)) test_en = test_en_value != 0;
     cycle = 0;
     errors = 0;
     running = 0;
@@ -266,7 +271,8 @@ module tb_reset_x;
     ch_tlast = 1'b0;
     llr_tready = 1'b0;
     reset_cycles = $urandom_range(2, 4);
-    $display("reset for %0d cycles, then %0d cycles checked", reset_cycles, RUN_CYCLES);
+    $display("reset for %0d cycles, then %0d cycles checked, test enable %b", reset_cycles,
+             RUN_CYCLES, test_en);
 
     // Outputs are checked from the first reset edge on
     @(posedge clk);

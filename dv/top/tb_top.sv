@@ -26,9 +26,10 @@ module tb_top;
   localparam int POLL_LIMIT = 20000;
   localparam int DRAIN_CYCLES = 300;
 
-  // Clock, reset and cycle count
+  // Clock, reset, test enable and cycle count
   logic clk;
   logic rst_n;
+  logic test_en;
   int   cycle;
   int   deadline;
   int   errors;
@@ -99,6 +100,7 @@ module tb_top;
   lcw_top_mimo u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_test_en       (test_en),
       .i_s_axil_awvalid(awvalid),
       .o_s_axil_awready(awready),
       .i_s_axil_awaddr (awaddr),
@@ -247,6 +249,49 @@ module tb_top;
       .i_irq       (irq)
   );
 
+  // The same inputs with the test enable low, for the test enable's tests
+`ifdef LCW_TWIN
+  tb_top_twin u_twin (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_cycle     (cycle),
+      .i_awvalid   (awvalid),
+      .i_awaddr    (awaddr),
+      .i_wvalid    (wvalid),
+      .i_wdata     (wdata),
+      .i_wstrb     (wstrb),
+      .i_bready    (bready),
+      .i_arvalid   (arvalid),
+      .i_araddr    (araddr),
+      .i_rready    (rready),
+      .i_rx_tvalid (rx_tvalid),
+      .i_rx_tdata  (rx_tdata),
+      .i_rx_tuser  (rx_tuser),
+      .i_rx_tlast  (rx_tlast),
+      .i_ch_tvalid (ch_tvalid),
+      .i_ch_tdata  (ch_tdata),
+      .i_ch_tuser  (ch_tuser),
+      .i_ch_tlast  (ch_tlast),
+      .i_llr_tready(llr_tready),
+      .i_awready   (awready),
+      .i_wready    (wready),
+      .i_bvalid    (bvalid),
+      .i_bresp     (bresp),
+      .i_arready   (arready),
+      .i_rvalid    (rvalid),
+      .i_rdata     (rdata),
+      .i_rresp     (rresp),
+      .i_rx_tready (rx_tready),
+      .i_ch_tready (ch_tready),
+      .i_llr_tvalid(llr_tvalid),
+      .i_llr_tdata (llr_tdata),
+      .i_llr_tkeep (llr_tkeep),
+      .i_llr_tuser (llr_tuser),
+      .i_llr_tlast (llr_tlast),
+      .i_irq       (irq)
+  );
+
+`endif
   // Clock-gate enables against the gating rule
   int gate_cover_mode;
   logic [tb_top_gate_pkg::GROUP_N-1:0] gate_cover_open;
@@ -256,6 +301,7 @@ module tb_top;
   tb_top_gates u_gates (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_test_en     (test_en),
       .i_cycle       (cycle),
       .i_rx_tvalid   (rx_tvalid),
       .i_rx_tready   (rx_tready),
@@ -417,6 +463,9 @@ module tb_top;
     total = errors + u_score.errors + u_protocol.errors;
 `ifndef LCW_NETLIST
     total += u_gates.errors;
+`endif
+`ifdef LCW_TWIN
+    total += u_twin.errors;
 `endif
     if (total == 0) begin
       $display("TEST PASSED: %s %s, %0d LLR beats", case_dir, scenario, u_score.beats_seen);
@@ -927,13 +976,17 @@ module tb_top;
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    int test_en_value;
+    rst_n   = 1'b0;
+    test_en = 1'b0;
+    if ($value$plusargs("lcw_test_en=%d", test_en_value)) test_en = test_en_value != 0;
+    if (test_en) $display("test enable high from before reset to the end");
     host_busy = 0;
     host_stop = 0;
     poll_busy = 0;
     // Case and scenario from plusargs, else from the test's file list
-    case_dir = "";
-    scenario = "plain";
+    case_dir  = "";
+    scenario  = "plain";
 `ifdef LCW_CASE
     case_dir = {"dv/tests/cases/top/", `TB_TOP_STRING(`LCW_CASE)};
 `endif
@@ -966,6 +1019,9 @@ module tb_top;
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
 `ifndef LCW_NETLIST
     u_gates.report();
+`endif
+`ifdef LCW_TWIN
+    u_twin.report();
 `endif
     final_checks();
     finish();
