@@ -122,6 +122,30 @@ gates are those of ``top_lane``, ``lower_in``, ``lower_pos``, ``lower_wait``,
 2,056 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
 these lines.
 
+Test enable
+~~~~~~~~~~~
+
+``tb_top`` drives ``i_test_en`` low unless the run is given ``+lcw_test_en=1``,
+which raises it at time zero, before the first reset edge, and holds it to the
+end, through any reset of the scenario. With the input high, the gating monitor
+also checks that the gated clock of every one of the 752 gates pulses in every
+cycle, in reset and out of it. The probe sees the pulse on the gate's own
+output, so a gate that ignores ``i_test_en`` fails the run on the first cycle.
+The functional enables are still checked against ``gates.txt`` as above,
+because the test enable must not change them.
+
+The ``top_test_en`` tests build ``tb_top`` from ``dv/top/tb_top_twin.f``, which
+defines ``LCW_TWIN`` and adds ``tb_top_twin``. That module holds a second
+``lcw_top_mimo`` with ``i_test_en`` tied low on the same input wires and
+compares its outputs with those of the block under test on every cycle from the
+first clock edge: every ready, valid and ``o_irq`` always, and BRESP, the read
+data and response and the LLR beat's TDATA, TKEEP, TUSER and TLAST while their
+valid is high. The payloads are compared only then, because registers without a
+reset start from different values in the two blocks under Verilator. A
+difference fails the run with the cycle, the output and both values. The block
+under test still drives the bus-functional models, so the scoreboard checks it
+against the same ``expected.txt`` as the runs without the test enable.
+
 Unit testbenches
 ----------------
 
@@ -256,6 +280,14 @@ whose name ends in the scenario runs an all-zero channel case.
    * - gate_change_reset, gate_change_flush_output, gate_change_flush_gap, gate_change_flush_channel
      - The reset and flush scenarios on gate_change, with gates open in the first
        two
+   * - test_en_jobs, test_en_jobs_random, test_en_sfbc, test_en_r4_mods
+     - The jobs case (every mode, ranks 1 to 4 and 2x2) at full rate with its
+       latency and rate figures and at 70% valid and ready, SFBC pairs, and
+       rank 4 with mixed modulations and output stalls, all with ``+lcw_test_en=1`` beside the twin
+       block
+   * - test_en_reset, test_en_flush_output
+     - The reset and output flush scenarios on gate_change with the test
+       enable held high throughout
 
 Reset from unknown state
 ------------------------
@@ -274,6 +306,10 @@ ERR_STATUS must read JOB_DONE and SHADOW_FREE alone at the end. A one-cycle
 reset is not used, because the RTL's assertions read the reset's value at the
 end of the edge's time step and so check the unknown state before it.
 
+``reset_x_test_en`` runs the same bench with ``+lcw_test_en=1``, which sets
+``i_test_en`` high before the first edge and holds it, so that every gated
+register is clocked from unknown through reset. The checks are the same.
+
 Synthesized netlist
 -------------------
 
@@ -282,8 +318,8 @@ the platform's regular-threshold cell models and the macro models of
 ``rtl/asap7``, with the cells' timing off. ``make netlist-test`` runs ``tb_top``
 on the ``jobs`` case with input TVALID and output TREADY at 70%, checked
 bit-exact against the same ``expected.txt``. ``make netlist-reset`` runs
-``tb_reset_x``. Both fail if the netlist or a cell model is missing, or if an
-RTL file is newer than the netlist.
+``tb_reset_x``. Both drive ``i_test_en`` low. Both fail if the netlist or a
+cell model is missing, or if an RTL file is newer than the netlist.
 
 The netlist build defines ``LCW_NETLIST``, which a testbench uses to leave out
 anything that reaches into the design hierarchy. In ``tb_top`` that is the
@@ -600,6 +636,8 @@ Not covered
   beats of a job in every context, the state from which only a flush recovers.
 * The synthesized netlist runs one top-level case (``make netlist-test``), not
   the whole suite.
+* No netlist run raises ``i_test_en``, and no run changes it out of reset,
+  which the specification leaves undefined.
 * The random regression does not read ERR_JOB, because which input reports
   the first error depends on timing. It draws no descriptor write while the
   shadow is pending and no job start ahead of its commit, whose outcomes
