@@ -85,7 +85,7 @@ module tb_top_gates
   int phase;
   int sampled_cycle;
   logic sampled_rst_n;
-  logic sampled_test_en;
+  logic sampled_test_en = 1'b0;
   int test_cycles;
   int quiet_until;
   int flush_cycle;
