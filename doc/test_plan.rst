@@ -283,11 +283,13 @@ whose name ends in the scenario runs an all-zero channel case.
    * - test_en_jobs, test_en_jobs_random, test_en_sfbc, test_en_r4_mods
      - The jobs case (every mode, ranks 1 to 4 and 2x2) at full rate with its
        latency and rate figures and at 70% valid and ready, SFBC pairs, and
-       rank 4 with mixed modulations and output stalls, all with ``+lcw_test_en=1`` beside the twin
-       block
+       rank 4 with mixed modulations and output stalls, all with
+       ``+lcw_test_en=1`` beside the twin block. The two jobs tests are listed
+       in ``dv/known_failures.txt``
    * - test_en_reset, test_en_flush_output
      - The reset and output flush scenarios on gate_change with the test
-       enable held high throughout
+       enable held high throughout. Both are listed in
+       ``dv/known_failures.txt``
 
 Reset from unknown state
 ------------------------
