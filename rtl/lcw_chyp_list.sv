@@ -8,22 +8,18 @@
 module lcw_chyp_list
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
-#(
-    parameter int unsigned LANES = LANE_N
-) (
-    input  logic                                        i_clk,
-    input  lcw_lane_t [LANES-1:0]                       i_lane,
-    input  lcw_mod_e  [POS_N-1:0]                       i_mods,
-    input  logic                                        i_first,
-    output lcw_lane_t                                   o_min,
-    output bits_t                                       o_min_bits,
-    output key_t      [POS_N-1:0][BIT_N-1:0][POL_N-1:0] o_bit_key
+(
+    input  logic                                         i_clk,
+    input  lcw_lane_t [LANE_N-1:0]                       i_lane,
+    input  lcw_mod_e  [ POS_N-1:0]                       i_mods,
+    input  logic                                         i_first,
+    output lcw_lane_t                                    o_min,
+    output bits_t                                        o_min_bits,
+    output key_t      [ POS_N-1:0][BIT_N-1:0][POL_N-1:0] o_bit_key
 );
 
-  // The trees keep three levels for any lane count up to eight, so the list
-  // timing does not depend on LANES
-  localparam int unsigned PAIR_N = (LANES + 1) / 2;
-  localparam int unsigned HALF_N = (PAIR_N + 1) / 2;
+  localparam int unsigned PAIR_N = LANE_N / 2;
+  localparam int unsigned HALF_N = PAIR_N / 2;
 
   typedef struct packed {
     key_t key;
@@ -37,24 +33,24 @@ module lcw_chyp_list
   endfunction
 
   // Labels
-  lcw_lane_t [LANES-1:0] lane_r;
-  bits_t     [LANES-1:0] bits_r;
+  lcw_lane_t [LANE_N-1:0] lane_r;
+  bits_t     [LANE_N-1:0] bits_r;
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned l = 0; l < LANES; l++) begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
       lane_r[l] <= i_lane[l];
       bits_r[l] <= symbol_bits(i_lane[l].sym, i_mods);
     end
   end
 
-  // Lanes to pairs, an odd last lane passing alone
-  cand_t [LANES-1:0] cand;
+  // Lanes to pairs
+  cand_t [LANE_N-1:0] cand;
   cand_t [PAIR_N-1:0] cand_pair_r;
-  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][LANES-1:0] lane_key;
+  key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][LANE_N-1:0] lane_key;
   key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0][PAIR_N-1:0] key_pair_r;
 
   always_comb begin
-    for (int unsigned l = 0; l < LANES; l++) begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
       cand[l].key  = {~lane_r[l].valid, lane_r[l].metric};
       cand[l].lane = lane_r[l];
       cand[l].bits = bits_r[l];
@@ -72,12 +68,11 @@ module lcw_chyp_list
 
   always_ff @(posedge i_clk) begin
     for (int unsigned p = 0; p < PAIR_N; p++) begin
-      cand_pair_r[p] <= (2 * p + 1 < LANES) ? pick(cand[2*p], cand[2*p+1]) : cand[2*p];
+      cand_pair_r[p] <= pick(cand[2*p], cand[2*p+1]);
       for (int unsigned k = 0; k < POS_N; k++) begin
         for (int unsigned b = 0; b < BIT_N; b++) begin
           for (int unsigned v = 0; v < POL_N; v++) begin
-            key_pair_r[k][b][v][p] <= (2 * p + 1 < LANES) ?
-                min_key(lane_key[k][b][v][2*p], lane_key[k][b][v][2*p+1]) : lane_key[k][b][v][2*p];
+            key_pair_r[k][b][v][p] <= min_key(lane_key[k][b][v][2*p], lane_key[k][b][v][2*p+1]);
           end
         end
       end
@@ -90,14 +85,11 @@ module lcw_chyp_list
 
   always_ff @(posedge i_clk) begin
     for (int unsigned h = 0; h < HALF_N; h++) begin
-      cand_half_r[h] <= (2 * h + 1 < PAIR_N) ? pick(
-          cand_pair_r[2*h], cand_pair_r[2*h+1]
-      ) : cand_pair_r[2*h];
+      cand_half_r[h] <= pick(cand_pair_r[2*h], cand_pair_r[2*h+1]);
       for (int unsigned k = 0; k < POS_N; k++) begin
         for (int unsigned b = 0; b < BIT_N; b++) begin
           for (int unsigned v = 0; v < POL_N; v++) begin
-            key_half_r[k][b][v][h] <= (2 * h + 1 < PAIR_N) ? min_key(
-                key_pair_r[k][b][v][2*h], key_pair_r[k][b][v][2*h+1]) : key_pair_r[k][b][v][2*h];
+            key_half_r[k][b][v][h] <= min_key(key_pair_r[k][b][v][2*h], key_pair_r[k][b][v][2*h+1]);
           end
         end
       end
@@ -109,12 +101,11 @@ module lcw_chyp_list
   key_t [POS_N-1:0][BIT_N-1:0][POL_N-1:0] key_phase_r;
 
   always_ff @(posedge i_clk) begin
-    cand_phase_r <= (HALF_N > 1) ? pick(cand_half_r[0], cand_half_r[HALF_N-1]) : cand_half_r[0];
+    cand_phase_r <= pick(cand_half_r[0], cand_half_r[1]);
     for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned b = 0; b < BIT_N; b++) begin
         for (int unsigned v = 0; v < POL_N; v++) begin
-          key_phase_r[k][b][v] <= (HALF_N > 1) ? min_key(
-              key_half_r[k][b][v][0], key_half_r[k][b][v][HALF_N-1]) : key_half_r[k][b][v][0];
+          key_phase_r[k][b][v] <= min_key(key_half_r[k][b][v][0], key_half_r[k][b][v][1]);
         end
       end
     end
@@ -148,9 +139,9 @@ module lcw_chyp_list
   assign o_bit_key  = key_acc_r;
 
 `ifndef SYNTHESIS
-  // Three tree levels reduce at most eight lanes
+  // Three tree levels reduce exactly eight lanes
   initial begin
-    a_lane_count : assert (LANES >= 1 && LANES <= 8);
+    a_lane_count : assert (LANE_N == 8);
   end
 `endif
 

@@ -1,6 +1,6 @@
 // Re-detection of the positions below every flip
 //
-// Two banks of FLIPS lane_pos pipelines (eight in the design) are shared over the three cycles of a
+// Two banks of eight lane_pos pipelines are shared over the three cycles of a
 // slot. Bank A takes the flips of position 3 through positions 2, 1 and 0.
 // Bank B takes the flips of position 2 through positions 1 and 0, and those
 // of position 1 through position 0. A lane_pos result comes back eight cycles
@@ -12,36 +12,34 @@
 module lcw_chyp_redetect
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
-#(
-    parameter int unsigned FLIPS = FLIP_N
-) (
+(
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic      [LAT_CHYP:0]            i_vld,
-    input  logic      [ FLIPS-1:0]            i_a_run,
-    input  logic      [ FLIPS-1:0]            i_b_run,
-    input  lcw_lane_t [ FLIPS-1:0]            i_top_path,
+    input  logic      [FLIP_N-1:0]            i_a_run,
+    input  logic      [FLIP_N-1:0]            i_b_run,
+    input  lcw_lane_t [FLIP_N-1:0]            i_top_path,
     input  op_t                               i_op_a1,
     input  op_t                               i_op_a2,
     input  op_t                               i_op_a3,
-    input  lcw_lane_t [ FLIPS-1:0]            i_p2_path,
-    input  lcw_lane_t [ FLIPS-1:0]            i_p1_path,
+    input  lcw_lane_t [FLIP_N-1:0]            i_p2_path,
+    input  lcw_lane_t [FLIP_N-1:0]            i_p1_path,
     input  lcw_sym_t  [ POS_N-1:0][DIM_N-1:0] i_m_sym,
     input  op_t                               i_op_b1,
     input  op_t                               i_op_b2,
     input  op_t                               i_op_b3,
-    output lcw_lane_t [ FLIPS-1:0]            o_path3,
-    output lcw_lane_t [ FLIPS-1:0]            o_path2,
-    output lcw_lane_t [ FLIPS-1:0]            o_path1
+    output lcw_lane_t [FLIP_N-1:0]            o_path3,
+    output lcw_lane_t [FLIP_N-1:0]            o_path2,
+    output lcw_lane_t [FLIP_N-1:0]            o_path1
 );
 
-  localparam int unsigned PATHS_W = $bits(lcw_lane_t) * FLIPS;
+  localparam int unsigned PATHS_W = $bits(lcw_lane_t) * FLIP_N;
 
-  typedef lcw_lane_t [FLIPS-1:0] lane_paths_t;
+  typedef lcw_lane_t [FLIP_N-1:0] lane_paths_t;
 
   function automatic lane_paths_t drop_paths_above(lane_paths_t paths, int unsigned k);
     lane_paths_t result;
-    for (int unsigned f = 0; f < FLIPS; f++) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
       result[f] = drop_lane_above(paths[f], k);
     end
     return result;
@@ -50,18 +48,18 @@ module lcw_chyp_redetect
   function automatic lane_paths_t restore_paths_above(
       lane_paths_t paths, lcw_sym_t [POS_N-1:0][DIM_N-1:0] m_sym, int unsigned k);
     lane_paths_t result;
-    for (int unsigned f = 0; f < FLIPS; f++) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
       result[f] = restore_lane_above(paths[f], m_sym, k);
     end
     return result;
   endfunction
 
   function automatic lane_paths_t extend(lane_paths_t paths, int unsigned k,
-                                         lcw_sym_t [FLIPS-1:0][DIM_N-1:0] sym,
-                                         lcw_met_t [FLIPS-1:0] ped);
+                                         lcw_sym_t [FLIP_N-1:0][DIM_N-1:0] sym,
+                                         lcw_met_t [FLIP_N-1:0] ped);
     lane_paths_t result;
     result = paths;
-    for (int unsigned f = 0; f < FLIPS; f++) begin
+    for (int unsigned f = 0; f < FLIP_N; f++) begin
       result[f].sym[k] = sym[f];
       result[f].metric = sat_add(paths[f].metric, ped[f]);
     end
@@ -77,8 +75,8 @@ module lcw_chyp_redetect
   lane_paths_t a_path2;
   lane_paths_t a_path2_d;
   lane_paths_t a_path3;
-  lcw_sym_t [FLIPS-1:0][DIM_N-1:0] a_sym;
-  lcw_met_t [FLIPS-1:0] a_ped;
+  lcw_sym_t [FLIP_N-1:0][DIM_N-1:0] a_sym;
+  lcw_met_t [FLIP_N-1:0] a_ped;
 
   lcw_chyp_delay #(
       .WIDTH  (PATHS_W),
@@ -153,8 +151,8 @@ module lcw_chyp_redetect
   lane_paths_t b_p2_path2;
   lane_paths_t b_p1_path0_d;
   lane_paths_t b_p1_path1;
-  lcw_sym_t [FLIPS-1:0][DIM_N-1:0] b_sym;
-  lcw_met_t [FLIPS-1:0] b_ped;
+  lcw_sym_t [FLIP_N-1:0][DIM_N-1:0] b_sym;
+  lcw_met_t [FLIP_N-1:0] b_ped;
 
   lcw_chyp_delay #(
       .WIDTH  (PATHS_W),
@@ -232,10 +230,10 @@ module lcw_chyp_redetect
   end
 
   // Lane pipelines
-  logic [FLIPS-1:0] a_run_out;
-  logic [FLIPS-1:0] b_run_out;
+  logic [FLIP_N-1:0] a_run_out;
+  logic [FLIP_N-1:0] b_run_out;
 
-  for (genvar f = 0; f < FLIPS; f++) begin : g_lane
+  for (genvar f = 0; f < FLIP_N; f++) begin : g_lane
     lcw_e_t [DIM_N-1:0] a_e_unused;
     lcw_e_t [DIM_N-1:0] b_e_unused;
 
@@ -275,15 +273,15 @@ module lcw_chyp_redetect
   logic b_pass;
   logic a_back;
   logic b_back;
-  logic [FLIPS-1:0] a_in_valid;
-  logic [FLIPS-1:0] b_in_valid;
+  logic [FLIP_N-1:0] a_in_valid;
+  logic [FLIP_N-1:0] b_in_valid;
 
   assign a_pass = i_vld[CYC_A_OP1] || i_vld[CYC_A_OP2] || i_vld[CYC_A_OP3];
   assign b_pass = i_vld[CYC_B_OP1] || i_vld[CYC_B_OP2] || i_vld[CYC_B_OP3];
   assign a_back = i_vld[CYC_A_OP2] || i_vld[CYC_A_OP3] || i_vld[CYC_A_DONE];
   assign b_back = i_vld[CYC_B_OP2] || i_vld[CYC_P1_DONE] || i_vld[CYC_P2_DONE];
 
-  for (genvar f = 0; f < FLIPS; f++) begin : g_valid
+  for (genvar f = 0; f < FLIP_N; f++) begin : g_valid
     assign a_in_valid[f] = a_in[f].valid;
     assign b_in_valid[f] = b_in[f].valid;
   end

@@ -2,26 +2,25 @@
 //
 // Every candidate lane cancels the interference of its own symbols above
 // position rank-1-STAGE, slices both dimensions there and adds the PED to its
-// metric. LANES lane pipelines (eight in the design) serve the three phases of a slot. When the job's
+// metric. Eight lane pipelines serve the three phases of a slot. When the job's
 // rank leaves no position for this stage, or the job does not search (rank 1,
 // SFBC), the lanes pass through unchanged with the same latency.
 module lcw_lower
   import lcw_pkg::*;
 #(
-    parameter int unsigned STAGE = 1,
-    parameter int unsigned LANES = LANE_N
+    parameter int unsigned STAGE = 1
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  lcw_desc_t [CTX_N-1:0] i_ctx,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  lcw_desc_t [ CTX_N-1:0] i_ctx,
     // The stage reads only the valid bit and context of the slot record
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lcw_slot_t             i_tap,
+    input  lcw_slot_t              i_tap,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lcw_sb_t               i_sb,
-    input  lcw_lane_t [LANES-1:0] i_lane,
-    output lcw_sb_t               o_sb,
-    output lcw_lane_t [LANES-1:0] o_lane
+    input  lcw_sb_t                i_sb,
+    input  lcw_lane_t [LANE_N-1:0] i_lane,
+    output lcw_sb_t                o_sb,
+    output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
   // Input register, then wait stages up to LAT_LOWER: the lane pipeline, the
@@ -121,10 +120,10 @@ module lcw_lower
   // because after a flush the stage above still drains slots whose taps were
   // cleared. A lane runs its pipeline when it carries a candidate and the
   // stage has a position.
-  logic [LANES-1:0] valid_in_r;
-  logic [LANES-1:0] run_in_r;
-  logic [WAIT_N:1][LANES-1:0] valid_r;
-  logic [WAIT_N:0][LANES-1:0] valid_d;
+  logic [LANE_N-1:0] valid_in_r;
+  logic [LANE_N-1:0] run_in_r;
+  logic [WAIT_N:1][LANE_N-1:0] valid_r;
+  logic [WAIT_N:0][LANE_N-1:0] valid_d;
   pos_t pos_d[LAT_LANE_POS+1];
 
   always_ff @(posedge i_clk) begin
@@ -132,7 +131,7 @@ module lcw_lower
       valid_in_r <= '0;
       run_in_r   <= '0;
     end else begin
-      for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned l = 0; l < LANE_N; l++) begin
         valid_in_r[l] <= i_lane[l].valid && window;
         run_in_r[l]   <= i_lane[l].valid && window && (i_tap.valid ? active_nxt : active_r);
       end
@@ -157,12 +156,12 @@ module lcw_lower
   end
 
   // Lanes: input register, pipeline, and the candidate waiting beside it
-  logic [LANES-1:0] pos_run;
-  lcw_sym_t [LANES-1:0][DIM_N-1:0] pos_sym;
-  lcw_met_t [LANES-1:0] pos_ped;
-  cand_t [LANES-1:0] cand_upd;
+  logic [LANE_N-1:0] pos_run;
+  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] pos_sym;
+  lcw_met_t [LANE_N-1:0] pos_ped;
+  cand_t [LANE_N-1:0] cand_upd;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane
     logic in_clk;
     cand_t in_r;
     cand_t [WAIT_N:0] cand_d;
@@ -273,7 +272,7 @@ module lcw_lower
   a_lane_phase :
   assert property (|run_in_r |-> $past(window));
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane_checks
     // Only lanes that carry a candidate run, and only when the stage has a position
     a_run_valid :
     assert property (pos_run[l] |-> valid_d[LAT_LANE_POS][l]);
