@@ -247,10 +247,10 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - stage ``s`` of the lane's ``lcw_lane_pos``
      - the lane's run bit (valid and ``A_K``), then the pipeline's run line
    * - lower_wait
-     - ``u_lowerK.g_lane[l].g_wait[s].u_gate``, ``s`` = 1 to 11
-     - 264
+     - ``u_lowerK.g_lane[l].g_wait[s].u_gate``, ``s`` = 1 to 10
+     - 240
      - the candidate waiting beside the pipeline (``s`` = 1 to 8), the
-       updated candidate (9) and the padding (10, 11)
+       updated candidate (9) and the padding (10)
      - the valid of the stage before
    * - chyp_obs
      - ``u_chyp.u_m_obs.g_stage[s].u_gate``, ``s`` = 1 to 8
@@ -299,7 +299,7 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - the scaler's run line
    * - Total
      -
-     - 752
+     - 728
      -
      -
 
@@ -307,6 +307,12 @@ The sideband stores and lines of every stage, the top stage's slot-value store
 and top position registers, and the counter-hypothesis unit's list minimum,
 delay lines, group reductions and decision are not gated. They load once per
 slot or are shared by every mode.
+
+The lanes of the top stage and of every lower stage leave through an output
+register on the free clock, which loads zeros for a lane without a candidate.
+It can't sit behind a gate, because a closed gate would keep the last
+candidate on the port. The units are laid out one at a time, and every lane
+output comes straight from a register.
 
 Open cycles
 ~~~~~~~~~~~
@@ -324,10 +330,10 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
      - Open in cycle
      - When
    * - top_search, stage ``s``
-     - ``18 + s``
+     - ``17 + s``
      - ``S``
    * - top_lane ``l``, choose, square, out
-     - ``24 + p``, ``25 + p``, ``26 + p``
+     - ``23 + p``, ``24 + p``, ``25 + p``
      - ``on(p, l)``
    * - lower_slot of stage ``K``
      - ``OFS_K``
@@ -398,7 +404,7 @@ top_lane           ``3 N``, of which ``n_l`` per gate of lane ``l``
 lower_slot         ``A_K`` per stage
 lower_in           ``N`` per stage
 lower_pos          ``8 N A_K`` per stage
-lower_wait         ``11 N`` per stage
+lower_wait         ``10 N`` per stage
 chyp_obs           ``24 S``
 chyp_flip_shared   ``6 S`` in ``u_flip_top`` and ``18 S`` in ``u_flip_low``
 chyp_flip_lane     ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``

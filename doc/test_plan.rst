@@ -119,7 +119,7 @@ The monitor prints the share of lane cycles gated per class of RE (mode, rank
 and the top modulation's L total) as ``MEASURE gate_lane_share`` lines. The lane
 gates are those of ``top_lane``, ``lower_in``, ``lower_pos``, ``lower_wait``,
 ``chyp_flip_lane``, ``chyp_redetect_a`` and ``chyp_redetect_b``, which have
-2,056 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
+1,984 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
 these lines.
 
 Unit testbenches

@@ -23,9 +23,9 @@ module lcw_lower
     output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
-  // Input register, then wait stages up to LAT_LOWER: the lane pipeline, the
-  // metric update and padding
-  localparam int unsigned WAIT_N = LAT_LOWER - 1;
+  // Input register, gated wait stages for the lane pipeline, the metric update
+  // and padding, then the output register
+  localparam int unsigned WAIT_N = LAT_LOWER - 2;
   localparam int unsigned SB_DELAY = LAT_LOWER - 1;
   localparam int unsigned SB_DEPTH = (SB_DELAY + PHASE_N - 1) / PHASE_N;
 
@@ -165,6 +165,8 @@ module lcw_lower
     logic in_clk;
     cand_t in_r;
     cand_t [WAIT_N:0] cand_d;
+    lcw_lane_t lane_nxt;
+    lcw_lane_t lane_r;
 
     lcw_clock_gate u_in_gate (
         .i_clk    (i_clk),
@@ -207,7 +209,7 @@ module lcw_lower
       end
     end
 
-    // Wait stages 1 to 8 sit beside the pipeline, 9 holds the update, and the rest pad
+    // Wait stages 1 to 8 sit beside the pipeline, 9 holds the update, and 10 pads
     for (genvar s = 1; s <= WAIT_N; s++) begin : g_wait
       logic  wait_clk;
       cand_t wait_r;
@@ -226,15 +228,26 @@ module lcw_lower
       assign cand_d[s] = wait_r;
     end
 
-    // A lane without a candidate leaves with every field zero
+    // The output register runs on the free clock and loads zeros for a lane
+    // without a candidate, because the gated wait stages keep stale data.
     always_comb begin
-      o_lane[l] = '0;
+      lane_nxt = '0;
       if (valid_d[WAIT_N][l]) begin
-        o_lane[l].valid  = 1'b1;
-        o_lane[l].sym    = cand_d[WAIT_N].sym;
-        o_lane[l].metric = cand_d[WAIT_N].metric;
+        lane_nxt.valid  = 1'b1;
+        lane_nxt.sym    = cand_d[WAIT_N].sym;
+        lane_nxt.metric = cand_d[WAIT_N].metric;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_r <= '0;
+      end else begin
+        lane_r <= lane_nxt;
+      end
+    end
+
+    assign o_lane[l] = lane_r;
   end
 
   // Sideband store, read one cycle ahead of the output
@@ -288,6 +301,9 @@ module lcw_lower
 
     a_in_open :
     assert property (valid_in_r[l] |-> $past(i_lane[l].valid));
+
+    a_out_open :
+    assert property (o_lane[l].valid |-> $past(valid_d[WAIT_N][l]));
 
     // Pass-through: a candidate that did not run leaves unchanged
     /* verilator lint_off TICKCOUNT */

@@ -26,7 +26,7 @@ module lcw_top
   localparam int unsigned GRID_N = 2 ** (SYM_W - 1);
   localparam int unsigned RANK_W = $clog2(GRID_N);
   localparam int unsigned RANK_LAT = 5;
-  localparam int unsigned LANE_LAT = 3;
+  localparam int unsigned LANE_LAT = 4;
   localparam int unsigned SEL_WAIT = LAT_TOP - 1 - RANK_LAT - LANE_LAT;
   localparam int unsigned LOAD_AT = 1 + SEL_WAIT + RANK_LAT - 1;
   localparam int unsigned PHASE_AT = LOAD_AT + 1;
@@ -270,8 +270,9 @@ module lcw_top
 
   assign choose_valid = lane_run_r;
 
-  // Lane stages: choice, squares, metric. Valid lines run free, and each
-  // stage's data loads on a gate opened by the valid before it.
+  // Lane stages: choice, squares, metric and the output register. Valid lines
+  // run free, and each gated stage's data loads on a gate opened by the valid
+  // before it.
   logic [LANE_N-1:0] choose_valid_r;
   pos_t choose_top_r;
   logic [LANE_N-1:0] square_valid_r;
@@ -306,6 +307,8 @@ module lcw_top
     lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_nxt;
     lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_r;
     lcw_met_t metric_r;
+    lcw_lane_t lane_nxt;
+    lcw_lane_t lane_r;
 
     lcw_clock_gate u_choose_gate (
         .i_clk    (i_clk),
@@ -350,15 +353,26 @@ module lcw_top
       metric_r <= lcw_met_t'(square_r[0] >> PED_SHIFT) + lcw_met_t'(square_r[1] >> PED_SHIFT);
     end
 
-    // A lane without a candidate leaves with every field zero
+    // The output register runs on the free clock and loads zeros for a lane
+    // without a candidate, because the gated metric stage keeps stale data.
     always_comb begin
-      o_lane[l] = '0;
+      lane_nxt = '0;
       if (lane_valid_r[l]) begin
-        o_lane[l].valid  = 1'b1;
-        o_lane[l].sym    = sym_r;
-        o_lane[l].metric = metric_r;
+        lane_nxt.valid  = 1'b1;
+        lane_nxt.sym    = sym_r;
+        lane_nxt.metric = metric_r;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_r <= '0;
+      end else begin
+        lane_r <= lane_nxt;
+      end
+    end
+
+    assign o_lane[l] = lane_r;
   end
 
   // Sideband store, read two cycles ahead of the output
@@ -458,7 +472,10 @@ module lcw_top
   assert property ((square_valid_r & ~$past(choose_valid_r)) == '0);
 
   a_out_open :
-  assert property ((lane_valid_out & ~$past(square_valid_r)) == '0);
+  assert property ((lane_valid_r & ~$past(square_valid_r)) == '0);
+
+  a_lane_out :
+  assert property ((lane_valid_out & ~$past(lane_valid_r)) == '0);
 
   for (genvar l = 0; l < LANE_N; l++) begin : g_idle_checks
     a_idle_zero :

@@ -38,8 +38,8 @@ module tb_top_gates
   localparam int MODE_SFBC = 2;
   localparam int LANE_N = 8;
   localparam int POS_N = 4;
-  localparam int OFS_TOP_SEARCH = 18;
-  localparam int OFS_TOP_LANE = 24;
+  localparam int OFS_TOP_SEARCH = 17;
+  localparam int OFS_TOP_LANE = 23;
   localparam int OFS_LOWER[3] = '{27, 39, 51};
   localparam int OFS_CHYP_OBS = 70;
   localparam int OFS_FLIP_TOP = 69;
@@ -167,7 +167,7 @@ module tb_top_gates
         for (int s = 1; s <= 8; s++)
         add_gate($sformatf("%s.g_lane[%0d].u_lane_pos.g_stage[%0d].u_gate", lower, l, s), LOWER_POS,
                  RULE_LANE_POS, k, l, 1, '{base + s, base + s + 1, base + s + 2}, k);
-        for (int s = 1; s <= 11; s++)
+        for (int s = 1; s <= 10; s++)
         add_gate($sformatf("%s.g_lane[%0d].g_wait[%0d].u_gate", lower, l, s), LOWER_WAIT, RULE_LANE,
                  k, l, 1, '{base + s, base + s + 1, base + s + 2}, k);
       end
@@ -588,7 +588,7 @@ module tb_top_gates
       LOWER_SLOT: return stage_on;
       LOWER_IN: return search * re.candidates;
       LOWER_POS: return 8 * re.candidates * stage_on;
-      LOWER_WAIT: return 11 * search * re.candidates;
+      LOWER_WAIT: return 10 * search * re.candidates;
       CHYP_OBS: return 24 * search;
       CHYP_FLIP_SHARED: return gate.unit == 0 ? 6 * search : 18 * search;
       CHYP_FLIP_LANE:
@@ -619,7 +619,7 @@ module tb_top_gates
     total[LOWER_SLOT] = stages;
     total[LOWER_IN] = 3 * search * re.candidates;
     total[LOWER_POS] = 8 * search * re.candidates * stages;
-    total[LOWER_WAIT] = 33 * search * re.candidates;
+    total[LOWER_WAIT] = 30 * search * re.candidates;
     total[CHYP_OBS] = 24 * search;
     total[CHYP_FLIP_SHARED] = 24 * search;
     total[CHYP_FLIP_LANE] = 5 * (sent_bits[3] + sent_bits[2] + sent_bits[1] + sent_bits[0]);

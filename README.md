@@ -97,19 +97,19 @@ cycles, not the limit.
 
 ### Clock gating
 
-The share of lane-cycles that the gates hold closed, out of the 2,056
+The share of lane-cycles that the gates hold closed, out of the 1,984
 lane-cycles of the search path's lane gates per RE, with 64-QAM on top
 (`make gate-share`, test `top_gate_share`, 12 REs a class). Rank-1 and SFBC REs
 open no lane gate, a share of 1.000.
 
 | Mode | L total 8 | L total 20 | L total 24 |
 | --- | --- | --- | --- |
-| Single-user rank 2 | 0.765 | 0.490 | 0.399 |
-| Single-user rank 3 | 0.672 | 0.351 | 0.244 |
-| Single-user rank 4 | 0.556 | 0.189 | 0.066 |
-| Multi-user rank 4 | 0.670 | 0.303 | 0.180 |
-| 2x2 single-user | 0.765 | 0.490 | 0.399 |
-| 2x2 multi-user | 0.779 | 0.505 | 0.413 |
+| Single-user rank 2 | 0.768 | 0.502 | 0.413 |
+| Single-user rank 3 | 0.672 | 0.358 | 0.253 |
+| Single-user rank 4 | 0.552 | 0.190 | 0.069 |
+| Multi-user rank 4 | 0.670 | 0.307 | 0.186 |
+| 2x2 single-user | 0.768 | 0.502 | 0.413 |
+| 2x2 multi-user | 0.783 | 0.517 | 0.428 |
 
 ### Layout
 
