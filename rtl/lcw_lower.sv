@@ -2,32 +2,31 @@
 //
 // Every candidate lane cancels the interference of its own symbols above
 // position rank-1-STAGE, slices both dimensions there and adds the PED to its
-// metric. LANES lane pipelines (eight in the design) serve the three phases of a slot. When the job's
+// metric. Eight lane pipelines serve the three phases of a slot. When the job's
 // rank leaves no position for this stage, or the job does not search (rank 1,
 // SFBC), the lanes pass through unchanged with the same latency.
 module lcw_lower
   import lcw_pkg::*;
 #(
-    parameter int unsigned STAGE = 1,
-    parameter int unsigned LANES = LANE_N
+    parameter int unsigned STAGE = 1
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_test_en,
-    input  lcw_desc_t [CTX_N-1:0] i_ctx,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_test_en,
+    input  lcw_desc_t [ CTX_N-1:0] i_ctx,
     // The stage reads only the valid bit and context of the slot record
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lcw_slot_t             i_tap,
+    input  lcw_slot_t              i_tap,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lcw_sb_t               i_sb,
-    input  lcw_lane_t [LANES-1:0] i_lane,
-    output lcw_sb_t               o_sb,
-    output lcw_lane_t [LANES-1:0] o_lane
+    input  lcw_sb_t                i_sb,
+    input  lcw_lane_t [LANE_N-1:0] i_lane,
+    output lcw_sb_t                o_sb,
+    output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
-  // Input register, then wait stages up to LAT_LOWER: the lane pipeline, the
-  // metric update and padding
-  localparam int unsigned WAIT_N = LAT_LOWER - 1;
+  // Input register, gated wait stages for the lane pipeline, the metric update
+  // and padding, then the output register
+  localparam int unsigned WAIT_N = LAT_LOWER - 2;
   localparam int unsigned SB_DELAY = LAT_LOWER - 1;
   localparam int unsigned SB_DEPTH = (SB_DELAY + PHASE_N - 1) / PHASE_N;
 
@@ -122,10 +121,10 @@ module lcw_lower
   // because after a flush the stage above still drains slots whose taps were
   // cleared. A lane runs its pipeline when it carries a candidate and the
   // stage has a position.
-  logic [LANES-1:0] valid_in_r;
-  logic [LANES-1:0] run_in_r;
-  logic [WAIT_N:1][LANES-1:0] valid_r;
-  logic [WAIT_N:0][LANES-1:0] valid_d;
+  logic [LANE_N-1:0] valid_in_r;
+  logic [LANE_N-1:0] run_in_r;
+  logic [WAIT_N:1][LANE_N-1:0] valid_r;
+  logic [WAIT_N:0][LANE_N-1:0] valid_d;
   pos_t pos_d[LAT_LANE_POS+1];
 
   always_ff @(posedge i_clk) begin
@@ -133,7 +132,7 @@ module lcw_lower
       valid_in_r <= '0;
       run_in_r   <= '0;
     end else begin
-      for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned l = 0; l < LANE_N; l++) begin
         valid_in_r[l] <= i_lane[l].valid && window;
         run_in_r[l]   <= i_lane[l].valid && window && (i_tap.valid ? active_nxt : active_r);
       end
@@ -158,15 +157,17 @@ module lcw_lower
   end
 
   // Lanes: input register, pipeline, and the candidate waiting beside it
-  logic [LANES-1:0] pos_run;
-  lcw_sym_t [LANES-1:0][DIM_N-1:0] pos_sym;
-  lcw_met_t [LANES-1:0] pos_ped;
-  cand_t [LANES-1:0] cand_upd;
+  logic [LANE_N-1:0] pos_run;
+  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] pos_sym;
+  lcw_met_t [LANE_N-1:0] pos_ped;
+  cand_t [LANE_N-1:0] cand_upd;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane
     logic in_clk;
     cand_t in_r;
     cand_t [WAIT_N:0] cand_d;
+    lcw_lane_t lane_nxt;
+    lcw_lane_t lane_r;
 
     lcw_clock_gate u_in_gate (
         .i_clk    (i_clk),
@@ -210,7 +211,7 @@ module lcw_lower
       end
     end
 
-    // Wait stages 1 to 8 sit beside the pipeline, 9 holds the update, and the rest pad
+    // Wait stages 1 to 8 sit beside the pipeline, 9 holds the update, and 10 pads
     for (genvar s = 1; s <= WAIT_N; s++) begin : g_wait
       logic  wait_clk;
       cand_t wait_r;
@@ -229,15 +230,26 @@ module lcw_lower
       assign cand_d[s] = wait_r;
     end
 
-    // A lane without a candidate leaves with every field zero
+    // The output register runs on the free clock and loads zeros for a lane
+    // without a candidate, because the gated wait stages keep stale data.
     always_comb begin
-      o_lane[l] = '0;
+      lane_nxt = '0;
       if (valid_d[WAIT_N][l]) begin
-        o_lane[l].valid  = 1'b1;
-        o_lane[l].sym    = cand_d[WAIT_N].sym;
-        o_lane[l].metric = cand_d[WAIT_N].metric;
+        lane_nxt.valid  = 1'b1;
+        lane_nxt.sym    = cand_d[WAIT_N].sym;
+        lane_nxt.metric = cand_d[WAIT_N].metric;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_r <= '0;
+      end else begin
+        lane_r <= lane_nxt;
+      end
+    end
+
+    assign o_lane[l] = lane_r;
   end
 
   // Sideband store, read one cycle ahead of the output
@@ -275,7 +287,7 @@ module lcw_lower
   a_lane_phase :
   assert property (|run_in_r |-> $past(window));
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane_checks
     // Only lanes that carry a candidate run, and only when the stage has a position
     a_run_valid :
     assert property (pos_run[l] |-> valid_d[LAT_LANE_POS][l]);
@@ -291,6 +303,9 @@ module lcw_lower
 
     a_in_open :
     assert property (valid_in_r[l] |-> $past(i_lane[l].valid));
+
+    a_out_open :
+    assert property (o_lane[l].valid |-> $past(valid_d[WAIT_N][l]));
 
     // Pass-through: a candidate that did not run leaves unchanged
     /* verilator lint_off TICKCOUNT */
