@@ -120,12 +120,39 @@ The aligner sends channel groups to the QR unit in order. The QR unit writes
 each group's record (``lcw_rec_t``, four 256-bit words) into the store slot
 given by its sequence number modulo 16, and counts the records written in
 ``o_rec_wr``. The rotation unit loads records in order into its three record
-buffers, reading the store through the QR unit's read port
-(``i_st_rd_en``/``i_st_rd_addr``, granted by ``o_st_rd_gnt`` in the same cycle
-when the QR unit is not writing, data two cycles after a granted request). It
+buffers, reading the store through the QR unit's read port described below. It
 counts loaded records in ``o_rec_loaded`` and released ones in ``o_rec_rd``. The
 QR unit takes a new group only when the groups it holds and those written but
-not released are fewer than 16.
+not released are fewer than 16. Its ``o_grp_ready`` may be high in a flush
+cycle, but neither side counts a transfer then, because the flush clears both.
+
+The store has a single port, and a record write can't wait, so the reads must
+keep out of the write cycles. A record's four words are written in the four
+cycles after the last projection block finishes it. That block flags its finish
+a cycle early, which lets the QR unit know every write cycle two cycles ahead
+and raise ``o_st_free`` from a register in each cycle whose next cycle has no
+write. The rotation unit decides a read in a cycle in which ``st_free`` is high
+and sends it from its request registers in the next cycle. The QR unit never
+refuses a read. Both sides drive the port from registers, and no path crosses
+both units in one cycle.
+
+=================  ========  ===============================================
+Signal             From      Meaning
+=================  ========  ===============================================
+``st_free``        QR        No store write in the next cycle
+``st_rd_en``       rotation  Read in this cycle, allowed only when
+                             ``st_free`` was high in the cycle before
+``st_rd_addr``     rotation  Record slot (4 bits) and word (2 bits)
+``st_rd_valid``    QR        Read data valid, two cycles after ``st_rd_en``
+``st_rd_data``     QR        One 256-bit store word
+=================  ========  ===============================================
+
+For example, when the last block finishes a record in cycle 100, the record is
+written in cycles 101 to 104 and ``st_free`` is low in cycles 100 to 103. A
+read decided in cycle 104 goes out in cycle 105, and its word returns in cycle
+107. A record counts as loaded when the read of its last word is decided. Its
+words are in the buffer four cycles later, and an RE admitted on that count
+reaches the rotation tap five cycles later at the earliest.
 
 The aligner admits an RE only when its group's record is loaded, the job's
 context is active and ``i_credit_ok`` is set. The slot record carries the

@@ -493,7 +493,7 @@ qr      rank1_taken ...      A group taken for a job of each rank
 qr      two_antennas_taken   A group taken for a two-antenna job
 qr      group_waits          A group presented and not taken
 qr      all_records_in_use   Every factorization record written and not released
-qr      store_read_refused   A store read refused during a store write
+qr      store_read_deferred  A store read put off by a store write
 qr      flush_in_flight      A flush with groups taken and not released
 chyp    rank2 ... rank4      An RE of each rank at the unit's input
 chyp    qam256_on_top        An RE with 256-QAM at the top position

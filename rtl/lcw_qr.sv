@@ -4,8 +4,8 @@
 // and a projection block for each of the four steps, then the store writer.
 // Every block holds one group for at most QR_II cycles, so a new group can
 // enter every QR_II cycles and all groups take the same number of cycles.
-// Records go to the store in order, and the rotation unit reads it through the
-// port here whenever no record is being written.
+// Records go to the store in order. The rotation unit reads it through the port
+// here in the cycles that o_st_free announces a cycle ahead as free of writes.
 module lcw_qr
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
@@ -19,9 +19,9 @@ module lcw_qr
     input  lcw_grp_t                     i_grp,
     output logic      [   REC_PTR_W-1:0] o_rec_wr,
     input  logic      [   REC_PTR_W-1:0] i_rec_rd,
+    output logic                         o_st_free,
     input  logic                         i_st_rd_en,
     input  logic      [STORE_ADDR_W-1:0] i_st_rd_addr,
-    output logic                         o_st_rd_gnt,
     output logic                         o_st_rd_valid,
     output logic      [      WORD_W-1:0] o_st_rd_data
 );
@@ -57,6 +57,10 @@ module lcw_qr
   // Block chain
   logic          [          2*STEP_N:0]                stage_valid;
   lcw_qr_state_t [          2*STEP_N:0]                stage_state;
+  // Only the last projection block's early valid is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [          STEP_N-1:0]                proj_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Record assembly and store writes
   lcw_rec_t                                            rec_nxt;
@@ -72,7 +76,9 @@ module lcw_qr
   logic          [    STORE_ADDR_W-1:0]                ram_addr;
   logic          [          WORD_W-1:0]                ram_wr_data;
   logic          [          WORD_W-1:0]                ram_rd_data;
-  logic                                                read_gnt;
+  logic                                                free_nxt;
+  logic                                                free_r;
+  logic                                                read_take;
   logic                                                read_pend_r;
   logic                                                read_valid_r;
   logic          [          WORD_W-1:0]                read_data_r;
@@ -104,8 +110,9 @@ module lcw_qr
     end
   end
 
-  // no group is taken in a flush cycle, so none is lost on either side
-  assign o_grp_ready = ready_r && !i_flush;
+  // The ready may be high in a flush cycle. Neither side counts a transfer
+  // then, because the flush clears both.
+  assign o_grp_ready = ready_r;
 
   // Job fields from the group's context
   always_comb begin
@@ -181,12 +188,13 @@ module lcw_qr
     lcw_qr_proj #(
         .LAST(step == STEP_N - 1)
     ) u_proj (
-        .i_clk  (i_clk),
+        .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_flush),
         .i_valid(stage_valid[2*step+1]),
         .i_state(stage_state[2*step+1]),
         .o_valid(stage_valid[2*step+2]),
+        .o_valid_ahead(proj_ahead[step]),
         .o_state(stage_state[2*step+2])
     );
   end
@@ -253,11 +261,28 @@ module lcw_qr
 
   assign o_rec_wr = rec_wr_r;
 
-  // Store port, writes first
+  // Read windows. A record's four words are written in the four cycles after
+  // the chain's valid, and the last block raises its early valid a cycle
+  // before that, so we know every write cycle two cycles ahead. o_st_free
+  // says that the next cycle has no write.
+  assign free_nxt = !(proj_ahead[STEP_N-1] || stage_valid[2*STEP_N] ||
+      (write_r && word_r < WORD_IDX_W'(2)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      free_r <= 1'b0;
+    end else begin
+      free_r <= free_nxt;
+    end
+  end
+
+  assign o_st_free = free_r;
+
+  // Store port
   always_comb begin
     rec_words = {REC_PAD_W'(0), rec_r};
-    read_gnt = i_st_rd_en && !write_r && !i_flush;
-    ram_en = write_r || read_gnt;
+    read_take = i_st_rd_en && !i_flush;
+    ram_en = write_r || read_take;
     ram_addr = write_r ? {rec_wr_r[REC_IDX_W-1:0], word_r} : i_st_rd_addr;
     ram_wr_data = rec_words[word_r*WORD_W+:WORD_W];
   end
@@ -279,7 +304,7 @@ module lcw_qr
       read_pend_r  <= 1'b0;
       read_valid_r <= 1'b0;
     end else begin
-      read_pend_r  <= read_gnt;
+      read_pend_r  <= read_take;
       read_valid_r <= read_pend_r;
     end
   end
@@ -290,7 +315,6 @@ module lcw_qr
     end
   end
 
-  assign o_st_rd_gnt   = read_gnt;
   assign o_st_rd_valid = read_valid_r;
   assign o_st_rd_data  = read_data_r;
 
@@ -331,11 +355,16 @@ module lcw_qr
       i_grp
   ));
 
-  a_no_ready_in_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_grp_ready ##1 !o_grp_ready);
+  a_no_take_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !grp_take ##1 !o_grp_ready);
 
-  a_read_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_rd_gnt |-> !write_r);
+  a_free_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_free |=> !write_r);
+
+  a_read_in_free_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_st_rd_en |-> !write_r && $past(
+      o_st_free
+  ));
 
   a_read_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_rd_valid |-> !$isunknown(

@@ -21,6 +21,7 @@ module lcw_qr_proj
     input  logic          i_valid,
     input  lcw_qr_state_t i_state,
     output logic          o_valid,
+    output logic          o_valid_ahead,
     output lcw_qr_state_t o_state
 );
 
@@ -342,6 +343,7 @@ module lcw_qr_proj
   end
 
   assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
+  assign o_valid_ahead = busy_r && (phase_r == PHASE_W'(PH_LAST - 1));
   assign o_state = state_nxt;
 
   function automatic lcw_qr_part_t saturate(input sum_t value);
@@ -355,6 +357,12 @@ module lcw_qr_proj
   endfunction
 
 `ifndef SYNTHESIS
+  a_valid_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid_ahead |=> o_valid);
+
+  a_valid_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(o_valid_ahead));
+
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy_r || o_valid);
 

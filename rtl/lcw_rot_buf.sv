@@ -1,9 +1,11 @@
 // Record buffers of the rotation unit
 //
 // Records are read from the factorization store in sequence order, four words
-// each, into three buffers used round robin. A buffer is released in order,
-// by the last slot of its group or by a skip, and releases that arrive before
-// their record is loaded wait until it is.
+// each, into three buffers used round robin. A read is decided in a cycle in
+// which the QR unit announces the next one free and is sent from a register in
+// that next cycle. A buffer is released in order, by the last slot of its group
+// or by a skip, and releases that arrive before their record is loaded wait
+// until it is.
 module lcw_rot_buf
   import lcw_pkg::*;
 #(
@@ -12,9 +14,9 @@ module lcw_rot_buf
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
     input  logic                                       i_flush,
+    input  logic                                       i_st_free,
     output logic                                       o_st_rd_en,
     output logic     [STORE_ADDR_W-1:0]                o_st_rd_addr,
-    input  logic                                       i_st_rd_gnt,
     input  logic                                       i_st_rd_valid,
     input  logic     [      WORD_W-1:0]                i_st_rd_data,
     input  logic     [   REC_PTR_W-1:0]                i_rec_wr,
@@ -33,46 +35,50 @@ module lcw_rot_buf
   localparam int unsigned PEND_W = REC_PTR_W + 1;
 
   // Store reads
-  logic [ REC_PTR_W-1:0]                req_seq_r;
-  logic [WORD_SEL_W-1:0]                req_word_r;
-  logic [ REC_PTR_W-1:0]                req_ahead;
-  logic [ REC_PTR_W-1:0]                req_written;
-  logic [    RD_LAT-1:0]                in_flight_r;
-  logic                                 take;
+  logic [   REC_PTR_W-1:0]                req_seq_r;
+  logic [  WORD_SEL_W-1:0]                req_word_r;
+  logic [   REC_PTR_W-1:0]                req_ahead;
+  logic [   REC_PTR_W-1:0]                req_written;
+  logic                                   req_nxt;
+  logic                                   req_r;
+  logic [STORE_ADDR_W-1:0]                req_addr_r;
+  logic [      RD_LAT-1:0]                in_flight_r;
+  logic                                   take;
 
   // Returned words, and one-hot handles of the buffer loading and the oldest
-  logic [WORD_SEL_W-1:0]                ret_word_r;
-  logic [     BUF_N-1:0]                load_buf_r;
-  logic [ REC_PTR_W-1:0]                loaded_r;
+  logic [  WORD_SEL_W-1:0]                ret_word_r;
+  logic [       BUF_N-1:0]                load_buf_r;
+  logic [   REC_PTR_W-1:0]                loaded_r;
 
   // Releases
-  logic [    PEND_W-1:0]                pend_r;
-  logic [     BUF_N-1:0]                rel_buf_r;
-  logic [ REC_PTR_W-1:0]                rd_r;
-  logic                                 release_now;
-  logic                                 load_done;
+  logic [      PEND_W-1:0]                pend_r;
+  logic [       BUF_N-1:0]                rel_buf_r;
+  logic [   REC_PTR_W-1:0]                rd_r;
+  logic                                   release_now;
+  logic                                   load_done;
 
   // Buffers
-  logic [     BUF_N-1:0]                valid_r;
-  logic [     BUF_N-1:0]                valid_nxt;
-  logic [     BUF_N-1:0][REC_PTR_W-1:0] seq_r;
-  logic [     BUF_N-1:0][    REC_W-1:0] data_r;
+  logic [       BUF_N-1:0]                valid_r;
+  logic [       BUF_N-1:0]                valid_nxt;
+  logic [       BUF_N-1:0][REC_PTR_W-1:0] seq_r;
+  logic [       BUF_N-1:0][    REC_W-1:0] data_r;
 
   // A record is requested once it is written and a buffer is free for it
   assign req_ahead = req_seq_r - rd_r;
   assign req_written = i_rec_wr - req_seq_r;
-  assign o_st_rd_en   = !i_flush && (req_ahead < REC_PTR_W'(BUF_N)) && (req_written != '0) &&
+  assign req_nxt = i_st_free && (req_ahead < REC_PTR_W'(BUF_N)) && (req_written != '0) &&
       (req_written <= REC_PTR_W'(REC_N));
-  assign o_st_rd_addr = {req_seq_r[REC_PTR_W-2:0], req_word_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      req_r       <= 1'b0;
       req_seq_r   <= '0;
       req_word_r  <= '0;
       in_flight_r <= '0;
     end else begin
-      in_flight_r <= {in_flight_r[RD_LAT-2:0], o_st_rd_en && i_st_rd_gnt};
-      if (o_st_rd_en && i_st_rd_gnt) begin
+      req_r       <= req_nxt;
+      in_flight_r <= {in_flight_r[RD_LAT-2:0], req_r};
+      if (req_nxt) begin
         req_word_r <= req_word_r + 1'b1;
         if (req_word_r == WORD_SEL_W'(REC_WORDS - 1)) begin
           req_seq_r <= req_seq_r + 1'b1;
@@ -80,6 +86,15 @@ module lcw_rot_buf
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (req_nxt) begin
+      req_addr_r <= {req_seq_r[REC_PTR_W-2:0], req_word_r};
+    end
+  end
+
+  assign o_st_rd_en = req_r;
+  assign o_st_rd_addr = req_addr_r;
 
   // Data of a read from before a flush is not taken
   assign take = i_st_rd_valid && in_flight_r[RD_LAT-1] && !i_flush;
@@ -155,16 +170,20 @@ module lcw_rot_buf
   end
 
   assign o_rec_rd     = rd_r;
-  // A record counts as loaded once its last read is granted. Its data is in
-  // the buffer three cycles later, and a slot admitted on this count reaches
-  // the tap four cycles later at the earliest.
+  // A record counts as loaded once its last read is decided. Its data is in
+  // the buffer four cycles later, and a slot admitted on this count reaches
+  // the tap five cycles later at the earliest.
   assign o_rec_loaded = req_seq_r;
   assign o_buf_valid  = valid_r;
   assign o_buf_seq    = seq_r;
   assign o_buf        = data_r;
 
 `ifndef SYNTHESIS
-  // Store data arrives exactly two cycles after a granted read
+  // Reads go out only in announced cycles, and the data arrives exactly two
+  // cycles after the read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_st_rd_en |-> $past(
+      i_st_free
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_st_rd_valid == in_flight_r[RD_LAT-1]);
 

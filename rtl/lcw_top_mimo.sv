@@ -75,9 +75,9 @@ module lcw_top_mimo
   logic      [   REC_PTR_W-1:0]             rec_rd;
   logic      [   REC_PTR_W-1:0]             rec_loaded;
   logic                                     rec_skip;
+  logic                                     st_free;
   logic                                     st_rd_en;
   logic      [STORE_ADDR_W-1:0]             st_rd_addr;
-  logic                                     st_rd_gnt;
   logic                                     st_rd_valid;
   logic      [      WORD_W-1:0]             st_rd_data;
 
@@ -212,9 +212,9 @@ module lcw_top_mimo
       .i_grp        (grp),
       .o_rec_wr     (rec_wr),
       .i_rec_rd     (rec_rd),
+      .o_st_free    (st_free),
       .i_st_rd_en   (st_rd_en),
       .i_st_rd_addr (st_rd_addr),
-      .o_st_rd_gnt  (st_rd_gnt),
       .o_st_rd_valid(st_rd_valid),
       .o_st_rd_data (st_rd_data)
   );
@@ -224,9 +224,9 @@ module lcw_top_mimo
       .i_rst_n      (i_rst_n),
       .i_flush      (flush),
       .i_ctx        (ctx),
+      .i_st_free    (st_free),
       .o_st_rd_en   (st_rd_en),
       .o_st_rd_addr (st_rd_addr),
-      .i_st_rd_gnt  (st_rd_gnt),
       .i_st_rd_valid(st_rd_valid),
       .i_st_rd_data (st_rd_data),
       .i_rec_wr     (rec_wr),

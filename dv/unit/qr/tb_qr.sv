@@ -27,9 +27,9 @@ module tb_qr;
   lcw_grp_t                     grp;
   logic      [   REC_PTR_W-1:0] rec_wr;
   logic      [   REC_PTR_W-1:0] rec_rd;
+  logic                         st_free;
   logic                         st_rd_en;
   logic      [STORE_ADDR_W-1:0] st_rd_addr;
-  logic                         st_rd_gnt;
   logic                         st_rd_valid;
   logic      [      WORD_W-1:0] st_rd_data;
 
@@ -43,9 +43,9 @@ module tb_qr;
       .i_grp        (grp),
       .o_rec_wr     (rec_wr),
       .i_rec_rd     (rec_rd),
+      .o_st_free    (st_free),
       .i_st_rd_en   (st_rd_en),
       .i_st_rd_addr (st_rd_addr),
-      .o_st_rd_gnt  (st_rd_gnt),
       .o_st_rd_valid(st_rd_valid),
       .o_st_rd_data (st_rd_data)
   );
@@ -88,12 +88,14 @@ module tb_qr;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Read requests refused during store writes, cycles with every record in use
-  int read_refused;
+  // Reads put off because the store is written in the next cycle, cycles with
+  // every record in use
+  int read_deferred;
   int store_full;
+  bit read_wanted;
 
   always @(posedge clk) begin
-    if (rst_n && st_rd_en && !st_rd_gnt) read_refused <= read_refused + 1;
+    if (rst_n && read_wanted && !st_free) read_deferred <= read_deferred + 1;
     if (rst_n && taken - released == REC_N) store_full <= store_full + 1;
   end
 
@@ -319,15 +321,21 @@ module tb_qr;
   endtask
 
   // Rotation-side reader: loads each record in order, checks it, releases it
-  // Four store words of the oldest unreleased record
+  // Four store words of the oldest unreleased record. A word is read only in a
+  // cycle that the unit announced free in the cycle before.
   task automatic fetch_record(output logic [REC_WORDS*WORD_W-1:0] words);
+    read_wanted = 1'b1;
     for (int w = 0; w < REC_WORDS; w++) begin
+      while (!st_free) begin
+        st_rd_en <= 1'b0;
+        @(posedge clk);
+      end
       st_rd_en   <= 1'b1;
       st_rd_addr <= STORE_ADDR_W'((released % REC_N) * REC_WORDS + w);
       @(posedge clk);
-      while (!st_rd_gnt) @(posedge clk);
     end
     st_rd_en <= 1'b0;
+    read_wanted = 1'b0;
     while (word_q.size() < REC_WORDS) @(posedge clk);
     for (int w = 0; w < REC_WORDS; w++) begin
       words[w*WORD_W+:WORD_W] = word_q.pop_front();
@@ -563,9 +571,9 @@ module tb_qr;
            ));
     end
 
-    if (read_refused == 0 || store_full == 0) begin
+    if (read_deferred == 0 || store_full == 0) begin
       fail($sformatf(
-           "store reads refused in %0d cycles, store full in %0d", read_refused, store_full));
+           "store reads deferred in %0d cycles, store full in %0d", read_deferred, store_full));
     end
     if (spacing_min < QR_II) begin
       fail($sformatf("groups taken %0d cycles apart", spacing_min));
@@ -582,7 +590,7 @@ module tb_qr;
              checked, latency_min, latency_max, QR_LAT_LIMIT, spacing_max_full_rate);
     $display("largest |A - QR| %0.3f of a unit of A, bound %0d", real'(recon_max) / real'(Q_ONE),
              RECON_BOUND);
-    $display("store reads refused in %0d cycles, store full in %0d cycles", read_refused,
+    $display("store reads deferred in %0d cycles, store full in %0d cycles", read_deferred,
              store_full);
     $display("classes: zero %0d saturated %0d deficient %0d, two antennas %0d",
              seen_kind[KIND_ZERO], seen_kind[KIND_SATURATED], seen_kind[KIND_DEFICIENT],
@@ -618,8 +626,8 @@ module tb_qr;
   cover property (@(posedge clk) rst_n && grp_valid && !grp_ready);
   all_records_in_use :
   cover property (@(posedge clk) rst_n && taken - released == REC_N);
-  store_read_refused :
-  cover property (@(posedge clk) rst_n && st_rd_en && !st_rd_gnt);
+  store_read_deferred :
+  cover property (@(posedge clk) rst_n && read_wanted && !st_free);
   flush_in_flight :
   cover property (@(posedge clk) rst_n && flush && taken != released);
 `endif
