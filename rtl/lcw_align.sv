@@ -54,14 +54,20 @@ module lcw_align
   rec_entry_t [    REC_N-1:0]            rec_q_r;
   logic       [REC_PTR_W-1:0]            rec_wr_r;
   logic       [REC_PTR_W-1:0]            rec_rd_r;
+  logic       [REC_PTR_W-1:0]            rec_wr_nxt;
+  logic       [REC_PTR_W-1:0]            rec_rd_nxt;
   logic                                  rec_valid;
   logic                                  rec_full;
   logic                                  rec_pop;
   logic                                  rec_push;
   rec_entry_t                            rec_head;
 
-  // Receivers
+  // Group output
+  logic                                  grp_valid_r;
   logic                                  ch_grp_valid;
+  logic                                  ch_grp_valid_nxt;
+
+  // Receivers
   logic       [    JOB_W-1:0]            ch_grp_job;
   logic       [    JOB_W-1:0]            rx_job;
   logic       [    JOB_W-1:0]            ch_job;
@@ -69,6 +75,8 @@ module lcw_align
   logic       [    TAG_W-1:0]            rx_err_tag;
   logic       [    ERR_N-1:0]            ch_err;
   logic       [    TAG_W-1:0]            ch_err_tag;
+  logic       [    ERR_N-1:0]            err_set_r;
+  logic       [    TAG_W-1:0]            err_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -84,26 +92,29 @@ module lcw_align
     end
   end
 
-  // Record queue, one entry per group the QR unit has taken
-  assign rec_full    = (rec_wr_r - rec_rd_r) == REC_PTR_W'(REC_N);
-  assign rec_valid   = (rec_wr_r != rec_rd_r);
-  assign rec_head    = rec_q_r[rec_rd_r[REC_PTR_W-2:0]];
-  assign o_grp_valid = ch_grp_valid && !rec_full;
-  assign rec_push    = o_grp_valid && i_grp_ready;
+  // Record queue, one entry per group the QR unit has taken. A group is
+  // offered only while the queue has room for it, and the valid is formed
+  // from next-cycle values so that it leaves from a register.
+  assign rec_full   = (rec_wr_r - rec_rd_r) == REC_PTR_W'(REC_N);
+  assign rec_valid  = (rec_wr_r != rec_rd_r);
+  assign rec_head   = rec_q_r[rec_rd_r[REC_PTR_W-2:0]];
+  assign rec_push   = grp_valid_r && i_grp_ready;
+  assign rec_wr_nxt = rec_wr_r + REC_PTR_W'(rec_push);
+  assign rec_rd_nxt = rec_rd_r + REC_PTR_W'(rec_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      rec_wr_r <= '0;
-      rec_rd_r <= '0;
+      rec_wr_r    <= '0;
+      rec_rd_r    <= '0;
+      grp_valid_r <= 1'b0;
     end else begin
-      if (rec_push) begin
-        rec_wr_r <= rec_wr_r + 1'b1;
-      end
-      if (rec_pop) begin
-        rec_rd_r <= rec_rd_r + 1'b1;
-      end
+      rec_wr_r    <= rec_wr_nxt;
+      rec_rd_r    <= rec_rd_nxt;
+      grp_valid_r <= ch_grp_valid_nxt && (rec_wr_nxt - rec_rd_nxt) != REC_PTR_W'(REC_N);
     end
   end
+
+  assign o_grp_valid = grp_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (rec_push) begin
@@ -145,32 +156,46 @@ module lcw_align
   lcw_align_ch #(
       .JOB_W(JOB_W)
   ) u_ch (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
-      .i_ch_tvalid(i_ch_tvalid),
-      .o_ch_tready(o_ch_tready),
-      .i_ch_tdata (i_ch_tdata),
-      .i_ch_tuser (i_ch_tuser),
-      .i_ch_tlast (i_ch_tlast),
-      .i_ctx      (i_ctx),
-      .i_ring     (ring_r),
-      .i_job_tail (job_tail_r),
-      .i_job_alloc(i_alloc_valid),
-      .i_rx_job   (rx_job),
-      .o_grp_valid(ch_grp_valid),
-      .i_grp_ready(i_grp_ready && !rec_full),
-      .o_grp      (o_grp),
-      .o_grp_job  (ch_grp_job),
-      .o_job      (ch_job),
-      .o_err_set  (ch_err),
-      .o_err_tag  (ch_err_tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_ch_tvalid    (i_ch_tvalid),
+      .o_ch_tready    (o_ch_tready),
+      .i_ch_tdata     (i_ch_tdata),
+      .i_ch_tuser     (i_ch_tuser),
+      .i_ch_tlast     (i_ch_tlast),
+      .i_ctx          (i_ctx),
+      .i_ring         (ring_r),
+      .i_job_tail     (job_tail_r),
+      .i_job_alloc    (i_alloc_valid),
+      .i_rx_job       (rx_job),
+      .o_grp_valid    (ch_grp_valid),
+      .o_grp_valid_nxt(ch_grp_valid_nxt),
+      .i_grp_ready    (rec_push),
+      .o_grp          (o_grp),
+      .o_grp_job      (ch_grp_job),
+      .o_job          (ch_job),
+      .o_err_set      (ch_err),
+      .o_err_tag      (ch_err_tag)
   );
 
   // Errors of both inputs in one cycle: the tag of the lower bit's job
-  assign o_err_set = rx_err | ch_err;
-  assign o_err_tag = ((rx_err[ERR_RX_START:ERR_RX_SHORT] != '0) || (ch_err == '0)) ?
-      rx_err_tag : ch_err_tag;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      err_set_r <= '0;
+      err_tag_r <= '0;
+    end else begin
+      err_set_r <= rx_err | ch_err;
+      if (rx_err[ERR_RX_START:ERR_RX_SHORT] != '0 || (rx_err != '0 && ch_err == '0)) begin
+        err_tag_r <= rx_err_tag;
+      end else if (ch_err != '0) begin
+        err_tag_r <= ch_err_tag;
+      end
+    end
+  end
+
+  assign o_err_set = err_set_r;
+  assign o_err_tag = err_tag_r;
 
 `ifndef SYNTHESIS
   // The ring holds every job that one of the inputs has not started
@@ -183,9 +208,12 @@ module lcw_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (ch_job - rx_job) <= JOB_W'(CTX_N) || (rx_job - ch_job) == JOB_W'(1));
 
-  // Record queue bounds
+  // Record queue bounds, and a group offered exactly when the receiver holds
+  // one and the queue has room
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(rec_pop && !rec_valid));
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(rec_push && rec_full));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      grp_valid_r == (ch_grp_valid && !rec_full));
 
   // Error bits of the two inputs never overlap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rx_err & ch_err) == '0);

@@ -25,6 +25,7 @@ module lcw_align_ch
     input  logic                                 i_job_alloc,
     input  logic      [    JOB_W-1:0]            i_rx_job,
     output logic                                 o_grp_valid,
+    output logic                                 o_grp_valid_nxt,
     input  logic                                 i_grp_ready,
     output lcw_grp_t                             o_grp,
     output logic      [    JOB_W-1:0]            o_grp_job,
@@ -122,6 +123,7 @@ module lcw_align_ch
   logic      [   NVI_W-1:0] nvi_raw;
   lcw_grp_t                 grp_build;
   logic                     out_valid_r;
+  logic                     out_valid_nxt;
   lcw_grp_t                 out_r;
   logic      [   JOB_W-1:0] out_job_r;
 
@@ -322,33 +324,39 @@ module lcw_align_ch
       tag_pend_r    <= '0;
       out_valid_r   <= 1'b0;
       out_job_r     <= '0;
-      o_err_set     <= '0;
-      o_err_tag     <= '0;
     end else begin
-      act_r      <= act_nxt;
-      tready_r   <= (act_nxt == ACT_BEAT);
-      pend_r     <= pend_nxt;
-      err_pend_r <= err_nxt;
-      tag_pend_r <= cur.tag;
+      act_r       <= act_nxt;
+      tready_r    <= (act_nxt == ACT_BEAT);
+      pend_r      <= pend_nxt;
+      err_pend_r  <= err_nxt;
+      tag_pend_r  <= cur.tag;
+      out_valid_r <= out_valid_nxt;
 
       if (exec) begin
-        state_r   <= pend_r;
-        o_err_set <= err_pend_r;
-        o_err_tag <= tag_pend_r;
-      end else begin
-        o_err_set <= '0;
+        state_r <= pend_r;
       end
 
-      // A group is presented from the decision on, so in the cycle its last
-      // beat is taken: the source holds that beat, and a flush clears both.
       if (push_nxt.push) begin
-        out_valid_r <= 1'b1;
-        out_job_r   <= push_nxt.job;
-      end else if (out_valid_r && i_grp_ready) begin
-        out_valid_r <= 1'b0;
+        out_job_r <= push_nxt.job;
       end
     end
   end
+
+  // A group is presented from the decision on, so in the cycle its last beat
+  // is taken: the source holds that beat, and a flush clears both.
+  always_comb begin
+    out_valid_nxt = out_valid_r;
+    if (push_nxt.push) begin
+      out_valid_nxt = 1'b1;
+    end else if (out_valid_r && i_grp_ready) begin
+      out_valid_nxt = 1'b0;
+    end
+  end
+
+  // Errors of an executed step, registered by the aligner with those of the
+  // RX side
+  assign o_err_set = exec ? err_pend_r : '0;
+  assign o_err_tag = tag_pend_r;
 
   // Beats 0 and 1 of the group in assembly
   always_ff @(posedge i_clk) begin
@@ -401,11 +409,12 @@ module lcw_align_ch
 
   // Nothing is taken in a reset cycle, although the ready is still the register
   // value from before it
-  assign o_ch_tready = tready_r && !i_flush && i_rst_n;
-  assign o_grp_valid = out_valid_r;
-  assign o_grp       = out_r;
-  assign o_grp_job   = out_job_r;
-  assign o_job       = state_r.job;
+  assign o_ch_tready     = tready_r && !i_flush && i_rst_n;
+  assign o_grp_valid     = out_valid_r;
+  assign o_grp_valid_nxt = out_valid_nxt;
+  assign o_grp           = out_r;
+  assign o_grp_job       = out_job_r;
+  assign o_job           = state_r.job;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ch_tready |-> i_ch_tvalid);

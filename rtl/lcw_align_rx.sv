@@ -239,8 +239,6 @@ module lcw_align_rx
       pop_pend_r    <= 1'b0;
       o_adm         <= '0;
       o_rec_skip    <= 1'b0;
-      o_err_set     <= '0;
-      o_err_tag     <= '0;
     end else begin
       act_r       <= act_nxt;
       tready_r    <= (act_nxt == ACT_ADMIT) || (act_nxt == ACT_DROP);
@@ -252,13 +250,10 @@ module lcw_align_rx
       o_rec_skip  <= skip;
 
       if (exec) begin
-        state_r   <= pend_r;
-        o_adm     <= slot_pend_r;
-        o_err_set <= err_pend_r;
-        o_err_tag <= tag_pend_r;
+        state_r <= pend_r;
+        o_adm   <= slot_pend_r;
       end else begin
         o_adm.valid <= 1'b0;
-        o_err_set   <= '0;
       end
     end
   end
@@ -281,6 +276,11 @@ module lcw_align_rx
   assign skip        = rec_old && !exec && !i_flush;
   assign o_rec_pop   = (exec && pop_pend_r) || skip;
   assign o_job       = state_r.job;
+
+  // Errors of an executed beat or fill, registered by the aligner with those
+  // of the channel side
+  assign o_err_set   = exec ? err_pend_r : '0;
+  assign o_err_tag   = tag_pend_r;
 
   // Received vector, zero for a fill and antennas 2 and 3 zero for two antennas
   always_comb begin
