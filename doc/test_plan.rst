@@ -527,7 +527,8 @@ so those proofs run the full-size units with a small environment.
      - Taps at 3 to 23 cycles, a four-cycle flush, three credits, the eight
        contexts. Unbounded (PDR)
      - Every admitted RE once at every tap, in order, at the tap's offset, and
-       nothing from before a flush. Contexts, credits and the flush window
+       nothing from before a flush. Contexts, the descriptor ready, credits,
+       and everything cleared from the second flush cycle on
      - The real offsets and the 64 credits
    * - ``lcw_pack_formal``
      - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
@@ -540,7 +541,8 @@ so those proofs run the full-size units with a small environment.
        until taken, through a flush. With no backpressure since reset, a
        group's last beat is on the bus 6 cycles after it enters. No credit returned that was not
        held, and after 8 quiet cycles every credit back and 64 entries free,
-       with the credits reloaded from ``o_buf_free`` during a flush
+       with the credits reloaded from ``o_buf_free`` and the same cycle's
+       return during a flush
      - Anything past the depth: at most about six groups and one flush. More
        than four groups held, a full output buffer and the pointers' wrap,
        which the simulation harness (with all 64 credits and output stalls of

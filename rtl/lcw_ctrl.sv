@@ -1,5 +1,6 @@
 // Pipeline controller
-// It keeps the eight job contexts, the output credits and the slot line, and runs the flush.
+// It keeps the eight job contexts, the output credits and the slot line, and clears them while the
+// register unit's flush window is high.
 // The slot line is a one-bit valid line per cycle plus, between two taps, a short FIFO of slot
 // records. A tap pops its FIFO when the valid line says an admission is due there and pushes
 // the record into the next tap's FIFO, so every admitted RE shows up once at every tap, in order.
@@ -21,11 +22,9 @@ module lcw_ctrl
     // Descriptor from the register unit
     input  logic                     i_desc_valid,
     input  lcw_desc_t                i_desc,
-    output logic                     o_desc_take,
-    // Flush
-    input  logic                     i_flush_req,
-    output logic                     o_flush,
-    output logic                     o_flush_busy,
+    output logic                     o_desc_ready,
+    // Flush window, from the register unit
+    input  logic                     i_flush,
     // Contexts
     output lcw_desc_t [   CTX_N-1:0] o_ctx,
     output logic      [   CTX_N-1:0] o_ctx_active,
@@ -54,7 +53,6 @@ module lcw_ctrl
 
   localparam int unsigned TAP_N = 7;
   localparam int unsigned SLOT_CYCLES = PHASE_N;
-  localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN);
 
   // The admission record arrives one cycle after the RX handshake, and a tap register is
   // loaded one cycle before its offset.
@@ -88,6 +86,8 @@ module lcw_ctrl
   /* verilator coverage_on */
 
   // Contexts
+  logic                     desc_take;
+  logic                     desc_ready_r;
   lcw_desc_t [   CTX_N-1:0] ctx_r;
   logic      [   CTX_N-1:0] ctx_active_r;
   logic      [   CTX_N-1:0] ctx_active_nxt;
@@ -101,9 +101,6 @@ module lcw_ctrl
   logic                     job_done_r;
   logic      [   TAG_W-1:0] job_done_tag_r;
   logic                     busy_r;
-
-  // Flush
-  logic      [ FLUSH_W-1:0] flush_count_r;
   logic                     flush;
 
   // Credits
@@ -119,20 +116,7 @@ module lcw_ctrl
   lcw_slot_t [   TAP_N-1:0] tap_r;
   lcw_slot_t [   TAP_N-1:0] fifo_in;
 
-  // Flush runs for FLUSH_LEN cycles from the request
-  assign flush = i_flush_req || flush_count_r != '0;
-  assign o_flush = flush;
-  assign o_flush_busy = flush;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_count_r <= '0;
-    end else if (i_flush_req) begin
-      flush_count_r <= FLUSH_W'(FLUSH_LEN - 1);
-    end else if (flush_count_r != '0) begin
-      flush_count_r <= flush_count_r - 1'b1;
-    end
-  end
+  assign flush = i_flush;
 
   // Lowest free context
   always_comb begin
@@ -146,7 +130,9 @@ module lcw_ctrl
     end
   end
 
-  assign o_desc_take = i_desc_valid && free_any && !flush;
+  // The register unit forms the same transfer from the same three registers. The packer's write
+  // strobe is not masked in the first flush cycle, so it is masked here.
+  assign desc_take = i_desc_valid && desc_ready_r && !flush;
   assign retire = i_grp_written && i_grp_written_last && !flush;
 
   always_comb begin
@@ -154,7 +140,7 @@ module lcw_ctrl
     if (retire) begin
       ctx_active_nxt[i_grp_written_ctx] = 1'b0;
     end
-    if (o_desc_take) begin
+    if (desc_take) begin
       ctx_active_nxt[free_ctx] = 1'b1;
     end
     if (flush) begin
@@ -170,6 +156,7 @@ module lcw_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_active_r <= '0;
+      desc_ready_r <= 1'b1;
       alloc_valid_r <= 1'b0;
       alloc_ctx_r <= '0;
       ctx_used_r <= '0;
@@ -178,8 +165,9 @@ module lcw_ctrl
       busy_r <= 1'b0;
     end else begin
       ctx_active_r  <= ctx_active_nxt;
-      alloc_valid_r <= o_desc_take;
-      if (o_desc_take) begin
+      desc_ready_r  <= ctx_active_nxt != '1;
+      alloc_valid_r <= desc_take;
+      if (desc_take) begin
         alloc_ctx_r <= free_ctx;
       end
       ctx_used_r <= ctx_used_nxt;
@@ -194,28 +182,31 @@ module lcw_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_r <= '0;
-    end else if (o_desc_take) begin
+    end else if (desc_take) begin
       ctx_r[free_ctx] <= i_desc;
     end
   end
 
-  // A context allocated in the cycle before a flush is dropped by it, so the outputs hide it.
+  // In the first flush cycle these still show the state from before it, and a context allocated
+  // in the cycle before the flush. Every receiver gives the flush priority.
+  assign o_desc_ready = desc_ready_r;
   assign o_ctx = ctx_r;
-  assign o_ctx_active = flush ? '0 : ctx_active_r;
-  assign o_alloc_valid = alloc_valid_r && !flush;
+  assign o_ctx_active = ctx_active_r;
+  assign o_alloc_valid = alloc_valid_r;
   assign o_alloc_ctx = alloc_ctx_r;
   assign o_ctx_used = ctx_used_r;
   assign o_busy = busy_r;
   assign o_job_done = job_done_r;
   assign o_job_done_tag = job_done_tag_r;
 
-  // Credits, reloaded from the buffer's free count while the flush runs
+  // Credits, reloaded from the buffer's free count while the flush runs. The free count is a
+  // register and leaves out a credit returned in the same cycle, so it is added here.
   assign adm_take = i_adm.valid && !flush;
 
   always_comb begin
     credit_nxt = credit_r;
     if (flush) begin
-      credit_nxt = i_buf_free;
+      credit_nxt = i_buf_free + CREDIT_W'(i_credit_return);
     end else begin
       case ({
         adm_take, i_credit_return
@@ -413,7 +404,10 @@ module lcw_ctrl
     !(i_credit_return && !flush && !adm_take) || credit_r < CREDIT_W'(CREDITS));
 
   a_alloc_free_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_desc_take || !ctx_active_r[free_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !desc_take || !ctx_active_r[free_ctx]);
+
+  a_ready_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_ready_r == free_any);
 
   a_retire_active_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire || ctx_active_r[i_grp_written_ctx]);

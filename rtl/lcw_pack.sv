@@ -188,19 +188,43 @@ module lcw_pack
   entry_tags_t wr_tags;
 
   assign wr_late = valid_r3;
-  assign wr_en = ((valid_r2 && two_beats_r2) || wr_late) && !i_flush && i_rst_n;
+  assign wr_en   = ((valid_r2 && two_beats_r2) || wr_late) && !i_flush && i_rst_n;
   assign wr_word = wr_late ? word_r3 : word_r2;
   assign wr_tags = wr_late ? tags_r3 : tags_r2;
 
-  assign o_grp_written = wr_en;
-  assign o_grp_written_ctx = wr_late ? ctx_r3 : ctx_r2;
-  assign o_grp_written_last = wr_tags.job_last;
+  // Write report to the controller, registered a cycle ahead of the write. It is not masked by
+  // the first cycle of a flush or by reset, which the controller handles itself.
+  logic written_r;
+  logic [CTX_W-1:0] written_ctx_r;
+  logic written_last_r;
+  logic late_nxt;
+
+  assign late_nxt = valid_r2 && !two_beats_r2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      written_r <= 1'b0;
+    end else begin
+      written_r <= (valid_r1 && count > COUNT_W'(LLR_KEEP_W)) || late_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_ctx_r  <= late_nxt ? ctx_r2 : ctx_r1;
+    written_last_r <= late_nxt ? tags_r2.job_last : job_last_r1;
+  end
+
+  assign o_grp_written = written_r;
+  assign o_grp_written_ctx = written_ctx_r;
+  assign o_grp_written_last = written_last_r;
 
   // Buffer read
   logic rd_en;
   logic [OUTBUF_ADDR_W-1:0] rd_ptr_r;
   logic [CREDIT_W-1:0] ready_r;
   logic [CREDIT_W-1:0] used_r;
+  logic [CREDIT_W-1:0] used_nxt;
+  logic [CREDIT_W-1:0] free_r;
   logic pend_r;
   logic [GROUP_W-1:0] rd_word;
   logic [TAGS_W-1:0] rd_tags;
@@ -364,19 +388,28 @@ module lcw_pack
 
   // An entry holds its credit until its group's last beat leaves. A flush frees every entry
   // but the group on the bus, whose credit comes back with that beat.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      used_r <= '0;
-    end else if (i_flush) begin
-      used_r <= CREDIT_W'(head_valid_r && !head_close_r && !head_done);
+  always_comb begin
+    if (i_flush) begin
+      used_nxt = CREDIT_W'(head_valid_r && !head_close_r && !head_done);
     end else begin
-      used_r <= used_r + CREDIT_W'(wr_en) - CREDIT_W'(o_credit_return);
+      used_nxt = used_r + CREDIT_W'(wr_en) - CREDIT_W'(o_credit_return);
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      free_r <= CREDIT_W'(OUTBUF_N);
+    end else begin
+      used_r <= used_nxt;
+      free_r <= CREDIT_W'(OUTBUF_N) - used_nxt;
+    end
+  end
+
+  // The return follows the stream's ready in the same cycle, so it cannot come from a register.
+  // The free count does not include it.
   assign o_credit_return = head_done && !head_close_r;
-  // The free count already includes a credit returned in the same cycle
-  assign o_buf_free = CREDIT_W'(OUTBUF_N) - used_r + CREDIT_W'(o_credit_return);
+  assign o_buf_free = free_r;
 
   // Stream
   always_comb begin
@@ -420,6 +453,15 @@ module lcw_pack
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued <= (QUEUE_W + 1)'(QUEUE_W));
+
+  // The write report and free count match the buffer
+  a_written_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_grp_written == wr_en &&
+    (!wr_en || (o_grp_written_ctx == (wr_late ? ctx_r3 : ctx_r2) &&
+    o_grp_written_last == wr_tags.job_last)));
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == CREDIT_W'(OUTBUF_N) - used_r);
 
   // Credits: a write needs a free entry, a return needs a used one
   a_write_has_credit :

@@ -30,10 +30,9 @@ module lcw_regs
     // Descriptor handoff
     output logic                          o_desc_valid,
     output lcw_desc_t                     o_desc,
-    input  logic                          i_desc_take,
+    input  logic                          i_desc_ready,
     // Flush
-    output logic                          o_flush_req,
-    input  logic                          i_flush_busy,
+    output logic                          o_flush,
     // Events and status from the pipeline
     input  logic                          i_job_done,
     input  logic      [        TAG_W-1:0] i_job_done_tag,
@@ -255,6 +254,7 @@ module lcw_regs
   logic      [      LREG_N-1:0]                   lbad_nxt;
 
   // Commit
+  logic                                           desc_take;
   logic                                           pending_r;
   logic                                           pending_nxt;
   logic                                           commit_hit;
@@ -265,6 +265,7 @@ module lcw_regs
   // Status, interrupts and errors
   logic                                           flush_req_nxt;
   logic      [     FLUSH_W-1:0]                   flush_left_r;
+  logic                                           flush_r;
   logic                                           flush_done;
   logic      [       IRQ_N-1:0]                   irq_status_r;
   logic      [       IRQ_N-1:0]                   irq_status_nxt;
@@ -284,7 +285,7 @@ module lcw_regs
   logic      [DONE_COUNT_W-1:0]                   done_count_r;
 
   // Channel readiness
-  assign flushing = flush_left_r != '0 || i_flush_busy;
+  assign flushing = flush_r;
   assign port_open = port_en_r && !flushing;
   assign wr_fire = aw_held_r && w_held_r;
   assign rd_fire = ar_held_r;
@@ -488,7 +489,7 @@ module lcw_regs
   // Shadow state. A flush drops a pending descriptor without setting SHADOW_FREE.
   always_comb begin
     pending_nxt = pending_r;
-    if (i_desc_take) begin
+    if (desc_take) begin
       pending_nxt = 1'b0;
     end
     if (commit_hit && !desc_bad) begin
@@ -499,7 +500,9 @@ module lcw_regs
     end
   end
 
-  // Descriptor to the controller
+  // Descriptor to the controller. The ready is the controller's register, and both units form
+  // the transfer from the same three registers.
+  assign desc_take = pending_r && i_desc_ready && !flush_r;
   assign o_desc_valid = pending_r;
 
   always_comb begin
@@ -566,7 +569,7 @@ module lcw_regs
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_JOB_DONE] = i_job_done;
-    irq_set[IRQ_SHADOW_FREE] = i_desc_take;
+    irq_set[IRQ_SHADOW_FREE] = desc_take;
     irq_set[IRQ_ERROR] = err_event != '0;
     irq_set[IRQ_FLUSH_DONE] = flush_done;
 
@@ -587,6 +590,7 @@ module lcw_regs
     if (!i_rst_n) begin
       pending_r <= 1'b0;
       flush_left_r <= '0;
+      flush_r <= 1'b0;
       irq_status_r <= '0;
       irq_enable_r <= '0;
       irq_r <= 1'b0;
@@ -602,6 +606,7 @@ module lcw_regs
       end else if (flush_left_r != '0) begin
         flush_left_r <= flush_left_r - 1'b1;
       end
+      flush_r <= flush_req_nxt || flush_left_r > FLUSH_W'(1);
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
       irq_r <= (irq_status_nxt & irq_enable_nxt) != '0;
@@ -615,7 +620,7 @@ module lcw_regs
     end
   end
 
-  assign o_flush_req = flush_left_r == FLUSH_W'(FLUSH_CYCLES);
+  assign o_flush = flush_r;
   assign o_irq = i_rst_n && irq_r;
 
   // Write response
@@ -712,10 +717,10 @@ module lcw_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !flushing || !(aw_hs || w_hs || ar_hs));
 
   a_flush_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flush_left_r != '0) == i_flush_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flush_left_r != '0) == flush_r);
 
-  a_take_needs_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_desc_take || pending_r);
+  a_no_pending_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !flush_r || !pending_r);
 
   a_desc_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(

@@ -48,10 +48,8 @@ module lcw_top_mimo
   // Descriptor handoff and flush
   logic                                     desc_valid;
   lcw_desc_t                                desc;
-  logic                                     desc_take;
-  logic                                     flush_req;
+  logic                                     desc_ready;
   logic                                     flush;
-  logic                                     flush_busy;
 
   // Contexts
   lcw_desc_t [       CTX_N-1:0]             ctx;
@@ -129,9 +127,8 @@ module lcw_top_mimo
       .o_rresp       (o_s_axil_rresp),
       .o_desc_valid  (desc_valid),
       .o_desc        (desc),
-      .i_desc_take   (desc_take),
-      .o_flush_req   (flush_req),
-      .i_flush_busy  (flush_busy),
+      .i_desc_ready  (desc_ready),
+      .o_flush       (flush),
       .i_job_done    (job_done),
       .i_job_done_tag(job_done_tag),
       .i_err_set     (err_set),
@@ -146,10 +143,8 @@ module lcw_top_mimo
       .i_rst_n           (i_rst_n),
       .i_desc_valid      (desc_valid),
       .i_desc            (desc),
-      .o_desc_take       (desc_take),
-      .i_flush_req       (flush_req),
-      .o_flush           (flush),
-      .o_flush_busy      (flush_busy),
+      .o_desc_ready      (desc_ready),
+      .i_flush           (flush),
       .o_ctx             (ctx),
       .o_ctx_active      (ctx_active),
       .o_alloc_valid     (alloc_valid),

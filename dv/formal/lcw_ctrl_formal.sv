@@ -45,9 +45,9 @@ module lcw_ctrl_formal
     endcase
   endfunction
 
+  logic                  flush_model;
+  logic                  desc_ready;
   logic                  desc_take;
-  logic                  flush;
-  logic                  flush_busy;
   lcw_desc_t [CTX_N-1:0] ctx;
   logic      [CTX_N-1:0] ctx_active;
   logic                  alloc_valid;
@@ -78,10 +78,8 @@ module lcw_ctrl_formal
       .i_rst_n           (i_rst_n),
       .i_desc_valid      (i_desc_valid),
       .i_desc            (i_desc),
-      .o_desc_take       (desc_take),
-      .i_flush_req       (i_flush_req),
-      .o_flush           (flush),
-      .o_flush_busy      (flush_busy),
+      .o_desc_ready      (desc_ready),
+      .i_flush           (flush_model),
       .o_ctx             (ctx),
       .o_ctx_active      (ctx_active),
       .o_alloc_valid     (alloc_valid),
@@ -136,9 +134,8 @@ module lcw_ctrl_formal
     end
   end
 
-  // Flush window
+  // Flush window, as the register unit drives it
   logic [FLUSH_W-1:0] flush_left_r;
-  logic               flush_model;
   logic               flush_was_r;
 
   logic               flush_seen_r;
@@ -198,6 +195,7 @@ module lcw_ctrl_formal
   logic             retire_r;
   logic [TAG_W-1:0] retire_tag_r;
 
+  assign desc_take = i_desc_valid && desc_ready && !flush_model;
   assign retire = i_grp_written && i_grp_written_last && !flush_model;
   assign alloc_onehot = alloc_valid ? CTX_N'(1) << alloc_ctx : '0;
   assign owned_now = owned_r | alloc_onehot;
@@ -238,14 +236,18 @@ module lcw_ctrl_formal
     end
   end
 
-  // Credits held by admitted groups, reloaded from the packer at a flush
+  // Credits held by admitted groups, reloaded from the packer at a flush. The packer's free count
+  // leaves out a credit returned in the same cycle.
   logic [CREDIT_W-1:0] held_r;
+  logic [  CREDIT_W:0] free_now;
+
+  assign free_now = (CREDIT_W + 1)'(i_buf_free) + (CREDIT_W + 1)'(i_credit_return);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
     end else if (flush_model) begin
-      held_r <= CREDIT_W'(CREDITS) - i_buf_free;
+      held_r <= CREDIT_W'(CREDITS - free_now);
     end else begin
       held_r <= held_r + CREDIT_W'(adm_take) - CREDIT_W'(i_credit_return);
     end
@@ -273,7 +275,7 @@ module lcw_ctrl_formal
 
   m_buffer_free :
   assume property (@(posedge i_clk) !i_rst_n || !flush_model ||
-    (i_buf_free <= CREDIT_W'(CREDITS) && i_buf_free >= CREDIT_W'(CREDITS) - held_r));
+    (free_now <= (CREDIT_W + 1)'(CREDITS) && free_now >= (CREDIT_W + 1)'(CREDITS - held_r)));
 
   m_retire_owned :
   assume property (@(posedge i_clk) !i_rst_n || !retire || owned_now[i_grp_written_ctx]);
@@ -295,6 +297,10 @@ module lcw_ctrl_formal
   // Contexts
   a_context_active :
   assert property (@(posedge i_clk) !i_rst_n || !started_r || flush_model || ctx_active == owned_now);
+
+  a_desc_ready :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !started_r || flush_model || desc_ready == (owned_now != '1));
 
   a_alloc_fresh :
   assert property (@(posedge i_clk) !i_rst_n || !alloc_valid || !owned_r[alloc_ctx]);
@@ -319,15 +325,13 @@ module lcw_ctrl_formal
   a_credit_held :
   assert property (@(posedge i_clk) !i_rst_n || held_r <= CREDIT_W'(CREDITS));
 
-  // Flush
-  a_flush_window :
-  assert property (@(posedge i_clk) !i_rst_n || (flush == flush_model && flush_busy == flush_model));
-
+  // Flush. The outputs are registers, so the first flush cycle still shows the state before it.
   a_flush_no_alloc :
-  assert property (@(posedge i_clk) !i_rst_n || !flush || (!alloc_valid && ctx_active == '0));
+  assert property (@(posedge i_clk) !i_rst_n || !flush_model || !flush_was_r ||
+    (!alloc_valid && ctx_active == '0 && desc_ready));
 
   a_flush_clears :
-  assert property (@(posedge i_clk) !i_rst_n || !flush_was_r || flush ||
+  assert property (@(posedge i_clk) !i_rst_n || !flush_was_r || flush_model ||
     (!busy && ctx_used == '0 && tap_seen == '0));
 
   // Idle means nothing in flight and no job open

@@ -234,14 +234,15 @@ module lcw_pack_formal
     end
   end
 
-  // Credits held, as the controller counts them
+  // Credits held, as the controller counts them. The free count leaves out a credit returned in
+  // the same cycle.
   logic [CREDIT_W-1:0] held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
     end else if (i_flush) begin
-      held_r <= CREDIT_W'(OUTBUF_N) - buf_free;
+      held_r <= CREDIT_W'(OUTBUF_N) - buf_free - CREDIT_W'(credit_return);
     end else begin
       held_r <= held_r + CREDIT_W'(tap_take) - CREDIT_W'(credit_return);
     end

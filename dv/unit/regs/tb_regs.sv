@@ -81,10 +81,10 @@ module tb_regs;
 
   logic desc_valid;
   lcw_desc_t desc;
+  logic desc_ready;
   logic desc_take;
-  logic flush_req;
   logic flush;
-  logic flush_busy;
+  logic flush_was;
   lcw_desc_t [CTX_N-1:0] ctx;
   logic [CTX_N-1:0] ctx_active;
   logic alloc_valid;
@@ -132,9 +132,8 @@ module tb_regs;
       .o_rresp       (rresp),
       .o_desc_valid  (desc_valid),
       .o_desc        (desc),
-      .i_desc_take   (desc_take),
-      .o_flush_req   (flush_req),
-      .i_flush_busy  (flush_busy),
+      .i_desc_ready  (desc_ready),
+      .o_flush       (flush),
       .i_job_done    (job_done),
       .i_job_done_tag(job_done_tag),
       .i_err_set     (err_set),
@@ -149,10 +148,8 @@ module tb_regs;
       .i_rst_n           (rst_n),
       .i_desc_valid      (desc_valid),
       .i_desc            (desc),
-      .o_desc_take       (desc_take),
-      .i_flush_req       (flush_req),
-      .o_flush           (flush),
-      .o_flush_busy      (flush_busy),
+      .o_desc_ready      (desc_ready),
+      .i_flush           (flush),
       .o_ctx             (ctx),
       .o_ctx_active      (ctx_active),
       .o_alloc_valid     (alloc_valid),
@@ -174,6 +171,13 @@ module tb_regs;
       .o_job_done        (job_done),
       .o_job_done_tag    (job_done_tag)
   );
+
+  // Both units take the descriptor when valid and ready meet outside a flush
+  assign desc_take = desc_valid && desc_ready && !flush;
+
+  always @(posedge clk) begin
+    flush_was <= rst_n && flush;
+  end
 
   task automatic check(bit condition, string message);
     checks++;
@@ -579,7 +583,7 @@ module tb_regs;
         check(!awready && !wready && !arready, "request channel ready while closed");
       end
       check(irq == ((m_irq & m_irq_en) != 0), "o_irq differs from IRQ_STATUS & IRQ_ENABLE");
-      check(flush_busy == flushing && flush == flushing, "flush length or start");
+      check(flush == flushing, "flush length or start");
       check(credit_ok == (m_credits != 0), $sformatf("credit_ok with %0d credits", m_credits));
       check(32'(ctx_used) == m_ctx_count, "contexts in use");
       check(m_ctx_count == 0 || busy, "BUSY low with a context active");
@@ -590,11 +594,14 @@ module tb_regs;
       if (desc_take) begin
         check(desc == model_desc(), "descriptor handed over differs from the registers");
       end
-      check(alloc_valid == (m_alloc_due && !flushing), "alloc_valid timing");
+      // Not masked by the flush, whose first cycle can still show a copy from the cycle before
+      check(alloc_valid == m_alloc_due, "alloc_valid timing");
       if (alloc_valid) begin
         check(ctx[alloc_ctx] == m_taken, "context contents differ from the commit");
-        active_ctx.push_back(int'(alloc_ctx));
-        ctx_tag[alloc_ctx] = m_taken.tag;
+        if (!flushing) begin
+          active_ctx.push_back(int'(alloc_ctx));
+          ctx_tag[alloc_ctx] = m_taken.tag;
+        end
       end
       check(job_done == m_job_due && (!m_job_due || job_done_tag == m_job_due_tag),
             "job done pulse or tag");
@@ -701,7 +708,7 @@ module tb_regs;
       adm_taken = adm.valid && !flushing;
       if (adm_taken) m_adm_hist[cycle] = adm;
       if (flushing) begin
-        m_credits = int'(buf_free);
+        m_credits = int'(buf_free) + int'(credit_return);
         m_last_flush = cycle;
       end else begin
         m_credits = m_credits - int'(adm_taken) + int'(credit_return);
@@ -1425,7 +1432,7 @@ module tb_regs;
   // Cases the runs have to reach
   always @(posedge clk) begin
     if (rst_n && tap[6].valid) cover_taps++;
-    if (rst_n && flush_req) cover_flush++;
+    if (rst_n && flush && !flush_was) cover_flush++;
     if (rst_n && desc_take) cover_take++;
   end
 
