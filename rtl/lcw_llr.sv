@@ -5,6 +5,8 @@
 // through the combining datapath: an SFBC even RE waits in the pair store, and
 // its odd partner starts the pair, whose x1 group leaves 11 cycles later in the
 // odd RE's slot while every other group leaves 14 cycles after its own input.
+// The controller's tap comes a cycle before the input, and we register it here
+// with the context fields we use.
 module lcw_llr
   import lcw_pkg::*;
 (
@@ -91,10 +93,53 @@ module lcw_llr
     return BIT_N'((1 << mod_bits(mod)) - 1);
   endfunction
 
-  // Input decode, from the few descriptor fields that matter here
+  // Tap and context fields, registered a cycle before the input
+  typedef struct packed {
+    logic sfbc;
+    logic rank1;
+    lcw_mod_e [LAYER_N-1:0] mods;
+    logic [SCALE_W-1:0] llr_scale;
+    logic [CLIP_W-1:0] llr_clip;
+  } job_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  lcw_desc_t desc;
+  lcw_desc_t early_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  job_t early_job;
+  logic early_comb;
+  lcw_slot_t in_tap_r;
+  job_t job_r;
+  logic comb_in_r;
+
+  assign early_desc = i_ctx[i_tap.ctx];
+
+  always_comb begin
+    early_job.sfbc = early_desc.mode == MODE_SFBC;
+    early_job.rank1 = early_desc.mode == MODE_SU && early_desc.rank_m1 == '0;
+    early_job.mods = early_desc.mods;
+    early_job.llr_scale = early_desc.llr_scale;
+    early_job.llr_clip = early_desc.llr_clip;
+  end
+
+  // Rank 1, an SFBC odd RE or an SFBC even RE that ends its job
+  assign early_comb = i_tap.valid && !i_flush &&
+      (early_job.sfbc ? i_tap.parity || i_tap.job_last : early_job.rank1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      in_tap_r  <= '0;
+      comb_in_r <= 1'b0;
+    end else begin
+      in_tap_r  <= i_tap;
+      comb_in_r <= early_comb;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    job_r <= early_job;
+  end
+
+  // Input decode
   logic tap_valid;
   logic is_sfbc;
   logic is_rank1;
@@ -106,14 +151,13 @@ module lcw_llr
   logic search_in;
   logic direct_in;
 
-  assign desc = i_ctx[i_tap.ctx];
-  assign tap_valid = i_tap.valid && !i_flush;
-  assign is_sfbc = desc.mode == MODE_SFBC;
-  assign is_rank1 = desc.mode == MODE_SU && desc.rank_m1 == '0;
-  assign even_in = tap_valid && is_sfbc && !i_tap.parity;
-  assign odd_in = tap_valid && is_sfbc && i_tap.parity;
-  assign store_even = even_in && !i_tap.job_last;
-  assign lone_in = even_in && i_tap.job_last;
+  assign tap_valid = in_tap_r.valid && !i_flush;
+  assign is_sfbc = job_r.sfbc;
+  assign is_rank1 = job_r.rank1;
+  assign even_in = tap_valid && is_sfbc && !in_tap_r.parity;
+  assign odd_in = tap_valid && is_sfbc && in_tap_r.parity;
+  assign store_even = even_in && !in_tap_r.job_last;
+  assign lone_in = even_in && in_tap_r.job_last;
   assign rank1_in = tap_valid && !is_sfbc && is_rank1;
   assign search_in = tap_valid && !is_sfbc && !is_rank1;
 
@@ -134,7 +178,7 @@ module lcw_llr
     live_sb.z = i_sb.z[1:0];
     live_sb.r_diag = i_sb.r_diag[1:0];
     live_sb.r_cross = i_sb.r_off[off_index(0, 1)];
-    if (i_tap.fill) begin
+    if (in_tap_r.fill) begin
       live_sb = '0;
     end
   end
@@ -152,7 +196,7 @@ module lcw_llr
   always_ff @(posedge i_clk) begin
     if (store_even) begin
       store_sb_r  <= live_sb;
-      store_tap_r <= i_tap;
+      store_tap_r <= in_tap_r;
     end
   end
 
@@ -166,7 +210,7 @@ module lcw_llr
   logic [SCALE_W-1:0] gain_r2;
   shift_t shift_r2;
 
-  assign gain_prod_nxt = i_sb.nvi_m * desc.llr_scale;
+  assign gain_prod_nxt = i_sb.nvi_m * job_r.llr_scale;
   assign shift_nxt = shift_t'(i_sb.nvi_e) + shift_t'(T_OFFSET) - shift_t'({i_sb.gsh, 1'b0});
 
   always_ff @(posedge i_clk) begin
@@ -215,7 +259,7 @@ module lcw_llr
     pair_sb_t odd_side;
     even_side = live_sb;
     odd_side  = '0;
-    if (is_sfbc && i_tap.parity) begin
+    if (is_sfbc && in_tap_r.parity) begin
       even_side = held_r ? store_sb_r : '0;
       odd_side  = live_sb;
     end
@@ -237,7 +281,7 @@ module lcw_llr
 
   lcw_llr_comb u_comb (
       .i_stage_clk(comb_clk),
-      .i_mod      (desc.mods[0]),
+      .i_mod      (job_r.mods[0]),
       .i_cancel   (is_sfbc),
       .i_z        (comb_z),
       .i_r_diag   (comb_r_diag),
@@ -266,8 +310,7 @@ module lcw_llr
   end
 
   // Run lines of the gated stages: an RE in each combining stage, and each scaler call in its
-  // two register stages. Past the first combining stage they are formed one cycle ahead, so
-  // those enables are registers.
+  // two register stages. All of them are formed one cycle ahead, so every enable is a register.
   logic comb_in;
   logic [COMB_STAGE_N-1:1] comb_run_r;
   logic [COMB_STAGE_N:1] comb_en;
@@ -288,8 +331,9 @@ module lcw_llr
     end
   end
 
-  // The first stage loads with the tap, so its enable is formed from the tap in the same cycle
-  assign comb_en = {comb_run_r, comb_in};
+  // The first stage's enable does not see a flush that starts in the input cycle. The stage then
+  // loads data that no valid line follows, which changes no output.
+  assign comb_en = {comb_run_r, comb_in_r};
 
   for (genvar stage = 1; stage <= COMB_STAGE_N; stage++) begin : g_comb
     lcw_clock_gate u_gate (
@@ -320,8 +364,8 @@ module lcw_llr
   lcw_slot_t [COMB_END:GAIN_READY+1] even_tap_r;
 
   always_ff @(posedge i_clk) begin
-    comb_mods_r <= {comb_mods_r[COMB_END-1:1], desc.mods};
-    comb_clip_r <= {comb_clip_r[COMB_END-1:1], desc.llr_clip};
+    comb_mods_r <= {comb_mods_r[COMB_END-1:1], job_r.mods};
+    comb_clip_r <= {comb_clip_r[COMB_END-1:1], job_r.llr_clip};
     x1_gain_r <= {
       x1_gain_r[X1_DONE-1:GAIN_READY+1], direct_line_r[GAIN_READY] ? store_gain_r : gain_r2
     };
@@ -438,7 +482,7 @@ module lcw_llr
     if (search_line_r[1]) begin
       soft_r2 <= soft_r1;
     end
-    search_clip_r <= {search_clip_r[SEARCH_START-1:1], desc.llr_clip};
+    search_clip_r <= {search_clip_r[SEARCH_START-1:1], job_r.llr_clip};
     if (search_line_r[SEARCH_START]) begin
       search_gain_r <= gain_r2;
       search_shift_r <= shift_r2;
@@ -570,11 +614,11 @@ module lcw_llr
   meta_t meta_in;
 
   always_comb begin
-    tap_in = tap_valid && !store_even ? i_tap : '0;
+    tap_in = tap_valid && !store_even ? in_tap_r : '0;
     if (lone_in) begin
       tap_in.err = 1'b1;
     end
-    meta_in.mods = desc.mods;
+    meta_in.mods = job_r.mods;
     for (int pos = 0; pos < int'(POS_N); pos++) begin
       meta_in.layer[pos] = 2'(pos);
     end
@@ -655,6 +699,10 @@ module lcw_llr
   a_direct_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     direct_done |-> !tap_line_r[LAT_LLR-1].valid);
+
+  // The first combining stage's enable, formed a cycle ahead, matches the input
+  a_comb_enable_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) comb_en[1] == comb_in);
 
   // Results are read only from stages whose gates were open for them
   a_comb_x2_open :

@@ -138,7 +138,10 @@ module lcw_top_mimo
       .o_irq         (o_irq)
   );
 
-  lcw_ctrl u_ctrl (
+  // The LLR unit registers its tap, so it takes it a cycle early
+  lcw_ctrl #(
+      .TAP_LLR(OFS_LLR - 1)
+  ) u_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_desc_valid      (desc_valid),
