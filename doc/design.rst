@@ -22,8 +22,8 @@ Units
 Module      Job
 ==========  ===============================================================
 lcw_regs    AXI4-Lite slave, shadow descriptor, commit checks, status,
-            interrupts, errors
-lcw_ctrl    Job contexts, output credits, the slot line and its taps, flush
+            interrupts, errors, the flush window
+lcw_ctrl    Job contexts, output credits, the slot line and its taps
 lcw_align   Both input streams, job framing, group pairing, admission, errors
 lcw_qr      Channel scaling, ordering, QR, the factorization store
 lcw_rot     Record buffers, Q^H y per RE, the per-RE sideband
@@ -66,6 +66,11 @@ Last beat transferred      137
 The taps are ``o_tap_rot``, ``o_tap_top``, ``o_tap_low[0..2]``, ``o_tap_chyp``
 and ``o_tap_llr``. A unit takes its strobes from its tap and derives its lane
 phase from the tap's valid. Nothing global fans out into the datapath.
+The LLR unit is the exception to "the record at the cycle its input is due".
+Its tap (``TAP_LLR``) is set to 116, one cycle before its input, and the unit
+registers the record together with the context fields it reads (mode, rank,
+modulations, LLR scale and clip). Its first stages then start from its own
+registers, as if the record had arrived at 117.
 
 Candidates travel on 8 lanes over the three phases of a slot, so a slot carries
 up to 24. The per-RE sideband (``lcw_sb_t``: rotated vector, R, layer and
@@ -142,6 +147,55 @@ is retired when the packer writes its job's last group into the output buffer.
 The controller holds 64 credits, one per output buffer entry. Admission takes
 one, and the packer returns one when a group's last beat leaves. After a flush
 the credits are reloaded from the packer's free count.
+
+The descriptor handoff is a valid/ready pair in which both sides are registers.
+The register unit drives ``o_desc_valid`` (its pending flag) and the
+controller drives ``o_desc_ready``, which is high when a context will be free in
+that cycle. We don't send the transfer across. Each unit forms it from the same
+three registers, as valid and ready high and the flush line low, so the copy
+happens in the same cycle as when the controller decided it alone.
+
+The register unit also owns the flush. It decodes the FLUSH write at the port
+in the cycle of its last handshake and drives ``o_flush`` from a register for
+the 8 cycles after it, straight to the controller, the aligner, the QR and
+rotation units, the LLR unit and the packer.
+
+Because every controller output is a register, the first flush cycle still
+shows the contexts, ``o_ctx_active`` and ``o_alloc_valid`` from before the
+flush, including a copy made in the FLUSH write's own cycle. Every receiver
+gives ``i_flush`` priority over them. For the same reason the packer's
+``o_grp_written`` and its context and last-group fields come from registers set
+a cycle ahead of the buffer write, and they are not masked in the first flush
+cycle or in reset. The controller masks them with the flush itself. The packer's
+``o_buf_free`` is a register as well and leaves out a credit returned in the
+same cycle, so during a flush the controller reloads ``i_buf_free +
+i_credit_return``.
+
+Unit boundaries
+---------------
+
+The block is laid out unit by unit, with the one constraint file for all of
+them. For those layouts to fit together, an output of a unit that feeds
+another unit must come straight from a register, with only buffers after it.
+Outputs to the block's own ports may keep logic. One output breaks the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Output
+     - Why
+     - Budget
+   * - ``lcw_pack.o_credit_return`` to ``lcw_ctrl.i_credit_return``
+     - The credit comes back in the cycle in which the group's last beat is
+       taken, and ``i_llr_tready`` decides that. A register would return it a
+       cycle late and could hold an admission back by a slot while a buffer
+       entry is free.
+     - The packer has from 1000 ps (``i_llr_tready``) to 1300 ps. The input
+       arrives at the controller at 1300 ps, which leaves 1200 ps for the
+       credit count and its zero compare.
+
+``syn/lcw_top_mimo.sdc`` gives both ports these budgets.
 
 SFBC pairs
 ----------
@@ -285,7 +339,7 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - 8
      - stage ``s`` of the rank-1 and SFBC combining datapath
        (``lcw_llr_comb``, its minimum trees included)
-     - the combining input, formed from the tap in the same cycle, then the
+     - the combining input, registered from the early tap, then the
        combining run line
    * - llr_comb_scale
      - ``u_llr.g_comb_scale[s].u_gate``, ``s`` = 1 and 2
@@ -420,9 +474,12 @@ the default 256-QAM L vector has ``N = 24``, opens ``lower_pos`` 192 cycles
 in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
 position 3 and no bank A cycle.
 
-The enables of lower_slot and of the first llr_comb stage are formed from the
-tap in the same cycle, because those registers load with the tap. Every other
-enable is a register output.
+The enable of lower_slot is formed from the tap in the same cycle, because
+those registers load with the tap. Every other enable is a register output. The
+first llr_comb stage takes its enable from the LLR unit's early tap, registered
+in cycle 116, so it doesn't see a flush that starts in cycle 117. The stage can
+then open in 117 for an RE the flush removes, which is one of that RE's own
+open cycles.
 
 A flush clears the taps, while the stages whose lines already hold an RE run
 on, so an RE in flight during a flush opens a subset of the cycles above and
