@@ -71,7 +71,9 @@ module lcw_lower
   end
 
   // Slot values, held for the three phases. They load with the tap, so the
-  // gate takes its enable from the tap in the same cycle.
+  // gate takes its enable from the tap in the same cycle. The tap also
+  // qualifies the load, because the test enable holds the gate open while
+  // phases 1 and 2 still read these registers.
   logic active_r;
   pos_t pos_r;
   logic slot_clk;
@@ -98,10 +100,12 @@ module lcw_lower
   );
 
   always_ff @(posedge slot_clk) begin
-    z_r      <= z_nxt;
-    r_diag_r <= r_diag_nxt;
-    r_row_r  <= r_row_nxt;
-    mod_r    <= mod_nxt;
+    if (i_tap.valid) begin
+      z_r      <= z_nxt;
+      r_diag_r <= r_diag_nxt;
+      r_row_r  <= r_row_nxt;
+      mod_r    <= mod_nxt;
+    end
   end
 
   // Slot window of the three phases after the tap
