@@ -171,6 +171,26 @@ line of the stage before it. The rule below is written once, as functions of
 ``rtl/lcw_gate_pkg.sv``, which the search stages and the counter-hypothesis
 unit call.
 
+No output may depend on a closed gate to keep a value, because ``i_test_en``
+high opens every gate in every cycle. Most gated registers are pipeline stages that
+are read only in the cycle after they load, and their readers take them only
+together with that stage's run or valid line, which is on the free-running
+clock. Two groups are loaded once per slot and read in all three phases:
+
+* the last stage of the top stage's ranking and slot map (``top_search``,
+  stage 5), read by the lane choice in cycles 24 to 26,
+* the slot values of a lower stage (``lower_slot``), read by the first stage
+  of the lane pipelines in cycles ``OFS_K + 1`` to ``OFS_K + 3``.
+
+Their registers also have a load enable behind the gate (the ranking's load
+strobe and the tap's valid), so with the gate held open they keep the slot's
+values until the next slot. Without it, a lower stage's slot values would
+reload between taps from the empty slot record, whose context field is 0. The
+candidates of phases 1 and 2 would then be sliced at context 0's position
+instead of their own. For example a multi-user rank-3 job with an L total of
+20 would get wrong LLRs while context 0 holds a rank-1 job. Jobs with an L total
+of 8 or less use phase 0 only and are not affected.
+
 The rule
 ~~~~~~~~
 

@@ -59,10 +59,10 @@ open, so every register of the block is clocked on every cycle and a scan chain
 can shift through all of them. It is never used as data.
 
 In functional operation ``i_test_en`` is static. Tie it low, or set it before
-``i_rst_n`` rises and hold it until the next reset. Because the gates only hold
-registers whose values no output reads, the block behaves the same with the
-input high as with it low: every output carries the same values in the same
-cycles, and only the power differs. The block is not specified for a change of
+``i_rst_n`` rises and hold it until the next reset. No output depends on a
+closed gate to keep a value, so the block behaves the same with the input high
+as with it low: every output carries the same values in the same cycles, and
+only the power differs. The block is not specified for a change of
 ``i_test_en`` while it is out of reset.
 
 Received vectors

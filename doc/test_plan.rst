@@ -295,12 +295,10 @@ whose name ends in the scenario runs an all-zero channel case.
      - The jobs case (every mode, ranks 1 to 4 and 2x2) at full rate with its
        latency and rate figures and at 70% valid and ready, SFBC pairs, and
        rank 4 with mixed modulations and output stalls, all with
-       ``+lcw_test_en=1`` beside the twin block. The two jobs tests are listed
-       in ``dv/known_failures.txt``
+       ``+lcw_test_en=1`` beside the twin block
    * - test_en_reset, test_en_flush_output
      - The reset and output flush scenarios on gate_change with the test
-       enable held high throughout. Both are listed in
-       ``dv/known_failures.txt``
+       enable held high throughout
 
 Reset from unknown state
 ------------------------
