@@ -69,8 +69,10 @@ phase from the tap's valid. Nothing global fans out into the datapath.
 The LLR unit is the exception to "the record at the cycle its input is due".
 Its tap (``TAP_LLR``) is set to 116, one cycle before its input, and the unit
 registers the record together with the context fields it reads (mode, rank,
-modulations, LLR scale and clip). Its first stages then start from its own
-registers, as if the record had arrived at 117.
+modulations, LLR scale and clip). The counter-hypothesis unit likewise gives
+its sideband a cycle early (valid from 116 to 118), and the LLR unit registers
+it on entry. Its first stages then start from its own registers, as if the
+record and the sideband had arrived at 117.
 
 Candidates travel on 8 lanes over the three phases of a slot, so a slot carries
 up to 24. The per-RE sideband (``lcw_sb_t``: rotated vector, R, layer and

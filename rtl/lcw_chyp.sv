@@ -506,10 +506,11 @@ module lcw_chyp
     keep.nvi_e  = sb_r[SB_REG_N-1].nvi_e;
   end
 
+  // The sideband leaves a cycle early, beside the LLR unit's early tap
   lcw_chyp_delay #(
       .WIDTH  ($bits(sb_keep_t)),
       .SRC_END(SB_LAST),
-      .DST    (LAT_CHYP),
+      .DST    (LAT_CHYP - 1),
       .WINDOW (3)
   ) u_sb (
       .i_clk (i_clk),

@@ -109,6 +109,9 @@ module lcw_llr
   job_t early_job;
   logic early_comb;
   lcw_slot_t in_tap_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  lcw_sb_t in_sb_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   job_t job_r;
   logic comb_in_r;
 
@@ -134,6 +137,12 @@ module lcw_llr
       in_tap_r  <= i_tap;
       comb_in_r <= early_comb;
     end
+  end
+
+  // The sideband arrives with the early tap and is taken into a register
+  // first, so the counter-hypothesis unit's output register drives no logic.
+  always_ff @(posedge i_clk) begin
+    in_sb_r <= i_sb;
   end
 
   always_ff @(posedge i_clk) begin
@@ -176,9 +185,9 @@ module lcw_llr
 
   // A fill RE has no factorization, so its values are zero
   always_comb begin
-    live_sb.z = i_sb.z[1:0];
-    live_sb.r_diag = i_sb.r_diag[1:0];
-    live_sb.r_cross = i_sb.r_off[off_index(0, 1)];
+    live_sb.z = in_sb_r.z[1:0];
+    live_sb.r_diag = in_sb_r.r_diag[1:0];
+    live_sb.r_cross = in_sb_r.r_off[off_index(0, 1)];
     if (in_tap_r.fill) begin
       live_sb = '0;
     end
@@ -211,8 +220,8 @@ module lcw_llr
   logic [SCALE_W-1:0] gain_r2;
   shift_t shift_r2;
 
-  assign gain_prod_nxt = i_sb.nvi_m * job_r.llr_scale;
-  assign shift_nxt = shift_t'(i_sb.nvi_e) + shift_t'(T_OFFSET) - shift_t'({i_sb.gsh, 1'b0});
+  assign gain_prod_nxt = in_sb_r.nvi_m * job_r.llr_scale;
+  assign shift_nxt = shift_t'(in_sb_r.nvi_e) + shift_t'(T_OFFSET) - shift_t'({in_sb_r.gsh, 1'b0});
 
   always_ff @(posedge i_clk) begin
     gain_prod_r1 <= gain_prod_nxt;
@@ -624,8 +633,8 @@ module lcw_llr
       meta_in.layer[pos] = 2'(pos);
     end
     if (search_in) begin
-      meta_in.layer = i_sb.layer;
-      meta_in.mods  = i_sb.mods;
+      meta_in.layer = in_sb_r.layer;
+      meta_in.mods  = in_sb_r.mods;
     end
   end
 
