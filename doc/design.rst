@@ -220,9 +220,10 @@ Outputs to the block's own ports may keep logic. One output breaks the rule.
        taken, and ``i_llr_tready`` decides that. A register would return it a
        cycle late and could hold an admission back by a slot while a buffer
        entry is free.
-     - The packer has from 1000 ps (``i_llr_tready``) to 1300 ps. The input
-       arrives at the controller at 1300 ps, which leaves 1200 ps for the
-       credit count and its zero compare.
+     - The packer has from 1000 ps (``i_llr_tready``) to 1250 ps, the wire
+       between the two units 150 ps, and the input arrives at the controller
+       at 1400 ps, which leaves 1100 ps for the credit count and its zero
+       compare.
 
 ``syn/lcw_top_mimo.sdc`` gives both ports these budgets.
 

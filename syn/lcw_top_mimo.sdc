@@ -15,7 +15,8 @@ set_output_delay -clock i_clk -min 0 [all_outputs]
 # The packer's credit return follows i_llr_tready in the same cycle, because a
 # registered return would hold admission back by a slot. It is the one
 # unit-to-unit output with logic in front of it, so the two units split its
-# cycle: the packer must have it out by 1300 ps, and the controller gets it at
-# 1300 ps. Each line matches only the port of its own unit.
-set_output_delay -clock i_clk -max 1200 [get_ports -quiet o_credit_return]
-set_input_delay -clock i_clk -max 1300 [get_ports -quiet i_credit_return]
+# cycle: the packer must have it out by 1250 ps, the wire between the units
+# gets 150 ps, and the controller takes it at 1400 ps. Each line matches only
+# the port of its own unit.
+set_output_delay -clock i_clk -max 1250 [get_ports -quiet o_credit_return]
+set_input_delay -clock i_clk -max 1400 [get_ports -quiet i_credit_return]
