@@ -22,8 +22,8 @@ Units
 Module      Job
 ==========  ===============================================================
 lcw_regs    AXI4-Lite slave, shadow descriptor, commit checks, status,
-            interrupts, errors
-lcw_ctrl    Job contexts, output credits, the slot line and its taps, flush
+            interrupts, errors, the flush window
+lcw_ctrl    Job contexts, output credits, the slot line and its taps
 lcw_align   Both input streams, job framing, group pairing, admission, errors
 lcw_qr      Channel scaling, ordering, QR, the factorization store
 lcw_rot     Record buffers, Q^H y per RE, the per-RE sideband
@@ -85,6 +85,13 @@ Last beat transferred      137
 The taps are ``o_tap_rot``, ``o_tap_top``, ``o_tap_low[0..2]``, ``o_tap_chyp``
 and ``o_tap_llr``. A unit takes its strobes from its tap and derives its lane
 phase from the tap's valid. Nothing global fans out into the datapath.
+The LLR unit is the exception to "the record at the cycle its input is due".
+Its tap (``TAP_LLR``) is set to 116, one cycle before its input, and the unit
+registers the record together with the context fields it reads (mode, rank,
+modulations, LLR scale and clip). The counter-hypothesis unit likewise gives
+its sideband a cycle early (valid from 116 to 118), and the LLR unit registers
+it on entry. Its first stages then start from its own registers, as if the
+record and the sideband had arrived at 117.
 
 Candidates travel on 8 lanes over the three phases of a slot, so a slot carries
 up to 24. The per-RE sideband (``lcw_sb_t``: rotated vector, R, layer and
@@ -139,12 +146,39 @@ The aligner sends channel groups to the QR unit in order. The QR unit writes
 each group's record (``lcw_rec_t``, four 256-bit words) into the store slot
 given by its sequence number modulo 16, and counts the records written in
 ``o_rec_wr``. The rotation unit loads records in order into its three record
-buffers, reading the store through the QR unit's read port
-(``i_st_rd_en``/``i_st_rd_addr``, granted by ``o_st_rd_gnt`` in the same cycle
-when the QR unit is not writing, data two cycles after a granted request). It
+buffers, reading the store through the QR unit's read port described below. It
 counts loaded records in ``o_rec_loaded`` and released ones in ``o_rec_rd``. The
 QR unit takes a new group only when the groups it holds and those written but
-not released are fewer than 16.
+not released are fewer than 16. Its ``o_grp_ready`` may be high in a flush
+cycle, but neither side counts a transfer then, because the flush clears both.
+
+The store has a single port, and a record write can't wait, so the reads must
+keep out of the write cycles. A record's four words are written in the four
+cycles after the last projection block finishes it. That block flags its finish
+a cycle early, which lets the QR unit know every write cycle two cycles ahead
+and raise ``o_st_free`` from a register in each cycle whose next cycle has no
+write. The rotation unit decides a read in a cycle in which ``st_free`` is high
+and sends it from its request registers in the next cycle. The QR unit never
+refuses a read. Both sides drive the port from registers, and no path crosses
+both units in one cycle.
+
+=================  ========  ===============================================
+Signal             From      Meaning
+=================  ========  ===============================================
+``st_free``        QR        No store write in the next cycle
+``st_rd_en``       rotation  Read in this cycle, allowed only when
+                             ``st_free`` was high in the cycle before
+``st_rd_addr``     rotation  Record slot (4 bits) and word (2 bits)
+``st_rd_valid``    QR        Read data valid, two cycles after ``st_rd_en``
+``st_rd_data``     QR        One 256-bit store word
+=================  ========  ===============================================
+
+For example, when the last block finishes a record in cycle 100, the record is
+written in cycles 101 to 104 and ``st_free`` is low in cycles 100 to 103. A
+read decided in cycle 104 goes out in cycle 105, and its word returns in cycle
+107. A record counts as loaded when the read of its last word is decided. Its
+words are in the buffer four cycles later, and an RE admitted on that count
+reaches the rotation tap five cycles later at the earliest.
 
 The aligner admits an RE only when its group's record is loaded, the job's
 context is active and ``i_credit_ok`` is set. The slot record carries the
@@ -161,6 +195,56 @@ is retired when the packer writes its job's last group into the output buffer.
 The controller holds 64 credits, one per output buffer entry. Admission takes
 one, and the packer returns one when a group's last beat leaves. After a flush
 the credits are reloaded from the packer's free count.
+
+The descriptor handoff is a valid/ready pair in which both sides are registers.
+The register unit drives ``o_desc_valid`` (its pending flag) and the
+controller drives ``o_desc_ready``, which is high when a context will be free in
+that cycle. We don't send the transfer across. Each unit forms it from the same
+three registers, as valid and ready high and the flush line low, so the copy
+happens in the same cycle as when the controller decided it alone.
+
+The register unit also owns the flush. It decodes the FLUSH write at the port
+in the cycle of its last handshake and drives ``o_flush`` from a register for
+the 8 cycles after it, straight to the controller, the aligner, the QR and
+rotation units, the LLR unit and the packer.
+
+Because every controller output is a register, the first flush cycle still
+shows the contexts, ``o_ctx_active`` and ``o_alloc_valid`` from before the
+flush, including a copy made in the FLUSH write's own cycle. Every receiver
+gives ``i_flush`` priority over them. For the same reason the packer's
+``o_grp_written`` and its context and last-group fields come from registers set
+a cycle ahead of the buffer write, and they are not masked in the first flush
+cycle or in reset. The controller masks them with the flush itself. The packer's
+``o_buf_free`` is a register as well and leaves out a credit returned in the
+same cycle, so during a flush the controller reloads ``i_buf_free +
+i_credit_return``.
+
+Unit boundaries
+---------------
+
+The block is laid out unit by unit, with the one constraint file for all of
+them. For those layouts to fit together, an output of a unit that feeds
+another unit must come straight from a register, with only buffers after it.
+Outputs to the block's own ports may keep logic. One output breaks the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Output
+     - Why
+     - Budget
+   * - ``lcw_pack.o_credit_return`` to ``lcw_ctrl.i_credit_return``
+     - The credit comes back in the cycle in which the group's last beat is
+       taken, and ``i_llr_tready`` decides that. A register would return it a
+       cycle late and could hold an admission back by a slot while a buffer
+       entry is free.
+     - The packer has from 1000 ps (``i_llr_tready``) to 1250 ps, the wire
+       between the two units 150 ps, and the input arrives at the controller
+       at 1400 ps, which leaves 1100 ps for the credit count and its zero
+       compare.
+
+``syn/lcw_top_mimo.sdc`` gives both ports these budgets.
 
 SFBC pairs
 ----------
@@ -180,14 +264,35 @@ switch those registers off per RE instead, and leave every valid line, pointer
 and control register on the free-running clock. Gating never moves a cycle of the
 schedule, and every output is the same as without it.
 
-Every gate is an ``lcw_clock_gate`` with ``i_test_en`` tied low. Only data
-registers sit behind a gate. A gate's enable is high in a cycle when the
+Every gate is an ``lcw_clock_gate``. Its ``i_test_en`` pin comes straight from
+the top's ``i_test_en`` input, which holds every gate open for scan test and
+feeds no logic of its own. Only data registers sit behind a gate. A gate's enable is high in a cycle when the
 registers behind it must load at the end of that cycle. Except where the table
 says otherwise, an enable is a register output: the first stage of a pipeline
 takes a run bit registered one cycle ahead, and every later stage takes the run
 line of the stage before it. The rule below is written once, as functions of
 ``rtl/lcw_gate_pkg.sv``, which the search stages and the counter-hypothesis
 unit call.
+
+No output may depend on a closed gate to keep a value, because ``i_test_en``
+high opens every gate in every cycle. Most gated registers are pipeline stages that
+are read only in the cycle after they load, and their readers take them only
+together with that stage's run or valid line, which is on the free-running
+clock. Two groups are loaded once per slot and read in all three phases:
+
+* the last stage of the top stage's ranking and slot map (``top_search``,
+  stage 5), read by the lane choice in cycles 24 to 26,
+* the slot values of a lower stage (``lower_slot``), read by the first stage
+  of the lane pipelines in cycles ``OFS_K + 1`` to ``OFS_K + 3``.
+
+Their registers also have a load enable behind the gate (the ranking's load
+strobe and the tap's valid), so with the gate held open they keep the slot's
+values until the next slot. Without it, a lower stage's slot values would
+reload between taps from the empty slot record, whose context field is 0. The
+candidates of phases 1 and 2 would then be sliced at context 0's position
+instead of their own. For example a multi-user rank-3 job with an L total of
+20 would get wrong LLRs while context 0 holds a rank-1 job. Jobs with an L total
+of 8 or less use phase 0 only and are not affected.
 
 The rule
 ~~~~~~~~
@@ -266,10 +371,10 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - stage ``s`` of the lane's ``lcw_lane_pos``
      - the lane's run bit (valid and ``A_K``), then the pipeline's run line
    * - lower_wait
-     - ``u_lowerK.g_lane[l].g_wait[s].u_gate``, ``s`` = 1 to 11
-     - 264
+     - ``u_lowerK.g_lane[l].g_wait[s].u_gate``, ``s`` = 1 to 10
+     - 240
      - the candidate waiting beside the pipeline (``s`` = 1 to 8), the
-       updated candidate (9) and the padding (10, 11)
+       updated candidate (9) and the padding (10)
      - the valid of the stage before
    * - chyp_obs
      - ``u_chyp.u_m_obs.g_stage[s].u_gate``, ``s`` = 1 to 8
@@ -304,7 +409,7 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - 8
      - stage ``s`` of the rank-1 and SFBC combining datapath
        (``lcw_llr_comb``, its minimum trees included)
-     - the combining input, formed from the tap in the same cycle, then the
+     - the combining input, registered from the early tap, then the
        combining run line
    * - llr_comb_scale
      - ``u_llr.g_comb_scale[s].u_gate``, ``s`` = 1 and 2
@@ -318,7 +423,7 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - the scaler's run line
    * - Total
      -
-     - 752
+     - 728
      -
      -
 
@@ -326,6 +431,12 @@ The sideband stores and lines of every stage, the top stage's slot-value store
 and top position registers, and the counter-hypothesis unit's list minimum,
 delay lines, group reductions and decision are not gated. They load once per
 slot or are shared by every mode.
+
+The lanes of the top stage and of every lower stage leave through an output
+register on the free clock, which loads zeros for a lane without a candidate.
+It can't sit behind a gate, because a closed gate would keep the last
+candidate on the port. The units are laid out one at a time, and every lane
+output comes straight from a register.
 
 Open cycles
 ~~~~~~~~~~~
@@ -343,10 +454,10 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
      - Open in cycle
      - When
    * - top_search, stage ``s``
-     - ``18 + s``
+     - ``17 + s``
      - ``S``
    * - top_lane ``l``, choose, square, out
-     - ``24 + p``, ``25 + p``, ``26 + p``
+     - ``23 + p``, ``24 + p``, ``25 + p``
      - ``on(p, l)``
    * - lower_slot of stage ``K``
      - ``OFS_K``
@@ -417,7 +528,7 @@ top_lane           ``3 N``, of which ``n_l`` per gate of lane ``l``
 lower_slot         ``A_K`` per stage
 lower_in           ``N`` per stage
 lower_pos          ``8 N A_K`` per stage
-lower_wait         ``11 N`` per stage
+lower_wait         ``10 N`` per stage
 chyp_obs           ``24 S``
 chyp_flip_shared   ``6 S`` in ``u_flip_top`` and ``18 S`` in ``u_flip_low``
 chyp_flip_lane     ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``
@@ -439,9 +550,12 @@ the default 256-QAM L vector has ``N = 24``, opens ``lower_pos`` 192 cycles
 in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
 position 3 and no bank A cycle.
 
-The enables of lower_slot and of the first llr_comb stage are formed from the
-tap in the same cycle, because those registers load with the tap. Every other
-enable is a register output.
+The enable of lower_slot is formed from the tap in the same cycle, because
+those registers load with the tap. Every other enable is a register output. The
+first llr_comb stage takes its enable from the LLR unit's early tap, registered
+in cycle 116, so it doesn't see a flush that starts in cycle 117. The stage can
+then open in 117 for an RE the flush removes, which is one of that RE's own
+open cycles.
 
 A flush clears the taps, while the stages whose lines already hold an RE run
 on, so an RE in flight during a flush opens a subset of the cycles above and

@@ -119,8 +119,32 @@ The monitor prints the share of lane cycles gated per class of RE (mode, rank
 and the top modulation's L total) as ``MEASURE gate_lane_share`` lines. The lane
 gates are those of ``top_lane``, ``lower_in``, ``lower_pos``, ``lower_wait``,
 ``chyp_flip_lane``, ``chyp_redetect_a`` and ``chyp_redetect_b``, which have
-2,056 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
+1,984 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
 these lines.
+
+Test enable
+~~~~~~~~~~~
+
+``tb_top`` drives ``i_test_en`` low unless the run is given ``+lcw_test_en=1``,
+which raises it at time zero, before the first reset edge, and holds it to the
+end, through any reset of the scenario. With the input high, the gating monitor
+also checks that the gated clock of every one of the 728 gates pulses in every
+cycle, in reset and out of it. The probe sees the pulse on the gate's own
+output, so a gate that ignores ``i_test_en`` fails the run on the first cycle.
+The functional enables are still checked against ``gates.txt`` as above,
+because the test enable must not change them.
+
+The ``top_test_en`` tests build ``tb_top`` from ``dv/top/tb_top_twin.f``, which
+defines ``LCW_TWIN`` and adds ``tb_top_twin``. That module holds a second
+``lcw_top_mimo`` with ``i_test_en`` tied low on the same input wires and
+compares its outputs with those of the block under test on every cycle from the
+first clock edge: every ready, valid and ``o_irq`` always, and BRESP, the read
+data and response and the LLR beat's TDATA, TKEEP, TUSER and TLAST while their
+valid is high. The payloads are compared only then, because registers without a
+reset start from different values in the two blocks under Verilator. A
+difference fails the run with the cycle, the output and both values. The block
+under test still drives the bus-functional models, so the scoreboard checks it
+against the same ``expected.txt`` as the runs without the test enable.
 
 Unit testbenches
 ----------------
@@ -135,7 +159,7 @@ regs    tb_regs      ``lcw_regs`` and ``lcw_ctrl`` against a register model:
                      order, read and write in one cycle, W1C meeting a set, every
                      commit check, shadow pending and BUSY, commit meeting a job's
                      end, flush, reset under traffic, the slot line and credits,
-                     and random traffic
+                     random traffic, and the software register header
 qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt``: records
                      bit-exact, R diagonal, shift and reconstruction bound, QR
                      latency and rate, a full store, flush and reset in
@@ -144,6 +168,17 @@ chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with ga
                      and through a reset, and the directed R3 case, which must
                      decide on a flip path
 ======  ===========  ============================================================
+
+``tb_regs`` also checks the software header ``sw/lcw_regs.h``. The C file
+``dv/unit/regs/tb_regs_header.c`` includes the header and returns its values by
+macro name through DPI-C, so the header is compiled with the bench in both
+simulators. Every address, field position and width, ID and VERSION value and
+descriptor reset value is compared with the bench's own constants from the
+register map, and a difference prints ``TEST FAILED`` with the register and
+field. Each register is also accessed at least once at the header's address
+(the reset reads, a write and read-back of every writable register, and the
+directed CTRL, STATUS, IRQ_STATUS, ERR_STATUS, ERR_JOB, DONE_JOB and COMMIT
+accesses), so a wrong address also shows as a wrong access.
 
 Top-level tests
 ---------------
@@ -256,6 +291,14 @@ whose name ends in the scenario runs an all-zero channel case.
    * - gate_change_reset, gate_change_flush_output, gate_change_flush_gap, gate_change_flush_channel
      - The reset and flush scenarios on gate_change, with gates open in the first
        two
+   * - test_en_jobs, test_en_jobs_random, test_en_sfbc, test_en_r4_mods
+     - The jobs case (every mode, ranks 1 to 4 and 2x2) at full rate with its
+       latency and rate figures and at 70% valid and ready, SFBC pairs, and
+       rank 4 with mixed modulations and output stalls, all with
+       ``+lcw_test_en=1`` beside the twin block
+   * - test_en_reset, test_en_flush_output
+     - The reset and output flush scenarios on gate_change with the test
+       enable held high throughout
 
 Reset from unknown state
 ------------------------
@@ -274,6 +317,10 @@ ERR_STATUS must read JOB_DONE and SHADOW_FREE alone at the end. A one-cycle
 reset is not used, because the RTL's assertions read the reset's value at the
 end of the edge's time step and so check the unknown state before it.
 
+``reset_x_test_en`` runs the same bench with ``+lcw_test_en=1``, which sets
+``i_test_en`` high before the first edge and holds it, so that every gated
+register is clocked from unknown through reset. The checks are the same.
+
 Synthesized netlist
 -------------------
 
@@ -282,8 +329,8 @@ the platform's regular-threshold cell models and the macro models of
 ``rtl/asap7``, with the cells' timing off. ``make netlist-test`` runs ``tb_top``
 on the ``jobs`` case with input TVALID and output TREADY at 70%, checked
 bit-exact against the same ``expected.txt``. ``make netlist-reset`` runs
-``tb_reset_x``. Both fail if the netlist or a cell model is missing, or if an
-RTL file is newer than the netlist.
+``tb_reset_x``. Both drive ``i_test_en`` low. Both fail if the netlist or a
+cell model is missing, or if an RTL file is newer than the netlist.
 
 The netlist build defines ``LCW_NETLIST``, which a testbench uses to leave out
 anything that reaches into the design hierarchy. In ``tb_top`` that is the
@@ -493,7 +540,7 @@ qr      rank1_taken ...      A group taken for a job of each rank
 qr      two_antennas_taken   A group taken for a two-antenna job
 qr      group_waits          A group presented and not taken
 qr      all_records_in_use   Every factorization record written and not released
-qr      store_read_refused   A store read refused during a store write
+qr      store_read_deferred  A store read put off by a store write
 qr      flush_in_flight      A flush with groups taken and not released
 chyp    rank2 ... rank4      An RE of each rank at the unit's input
 chyp    qam256_on_top        An RE with 256-QAM at the top position
@@ -527,7 +574,8 @@ so those proofs run the full-size units with a small environment.
      - Taps at 3 to 23 cycles, a four-cycle flush, three credits, the eight
        contexts. Unbounded (PDR)
      - Every admitted RE once at every tap, in order, at the tap's offset, and
-       nothing from before a flush. Contexts, credits and the flush window
+       nothing from before a flush. Contexts, the descriptor ready, credits,
+       and everything cleared from the second flush cycle on
      - The real offsets and the 64 credits
    * - ``lcw_pack_formal``
      - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
@@ -540,7 +588,8 @@ so those proofs run the full-size units with a small environment.
        until taken, through a flush. With no backpressure since reset, a
        group's last beat is on the bus 6 cycles after it enters. No credit returned that was not
        held, and after 8 quiet cycles every credit back and 64 entries free,
-       with the credits reloaded from ``o_buf_free`` during a flush
+       with the credits reloaded from ``o_buf_free`` and the same cycle's
+       return during a flush
      - Anything past the depth: at most about six groups and one flush. More
        than four groups held, a full output buffer and the pointers' wrap,
        which the simulation harness (with all 64 credits and output stalls of
@@ -600,6 +649,8 @@ Not covered
   beats of a job in every context, the state from which only a flush recovers.
 * The synthesized netlist runs one top-level case (``make netlist-test``), not
   the whole suite.
+* No netlist run raises ``i_test_en``, and no run changes it out of reset,
+  which the specification leaves undefined.
 * The random regression does not read ERR_JOB, because which input reports
   the first error depends on timing. It draws no descriptor write while the
   shadow is pending and no job start ahead of its commit, whose outcomes

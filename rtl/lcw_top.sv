@@ -10,25 +10,24 @@
 // stage only for a lane that carries a candidate.
 module lcw_top
   import lcw_pkg::*;
-#(
-    parameter int unsigned LANES = LANE_N
-) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  lcw_desc_t [CTX_N-1:0] i_ctx,
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_test_en,
+    input  lcw_desc_t [ CTX_N-1:0] i_ctx,
     // The stage reads only the valid bit and context of the slot record
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lcw_slot_t             i_tap,
+    input  lcw_slot_t              i_tap,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lcw_sb_t               i_sb,
-    output lcw_sb_t               o_sb,
-    output lcw_lane_t [LANES-1:0] o_lane
+    input  lcw_sb_t                i_sb,
+    output lcw_sb_t                o_sb,
+    output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
   localparam int unsigned GRID_N = 2 ** (SYM_W - 1);
   localparam int unsigned RANK_W = $clog2(GRID_N);
   localparam int unsigned RANK_LAT = 5;
-  localparam int unsigned LANE_LAT = 3;
+  localparam int unsigned LANE_LAT = 4;
   localparam int unsigned SEL_WAIT = LAT_TOP - 1 - RANK_LAT - LANE_LAT;
   localparam int unsigned LOAD_AT = 1 + SEL_WAIT + RANK_LAT - 1;
   localparam int unsigned PHASE_AT = LOAD_AT + 1;
@@ -217,21 +216,21 @@ module lcw_top
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
         .i_en     (search_en[s]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (search_clk[s])
     );
   end
 
   // Lane choice: each lane takes slot 8p + lane in phase p
   logic [PHASE_N-1:0] phase;
-  logic [LANES-1:0] choose_valid;
-  lcw_sym_t [LANES-1:0][DIM_N-1:0] choose_sym;
-  dist_t [LANES-1:0][DIM_N-1:0] choose_dist;
+  logic [LANE_N-1:0] choose_valid;
+  lcw_sym_t [LANE_N-1:0][DIM_N-1:0] choose_sym;
+  dist_t [LANE_N-1:0][DIM_N-1:0] choose_dist;
 
   assign phase = valid_d[PHASE_AT+PHASE_N-1:PHASE_AT];
 
   always_comb begin
-    for (int unsigned l = 0; l < LANES; l++) begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
       logic [DIM_N-1:0][RANK_W-1:0] want;
       want = '0;
       for (int unsigned p = 0; p < PHASE_N; p++) begin
@@ -253,19 +252,18 @@ module lcw_top
     end
   end
 
-  // Lane run bits, formed one cycle ahead of the phase from the slot map. A
-  // reduced build (LANES below eight) takes the first LANES slots of each phase.
-  logic [LANES-1:0] lane_run_r;
+  // Lane run bits, formed one cycle ahead of the phase from the slot map
+  logic [LANE_N-1:0] lane_run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane_run_r <= '0;
     end else if (valid_d[LOAD_AT]) begin
-      lane_run_r <= hold_search_d[HOLD_DELAY] ? phase0_load[LANES-1:0] : '0;
+      lane_run_r <= hold_search_d[HOLD_DELAY] ? phase0_load : '0;
     end else if (phase[0]) begin
-      lane_run_r <= search_r ? slot_valid[LANE_N+LANES-1:LANE_N] : '0;
+      lane_run_r <= search_r ? slot_valid[2*LANE_N-1:LANE_N] : '0;
     end else if (phase[1]) begin
-      lane_run_r <= search_r ? slot_valid[2*LANE_N+LANES-1:2*LANE_N] : '0;
+      lane_run_r <= search_r ? slot_valid[3*LANE_N-1:2*LANE_N] : '0;
     end else begin
       lane_run_r <= '0;
     end
@@ -273,13 +271,14 @@ module lcw_top
 
   assign choose_valid = lane_run_r;
 
-  // Lane stages: choice, squares, metric. Valid lines run free, and each
-  // stage's data loads on a gate opened by the valid before it.
-  logic [LANES-1:0] choose_valid_r;
+  // Lane stages: choice, squares, metric and the output register. Valid lines
+  // run free, and each gated stage's data loads on a gate opened by the valid
+  // before it.
+  logic [LANE_N-1:0] choose_valid_r;
   pos_t choose_top_r;
-  logic [LANES-1:0] square_valid_r;
+  logic [LANE_N-1:0] square_valid_r;
   pos_t square_top_r;
-  logic [LANES-1:0] lane_valid_r;
+  logic [LANE_N-1:0] lane_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,7 +297,7 @@ module lcw_top
     square_top_r <= choose_top_r;
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  for (genvar l = 0; l < LANE_N; l++) begin : g_lane
     logic choose_clk;
     logic square_clk;
     logic out_clk;
@@ -309,25 +308,27 @@ module lcw_top
     lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_nxt;
     lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_r;
     lcw_met_t metric_r;
+    lcw_lane_t lane_nxt;
+    lcw_lane_t lane_r;
 
     lcw_clock_gate u_choose_gate (
         .i_clk    (i_clk),
         .i_en     (choose_valid[l]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (choose_clk)
     );
 
     lcw_clock_gate u_square_gate (
         .i_clk    (i_clk),
         .i_en     (choose_valid_r[l]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (square_clk)
     );
 
     lcw_clock_gate u_out_gate (
         .i_clk    (i_clk),
         .i_en     (square_valid_r[l]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_en),
         .o_gclk   (out_clk)
     );
 
@@ -353,15 +354,26 @@ module lcw_top
       metric_r <= lcw_met_t'(square_r[0] >> PED_SHIFT) + lcw_met_t'(square_r[1] >> PED_SHIFT);
     end
 
-    // A lane without a candidate leaves with every field zero
+    // The output register runs on the free clock and loads zeros for a lane
+    // without a candidate, because the gated metric stage keeps stale data.
     always_comb begin
-      o_lane[l] = '0;
+      lane_nxt = '0;
       if (lane_valid_r[l]) begin
-        o_lane[l].valid  = 1'b1;
-        o_lane[l].sym    = sym_r;
-        o_lane[l].metric = metric_r;
+        lane_nxt.valid  = 1'b1;
+        lane_nxt.sym    = sym_r;
+        lane_nxt.metric = metric_r;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_r <= '0;
+      end else begin
+        lane_r <= lane_nxt;
+      end
+    end
+
+    assign o_lane[l] = lane_r;
   end
 
   // Sideband store, read two cycles ahead of the output
@@ -392,8 +404,8 @@ module lcw_top
   endclocking
   default disable iff (!i_rst_n);
 
-  logic [LANES-1:0] lane_valid_out;
-  for (genvar l = 0; l < LANES; l++) begin : g_valid_out
+  logic [LANE_N-1:0] lane_valid_out;
+  for (genvar l = 0; l < LANE_N; l++) begin : g_valid_out
     assign lane_valid_out[l] = o_lane[l].valid;
   end
 
@@ -440,10 +452,10 @@ module lcw_top
   ) |-> (slot_valid & (slot_valid + 1'b1)) == '0);
 
   // Lane run bits follow the slot map: slot 8p + lane, filled and within the grid
-  logic [LANES-1:0] lane_rule;
+  logic [LANE_N-1:0] lane_rule;
 
   always_comb begin
-    for (int unsigned l = 0; l < LANES; l++) begin
+    for (int unsigned l = 0; l < LANE_N; l++) begin
       lane_rule[l] = 1'b0;
       for (int unsigned p = 0; p < PHASE_N; p++) begin
         if (phase[p]) begin
@@ -454,22 +466,25 @@ module lcw_top
   end
 
   a_lane_rule :
-  assert property (choose_valid == (lane_rule & {LANES{search_r}}));
+  assert property (choose_valid == (lane_rule & {LANE_N{search_r}}));
 
   // A lane stage whose gate was closed holds no candidate in the next cycle
   a_square_open :
   assert property ((square_valid_r & ~$past(choose_valid_r)) == '0);
 
   a_out_open :
-  assert property ((lane_valid_out & ~$past(square_valid_r)) == '0);
+  assert property ((lane_valid_r & ~$past(square_valid_r)) == '0);
 
-  for (genvar l = 0; l < LANES; l++) begin : g_idle_checks
+  a_lane_out :
+  assert property ((lane_valid_out & ~$past(lane_valid_r)) == '0);
+
+  for (genvar l = 0; l < LANE_N; l++) begin : g_idle_checks
     a_idle_zero :
     assert property (!o_lane[l].valid |-> o_lane[l] == '0);
   end
 
   c_last_phase_partial :
-  cover property (search_r && phase[2] && choose_valid != '0 && !choose_valid[LANES-1]);
+  cover property (search_r && phase[2] && choose_valid != '0 && !choose_valid[LANE_N-1]);
 
   // Reset history, so that a look back over LANE_LAT cycles never reads the state before reset
   logic [LANE_LAT:1] settled_r;

@@ -4,6 +4,7 @@ module lcw_top_mimo
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_test_en,
     // AXI4-Lite host port
     input  logic                     i_s_axil_awvalid,
     output logic                     o_s_axil_awready,
@@ -48,10 +49,8 @@ module lcw_top_mimo
   // Descriptor handoff and flush
   logic                                     desc_valid;
   lcw_desc_t                                desc;
-  logic                                     desc_take;
-  logic                                     flush_req;
+  logic                                     desc_ready;
   logic                                     flush;
-  logic                                     flush_busy;
 
   // Contexts
   lcw_desc_t [       CTX_N-1:0]             ctx;
@@ -75,9 +74,9 @@ module lcw_top_mimo
   logic      [   REC_PTR_W-1:0]             rec_rd;
   logic      [   REC_PTR_W-1:0]             rec_loaded;
   logic                                     rec_skip;
+  logic                                     st_free;
   logic                                     st_rd_en;
   logic      [STORE_ADDR_W-1:0]             st_rd_addr;
-  logic                                     st_rd_gnt;
   logic                                     st_rd_valid;
   logic      [      WORD_W-1:0]             st_rd_data;
 
@@ -129,9 +128,8 @@ module lcw_top_mimo
       .o_rresp       (o_s_axil_rresp),
       .o_desc_valid  (desc_valid),
       .o_desc        (desc),
-      .i_desc_take   (desc_take),
-      .o_flush_req   (flush_req),
-      .i_flush_busy  (flush_busy),
+      .i_desc_ready  (desc_ready),
+      .o_flush       (flush),
       .i_job_done    (job_done),
       .i_job_done_tag(job_done_tag),
       .i_err_set     (err_set),
@@ -141,15 +139,16 @@ module lcw_top_mimo
       .o_irq         (o_irq)
   );
 
-  lcw_ctrl u_ctrl (
+  // The LLR unit registers its tap, so it takes it a cycle early
+  lcw_ctrl #(
+      .TAP_LLR(OFS_LLR - 1)
+  ) u_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_desc_valid      (desc_valid),
       .i_desc            (desc),
-      .o_desc_take       (desc_take),
-      .i_flush_req       (flush_req),
-      .o_flush           (flush),
-      .o_flush_busy      (flush_busy),
+      .o_desc_ready      (desc_ready),
+      .i_flush           (flush),
       .o_ctx             (ctx),
       .o_ctx_active      (ctx_active),
       .o_alloc_valid     (alloc_valid),
@@ -212,9 +211,9 @@ module lcw_top_mimo
       .i_grp        (grp),
       .o_rec_wr     (rec_wr),
       .i_rec_rd     (rec_rd),
+      .o_st_free    (st_free),
       .i_st_rd_en   (st_rd_en),
       .i_st_rd_addr (st_rd_addr),
-      .o_st_rd_gnt  (st_rd_gnt),
       .o_st_rd_valid(st_rd_valid),
       .o_st_rd_data (st_rd_data)
   );
@@ -224,9 +223,9 @@ module lcw_top_mimo
       .i_rst_n      (i_rst_n),
       .i_flush      (flush),
       .i_ctx        (ctx),
+      .i_st_free    (st_free),
       .o_st_rd_en   (st_rd_en),
       .o_st_rd_addr (st_rd_addr),
-      .i_st_rd_gnt  (st_rd_gnt),
       .i_st_rd_valid(st_rd_valid),
       .i_st_rd_data (st_rd_data),
       .i_rec_wr     (rec_wr),
@@ -241,6 +240,7 @@ module lcw_top_mimo
   lcw_top u_top (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_top),
       .i_sb   (sb_rot),
@@ -253,6 +253,7 @@ module lcw_top_mimo
   ) u_lower1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_low[0]),
       .i_sb   (sb_top),
@@ -266,6 +267,7 @@ module lcw_top_mimo
   ) u_lower2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_low[1]),
       .i_sb   (sb_low[0]),
@@ -279,6 +281,7 @@ module lcw_top_mimo
   ) u_lower3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_low[2]),
       .i_sb   (sb_low[1]),
@@ -290,6 +293,7 @@ module lcw_top_mimo
   lcw_chyp u_chyp (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_ctx  (ctx),
       .i_tap  (tap_chyp),
       .i_sb   (sb_low[2]),
@@ -301,6 +305,7 @@ module lcw_top_mimo
   lcw_llr u_llr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_test_en(i_test_en),
       .i_flush(flush),
       .i_ctx  (ctx),
       .i_tap  (tap_llr),
