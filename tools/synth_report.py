@@ -81,17 +81,16 @@ def external_ports(top_rtl, unit):
 
 
 def read_exceptions(path, unit):
-    """Ports of the unit excepted from the boundary rule; every row needs a reason."""
-    ports = set()
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        if number == 1 or not line.strip():
-            continue
-        fields = [field.strip() for field in line.split(",", 2)]
-        if len(fields) != 3 or not all(fields):
-            fail(unit, f"{path}:{number}: expected unit, port and reason")
-        if fields[0] == unit:
-            ports.add(fields[1])
-    return ports
+    """Ports of the unit excepted from the boundary rule, from the table of the design page's
+    Unit boundaries section. A row names the output as ``unit.port`` and must give a reason."""
+    section = re.search(r"^Unit boundaries\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", Path(path).read_text(),
+                        re.MULTILINE | re.DOTALL)
+    if not section:
+        fail(unit, f"{path} has no Unit boundaries section")
+    rows = re.findall(r"^\s*\* - ``(\w+)\.(\w+)``[^\n]*\n\s+- (\S[^\n]*)", section.group(1), re.MULTILINE)
+    if len(rows) != len(re.findall(r"^\s*\* - ``\w+\.", section.group(1), re.MULTILINE)):
+        fail(unit, f"{path}: an exception row without a reason")
+    return {port for owner, port, _ in rows if owner == unit}
 
 
 def boundary(run, unit, top_rtl, exception_list):
