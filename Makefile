@@ -294,9 +294,10 @@ pnr-steps:
 
 # Boundary check on each unit of the layout plan, synthesized alone. An output that feeds another
 # unit must leave a register through buffers and inverters only, so that the paths between the
-# units are timed by the layouts of the units. syn/boundary.csv lists the exceptions.
+# units are timed by the layouts of the units. The table of doc/design.rst, Unit boundaries,
+# lists the exceptions.
 BOUNDARY_DIR := $(SYN_DIR)/boundary
-BOUNDARY_EXCEPTIONS := syn/boundary.csv
+BOUNDARY_EXCEPTIONS := doc/design.rst
 
 boundary:
 	@mkdir -p $(BOUNDARY_DIR)

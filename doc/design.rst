@@ -37,25 +37,6 @@ lcw_pack    Layer reorder, output buffer with per-entry tags, AXI4-Stream
 RAMs are instantiated only through ``lcw_ram_1p`` and ``lcw_ram_1r1w``, and
 clock gates through ``lcw_clock_gate``.
 
-Unit boundaries
----------------
-
-Every output of a unit that feeds another unit is driven by a register, with
-nothing but buffers and inverters between the register and the port. We lay
-the units out one at a time under the block's constraints, which give each
-port 1,000 ps outside the unit. With a register at the output, a path between
-two units is the wire and the input logic of the receiving unit, and that
-unit's own layout times the logic. With logic in front of the port, each side
-would be allowed 1,500 ps of logic, and the two together could exceed the
-2,500 ps period with neither layout showing it.
-Outputs that are wired to a port of ``lcw_top_mimo`` are not bound by the
-rule, because the block's own port constraints time them.
-
-``make boundary`` synthesizes each unit alone and checks the rule on the path
-to every output. An output that has to break it is listed, with its reason,
-in ``syn/boundary.csv`` (one row of unit, port and reason, for example
-``lcw_ctrl,o_flush,...``). The list is empty at present.
-
 Schedule
 --------
 
@@ -245,6 +226,11 @@ Outputs to the block's own ports may keep logic. One output breaks the rule.
        compare.
 
 ``syn/lcw_top_mimo.sdc`` gives both ports these budgets.
+
+``make boundary`` synthesizes each unit alone and fails on an output to another
+unit that has a cell other than a buffer or an inverter between its register
+and the port, unless the table above lists it. The check reads the table from
+this page, so a new exception needs a row here with its reason.
 
 SFBC pairs
 ----------

@@ -186,15 +186,51 @@ def skip_parens(text, start):
     raise ValueError("unbalanced parentheses")
 
 
+def evaluate(expression, constants):
+    """Integer value of a constant expression of package parameters, or None."""
+    text = expression.replace("$clog2", "clog2")
+    if not re.fullmatch(r"[\w\s+\-*/%()<>]*", text):
+        return None
+    if any(name not in constants and name != "clog2" and not name.isdigit()
+           for name in re.findall(r"\b\w+\b", text)):
+        return None
+    try:
+        return int(eval(text.replace("/", "//"), {"__builtins__": {}, "clog2": lambda value: (value - 1).bit_length()},
+                        constants))
+    except (ArithmeticError, SyntaxError, TypeError, ValueError):
+        return None
+
+
+def read_constants(texts):
+    """Values of the packages' integer parameters that can be worked out from each other."""
+    pending = {}
+    for text in texts:
+        for package in re.finditer(r"\bpackage\s+\w+\s*;(.*?)\bendpackage\b", text, re.DOTALL):
+            for match in re.finditer(r"\b(?:localparam|parameter)\b[^=;]*?\b(\w+)\s*=\s*([^;]+);", package.group(1)):
+                pending[match.group(1)] = match.group(2)
+    constants = {}
+    while True:
+        solved = {name: evaluate(value, constants) for name, value in pending.items()}
+        solved = {name: value for name, value in solved.items() if value is not None}
+        if not solved:
+            return constants
+        constants.update(solved)
+        pending = {name: value for name, value in pending.items() if name not in solved}
+
+
 def read_design(list_path):
-    """Module name to its list of instances (instance name, module, parameter overrides)."""
+    """Module name to its list of instances (instance name, module, parameter overrides), with
+    each override worked out to a number where the packages allow."""
     bodies = {}
+    texts = []
     for path in list_files(list_path):
         if path.suffix not in (".sv", ".v"):
             continue
         text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.DOTALL)
+        texts.append(text)
         for match in re.finditer(r"\bmodule\s+(\w+)(.*?)\bendmodule\b", text, re.DOTALL):
             bodies[match.group(1)] = match.group(2)
+    constants = read_constants(texts)
     design = {}
     pattern = re.compile(r"\b(" + "|".join(map(re.escape, bodies)) + r")\s*(#\s*\(|\w+\s*(?:\[[^\]]*\]\s*)?\()")
     for name, body in bodies.items():
@@ -206,7 +242,8 @@ def read_design(list_path):
                 open_at = body.index("(", rest)
                 close_at = skip_parens(body, open_at)
                 for setting in re.finditer(r"\.(\w+)\s*\(([^()]*)\)", body[open_at + 1:close_at - 1]):
-                    overrides[setting.group(1)] = setting.group(2).strip()
+                    value = evaluate(setting.group(2), constants)
+                    overrides[setting.group(1)] = str(value) if value is not None else setting.group(2).strip()
                 rest = close_at
             instance = re.match(r"\s*(\w+)", body[rest:])
             instances.append((instance.group(1), match.group(1), overrides))
