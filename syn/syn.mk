@@ -25,8 +25,8 @@ SYN_UNITS := lcw_regs lcw_ctrl lcw_align lcw_qr lcw_rot lcw_lane_pos lcw_top lcw
 
 # Layout plan: every unit of the top whole, at full size. A job is a module, or
 # MODULE:PARAMETER=VALUE:.. with the values of its instance. The three lower stages are separate
-# jobs, because STAGE sets the tree position that each one slices and its gating rule, and their
-# netlists differ (72,535, 72,472 and 72,467 cells). The controller's LLR tap is OFS_LLR - 1 in
+# jobs, because STAGE sets the tree position that each one slices and its gating rule, so their
+# netlists differ in their constants and cell counts. The controller's LLR tap is OFS_LLR - 1 in
 # lcw_top_mimo, and the report fails if the plan's value falls out of step with it.
 PNR_PLAN := lcw_regs lcw_ctrl:TAP_LLR=116 lcw_align lcw_qr lcw_rot lcw_top lcw_lower:STAGE=1 lcw_lower:STAGE=2 \
   lcw_lower:STAGE=3 lcw_chyp lcw_llr lcw_pack
