@@ -221,15 +221,16 @@ synth:
 # fails on a module of the design that no job covers. JOB=NAME runs one job alone and skips that
 # check.
 PNR_JOBS := $(or $(JOB),$(PNR_PLAN))
+# Jobs laid out at once, each on JOBS cores
+PNR_PARALLEL ?= 1
 
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/plan.txt
 	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job))" >> $(PNR_DIR)/plan.txt;)
 	@start=$$(date +%s); \
-	  for job in $(PNR_JOBS); do \
-	    $(MAKE) --no-print-directory pnr-job PNR_JOB=$$job || true; \
-	  done; \
+	  printf '%s\n' $(PNR_JOBS) | \
+	    xargs -P $(PNR_PARALLEL) -I JOB $(MAKE) --no-print-directory pnr-job PNR_JOB=JOB || true; \
 	  echo "total_seconds $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/plan.txt; \
 	  $(PYTHON) syn/pnr_report.py $(if $(JOB),--no-coverage) $(PNR_DIR) $(RTL_LIST) $(TOP) $(PNR_BLOCK)
 

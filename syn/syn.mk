@@ -28,8 +28,9 @@ SYN_UNITS := lcw_regs lcw_ctrl lcw_align lcw_qr lcw_rot lcw_lane_pos lcw_top lcw
 # jobs, because STAGE sets the tree position that each one slices and its gating rule, so their
 # netlists differ in their constants and cell counts. The controller's LLR tap is OFS_LLR - 1 in
 # lcw_top_mimo, and the report fails if the plan's value falls out of step with it.
-PNR_PLAN := lcw_regs lcw_ctrl:TAP_LLR=116 lcw_align lcw_qr lcw_rot lcw_top lcw_lower:STAGE=1 lcw_lower:STAGE=2 \
-  lcw_lower:STAGE=3 lcw_chyp lcw_llr lcw_pack
+# The largest jobs come first, so that runs in parallel (PNR_PARALLEL) end close together.
+PNR_PLAN := lcw_chyp lcw_qr lcw_llr lcw_lower:STAGE=1 lcw_lower:STAGE=2 lcw_lower:STAGE=3 lcw_top \
+  lcw_rot lcw_align lcw_pack lcw_ctrl:TAP_LLR=116 lcw_regs
 
 # The whole block, outside the plan, for make pnr-block
 PNR_BLOCK := lcw_top_mimo
