@@ -230,7 +230,7 @@ pnr:
 	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job))" >> $(PNR_DIR)/plan.txt;)
 	@start=$$(date +%s); \
 	  printf '%s\n' $(PNR_JOBS) | \
-	    xargs -P $(PNR_PARALLEL) -I JOB $(MAKE) --no-print-directory pnr-job PNR_JOB=JOB || true; \
+	    xargs -P $(PNR_PARALLEL) -I {} $(MAKE) --no-print-directory pnr-job PNR_JOB={} || true; \
 	  echo "total_seconds $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/plan.txt; \
 	  $(PYTHON) syn/pnr_report.py $(if $(JOB),--no-coverage) $(PNR_DIR) $(RTL_LIST) $(TOP) $(PNR_BLOCK)
 
