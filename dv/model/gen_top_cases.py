@@ -529,6 +529,14 @@ def tests():
             [Spec(job(0x4C, 96, 1, rank=2, mods=(1, 1, 0, 0)), snr=20),
              Spec(job(0x4D, 24, 6, rank=3, mods=(1, 0, 2, 0)), snr=20,
                   ch_fault=(("early", 1), ("stray_after",)))])
+
+    # One group of 120 REs lets the QR unit fill the store with the next job's records, which
+    # then load one word per cycle, four cycles a record
+    one_re = [Spec(job(0x16, 120, 120, rank=2, mods=(1, 2, 0, 0)), snr=20),
+              Spec(job(0x17, 12, 1, rank=4, mods=(2, 1, 3, 0)), snr=22)]
+    out.append(Test("groups_one", "a job in groups of 1 RE with every record waiting in the store,"
+                    " three REs in four slots",
+                    one_re, {"lat": LAT, "measure": "lat,rate", "rate_tag": "17", "rate_limit": "4.0"}))
     return out
 
 

@@ -1016,6 +1016,8 @@ module tb_top;
       "flush_random": scenario_flush_random();
       default: fail({"unknown scenario ", scenario});
     endcase
+    u_score.rate_tag   = meta.rate_tag;
+    u_score.rate_limit = meta.rate_limit;
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
 `ifndef LCW_NETLIST
     u_gates.report();

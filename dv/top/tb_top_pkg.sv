@@ -80,6 +80,8 @@ package tb_top_pkg;
     bit measure_rate;
     bit measure_chlat;
     bit measure_qr;
+    int rate_tag;
+    real rate_limit;
     int budget;
     bit check_err;
     logic [31:0] err_status;
@@ -300,6 +302,8 @@ package tb_top_pkg;
         measure_rate: 0,
         measure_chlat: 0,
         measure_qr: 0,
+        rate_tag: -1,
+        rate_limit: 3.0,
         budget: 0,
         check_err: 0,
         err_status: '0,
@@ -360,6 +364,15 @@ package tb_top_pkg;
       end else if (key == "err_status" && is_hex(value)) begin
         meta.check_err  = 1;
         meta.err_status = 32'(value.atohex());
+      end else if (key == "rate_tag" && is_hex(value)) begin
+        meta.rate_tag = value.atohex();
+      end else if (key == "rate_limit" && value.len() > 0) begin
+        meta.rate_limit = value.atoreal();
+        if (!(meta.rate_limit >= 3.0)) begin
+          error = $sformatf("%s:%0d: rate_limit needs a value of 3.0 or more", path, line_number);
+          $fclose(fd);
+          return 0;
+        end
       end else if (key == "done_job" && is_hex(value)) begin
         meta.check_done = 1;
         meta.done_job   = 32'(value.atohex());

@@ -26,6 +26,7 @@ module tb_top_score
   localparam int SFBC_GAP_LAT = 134;
   localparam int ERROR_LIMIT = 20;
   localparam int OUTBUF_ENTRIES = 64;
+  localparam int SLOT_CYCLES = 3;
 
   typedef enum int {
     FLUSH_NONE,
@@ -51,6 +52,7 @@ module tb_top_score
   // Latency bookkeeping by tag and RE index
   int rx_time[int][$];
   int rx_handshakes[$];
+  int rx_handshake_tags[$];
   int rx_tag;
   int rx_re;
   int rx_valid_since;
@@ -67,6 +69,10 @@ module tb_top_score
   int fill_partner;
   int outstanding_max;
 
+  // Admission rate of every RE, or of one job's REs against its own limit
+  int rate_tag;
+  real rate_limit;
+
   // Channel groups by tag and index
   int ch_last_time[int];
   int ch_groups[$];
@@ -81,6 +87,8 @@ module tb_top_score
   function automatic void clear();
     errors = 0;
     grid_phase = -1;
+    rate_tag = -1;
+    rate_limit = 3.0;
     restart();
   endfunction
 
@@ -99,6 +107,7 @@ module tb_top_score
     fill_group = 0;
     rx_time.delete();
     rx_handshakes.delete();
+    rx_handshake_tags.delete();
     rx_tag = -1;
     rx_re = 0;
     rx_valid_since = -1;
@@ -402,6 +411,7 @@ module tb_top_score
         grid_phase = i_cycle % 3;
         rx_time[key(rx_tag, rx_re)].push_back(i_cycle);
         rx_handshakes.push_back(i_cycle);
+        rx_handshake_tags.push_back(rx_tag);
         if (rx_handshakes.size() - groups_seen > outstanding_max)
           outstanding_max = rx_handshakes.size() - groups_seen;
         if (outstanding_max > OUTBUF_ENTRIES)
@@ -460,7 +470,30 @@ module tb_top_score
         $display("MEASURE lat_sfbc_gap_res=%0d", lat_gap_count);
       end
     end
-    if (rate) begin
+    if (rate && rate_tag >= 0) begin
+      int times[$];
+      int n;
+      real overall;
+      foreach (rx_handshakes[i]) begin
+        if (rx_handshake_tags[i] == rate_tag) times.push_back(rx_handshakes[i]);
+      end
+      n = times.size();
+      if (n < 8) fail($sformatf("too few REs of tag %02h to measure its admission rate", rate_tag));
+      else begin
+        // The job's REs against the slots they span, so a full-rate job gives exactly 3.000
+        overall = real'(times[n-1] - times[0] + SLOT_CYCLES) / real'(n);
+        $display("MEASURE rate_job=%02h", rate_tag);
+        $display("MEASURE rate_job_cycles_per_re=%0.3f", overall);
+        $display("MEASURE rate_job_res=%0d", n);
+        if (overall > rate_limit)
+          fail($sformatf(
+               "admission rate of tag %02h %0.3f cycles per RE, limit %0.3f",
+               rate_tag,
+               overall,
+               rate_limit
+               ));
+      end
+    end else if (rate) begin
       int  n;
       int  first;
       real overall;
