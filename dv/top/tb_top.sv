@@ -1029,4 +1029,33 @@ module tb_top;
     finish();
   end
 
+`ifndef LCW_NETLIST
+  // Flush edges between the packer and the controller
+  flush_drops_write :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.flush |-> !u_dut.u_pack.wr_en)
+  else fail("the packer wrote a group into the output buffer during a flush");
+
+  flush_masks_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_dut.flush && u_dut.u_pack.o_grp_written |=> !u_dut.u_ctrl.o_job_done)
+  else fail("a job retired on a write reported in a flush cycle");
+
+  retire_before_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_dut.flush && u_dut.u_pack.o_grp_written && u_dut.u_pack.o_grp_written_last |=>
+      u_dut.u_ctrl.o_job_done)
+  else fail("a job whose last group was written outside a flush did not retire");
+
+  // Credits reload in every flush cycle, so the value of the last one counts
+  int flush_credits;
+  assign flush_credits = int'(u_dut.u_pack.o_buf_free) + int'(u_dut.u_pack.o_credit_return);
+
+  flush_reloads_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_dut.flush |=> int'(u_dut.u_ctrl.credit_r) == $past(
+      flush_credits
+  ))
+  else fail("credits after a flush cycle differ from the free entries and the return");
+`endif
+
 endmodule

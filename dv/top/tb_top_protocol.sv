@@ -102,7 +102,7 @@ module tb_top_protocol (
         else reads_open--;
       end
       if (flush_age >= 0) flush_age++;
-      if (flush_age >= 2 && flush_age <= FLUSH_LEN) begin
+      if (flush_age >= 1 && flush_age <= FLUSH_LEN) begin
         if (aw_hs || w_hs || ar_hs || rx_hs || ch_hs)
           fail($sformatf("a port accepted a transfer %0d cycles into a flush", flush_age));
       end

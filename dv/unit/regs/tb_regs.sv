@@ -1528,6 +1528,61 @@ module tb_regs;
     u_host.rready_pct = 70;
   endtask
 
+  // The FLUSH write meets a job's end: STATUS read and a job's last group written in the write's
+  // cycle, and another job's last group reported in the first flush cycle
+  task automatic test_flush_meets_job_end();
+    int wid;
+    int rid;
+    int resp;
+    int mark;
+    logic [31:0] data;
+    logic [31:0] done_before;
+    settle();
+    retire_all();
+    for (int j = 0; j <= CONTEXTS; j++) begin
+      expect_write(A_COMMIT, 32'h1, OKAY, "fill and pend");
+    end
+    repeat (3) @(negedge clk);
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    read(A_DONE_JOB, done_before, resp);
+    settle();
+    u_host.bready_pct = 100;
+    u_host.rready_pct = 100;
+
+    // Write, read and the first retire in one cycle
+    wid = write_nb(A_CTRL, 32'h1, 4'hF, 0, 0);
+    rid = read_nb(A_STATUS, 0);
+    wait (awvalid && wvalid && arvalid);
+    grp_written = 1'b1;
+    grp_written_ctx = CTX_W'(active_ctx[0]);
+    grp_written_last = 1'b1;
+    mark = cycle + 1;
+    @(negedge clk);
+    grp_written_ctx = CTX_W'(active_ctx[1]);
+    @(negedge clk);
+    grp_written = 1'b0;
+    grp_written_last = 1'b0;
+    active_ctx.delete();
+
+    wait_read(rid, data, resp);
+    wait_write(wid, resp);
+    check(aw_cycle[wid] == mark && w_cycle[wid] == mark && ar_cycle[rid] == mark,
+          "FLUSH write, STATUS read and the job's last group were not in one cycle");
+    check(data == 32'h0000_0076, $sformatf(
+          "STATUS read with the FLUSH write got %08h, expected 7 contexts, BUSY and FLUSHING", data
+          ));
+    settle();
+    repeat (2) @(negedge clk);
+    read(A_DONE_JOB, data, resp);
+    check(data[31:16] == done_before[31:16] + 16'd1, $sformatf(
+          "DONE_JOB count %0d after the flush, expected %0d", data[31:16], done_before[31:16] + 1));
+    expect_read(A_IRQ_STATUS, 32'h9, OKAY, "JOB_DONE and FLUSH_DONE, no SHADOW_FREE");
+    expect_read(A_STATUS, 32'h0, OKAY, "flush cleared the contexts and the pending commit");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    u_host.bready_pct = 70;
+    u_host.rready_pct = 70;
+  endtask
+
   // Reset in mid-traffic, then requests waiting in the first cycle after reset
   task automatic test_reset_under_traffic();
     int ids[3];
@@ -1709,6 +1764,7 @@ module tb_regs;
     test_commit_meets_job_done();
     test_flush();
     test_flush_read();
+    test_flush_meets_job_end();
     test_reset_under_traffic();
     test_slot_line();
     test_random(3000);
