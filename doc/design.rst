@@ -66,19 +66,23 @@ Last beat transferred      137
 The taps are ``o_tap_rot``, ``o_tap_top``, ``o_tap_low[0..2]``, ``o_tap_chyp``
 and ``o_tap_llr``. A unit takes its strobes from its tap and derives its lane
 phase from the tap's valid. Nothing global fans out into the datapath.
+Candidates travel on 8 lanes over the three phases of a slot, so a slot carries
+up to 24. Between the search units the per-RE sideband (``lcw_sb_t``: rotated
+vector, R, layer and modulation per position, group shift, noise weight) is
+valid in phase 0 only, and each unit registers what it needs. Mode, rank, L
+vectors and the LLR scale are read from the job context by the tap's context
+tag.
+
 The LLR unit is the exception to "the record at the cycle its input is due".
 Its tap (``TAP_LLR``) is set to 116, one cycle before its input, and the unit
 registers the record together with the context fields it reads (mode, rank,
-modulations, LLR scale and clip). The counter-hypothesis unit likewise gives
-its sideband a cycle early (valid from 116 to 118), and the LLR unit registers
-it on entry. Its first stages then start from its own registers, as if the
-record and the sideband had arrived at 117.
-
-Candidates travel on 8 lanes over the three phases of a slot, so a slot carries
-up to 24. The per-RE sideband (``lcw_sb_t``: rotated vector, R, layer and
-modulation per position, group shift, noise weight) is valid in phase 0 only and
-each unit registers what it needs. Mode, rank, L vectors and the LLR scale are
-read from the job context by the tap's context tag.
+modulations, LLR scale and clip). Its inputs from the counter-hypothesis unit
+are both held for a whole slot. The sideband (``o_sb``) is valid in cycles 116
+to 118, beside the early tap. The per-bit results (``o_soft``, the decisions
+and metric differences of every position) take the place of the lanes and are
+valid in cycles 117 to 119. The LLR unit registers the sideband on entry, so
+its first stages start from its own registers, as if the record and the
+sideband had arrived at 117.
 
 Stage timing
 ------------
@@ -161,6 +165,20 @@ read decided in cycle 104 goes out in cycle 105, and its word returns in cycle
 words are in the buffer four cycles later, and an RE admitted on that count
 reaches the rotation tap five cycles later at the earliest.
 
+The port moves one word per cycle, so the rotation unit loads at most one
+record every four cycles. Groups of two or more REs use a record every six
+cycles or more, and the buffers run ahead of them. With groups of one RE the
+loads set the pace, and admission takes three slots out of four (see the
+interface's full-rate conditions).
+
+A record is released in the cycle after the rotation tap of its group's last
+RE, which is that RE's handshake plus 4. The buffer is free, and ``o_rec_rd``
+counts the release, from the cycle after that (handshake plus 5), which is the
+first cycle in which a read of the next record into that buffer can be
+decided. For example, when the last RE of a group is taken in cycle 200, its
+rotation tap is in 203, the record is released in 204, and ``o_rec_rd`` shows
+it in 205.
+
 The aligner admits an RE only when its group's record is loaded, the job's
 context is active and ``i_credit_ok`` is set. The slot record carries the
 record's sequence number and marks the group's last RE, after which the rotation
@@ -174,8 +192,9 @@ The controller copies a committed descriptor into one of eight contexts and
 announces it on ``o_alloc_valid``/``o_alloc_ctx``, in commit order. A context
 is retired when the packer writes its job's last group into the output buffer.
 The controller holds 64 credits, one per output buffer entry. Admission takes
-one, and the packer returns one when a group's last beat leaves. After a flush
-the credits are reloaded from the packer's free count.
+one, and the packer returns one when a group's last beat leaves. The credits
+are reloaded from the packer's free count in every flush cycle, and the count
+loaded in the last one is kept.
 
 The descriptor handoff is a valid/ready pair in which both sides are registers.
 The register unit drives ``o_desc_valid`` (its pending flag) and the
@@ -206,7 +225,10 @@ Unit boundaries
 The block is laid out unit by unit, with the one constraint file for all of
 them. For those layouts to fit together, an output of a unit that feeds
 another unit must come straight from a register, with only buffers after it.
-Outputs to the block's own ports may keep logic. One output breaks the rule.
+Outputs to the block's own ports may keep logic. The aligner's ``o_rx_tready``
+and ``o_ch_tready`` are such outputs. Each is a register gated with the flush
+and the reset, because the register can still be set in the first flush cycle
+and no input may take a beat then. One output breaks the rule.
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +284,7 @@ together with that stage's run or valid line, which is on the free-running
 clock. Two groups are loaded once per slot and read in all three phases:
 
 * the last stage of the top stage's ranking and slot map (``top_search``,
-  stage 5), read by the lane choice in cycles 24 to 26,
+  stage 5), read by the lane choice in cycles 23 to 25,
 * the slot values of a lower stage (``lower_slot``), read by the first stage
   of the lane pipelines in cycles ``OFS_K + 1`` to ``OFS_K + 3``.
 

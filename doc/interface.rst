@@ -239,9 +239,11 @@ Admission and latency
 ---------------------
 
 The block takes at most one RE per slot of three cycles. It raises
-``o_rx_tready`` for one cycle, from a register, when the RE's group is factored
-and loaded for rotation, its job is active and an output buffer entry is free.
-The RX handshake is the admission.
+``o_rx_tready`` for one cycle when the RE's group is factored and loaded for
+rotation, its job is active and an output buffer entry is free. The RX
+handshake is the admission. Both input readies are registered inside the block
+and then gated at the port with the reset and the flush, so neither is high in
+a flush cycle, the first one included.
 
 With the output not back-pressured, the last beat of every RE's LLR group is
 transferred exactly ``LAT = 137`` cycles after the RE's handshake (the beat's
@@ -255,10 +257,22 @@ A channel group is usable at most 200 cycles after its last beat is taken, and
 the QR unit takes a new group every 18 cycles. The factorization store holds 16
 groups, so the channel stream may run up to 16 groups ahead of the REs.
 
-The block runs at one RE per slot when the average group size is at least six
-REs, so that the QR rate keeps up, and the jobs are at least 12 REs long, so that
-the eight job contexts keep up (a context lives about ``110 + 3N + 137`` cycles
-for a job of ``N`` REs).
+The block runs at one RE per slot when three conditions hold:
+
+* the average group size is at least six REs, so that the QR rate keeps up,
+* the jobs are at least 12 REs long, so that the eight job contexts keep up (a
+  context lives about ``110 + 3N + 137`` cycles for a job of ``N`` REs),
+* every group has at least two REs, so that the records load in time.
+
+The last condition comes from the factorization store, whose read port moves
+one word per cycle. A group's record is four words, so the rotation unit loads
+at most one record every four cycles, and fewer while the QR unit writes. A
+single group of one RE between longer groups (for example the short last group
+of a 13-RE job in groups of 2) costs no slot, because the three record buffers
+are loaded ahead. A job in groups of one RE is admitted in three of every four
+slots, one RE per 4.0 cycles, even when every one of its records is already in
+the store. Once the store is empty it runs at the QR rate, one RE per 18
+cycles.
 
 Registers
 ---------
@@ -357,6 +371,9 @@ buffer. That sets JOB_DONE, updates DONE_JOB and copies a pending descriptor.
 Requests that meet
 ------------------
 
+In the flush rows, W is the cycle of the FLUSH write's last handshake, so the
+flush runs in cycles W+1 to W+8 (see Reset and flush).
+
 ===========================================  =======================================
 Case                                         Outcome
 ===========================================  =======================================
@@ -366,15 +383,39 @@ W1C of a bit in the cycle hardware sets it   The bit stays set
 Two error events in one cycle                Both bits set. ERR_JOB takes the tag of
                                              the lower bit when it was not valid
 Commit while SHADOW_PENDING                  SLVERR, BUSY error, no effect
-Descriptor write in the cycle after a        SLVERR if SHADOW_PENDING is still set
-commit                                       in the write's cycle, else written
+Descriptor write or COMMIT shortly after     SLVERR and the BUSY error if
+an accepted commit                           SHADOW_PENDING is set in the cycle in
+                                             which the write takes effect (one cycle
+                                             after its last handshake), else
+                                             written. See the example below
 Job done and commit in one cycle             The freed context is free for the copy
                                              in the next cycle
 FLUSH written while a flush runs             Cannot happen: the port is closed
-Read of CTRL or STATUS whose handshake       Returns FLUSH and FLUSHING set, because
-shares a cycle with the FLUSH write's last   the flush takes effect first. This is
-handshake                                    the only read that sees FLUSH at 1
+Read of CTRL or STATUS with its handshake    Returns FLUSH and FLUSHING set, because
+in W                                         the flush takes effect first. This is
+                                             the only read that sees FLUSH at 1
+Read of STATUS with its handshake in W       SHADOW_PENDING reads 0, because the
+                                             flush drops the pending descriptor at
+                                             the end of W. The contexts in use and
+                                             BUSY read their values after W, a copy
+                                             or a retired job in W included. The
+                                             contexts are cleared in W+1
+A job's last LLR group written to the        The job is done. JOB_DONE is set and
+output buffer in W                           DONE_JOB is updated in W+1, as outside
+                                             a flush, and both read so when the port
+                                             opens in W+9. The group itself is
+                                             cleared with the output buffer
+A job's last LLR group due in the output     The flush drops the group, and the job
+buffer in W+1 or later                       is not counted as done. JOB_DONE and
+                                             DONE_JOB do not change for it
 ===========================================  =======================================
+
+For example, take a COMMIT whose last handshake is in cycle C, with a context
+free. It takes effect in C+1, SHADOW_PENDING is set in C+2, the descriptor is
+copied in C+2 and SHADOW_PENDING is clear from C+3. A descriptor write whose
+last handshake is in C+1 takes effect in C+2 and gets SLVERR. One whose last
+handshake is in C+2 or later is written. The rule is the one a STATUS read
+handshaken in the same cycle as the write would see.
 
 The write address and write data channels are independent. A request takes
 effect exactly one cycle after its last handshake (the later of AW and W for a
@@ -411,17 +452,25 @@ the first cycle after reset is taken in a later cycle.
 
 A flush is a write of 1 to CTRL.FLUSH. It clears the pipeline, the job
 contexts, a pending commit, the SFBC pair store, partial input and the output
-buffer, and keeps the registers and the sticky status. It starts in the cycle
-after the write's handshake and lasts 8 cycles, during which no input stream and
-no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
-stream stays until it is taken. A group whose first beat is on the bus when
-the flush starts ends with that beat. If the packet of the job at the output is
+buffer, and keeps the registers and the sticky status. With W the cycle of the
+write's last handshake, the flush runs in cycles W+1 to W+8, during which no
+input stream and no AXI4-Lite channel accepts a transfer. A beat already
+presented on the LLR stream stays until it is taken. A group whose first beat is
+on the bus when the flush starts ends with that beat. This includes a beat that
+is presented for the first time in W+1, because the output register loaded it
+at the end of W, before the flush. It is held until taken like any other, and
+if it is the first beat of a two-beat group, the second beat is never sent. If the packet of the job at the output is
 still open after that (its TLAST not yet sent), one closing beat follows, at the
 earliest after the flush's 8 cycles, with TDATA and TKEEP zero, TLAST, the flush
 flag, the job's tag, RE index 0 and the end-of-group and error flags clear. FLUSH_DONE is set in the flush's last
 cycle, so it can be read as soon as the port opens again, nine cycles after the
 FLUSH write's last handshake. A flush drops a pending descriptor without setting
 SHADOW_FREE. A descriptor copied in the FLUSH write's own cycle does set
-SHADOW_FREE, and the flush then clears its context. During a flush the output
-credits are reloaded from the real number of free output buffer entries. After a reset or a flush each input drops beats up to the next job start,
-as in the framing table.
+SHADOW_FREE, and the flush then clears its context.
+
+The output credits are reloaded in every flush cycle from the number of free
+output buffer entries, counting an entry whose group's last beat leaves in that
+cycle. The value loaded in W+8 is the one admission starts from in W+9, so a
+beat held on the bus through the flush keeps its entry's credit until it is
+taken. After a reset or a flush each input drops beats up to the next job
+start, as in the framing table.
