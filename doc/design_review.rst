@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added four cases
-(S1 to S4). Each row is a fault shown with a concrete case, the fix now in the
+(S1 to S4). The later change of the unit boundaries, which drives every
+output between units from a register, had the same review from the requirements
+and the documents, and its cases are U1 to U8. Each row is a fault shown with a concrete case, the fix now in the
 specification, and the test or run that covers it. Every test named here passes
 in ``make test`` on the current design.
 
@@ -143,3 +145,85 @@ in ``make test`` on the current design.
        flag.
      - ``top_flush_gap``, ``top_flush_gap_r1_qpsk``, ``top_flush_gap_sfbc``
        and ``top_flush_output``, each followed by a good job
+   * - U1
+     - A 120-RE job in one group lets the QR unit fill the store, then a job of
+       12 REs in groups of 1 follows. The store's read port moves one word per
+       cycle, so a four-word record loads every 4 cycles at best, and the job
+       cannot keep one RE per 3 cycles although it has 12 REs. This was so
+       before the boundary change as well.
+     - Medium
+     - No design change. The specification states the full-rate condition on
+       group sizes and the rate of a job in groups of one RE (three slots in
+       four), and the design states that a record is released one cycle after
+       its last RE's rotation tap.
+     - ``top_groups_one``: that case, bit-exact, latency 137, and the second
+       job at 4.000 cycles per RE
+   * - U2
+     - The credit return runs from ``i_llr_tready`` through the packer into the
+       controller's credit count in one cycle, across the unit boundary, and
+       the unit budgets left no time for the route between the units.
+     - Medium
+     - The split now leaves 150 ps for the route between the two units (packer
+       out by 1250 ps, controller from 1400 ps), in the one constraint file.
+     - ``make pnr`` of both units, not yet run on the new split, so the figures
+       are still to be confirmed there
+   * - U3
+     - The documents said the aligner's stream readies come from a register,
+       yet no input may take a beat in W+1 to W+8 (W is the cycle of the FLUSH
+       write's last handshake), and a ready register set in W is still set in
+       W+1.
+     - Medium
+     - Wording. Each ready is a register gated at the block's port with the
+       flush and the reset, which the boundary rule allows. The specification
+       also states that an LLR beat first presented in W+1 is held until taken
+       and ends its group.
+     - The protocol checks of every top-level run, which now include W+1 (no
+       port takes a transfer in W+1 to W+8, a presented beat holds until
+       taken), in the ``flush_*`` tests
+   * - U4
+     - Outcomes in W+1 were not stated for a STATUS read taken in W, for a
+       job's last group written in W, and for a write reported for W+1 that the
+       controller masks.
+     - Low
+     - Three rows in the interface's table of requests that meet: SHADOW_PENDING
+       reads 0 with the contexts and BUSY of after W, JOB_DONE and DONE_JOB are
+       updated in W+1, and a group due in W+1 is dropped by the packer and not
+       counted.
+     - ``regs``: the FLUSH write, a STATUS read and a job's last group in one
+       cycle and a second job's last group in W+1 (STATUS reads 0x76, DONE_JOB
+       counts one job, IRQ_STATUS reads 0x9). In every top-level run,
+       assertions of ``tb_top``: no buffer write and no retire from a flush
+       cycle, and a retire after every last-group write outside one
+   * - U5
+     - The cycle of the credit reload during a flush was not stated.
+     - Low
+     - Stated. The credits reload in every flush cycle from the free count and
+       a credit returned in that cycle, and the value of W+8 counts. No design
+       change.
+     - ``tb_top`` assertion on every flush cycle of the top-level flush tests
+   * - U6
+     - The SLVERR rule "if SHADOW_PENDING is still set in the write's cycle"
+       did not say which cycle.
+     - Low
+     - The cycle in which the write takes effect, one after its last handshake,
+       with an example (a COMMIT handshaken in C makes writes handshaken in C+1
+       fail and those from C+2 succeed).
+     - ``regs``: the register model decides every write response this way, in
+       the shadow-pending cases and in random traffic
+   * - U7
+     - The design gave the counter-hypothesis sideband as valid in 116 to 118 in
+       one place and in phase 0 only, at the unit's offset, in another.
+     - Low
+     - Stated once: the sideband into the LLR unit is valid in 116 to 118 and
+       the per-bit results in 117 to 119. Phase 0 only holds between the search
+       units.
+     - Every top-level case bit-exact against the model, for example
+       ``top_jobs`` and ``top_sfbc``
+   * - U8
+     - The clock gating section said ``top_search`` stage 5 is read by the lane
+       choice in cycles 24 to 26. With the top's gates a cycle earlier it is 23
+       to 25.
+     - Low
+     - Corrected, and every other cycle number of the section checked against
+       the gate table.
+     - The gating monitor of every top-level run, which holds the gate table

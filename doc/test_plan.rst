@@ -60,8 +60,12 @@ Every run checks the following.
 * RX admissions keep one phase of the three-cycle slot, and at most 64 REs are
   admitted and not yet out.
 * Protocol assertions: presented beats and requests hold until taken, outputs
-  are known, no port takes a transfer in reset, in the cycle after it or during
-  a flush, and responses match requests.
+  are known, no port takes a transfer in reset, in the cycle after it or in any
+  of the 8 flush cycles, the first included, and responses match requests.
+* Flush assertions on the packer and the controller: no output buffer write
+  and no retired job from a flush cycle, a retired job after every last-group
+  write outside a flush, and in every flush cycle the credits reload from the
+  free entries and the credit returned in that cycle.
 * Every register action gets the response ``regs.txt`` expects. At the end, ID
   reads back, ERR_STATUS matches ``meta.txt``, IRQ_STATUS.ERROR is set exactly
   when ERR_STATUS is not zero, ``o_irq`` is low until ERROR is enabled in
@@ -71,7 +75,10 @@ Every run checks the following.
 Measurements are printed as ``MEASURE`` lines and checked where ``meta.txt``
 asks for them: latency (``lat``), admission rate (at most 3.0 cycles per RE in
 steady state), channel-group latency (at most 200 cycles) and QR rate (a group
-every 18 cycles).
+every 18 cycles). When ``meta.txt`` names a job by ``rate_tag``, the rate is
+taken over that job's REs alone, as the slots from its first handshake to one
+slot past its last divided by its RE count, and checked against
+``rate_limit``.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -158,7 +165,8 @@ regs    tb_regs      ``lcw_regs`` and ``lcw_ctrl`` against a register model:
                      reset values, unmapped addresses, WSTRB, AW and W in every
                      order, read and write in one cycle, W1C meeting a set, every
                      commit check, shadow pending and BUSY, commit meeting a job's
-                     end, flush, reset under traffic, the slot line and credits,
+                     end, flush, the FLUSH write meeting a STATUS read and a
+                     job's end, reset under traffic, the slot line and credits,
                      random traffic, and the software register header
 qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt``: records
                      bit-exact, R diagonal, shift and reconstruction bound, QR
@@ -210,6 +218,10 @@ whose name ends in the scenario runs an all-zero channel case.
      - Two receive antennas in every mode
    * - groups
      - Groups of 1, 6 and odd sizes, with latency checked
+   * - groups_one
+     - A 120-RE job in one group, so that the QR unit fills the store, then a
+       12-RE job in groups of 1, bit-exact with latency checked. The second job
+       must be admitted at 4.0 cycles per RE, three slots in four (U1)
    * - jobs
      - Ten back-to-back jobs of 12 REs in mixed modes at full rate (R2)
    * - jobs_random
