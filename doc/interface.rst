@@ -262,14 +262,15 @@ The block runs at one RE per slot when three conditions hold:
 * the average group size is at least six REs, so that the QR rate keeps up,
 * the jobs are at least 12 REs long, so that the eight job contexts keep up (a
   context lives about ``110 + 3N + 137`` cycles for a job of ``N`` REs),
-* every group has at least two REs, so that the records load in time.
+* every group has at least two REs, apart from a single group of one RE
+  between longer ones, so that the records load in time.
 
 The last condition comes from the factorization store, whose read port moves
 one word per cycle. A group's record is four words, so the rotation unit loads
 at most one record every four cycles, and fewer while the QR unit writes. A
-single group of one RE between longer groups (for example the short last group
-of a 13-RE job in groups of 2) costs no slot, because the three record buffers
-are loaded ahead. A job in groups of one RE is admitted in three of every four
+single group of one RE (for example the short last group of a 13-RE job in
+groups of 2) costs no slot, because the three record buffers are loaded ahead.
+A job in groups of one RE is admitted in three of every four
 slots, one RE per 4.0 cycles, even when every one of its records is already in
 the store. Once the store is empty it runs at the QR rate, one RE per 18
 cycles.
@@ -450,23 +451,24 @@ value. While ``i_rst_n`` is low and in the cycle after it rises, no port accepts
 a transfer, and ``o_llr_tvalid`` and ``o_irq`` are low. A request presented in
 the first cycle after reset is taken in a later cycle.
 
-A flush is a write of 1 to CTRL.FLUSH. It clears the pipeline, the job
-contexts, a pending commit, the SFBC pair store, partial input and the output
-buffer, and keeps the registers and the sticky status. With W the cycle of the
-write's last handshake, the flush runs in cycles W+1 to W+8, during which no
-input stream and no AXI4-Lite channel accepts a transfer. A beat already
-presented on the LLR stream stays until it is taken. A group whose first beat is
-on the bus when the flush starts ends with that beat. This includes a beat that
-is presented for the first time in W+1, because the output register loaded it
-at the end of W, before the flush. It is held until taken like any other, and
-if it is the first beat of a two-beat group, the second beat is never sent. If the packet of the job at the output is
-still open after that (its TLAST not yet sent), one closing beat follows, at the
-earliest after the flush's 8 cycles, with TDATA and TKEEP zero, TLAST, the flush
-flag, the job's tag, RE index 0 and the end-of-group and error flags clear. FLUSH_DONE is set in the flush's last
-cycle, so it can be read as soon as the port opens again, nine cycles after the
-FLUSH write's last handshake. A flush drops a pending descriptor without setting
-SHADOW_FREE. A descriptor copied in the FLUSH write's own cycle does set
-SHADOW_FREE, and the flush then clears its context.
+A flush is a write of 1 to CTRL.FLUSH. It clears the pipeline, the job contexts,
+a pending commit, the SFBC pair store, partial input and the output buffer, and
+keeps the registers and the sticky status. With W the cycle of the write's last
+handshake, the flush runs in cycles W+1 to W+8, during which no input stream and
+no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
+stream stays until it is taken. A group whose first beat is on the bus when the
+flush starts ends with that beat. This includes a beat that is presented for the
+first time in W+1, because the output register loaded it at the end of W, before
+the flush. It is held until taken like any other, and if it is the first beat of
+a two-beat group, the second beat is never sent. If the packet of the job at the
+output is still open after that (its TLAST not yet sent), one closing beat
+follows, at the earliest after the flush's 8 cycles, with TDATA and TKEEP zero,
+TLAST, the flush flag, the job's tag, RE index 0 and the end-of-group and error
+flags clear. FLUSH_DONE is set in the flush's last cycle, so it can be read as
+soon as the port opens again, nine cycles after the FLUSH write's last
+handshake. A flush drops a pending descriptor without setting SHADOW_FREE. A
+descriptor copied in the FLUSH write's own cycle does set SHADOW_FREE, and the
+flush then clears its context.
 
 The output credits are reloaded in every flush cycle from the number of free
 output buffer entries, counting an entry whose group's last beat leaves in that
