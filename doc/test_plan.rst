@@ -42,6 +42,9 @@ flush_gap      RX stopped halfway through the first job (on an odd count, so an
                the whole case again
 flush_channel  Channel stream stopped after the first beat of a packet, flush,
                then the whole case again
+flush_edge     Output held, the FLUSH write taken ``+lcw_flush_edge`` cycles
+               after the cycle in which the first LLR beat appears, then the
+               whole case again
 =============  ==================================================================
 
 Every run checks the following.
@@ -267,6 +270,13 @@ whose name ends in the scenario runs an all-zero channel case.
        for the pair store)
    * - flush_channel, flush_channel_r1_qpsk, flush_channel_sfbc
      - Flush inside a channel packet (R9)
+   * - flush_edge_before, flush_edge_write, flush_edge_first, flush_edge_second
+     - The first LLR beat of an SFBC job appears a cycle before the FLUSH write's
+       cycle, in it or in the flush's first cycle, and stays and leaves after the
+       flush, or is due in the flush's second cycle and is dropped
+   * - flush_edge_write_r1_qpsk, flush_edge_write_r4
+     - The same in the write's cycle for a rank-1 group and for the first beat
+       of a two-beat group
    * - reset, reset_r4_mods
      - Reset in mid-traffic and an access on every port in the first cycle after
        it
@@ -417,6 +427,12 @@ is added to the directed cases. Seeds 1002, 1028, 2042 and 2077 of ``make
 regress`` found that channel errors in groups discarded after the RX stream
 ended a job early set no ERR_STATUS bit when the aligner had seen the RX end
 first. ``err_short_ch_short`` reproduces it, and it and the four seeds pass.
+
+Seeds 1116 and 1150 found a fault of the testbench. It decided whether a beat
+was held before the FLUSH write went out, and the block then presented a beat
+in the write's own cycle, which rightly left after the flush. The testbench now
+reads the bus after the write, and ``flush_edge`` places the write on each
+cycle around the first beat.
 
 Cover points
 ------------

@@ -61,6 +61,13 @@ $(call add_test,top_flush_gap_r1_qpsk,tb_top,dv/top/tb_top.f,1 2,+lcw_case=r1_qp
 $(call add_test,top_flush_gap_sfbc,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=sfbc +lcw_scenario=flush_gap)
 $(call add_test,top_flush_output,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=zero_r4_qam64 +lcw_scenario=flush_output)
 $(call add_test,top_flush_output_rate,tb_top,dv/top/tb_top.f,1 2,+lcw_case=rate +lcw_scenario=flush_output)
+# Flush write taken a cycle before, in and after the cycle in which the first LLR beat appears
+$(call add_test,top_flush_edge_before,tb_top,dv/top/tb_top.f,1 2,+lcw_case=sfbc +lcw_scenario=flush_edge +lcw_flush_edge=1)
+$(call add_test,top_flush_edge_write,tb_top,dv/top/tb_top.f,1 2,+lcw_case=sfbc +lcw_scenario=flush_edge +lcw_flush_edge=0)
+$(call add_test,top_flush_edge_first,tb_top,dv/top/tb_top.f,1 2,+lcw_case=sfbc +lcw_scenario=flush_edge +lcw_flush_edge=-1)
+$(call add_test,top_flush_edge_second,tb_top,dv/top/tb_top.f,1 2,+lcw_case=sfbc +lcw_scenario=flush_edge +lcw_flush_edge=-2)
+$(call add_test,top_flush_edge_write_r1_qpsk,tb_top,dv/top/tb_top.f,1 2,+lcw_case=r1_qpsk +lcw_scenario=flush_edge +lcw_flush_edge=0)
+$(call add_test,top_flush_edge_write_r4,tb_top,dv/top/tb_top.f,1 2,+lcw_case=zero_r4_qam64 +lcw_scenario=flush_edge +lcw_flush_edge=0)
 $(call add_test,top_reset,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=zero_r4_qam64 +lcw_scenario=reset)
 $(call add_test,top_reset_r4_mods,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=r4_mods +lcw_scenario=reset)
 # Clock gating: every mode, rank and L total, jobs changing in flight, reset and flush with gates open

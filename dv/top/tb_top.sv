@@ -21,6 +21,7 @@ module tb_top;
   localparam int IRQ_ERROR = 2;
   localparam int IRQ_FLUSH_DONE = 3;
   localparam int SPEC_LAT = 137;
+  localparam int SFBC_PAIR_LAT = 134;
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
   localparam int POLL_LIMIT = 20000;
@@ -36,6 +37,10 @@ module tb_top;
   bit   host_busy;
   bit   host_stop;
   bit   poll_busy;
+  bit   flush_held;
+  int   write_cycle;
+  int   first_present;
+  logic llr_tvalid_q;
 
   initial begin
     clk = 1'b0;
@@ -846,21 +851,37 @@ module tb_top;
     u_score.check_end();
   endtask
 
-  // Flush with the output stalled, then the case again from its start
-  task automatic flush_and_rerun(int ch_rest);
+  // Flush with the output stalled, then the case again from its start. The FLUSH write goes
+  // out after a random gap, or is taken in cycle flush_write when that is given.
+  task automatic flush_and_rerun(int ch_rest, int flush_write = -1);
     logic [1:0] resp;
     logic [31:0] ctrl;
     int polls;
-    bit held;
+    int id;
     @(negedge clk);
     u_sink.hold = 1;
     wait_cycles(4);
-    held = llr_tvalid;
-    $display("flush at cycle %0d, LLR beat %s, %0d LLR beats so far", cycle,
-             held ? "held" : "not presented", u_score.beats_seen);
-    u_score.flush_begin(held);
-    u_host.write(ADDR_CTRL, 32'h1, resp);
+    if (flush_write < 0) begin
+      u_host.write(ADDR_CTRL, 32'h1, resp);
+    end else begin
+      // Queued right after the edge that ends the cycle before, so it is presented and taken
+      // in flush_write
+      if (cycle >= flush_write) fail($sformatf("cycle %0d is past the flush write", flush_write));
+      while (cycle < flush_write - 1) @(posedge clk);
+      id = u_host.write_nb(ADDR_CTRL, 32'h1, '1, 0, 0);
+      u_host.wait_write(id, resp);
+      if (write_cycle != flush_write)
+        fail($sformatf("FLUSH write taken in cycle %0d, not %0d", write_cycle, flush_write));
+    end
     if (resp !== OKAY) fail($sformatf("flush write got BRESP %0d", resp));
+
+    // The block may present a beat up to the flush's first cycle, after the hold began, and
+    // such a beat stays. The flush presents nothing new, so the bus now shows what may leave.
+    @(negedge clk);
+    flush_held = llr_tvalid && !llr_tuser[26];
+    $display("flush at cycle %0d, LLR beat %s, %0d LLR beats so far", write_cycle + 1,
+             flush_held ? "held" : "not presented", u_score.beats_seen);
+    u_score.flush_begin(flush_held);
     polls = 0;
     do begin
       host_read(ADDR_CTRL, ctrl);
@@ -975,6 +996,41 @@ module tb_top;
     flush_and_rerun(u_ch.limit);
   endtask
 
+  // Flush timed against the first LLR beat: its write is taken edge_offset cycles after the cycle
+  // in which that beat is first presented. A beat presented up to the flush's first cycle stays
+  // and leaves after the flush, and one due later is dropped with its group.
+  task automatic scenario_flush_edge();
+    int edge_offset;
+    int present;
+    bit pair;
+    if (!$value$plusargs("lcw_flush_edge=%d", edge_offset))
+      fail("flush_edge needs +lcw_flush_edge");
+    start_first_job();
+    @(negedge clk);
+    u_sink.hold   = 1;
+    first_present = -1;
+
+    // The first group leaves 137 cycles after its RE, or 134 after the odd RE of an SFBC pair
+    wait (u_score.jobs.size() > 0);
+    pair = u_score.jobs[0].mode == MODE_SFBC && u_score.jobs[0].re_count > 1;
+    wait (u_score.rx_handshakes.size() >= (pair ? 2 : 1));
+    present = u_score.rx_handshakes[0] + SPEC_LAT;
+    if (pair && u_score.rx_handshakes[1] + SFBC_PAIR_LAT > present)
+      present = u_score.rx_handshakes[1] + SFBC_PAIR_LAT;
+    if (!u_score.expected[0].user[24]) present--;
+    wait (!host_busy);
+    u_ch.keep_presented();
+    flush_and_rerun(u_ch.limit, present + edge_offset);
+
+    if (edge_offset >= -1) begin
+      if (first_present != present)
+        fail($sformatf("first LLR beat presented in cycle %0d, not %0d", first_present, present));
+      if (!flush_held) fail("the beat presented before the flush's second cycle was not held");
+    end else if (flush_held) begin
+      fail("a beat due after the flush's first cycle was held");
+    end
+  endtask
+
   initial begin
     int test_en_value;
     rst_n   = 1'b0;
@@ -1014,6 +1070,7 @@ module tb_top;
       "flush_gap": scenario_flush_gap();
       "flush_channel": scenario_flush_channel();
       "flush_random": scenario_flush_random();
+      "flush_edge": scenario_flush_edge();
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
@@ -1025,6 +1082,14 @@ module tb_top;
 `endif
     final_checks();
     finish();
+  end
+
+  // Recorders of the flush scenarios. A new process or static initializer ahead of the others
+  // changes their random seeds, so these stand last and their variables start without one.
+  always @(posedge clk) begin
+    if ((awvalid && awready) || (wvalid && wready)) write_cycle <= cycle;
+    if (llr_tvalid && !llr_tvalid_q && first_present < 0) first_present <= cycle;
+    llr_tvalid_q <= llr_tvalid && rst_n;
   end
 
 endmodule
