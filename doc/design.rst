@@ -200,6 +200,15 @@ cycle or in reset. The controller masks them with the flush itself. The packer's
 same cycle, so during a flush the controller reloads ``i_buf_free +
 i_credit_return``.
 
+The packer loads the head of its output queue at the end of a cycle, before it
+can see a FLUSH write taken in that cycle. A beat first presented in the FLUSH
+write's own cycle or in the flush's first cycle is therefore on the bus when the
+flush starts, and it stays until taken like any earlier beat. Later in the flush
+nothing new is presented, and no group that entered the packer in or before a
+flush cycle is written to the buffer (``a_no_write_from_flush``).
+For example, with the FLUSH write taken in cycle 419, a group whose beat appears
+in 419 or 420 leaves after the flush, and one due in 421 is dropped.
+
 Unit boundaries
 ---------------
 

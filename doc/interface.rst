@@ -374,6 +374,9 @@ FLUSH written while a flush runs             Cannot happen: the port is closed
 Read of CTRL or STATUS whose handshake       Returns FLUSH and FLUSHING set, because
 shares a cycle with the FLUSH write's last   the flush takes effect first. This is
 handshake                                    the only read that sees FLUSH at 1
+LLR beat first presented in the cycle of     The beat stays until taken, as one
+the FLUSH write's last handshake or in the   presented before the write. Later in the
+flush's first cycle                          flush no new beat is presented
 ===========================================  =======================================
 
 The write address and write data channels are independent. A request takes

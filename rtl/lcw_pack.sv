@@ -480,6 +480,17 @@ module lcw_pack
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_llr_tvalid);
+
+  // No buffer write for a group that entered in or before a flush cycle
+  logic [3:1] flush_past_r;
+
+  always_ff @(posedge i_clk) begin
+    flush_past_r <= {flush_past_r[2:1], i_flush};
+  end
+
+  a_no_write_from_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_en |-> flush_past_r[2:1] == '0 && !(wr_late && flush_past_r[3]));
 `endif
 
 endmodule
