@@ -409,6 +409,9 @@ output buffer in W                           DONE_JOB is updated in W+1, as outs
 A job's last LLR group due in the output     The flush drops the group, and the job
 buffer in W+1 or later                       is not counted as done. JOB_DONE and
                                              DONE_JOB do not change for it
+LLR beat first presented in the cycle of     The beat stays until taken, as one
+the FLUSH write's last handshake or in the   presented before the write. Later in the
+flush's first cycle                          flush no new beat is presented
 ===========================================  =======================================
 
 For example, take a COMMIT whose last handshake is in cycle C, with a context
