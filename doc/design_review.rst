@@ -165,8 +165,8 @@ in ``make test`` on the current design.
      - Medium
      - The split now leaves 150 ps for the route between the two units (packer
        out by 1250 ps, controller from 1400 ps), in the one constraint file.
-     - ``make pnr`` of both units, not yet run on the new split, so the figures
-       are still to be confirmed there
+     - ``make pnr`` of both units under the new split: ``lcw_pack`` meets
+       setup by 113.6 ps and ``lcw_ctrl`` by 570.5 ps at the slow corner
    * - U3
      - The documents said the aligner's stream readies come from a register,
        yet no input may take a beat in W+1 to W+8 (W is the cycle of the FLUSH

@@ -8,6 +8,11 @@ AXI4-Stream output, one RE every three cycles at a constant latency. Software
 configures jobs through an AXI4-Lite register window. The design is
 SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 
+This is release 1.0, which the VERSION register reads as 0x00010000. It holds
+every unit and feature below. The results table gives the figures of the
+release's sign-off run, each with the make target that measured it, and the
+known issues at the end list what that run did not show.
+
 ```
  s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
  s_axis_rx (128b) --> lcw_align -----------------------------------------------+--> lcw_rot
@@ -34,7 +39,19 @@ SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 - Software flush, and per-entry tags in the 64-entry output buffer.
 - Clock gating of every candidate lane, re-detection lane, flip path and idle
   search stage, set per RE from its own job context and ordering, with no
-  change to the schedule (`doc/design.rst`, Clock gating).
+  change to the schedule (`doc/design.rst`, Clock gating). 728 gates.
+- A scan test enable input (`i_test_en`) that holds every clock gate open,
+  with the same outputs as in functional operation.
+- Every output between units comes straight from a register, so the units are
+  laid out one by one from one set of constraints (`doc/design.rst`, Unit
+  boundaries).
+
+The release contains ten units: the register and job unit (`lcw_regs`), the
+pipeline controller (`lcw_ctrl`), the input aligner (`lcw_align`), the sorted
+QR unit with its factorization store (`lcw_qr`), the rotation unit
+(`lcw_rot`), the top stage (`lcw_top`), three lower stages (`lcw_lower`), the
+counter-hypothesis unit (`lcw_chyp`), the LLR unit with the rank-1 and SFBC
+combining paths (`lcw_llr`) and the output packer (`lcw_pack`).
 
 The specification is in `doc/`: `interface.rst` (ports, streams, registers,
 errors, reset and flush), `detection.rst` (the bit-exact arithmetic) and
@@ -65,37 +82,63 @@ unit is laid out whole, at full size and with the parameters of its instance,
 as the plan in `syn/syn.mk` lists. `make pnr-block` takes the whole block
 through the same steps, and `make boundary` checks that every output between
 units comes straight from a register (`doc/design.rst`, Unit boundaries). Both
-run outside CI.
+run outside CI. `make pnr PNR_PARALLEL=3 JOBS=3` lays out three jobs at a time on
+three cores each.
 
 ## Measured results
+
+The figures come from one sign-off run on commit 955482c. `.ci/run` ran with an
+empty HOME in a fresh clone (lint, test, elab, coverage, formal and mutants).
+`make synth`, `make netlist-test`, `make netlist-reset`, `make regress`,
+`make ber`, `make accuracy` and `make gate-share` ran in a second fresh clone.
+`make pnr` (`PNR_PARALLEL=3 JOBS=3`), `make boundary` and `make pnr-block` ran in
+clones of 5f0c9f3 and 3b2d8dd, whose RTL differs from 955482c only by a
+simulation-only assertion in `rtl/lcw_pack.sv` that synthesis does not read.
+The `make pnr` clone was brought to 955482c before its `lcw_pack` job started.
+Later commits change only documentation.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Admission rate, rank 4, groups of 6, L total 24 | 3 cycles per RE | 3.000 | `make test` (`top_rate`) |
 | Admission rate, ten mixed jobs of 12 REs | 3 cycles per RE | 3.000 | `make test` (`top_jobs`) |
-| Latency, handshake to last LLR beat, every RE and mode | identical, at most 160 | 137 | `make test` (`top_r1_qpsk`, `top_sfbc`, `top_rate` and others) |
-| Channel-group latency at the ports | at most 200 | 112 to 114 | `make test` (`top_rate`) |
+| Admission rate, a job in groups of one RE whose records are all in the store | at most 4 cycles per RE (`doc/interface.rst`) | 4.000 | `make test` (`top_groups_one`) |
+| Latency, handshake to last LLR beat, every RE and mode | identical, at most 160 | 137 in all 59 runs that measure it | `make test` |
+| Channel-group latency at the ports | at most 200 | 112 to 114 | `make test` (`top_rate` and others) |
 | QR unit latency, group to record written | at most 200 | 107 | `make test` (`qr`) |
-| QR rate | one group per 18 cycles | 18.0 | `make test` (`qr`, `top_zero_qr`) |
+| QR rate | one group per 18 cycles | 18.0 | `make test` (`qr`) |
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.12 dB | `make ber` |
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
-| Constrained-random top-level REs per run, ten seeds | 20,000 | about 24,600, bit-exact | `make test` (`top_random_*`) |
+| Top-level tests | all pass | 208 runs pass, no known failures | `make test` |
+| Constrained-random REs per `make test`, ten seeds | 20,000 | 25,517, bit-exact | `make test` (`top_random_*`) |
+| Constrained-random regression, 200 seeds outside `make test` (1101 to 1300) | bit-exact | 200 of 200 pass | `make regress` |
 | Clock-gate open cycles, every gate and RE, against the gating rule | exact | exact in every top-level test | `make test` |
-| Line and branch coverage of the RTL | 90% | 98.0% and 96.6%, 229 of 229 cover points | `make coverage` |
+| Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass | `make test` (`top_test_en_*`) |
+| Line and branch coverage of the RTL | 90% | 98.1% and 97.2%, 229 of 229 cover points | `make coverage` |
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing and pairing proof at small sizes | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants` |
-| Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 144 LLR beats, 19 s | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 5 s | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +4 ps, 940,667 cells, 144,585 um2, 752 clock gates | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -314.6 ps | `make synth` |
+| Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open (m04) | `make mutants` |
+| Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
+| Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 17 s | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 6 s | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +4 ps, 942,612 cells, 144,775 um2, 728 clock gates | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -415.1 ps, every negative path inside one unit | `make synth` |
+| Every unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 12 of 12 jobs pass (table below) | `make pnr` |
+| Whole block laid out | routed and equivalent | not finished: stopped in clock tree synthesis after 5,614 s, peak 9,360 MB (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports includes
 the aligner and the record load, and exceeds the plan's internal budget of 110
 cycles, not the limit.
+
+The netlist's own timing has ideal clocks and no buffers on its high-fanout
+nets. Every negative path in it lies inside one unit, and that unit's layout
+meets setup there: the LLR unit's minimum trees and scalers (-415.1 ps in the
+netlist, +256.3 ps in the `lcw_llr` layout), the QR pivot, projection and
+scaling steps (-262.6, +248.1 in `lcw_qr`), the counter-hypothesis unit into
+its redetection banks (-235.5, +221.3 in `lcw_chyp`) and the rotation unit
+(-131.6, +349.3 in `lcw_rot`). No path crosses from one unit into another.
 
 ### Clock gating
 
@@ -130,62 +173,98 @@ equivalence), and memory is the peak of its largest process.
 
 | Job | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
+| `lcw_chyp` | 366,169 | 221.3 | 37.0 | 929.9 | 15.4 | 0 | pass | 3,769 | 8,041 |
+| `lcw_qr` | 135,251 | 248.1 | 62.9 | 913.2 | 17.4 | 0 | pass | 1,965 | 4,665 |
+| `lcw_llr` | 139,320 | 256.3 | 35.2 | 937.2 | 13.1 | 0 | pass | 2,939 | 6,186 |
+| `lcw_lower:STAGE=1` | 72,525 | 628.1 | 25.4 | 1110.8 | 13.2 | 0 | pass | 707 | 2,791 |
+| `lcw_lower:STAGE=2` | 72,527 | 349.4 | 29.9 | 990.5 | 10.5 | 0 | pass | 524 | 2,706 |
+| `lcw_lower:STAGE=3` | 72,525 | 608.6 | 33.9 | 1097.1 | 14.3 | 0 | pass | 845 | 2,829 |
+| `lcw_top` | 42,345 | 277.6 | 31.8 | 940.6 | 12.6 | 0 | pass | 757 | 1,371 |
+| `lcw_rot` | 40,086 | 349.3 | 62.9 | 974.7 | 26.5 | 0 | pass | 629 | 1,364 |
+| `lcw_align` | 7,761 | 261.3 | 54.8 | 386.1 | 19.2 | 0 | pass | 304 | 824 |
+| `lcw_pack` | 13,284 | 113.6 | 52.6 | 180.8 | 18.4 | 0 | pass | 357 | 537 |
+| `lcw_ctrl:TAP_LLR=116` | 10,670 | 570.5 | 65.0 | 860.5 | 26.5 | 0 | pass | 276 | 438 |
+| `lcw_regs` | 2,462 | 320.9 | 41.4 | 415.9 | 14.9 | 0 | pass | 190 | 391 |
+
+Every job routes every net and passes. The jobs ran three at a time on three
+cores each, in 4,499 s for the plan. The top's own wiring between the units is
+laid out only by `make pnr-block` (see the known issues), so the report names
+it as not laid out. The units compose because every output between units is a
+register output and the one excepted port has a split budget in
+`syn/lcw_top_mimo.sdc`.
 
 ## Known issues
 
-- `make pnr` has not yet been run on the plan of whole units, so the layout
-  table above has no figures.
-- The whole block meets 2,500 ps only by the synthesis tool's layout estimate.
-  The synthesized netlist's own timing, with ideal clocks and unbuffered
-  high-fanout nets, is -314.6 ps (`make synth`, `build/syn/lcw_top_mimo/paths.txt`),
-  and this figure moves by about 100 ps from one synthesis run to the next.
-  Paths inside the QR pivot (-314.6) and projection (-232.5) steps, the QR
-  scaling (-144.3), the LLR unit's minimum trees (-284.6), the rotation unit
-  (-135.7), the lane pipelines of the redetection banks (-154.0) and the RX
-  receiver (-127.7) are closed by the layouts of those modules. Paths that cross
-  from one module into another are covered by no layout and stay negative: the
-  counter-hypothesis unit into the redetection banks (-224.7), the controller
-  into the LLR unit's combining datapath (-162.0), the QR pivot into the
-  projection (-145.7), and the LLR unit into its scalers (-88.5). They need
-  registers at the module boundaries.
+- `make pnr-block` was tried once on the whole block (942,612 cells). Synthesis,
+  floorplan and placement finished. In clock tree synthesis the hold repair had
+  inserted 42,069 buffers and still left -597 ps of hold on the aligner's input
+  registers, whose inputs have a minimum delay of 0 against the block's deep
+  clock tree, when the kernel killed the layout process for lack of memory at
+  9,360 MB, 5,614 s into the job, while other checks shared the 23 GB machine. So
+  the wiring between the units is not laid out, and no whole-block layout
+  figure exists. The unit layouts and the registered unit boundaries stand in
+  for it.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
   redetection banks need the pipeline's latency to be 2 modulo 3, and 11
-  stages do not fit in the counter-hypothesis unit's 54 cycles. The lane
-  pipeline's layout meets setup by 152 ps at the slow corner.
+  stages do not fit in the counter-hypothesis unit's 54 cycles. The layouts
+  that hold it meet setup (`lcw_lower`, `lcw_chyp`).
+- The packer's credit return is the one output between units with logic in
+  front of it, because it follows `i_llr_tready` in the same cycle. The SDC
+  splits its cycle and leaves 150 ps for the wire between the two units. Both
+  unit layouts meet their share, but only a layout of the whole block would
+  time the wire itself.
 - Clock gating costs area. Gating each lane keeps synthesis from sharing the
   slot values (observation, R diagonal and level products) across the eight
   lanes, so the lower stages grow by about 9% and the whole block by about 3%.
-  An idle lower stage (2x2, rank 2 or 3) still clocks each candidate through
-  its input and wait registers to keep the latency. The sideband stores, the
-  top stage's slot-value store, and the counter-hypothesis unit's list minimum,
-  delay lines, group reductions and decision are not gated.
+  The ungated lane output registers of the top and lower stages add about 536
+  registers per unit. An idle lower stage (2x2, rank 2 or 3) still clocks each
+  candidate through its input and wait registers to keep the latency. The
+  sideband stores, the top stage's slot-value store, and the
+  counter-hypothesis unit's list minimum, delay lines, group reductions and
+  decision are not gated.
+- A job in groups of one RE runs at 4 cycles per RE once its records are in
+  the store, because a record takes four reads of the store. The rate and the
+  conditions for full rate are stated in `doc/interface.rst`. The case of a
+  single one-RE group between larger groups, which the specification says costs
+  no slot, was checked once by hand and has no registered test.
 - The specification does not say which layer order a fill RE takes, because it
   has no channel group. The gating monitor accepts any order of the job's
   modulations that explains every gate of such an RE.
 - When both input streams start together, the first job loses one slot because
   no record is loaded ahead yet. The rate is 3.000 from then on.
 - If every job context holds a job whose start beats were lost, no further job
-  can be committed and only a flush recovers (stated in `doc/interface.rst`).
+  can be committed until software flushes (stated in `doc/interface.rst`). The
+  block keeps answering on every port and raises RX_START or CH_START, so this
+  is a stall that the documented recovery ends, not a hang.
 - Mutant m04 (`dv/mutants/table.tsv`, in the channel receiver) survives. It
   is believed equivalent for any source that keeps the AXI4-Stream rules, which
   no test can break. eqy cannot assume those rules, and the miter that does
   (`dv/mutants/equiv.sh m04`) does not close within 30 minutes, so it is
   neither killed nor proved. The two allowed waivers are used by m05 and m21.
+  Mutant m14 left the table because its line (the reset of the controller's
+  flush counter) is gone, and the draw script added m31 in its place.
 - The formal proof of the controller runs at reduced tap offsets, credits and
   flush length. The eight contexts cannot be reduced, because their count is a
-  package constant.
+  package constant. Under a load average of about 70 it needed 576 s against
+  the 1,200 s limit of `make formal`.
 - The packer and aligner proofs are bounded (24 and 18 cycles from reset),
   because PDR did not close on them within a CI run. They reach a few groups
   and one flush in the packer and the first REs in the aligner. Longer runs,
   a full output buffer and context reuse are checked only by the same
-  properties in simulation (`doc/test_plan.rst`, Formal proofs).
+  properties in simulation (`doc/test_plan.rst`, Formal proofs). The packer's
+  new assertion that no group is written from a flush cycle runs in simulation
+  only.
 - The aligner proof assumes that a context is not reused while the channel
   receiver still owes groups of the context's old job, because a group names
   its job only by context.
 - The synthesized netlist runs one top-level case (`make netlist-test`), not the
-  whole suite, and without the clock-gating monitor, which binds into
-  `lcw_clock_gate`.
+  whole suite, with the test enable low and without the clock-gating monitor,
+  which binds into `lcw_clock_gate`.
+- The top-level testbench draws its random choices per process, so a new
+  process or static initializer in `dv/top/tb_top.sv` changes which cycle
+  alignments a seed reaches. The flush-edge tests (`top_flush_edge_*`) pin the
+  alignments that the random flush found.
 - The elaboration check reports a same-edge warning wherever a signal reaches the
   clock-gate wrapper's enable, because the wrapper is a black box there.
