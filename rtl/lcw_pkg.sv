@@ -6,7 +6,7 @@ package lcw_pkg;
 
   // Block identity
   localparam logic [31:0] LCW_ID = 32'h4C43_5731;
-  localparam logic [31:0] LCW_VERSION = 32'h0001_0000;
+  localparam logic [31:0] LCW_VERSION = 32'h0001_0100;
 
   // Array sizes
   localparam int unsigned ANT_N = 4;
@@ -16,7 +16,8 @@ package lcw_pkg;
   localparam int unsigned LANE_N = 8;
   localparam int unsigned PHASE_N = 3;
   localparam int unsigned SLOT_N = LANE_N * PHASE_N;
-  localparam int unsigned BIT_N = 8;
+  localparam int unsigned BIT_N = 10;
+  localparam int unsigned PAM_MAX = 32;
   localparam int unsigned LLR_N = POS_N * BIT_N;
   localparam int unsigned OFF_N = 6;
 
@@ -38,6 +39,8 @@ package lcw_pkg;
   localparam int unsigned CH_DATA_W = 256;
   localparam int unsigned LLR_DATA_W = 128;
   localparam int unsigned LLR_KEEP_W = LLR_DATA_W / 8;
+  localparam int unsigned LLR_BEAT_N = 3;
+  localparam int unsigned OUTBUF_W = LLR_N * 8;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned RX_USER_W = 1 + TAG_W;
   localparam int unsigned CH_USER_W = 2 + TAG_W;
@@ -68,12 +71,12 @@ package lcw_pkg;
   localparam int unsigned H_W = 16;
   localparam int unsigned Q_W = 16;
   localparam int unsigned R_W = 16;
-  localparam int unsigned Z_W = 20;
-  localparam int unsigned SYM_W = 5;
+  localparam int unsigned Z_W = 22;
+  localparam int unsigned SYM_W = 6;
   localparam int unsigned E_W = 26;
   localparam int unsigned MET_W = 26;
-  localparam int unsigned PED_SHIFT = 6;
-  localparam int unsigned DIST_SAT_W = 16;
+  localparam int unsigned PED_SHIFT = 10;
+  localparam int unsigned DIST_SAT_W = 18;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned CLIP_W = 7;
   localparam int unsigned SCALE_W = 16;
@@ -90,6 +93,7 @@ package lcw_pkg;
   localparam logic [CSCALE_W-1:0] CSCALE_QAM16 = 16'd20724;
   localparam logic [CSCALE_W-1:0] CSCALE_QAM64 = 16'd10112;
   localparam logic [CSCALE_W-1:0] CSCALE_QAM256 = 16'd5026;
+  localparam logic [CSCALE_W-1:0] CSCALE_QAM1024 = 16'd2510;
 
   // Unit latencies in cycles and tap offsets from the RX handshake
   localparam int unsigned LAT_IN = 3;
@@ -100,6 +104,7 @@ package lcw_pkg;
   localparam int unsigned LAT_LLR = 14;
   localparam int unsigned LAT_PACK = 6;
   localparam int unsigned LAT_LANE_POS = 8;
+  localparam int unsigned RMUL_LAT = 2;
   localparam int unsigned OFS_ROT = LAT_IN;
   localparam int unsigned OFS_TOP = OFS_ROT + LAT_ROT;
   localparam int unsigned OFS_LOW1 = OFS_TOP + LAT_TOP;
@@ -132,6 +137,7 @@ package lcw_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM64 = 12'h058;
   localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM256 = 12'h060;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT = 12'h070;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM1024 = 12'h080;
 
   // Error status bits
   localparam int unsigned ERR_N = 12;
@@ -161,11 +167,13 @@ package lcw_pkg;
     MODE_SFBC = 2'd2
   } lcw_mode_e;
 
-  typedef enum logic [1:0] {
-    MOD_QPSK   = 2'd0,
-    MOD_QAM16  = 2'd1,
-    MOD_QAM64  = 2'd2,
-    MOD_QAM256 = 2'd3
+  // Code 4 is 1024-QAM. Its top bit sits apart from the two low bits in DESC_CFG.
+  typedef enum logic [2:0] {
+    MOD_QPSK    = 3'd0,
+    MOD_QAM16   = 3'd1,
+    MOD_QAM64   = 3'd2,
+    MOD_QAM256  = 3'd3,
+    MOD_QAM1024 = 3'd4
   } lcw_mod_e;
 
   typedef logic signed [Y_W-1:0] lcw_y_t;
@@ -179,8 +187,15 @@ package lcw_pkg;
   typedef logic signed [LLR_W-1:0] lcw_llr_t;
   typedef logic [LVAL_W-1:0] lcw_lval_t;
 
+  // R(k,k) times the PAM magnitudes, formed once per position and shared by the lanes
+  localparam int unsigned RPROD_W = R_W + 5;
+  typedef logic signed [RPROD_W-1:0] lcw_rprod_t;
+  typedef lcw_rprod_t [PAM_MAX/2-1:1] lcw_rlvl_t;
+  typedef lcw_rprod_t [PAM_MAX/2-1:0] lcw_rodd_t;
+
   // L vectors, one per modulation order
   typedef struct packed {
+    lcw_lval_t [31:0] qam1024;
     lcw_lval_t [15:0] qam256;
     lcw_lval_t [7:0]  qam64;
     lcw_lval_t [3:0]  qam16;
@@ -293,10 +308,11 @@ package lcw_pkg;
   // PAM values per dimension and bits per symbol
   function automatic int unsigned pam_size(lcw_mod_e mod);
     case (mod)
-      MOD_QPSK:  pam_size = 2;
+      MOD_QPSK: pam_size = 2;
       MOD_QAM16: pam_size = 4;
       MOD_QAM64: pam_size = 8;
-      default:   pam_size = 16;
+      MOD_QAM256: pam_size = 16;
+      default: pam_size = 32;
     endcase
   endfunction
 
@@ -306,15 +322,50 @@ package lcw_pkg;
 
   function automatic logic [CSCALE_W-1:0] mod_scale(lcw_mod_e mod);
     case (mod)
-      MOD_QPSK:  mod_scale = CSCALE_QPSK;
+      MOD_QPSK: mod_scale = CSCALE_QPSK;
       MOD_QAM16: mod_scale = CSCALE_QAM16;
       MOD_QAM64: mod_scale = CSCALE_QAM64;
-      default:   mod_scale = CSCALE_QAM256;
+      MOD_QAM256: mod_scale = CSCALE_QAM256;
+      default: mod_scale = CSCALE_QAM1024;
     endcase
   endfunction
 
   // Default L vectors
   localparam lcw_lvec_t LVEC_DEFAULT = '{
+      qam1024: '{
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd0,
+          5'd1,
+          5'd2,
+          5'd3,
+          5'd3,
+          5'd4,
+          5'd5,
+          5'd6
+      },
       qam256: '{
           5'd0,
           5'd0,
