@@ -84,8 +84,8 @@ FLOAT = FloatArith()
 # RealArith.
 
 MET_MAX = (1 << 26) - 1
-PED_SHIFT = 6
-DIST_SAT_BITS = 16
+PED_SHIFT = 10
+DIST_SAT_BITS = 18
 
 
 def _seed_table():

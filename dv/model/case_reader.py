@@ -9,10 +9,11 @@ import arith
 import datapath as dp
 import framing as fr
 import gen_top_cases as gtc
+import regmap
+from regmap import job_from_words  # noqa: F401
 
 # Descriptor registers as they leave reset
-RESET_WORDS = gtc.register_words(dp.Job())
-DESC_FIRST, DESC_LAST = 0x040, 0x06C
+RESET_WORDS = regmap.register_words(dp.Job())
 
 
 @dataclass
@@ -34,23 +35,6 @@ def _lines(path):
             yield text.split()
 
 
-def job_from_words(words):
-    cfg = words[gtc.DESC_CFG]
-    size = words[gtc.DESC_SIZE]
-    llr = words[gtc.DESC_LLR]
-    lvec = {}
-    for mod, addrs in gtc.DESC_L.items():
-        entries = []
-        for addr in addrs:
-            entries += [(words[addr] >> (8 * i)) & 0x1F for i in range(4)]
-        lvec[mod] = tuple(entries[:len(dp.DEFAULT_L[mod])])
-    return dp.Job(mode=cfg & 3, rank=((cfg >> 2) & 3) + 1,
-                  mods=tuple((cfg >> (16 + 2 * l)) & 3 for l in range(4)),
-                  ant2=bool(cfg >> 4 & 1), wanted=(cfg >> 6) & 3, tag=(cfg >> 8) & 0xFF,
-                  re_count=size & 0xFFFF, group_size=(size >> 16) & 0xFF,
-                  llr_scale=llr & 0xFFFF, llr_clip=(llr >> 16) & 0x7F, lvec=lvec)
-
-
 def read_jobs(folder):
     """Jobs that regs.txt commits, in commit order."""
     words = dict(RESET_WORDS)
@@ -61,9 +45,9 @@ def read_jobs(folder):
         addr, data, resp = int(fields[0], 16), int(fields[1], 16), fields[2]
         if resp != "0":
             continue
-        if DESC_FIRST <= addr <= DESC_LAST:
+        if addr in words:
             words[addr] = data
-        elif addr == gtc.COMMIT and data & 1:
+        elif addr == regmap.COMMIT and data & 1:
             jobs.append(job_from_words(words))
     return jobs
 

@@ -11,7 +11,10 @@ import datapath as dp
 import detector as det
 import framing as fr
 import maxlog_ml
+import records
+import regmap
 import stimulus as st
+from py3gpp import nrSymbolModulate
 
 FULL_L = {2: [2, 2], 4: [4, 4, 4, 4]}
 PARTIAL_L = {
@@ -19,6 +22,7 @@ PARTIAL_L = {
     4: [4, 4, 4, 4],
     6: [5, 5, 3, 3, 2, 2, 0, 0],
     8: [5, 4, 4, 3, 3, 2, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0],
+    10: [5, 4, 4, 3, 3, 2, 2, 1] + [0] * 24,
 }
 CHECKS = []
 
@@ -36,8 +40,34 @@ def random_case(seed, count, antennas, mods, snr_db):
 
 
 @check
+def own_mapper_matches_py3gpp():
+    """The model's 38.211 mapper gives the py3gpp points at every order py3gpp has."""
+    for q in cst.PY3GPP_BITS:
+        labels = (np.arange(1 << q)[:, None] >> np.arange(q)[None, :]) & 1
+        theirs = np.asarray(nrSymbolModulate(labels.reshape(-1), cst.NAME[q]))
+        assert np.allclose(cst.nr_map(labels, q), theirs, atol=1e-12)
+
+
+@check
+def qam1024_grid_and_labels():
+    """PAM-32 on -31 ... 31, unit energy, Gray labels, and the formula's corner points."""
+    labels = (np.arange(32)[:, None] >> np.arange(5)[None, :]) & 1
+    values = cst.pam_value(labels)
+    assert sorted(values) == list(range(-31, 32, 2))
+    c = 1 - 2 * labels
+    formula = c[:, 0] * (16 - c[:, 1] * (8 - c[:, 2] * (4 - c[:, 3] * (2 - c[:, 4]))))
+    assert np.array_equal(values, formula)
+    assert values[0] == 11 and values[31] == -31
+    points = st.nr_constellation(10).points
+    assert np.isclose(np.mean(np.abs(points) ** 2), 1.0)
+    for n in range(1, cst.MAX_DIM_BITS + 1):
+        grid = cst.LABELS[n, :1 << n, :n]
+        assert (np.sum(grid[1:] != grid[:-1], axis=1) == 1).all()
+
+
+@check
 def labels_match_nr_mapper():
-    """Model grids and labels give exactly the py3gpp points."""
+    """Model grids and labels give exactly the mapper's points, py3gpp's up to 256-QAM."""
     for q in cst.BITS_PER_SYMBOL:
         const = st.nr_constellation(q)
         nb = cst.dim_bits(q)
@@ -116,7 +146,7 @@ def rank2_full_expansion_is_ml():
 
 @check
 def rank1_is_exact_maxlog():
-    for q, snr in ((2, 0), (4, 6), (6, 12), (8, 18)):
+    for q, snr in ((2, 0), (4, 6), (6, 12), (8, 18), (10, 24)):
         batch, n0, y = random_case(8, 500, 4, [q], snr)
         result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, [q], PARTIAL_L)
         llr, bits = maxlog_ml.maxlog_llr(batch.h, y, n0, [st.nr_constellation(q)])
@@ -138,7 +168,9 @@ def decision_is_set_minimum_and_signs_agree():
     for antennas, mods, lmap, snr in ((4, [4, 4, 4, 4], FULL_L, 12),
                                       (2, [8, 8], PARTIAL_L, 28),
                                       (4, [6, 6, 6, 6], PARTIAL_L, 20),
-                                      (4, [2, 4, 6, 8], PARTIAL_L, 22)):
+                                      (4, [2, 4, 6, 8], PARTIAL_L, 22),
+                                      (2, [10, 10], PARTIAL_L, 36),
+                                      (4, [2, 10, 6, 10], PARTIAL_L, 34)):
         batch, n0, y = random_case(5, 500, antennas, mods, snr)
         result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, lmap)
         valid = result.bit_valid
@@ -154,8 +186,8 @@ def decision_is_set_minimum_and_signs_agree():
 @check
 def metrics_are_euclidean_distances():
     """Every valid hypothesis metric equals ||z - R s||^2 of its own symbols."""
-    batch, n0, y = random_case(6, 300, 4, [4, 6, 6, 8], 20)
-    mods = [4, 6, 6, 8]
+    batch, n0, y = random_case(6, 300, 4, [4, 10, 6, 8], 26)
+    mods = [4, 10, 6, 8]
     result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, PARTIAL_L)
     hyps = result.hyps
     rc = result.r_mat[..., 0] + 1j * result.r_mat[..., 1]
@@ -194,7 +226,22 @@ def every_bit_has_a_counter_hypothesis():
     batch, n0, y = random_case(7, 300, 4, [8, 8, 8, 8], 40)
     mods = [8, 8, 8, 8]
     result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, PARTIAL_L)
-    assert np.isfinite(result.llr).all()
+    assert np.isfinite(result.llr[:, result.bit_valid]).all()
+    batch, n0, y = random_case(7, 300, 4, [10, 2, 10, 8], 45)
+    mods = [10, 2, 10, 8]
+    result = det.detect(st.pairs(batch.h), st.pairs(y), 1.0 / n0, mods, PARTIAL_L)
+    assert np.isfinite(result.llr[:, result.bit_valid]).all()
+
+
+@check
+def qam1024_exhaustive_search_finds_sent_vector():
+    """2x2 1024-QAM without noise: max-log ML decides the sent bits, LLR signs agree."""
+    batch, _, y = random_case(17, 16, 2, [10, 10], 200)
+    n0 = np.full(16, 1e-4)
+    consts = [st.nr_constellation(10)] * 2
+    llr, bits = maxlog_ml.maxlog_llr(batch.h, batch.received(0.0), n0, consts)
+    assert np.array_equal(bits, batch.bits)
+    assert ((llr < 0) == batch.bits.astype(bool)).all()
 
 
 # fixed-point datapath
@@ -222,7 +269,8 @@ def seed_table_and_inverse_square_root():
 @check
 def fixed_qr_record_rules():
     for mode, mods, wanted in ((dp.SU, (1, 1, 1, 1), 0), (dp.SU, (2, 3, 0), 0),
-                               (dp.MU, (2, 2, 2), 1), (dp.SU, (3,), 0)):
+                               (dp.MU, (2, 2, 2), 1), (dp.SU, (3,), 0), (dp.SU, (4, 0, 4), 0),
+                               (dp.MU, (0, 4), 1)):
         job, q = fixed_case(12, 300, 4, mods, 20, mode, wanted)
         rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
         assert (rec.r_diag >= 0).all()
@@ -231,17 +279,36 @@ def fixed_qr_record_rules():
         assert not rec.q[:, job.rank:].any()
         if mode == dp.MU:
             assert (rec.layer[:, job.rank - 1] == wanted).all()
-    job, q = fixed_case(13, 50, 2, (1, 1), 20, dp.SFBC)
+    job, q = fixed_case(13, 50, 2, (4, 4), 20, dp.SFBC)
     rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
-    assert (rec.layer == (0, 1, 1, 0)).all() and (rec.mods == 1).all()
+    assert (rec.layer == (0, 1, 1, 0)).all() and (rec.mods == 4).all()
     assert not rec.r_off[:, [1, 2, 3, 4]].any()
+
+
+@check
+def fixed_widths_hold():
+    """Scaled channel below 2^13, projected norms below 2^29, R and z within their fields."""
+    for mods, snr, kind in (((4, 0, 4, 4), 40, None), ((0, 4), 40, "saturated"),
+                            ((3, 4, 2, 1), 30, None), ((4, 4), 60, "saturated")):
+        job, q = fixed_case(18, 500, 4, mods, snr)
+        h = q.h if kind is None else np.where(q.h >= 0, 32767, -32768)
+        y = q.y if kind is None else np.where(q.y >= 0, 32767, -32768)
+        a, g = dp.scale_channel(job, h, arith.FIXED)
+        assert np.abs(a).max() <= 1 << (dp.SCALED_MSB + 1)
+        rec = dp.factorize(job, h, q.nvi_m, q.nvi_e, arith.FIXED)
+        assert rec.r_diag.max() < 1 << 15 and (rec.r_diag >= 0).all()
+        sb = dp.rotate(job, rec, y, arith.FIXED)
+        assert np.abs(sb.z).max() < 1 << (dp.Z_BITS - 1)
+        paths = dp.search(job, sb, arith.FIXED)
+        assert np.abs(paths.sym).max() <= 31 and paths.metric.max() <= arith.MET_MAX
 
 
 @check
 def fixed_llrs_follow_the_decision():
     """No LLR is zero or beyond the clip, and signs agree with the floating-point run."""
     for mods, snr, mode in (((1, 1, 1, 1), 13, dp.SU), ((3, 3), 30, dp.SU),
-                            ((0, 2, 3, 1), 22, dp.SU), ((2, 2, 2), 20, dp.MU)):
+                            ((0, 2, 3, 1), 22, dp.SU), ((2, 2, 2), 20, dp.MU),
+                            ((4, 4), 36, dp.SU), ((0, 4), 36, dp.MU), ((4, 0, 4), 38, dp.SU)):
         job, q = fixed_case(14, 400, 4, mods, snr, mode)
         job.llr_clip = 90
         llr = {}
@@ -256,7 +323,7 @@ def fixed_llrs_follow_the_decision():
 @check
 def fixed_zero_channel_gives_minus_one():
     for mode, rank in ((dp.SU, 1), (dp.SU, 3), (dp.MU, 4), (dp.SFBC, 2)):
-        job = dp.Job(mode=mode, rank=rank, mods=(2, 1, 3, 0), wanted=rank - 1)
+        job = dp.Job(mode=mode, rank=rank, mods=(4, 1, 3, 4), wanted=rank - 1)
         h = np.zeros((4, 4, 4, 2), dtype=np.int64)
         y = np.random.default_rng(15).integers(-30000, 30000, size=(4, 4, 2))
         rec = dp.factorize(job, h, 40000, 20, arith.FIXED)
@@ -276,6 +343,35 @@ def fixed_flip_path_can_decide():
     soft = dp.counter_hypotheses(job, sb, paths, arith.FIXED)
     assert (soft.member >= dp.SLOT_N).any()
     assert (soft.delta[soft.valid] >= 0).all()
+
+
+@check
+def register_images_round_trip():
+    """MODX carries bit 2 of each code, the 1024-QAM L vector sits at 0x080 ... 0x09C."""
+    job = dp.Job(mode=dp.SU, rank=4, mods=(4, 0, 3, 4), tag=0x5A, re_count=40, group_size=5,
+                 lvec={**dp.DEFAULT_L, dp.QAM1024: (7, 5, 4, 3, 2, 2, 1) + (0,) * 25})
+    words = regmap.register_words(job)
+    assert words[regmap.DESC_CFG] == 0x09305A0C
+    assert words[0x080] == 0x03040507 and words[0x084] == 0x00010202
+    assert all(words[a] == 0 for a in range(0x088, 0x0A0, 4))
+    back = regmap.job_from_words(words)
+    assert back.mods == job.mods and back.lvec == job.lvec
+    # a 1.0 driver never sets MODX, and its values keep their meaning
+    old = dp.Job(mods=(3, 2, 1, 0))
+    assert regmap.register_words(old)[regmap.DESC_CFG] >> 24 == 0
+    assert records.desc(job).width == 2 + 2 + 1 + 2 + 4 * 3 + 8 + 16 + 8 + 16 + 7 + 62 * 5
+
+
+@check
+def llr_groups_take_up_to_three_beats():
+    job = dp.Job(mode=dp.SU, rank=4, mods=(4, 3, 3, 3), tag=7)
+    assert job.llr_count() == 34 and fr.beat_sizes(34) == [16, 16, 2]
+    assert fr.beat_sizes(16) == [16] and fr.beat_sizes(40) == [16, 16, 8]
+    llr = np.arange(1, 35)[None]
+    lines = fr.llr_beats(job, [fr.TakenRe(index=3)], llr, np.zeros(1, dtype=bool))
+    assert [line.split()[1] for line in lines] == ["ffff", "ffff", "0003"]
+    assert lines[2].split() == [f"{0x2221:032x}", "0003", f"{7 | 3 << 8 | 1 << 24:07x}", "1"]
+    assert dp.Job(mode=dp.MU, rank=2, mods=(0, 4, 0, 0), wanted=1).llr_count() == 10
 
 
 @check

@@ -3,12 +3,15 @@
 import numpy as np
 
 # Bits per symbol and the matching square-QAM energy on the odd-integer grid
-BITS_PER_SYMBOL = (2, 4, 6, 8)
-ENERGY = {2: 2, 4: 10, 6: 42, 8: 170}
-NAME = {2: "qpsk", 4: "16qam", 6: "64qam", 8: "256qam"}
+BITS_PER_SYMBOL = (2, 4, 6, 8, 10)
+ENERGY = {2: 2, 4: 10, 6: 42, 8: 170, 10: 682}
+NAME = {2: "qpsk", 4: "16qam", 6: "64qam", 8: "256qam", 10: "1024qam"}
 
-# Tables are indexed by bits per real dimension (1 to 4) and padded to 16 levels
-MAX_DIM_BITS = 4
+# Orders that py3gpp 0.6.0 maps; 1024-QAM is mapped by nr_map alone
+PY3GPP_BITS = (2, 4, 6, 8)
+
+# Tables are indexed by bits per real dimension (1 to 5) and padded to 32 levels
+MAX_DIM_BITS = 5
 MAX_LEVELS = 1 << MAX_DIM_BITS
 
 
@@ -24,6 +27,14 @@ def pam_value(labels):
     for i in range(n - 1, 0, -1):
         t = (1 << (n - i)) - c[..., i] * t
     return c[..., 0] * t
+
+
+def nr_map(bits, bits_per_symbol):
+    """Unit-energy symbols (...) of bits (..., q), even bits on the real part."""
+    bits = np.asarray(bits, dtype=np.int64)
+    re = pam_value(bits[..., 0:bits_per_symbol:2])
+    im = pam_value(bits[..., 1:bits_per_symbol:2])
+    return (re + 1j * im) / np.sqrt(ENERGY[bits_per_symbol])
 
 
 def _tables():
@@ -42,7 +53,7 @@ def _tables():
 
 LEVELS, LEVEL_VALID, LABELS = _tables()
 
-# Slicer thresholds -14 to 14; a grid of 2^n levels uses those with |t| <= 2^n - 2
+# Slicer thresholds -30 to 30; a grid of 2^n levels uses those with |t| <= 2^n - 2
 THRESHOLDS = np.arange(-(MAX_LEVELS - 2), MAX_LEVELS - 1, 2, dtype=np.int64)
 
 

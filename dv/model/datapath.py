@@ -7,15 +7,20 @@ import numpy as np
 import constellation as cst
 
 SU, MU, SFBC = 0, 1, 2
-QPSK, QAM16, QAM64, QAM256 = 0, 1, 2, 3
+QPSK, QAM16, QAM64, QAM256, QAM1024 = 0, 1, 2, 3, 4
+MOD_N = 5
 POS_N = 4
 ANT_N = 4
 SLOT_N = 24
-BIT_N = 8
-Z_BITS = 20
+BIT_N = 10
+Z_BITS = 22
 Q_BITS = 16
 R_BITS = 16
-CSCALE = (46341, 20724, 10112, 5026)
+CSCALE = (46341, 20724, 10112, 5026, 2510)
+
+# The group shift leaves the scaled channel's parts below 2^(SCALED_MSB + 1)
+SCALED_MSB = 12
+LLR_T_OFFSET = 14
 OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 OFF_INDEX = {pair: index for index, pair in enumerate(OFF_PAIRS)}
 
@@ -24,6 +29,7 @@ DEFAULT_L = {
     QAM16: (4, 4, 4, 4),
     QAM64: (5, 5, 3, 3, 2, 2, 0, 0),
     QAM256: (6, 5, 4, 3, 3, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    QAM1024: (6, 5, 4, 3, 3, 2, 1) + (0,) * 25,
 }
 
 
@@ -49,6 +55,13 @@ class Job:
     llr_clip: int = 127
     lvec: dict = field(default_factory=lambda: dict(DEFAULT_L))
 
+    def __post_init__(self):
+        # callers written for four modulations leave out the 1024-QAM vector
+        self.lvec = {**DEFAULT_L, **self.lvec}
+
+    def l_vector(self, mod):
+        return self.lvec.get(mod, DEFAULT_L[mod])
+
     @property
     def layers(self):
         """Columns the QR works on."""
@@ -62,7 +75,7 @@ class Job:
 
     def full_expansion(self):
         return self.mode == SU and all(
-            sum(self.lvec[self.mods[l]]) == (2 << self.mods[l]) ** 2 for l in range(self.rank))
+            sum(self.l_vector(self.mods[l])) == (2 << self.mods[l]) ** 2 for l in range(self.rank))
 
     def llr_count(self):
         if self.mode == MU:
@@ -115,7 +128,7 @@ def scale_channel(job, h, arith):
                       for l in range(POS_N)], dtype=arith.dtype)
     scaled = h * scale[None, :, None, None]
     largest = np.max(np.abs(scaled).reshape(len(h), -1), axis=1)
-    g = np.where(largest > 0, np.clip(_msb_any(largest) - 10, 1, 20), 1)
+    g = np.where(largest > 0, np.clip(_msb_any(largest) - SCALED_MSB, 1, 20), 1)
     return arith.rnd(scaled, g[:, None, None, None]), g
 
 
@@ -268,7 +281,7 @@ def slice_dim(e, r, nb):
 
 
 def _rank_levels(e, r, nb):
-    """PAM values ordered by (|e - r s|, s), (B, 16), invalid levels last."""
+    """PAM values ordered by (|e - r s|, s), (B, MAX_LEVELS), invalid levels last."""
     levels, ok = _levels(nb)
     distance = np.abs(e[:, None] - r[:, None] * levels).astype(np.float64)
     order = np.argsort(np.where(ok, distance, np.inf), axis=1, kind="stable")
@@ -281,7 +294,7 @@ def slot_map(job, mod):
     child = np.zeros(SLOT_N, dtype=np.int64)
     valid = np.zeros(SLOT_N, dtype=bool)
     slot = 0
-    for m, count in enumerate(job.lvec[mod]):
+    for m, count in enumerate(job.l_vector(mod)):
         for j in range(count):
             parent[slot], child[slot], valid[slot] = m, j, True
             slot += 1
@@ -298,10 +311,10 @@ def top_stage(job, sb, arith):
     parents = _rank_levels(sb.z[:, top, 0], r, nb)
     children = _rank_levels(sb.z[:, top, 1], r, nb)
 
-    maps = [slot_map(job, m) for m in range(4)]
-    parent = np.stack([maps[m][0] for m in range(4)])[mod]
-    child = np.stack([maps[m][1] for m in range(4)])[mod]
-    valid = np.stack([maps[m][2] for m in range(4)])[mod]
+    maps = [slot_map(job, m) for m in range(MOD_N)]
+    parent = np.stack([m[0] for m in maps])[mod]
+    child = np.stack([m[1] for m in maps])[mod]
+    valid = np.stack([m[2] for m in maps])[mod]
 
     sym = np.zeros((batch, SLOT_N, POS_N, 2), dtype=np.int64)
     sym[:, :, top, 0] = parents[rows[:, None], parent]
@@ -365,7 +378,7 @@ def _first_min(metric, valid):
 
 
 def flip_paths(job, sb, paths, arith):
-    """Flip paths around the list minimum, (B, 32) in tie order."""
+    """Flip paths around the list minimum, one group of 2 * MAX_DIM_BITS per position in tie order."""
     batch = sb.z.shape[0]
     rows = np.arange(batch)
     best = _first_min(paths.metric, paths.valid)
@@ -454,8 +467,8 @@ def counter_hypotheses(job, sb, paths, arith):
 def _dim_soft(arith, metric, nb):
     """Decision and per-label-bit metric differences of one dimension.
 
-    metric (B, 16) per PAM value in ascending order; returns the decided value
-    and delta (B, 4).
+    metric (B, MAX_LEVELS) per PAM value in ascending order; returns the
+    decided value and delta (B, MAX_DIM_BITS).
     """
     rows = np.arange(metric.shape[0])
     levels, ok = _levels(nb)
@@ -474,7 +487,7 @@ def _dim_soft(arith, metric, nb):
 
 
 def _soft_from_dims(values, deltas, nb):
-    """Bits and deltas in NR order (B, 8) from per-dimension results."""
+    """Bits and deltas in NR order (B, BIT_N) from per-dimension results."""
     batch = values[0].shape[0]
     bits = cst.symbol_bits(values[0], values[1], nb)
     delta = np.zeros((batch, BIT_N), dtype=deltas[0].dtype)
@@ -541,7 +554,7 @@ def llr_values(job, sb, dec, delta, arith):
     """Signed LLRs from decision bits and metric differences (B, ..., bit)."""
     extra = (1,) * (delta.ndim - 1)
     gain = arith.gain(sb.nvi_m, job.llr_scale).reshape((-1,) + extra)
-    t = (sb.nvi_e + 18 - 2 * sb.gsh).reshape((-1,) + extra)
+    t = (sb.nvi_e + LLR_T_OFFSET - 2 * sb.gsh).reshape((-1,) + extra)
     magnitude = arith.llr_magnitude(delta, gain, t, job.llr_clip)
     return np.where(dec == 1, -magnitude, magnitude)
 

@@ -179,3 +179,32 @@ def frame_ch(jobs, beats, out):
         elif last_group:
             current = None
     return out
+
+
+# LLR groups on the output stream
+
+BEAT_BYTES = 16
+TUSER_RE, TUSER_EOG, TUSER_ERR = 8, 24, 25
+
+
+def beat_sizes(count):
+    """LLRs in each beat of a group of count LLRs, 1 to 3 beats."""
+    return [min(BEAT_BYTES, count - start) for start in range(0, max(count, 1), BEAT_BYTES)]
+
+
+def llr_beats(j, taken, llr, flags):
+    """Expected lines 'tdata tkeep tuser tlast' of every LLR beat of a job's REs."""
+    lines = []
+    count = j.llr_count()
+    for i, re in enumerate(taken):
+        values = [int(v) & 0xFF for v in llr[i]]
+        sizes = beat_sizes(count)
+        for b, size in enumerate(sizes):
+            data = 0
+            for k in range(size):
+                data |= values[BEAT_BYTES * b + k] << (8 * k)
+            eog = b == len(sizes) - 1
+            user = j.tag | re.index << TUSER_RE | int(eog) << TUSER_EOG | int(flags[i]) << TUSER_ERR
+            last = eog and i == len(taken) - 1
+            lines.append(f"{data:032x} {(1 << size) - 1:04x} {user:07x} {int(last)}")
+    return lines

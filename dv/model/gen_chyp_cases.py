@@ -43,7 +43,7 @@ def random_job(rng, rank, mode, mods):
     if choice < 0.3:
         job.lvec = {**job.lvec, **FULL_L}
     elif choice < 0.6:
-        job.lvec = {mod: random_lvec(rng, mod) for mod in range(4)}
+        job.lvec = {mod: random_lvec(rng, mod) for mod in range(dp.MOD_N)}
     return job
 
 
@@ -77,9 +77,9 @@ def random_cases(rng):
     kinds = ("low", "mid", "high", "low", "mid", "saturated", "zero")
     for rank in (2, 3, 4):
         for mode in (dp.SU, dp.MU):
-            for mods in ([0] * 4, [1] * 4, [2] * 4, [3] * 4, None, None):
+            for mods in ([0] * 4, [1] * 4, [2] * 4, [3] * 4, [4] * 4, [0, 4, 4, 0], None, None):
                 if mods is None:
-                    mods = [int(m) for m in rng.integers(0, 4, size=4)]
+                    mods = [int(m) for m in rng.integers(0, dp.MOD_N, size=4)]
                 job = random_job(rng, rank, mode, mods)
                 kind = kinds[int(rng.integers(0, len(kinds)))]
                 sb = channel_sideband(rng, job, 4, kind)
@@ -136,9 +136,9 @@ def tie_cases(rng):
     lines = []
     for rank in (2, 3, 4):
         for mode in (dp.SU, dp.MU):
-            for mods in ([0] * 4, [1] * 4, [2] * 4, [3] * 4, None):
+            for mods in ([0] * 4, [1] * 4, [2] * 4, [3] * 4, [4] * 4, None):
                 if mods is None:
-                    mods = [int(m) for m in rng.integers(0, 4, size=4)]
+                    mods = [int(m) for m in rng.integers(0, dp.MOD_N, size=4)]
                 job = random_job(rng, rank, mode, mods)
                 sb = tie_sideband(rng, job, 400)
                 paths, soft = detect(job, sb)

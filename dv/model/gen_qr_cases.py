@@ -36,7 +36,7 @@ def random_job(rng):
         job.mods = tuple(int(m) for m in rng.integers(0, 2, size=4))
         job.lvec = {**job.lvec, **FULL_L}
     else:
-        job.mods = tuple(int(m) for m in rng.integers(0, 4, size=4))
+        job.mods = tuple(int(m) for m in rng.integers(0, dp.MOD_N, size=4))
         if rng.random() < 0.3:
             job.lvec = {**job.lvec, dp.QAM16: (4, 3, 2, 1)}
     return job
@@ -112,6 +112,11 @@ def main():
         plan.append((random_job(rng), KINDS[int(rng.integers(0, len(KINDS)))]))
     for wanted in range(4):
         plan.append((dp.Job(mode=dp.MU, rank=4, wanted=wanted, mods=(1, 2, 3, 0)), "random"))
+        plan.append((dp.Job(mode=dp.MU, rank=4, wanted=wanted, mods=(0, 4, 0, 4)), "random"))
+    # a QPSK column sets the shift beside a 1024-QAM column
+    for kind in ("random", "strong", "saturated"):
+        plan.append((dp.Job(mode=dp.SU, rank=2, mods=(0, 4, 0, 0)), kind))
+        plan.append((dp.Job(mode=dp.SFBC, rank=2, mods=(4, 0, 0, 0)), kind))
 
     worst = {}
     for job, kind in plan:

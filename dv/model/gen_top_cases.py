@@ -12,16 +12,14 @@ import arith
 import datapath as dp
 import framing as fr
 import stimulus as st
+from framing import llr_beats  # noqa: F401
+from regmap import COMMIT, DESC_CFG, DESC_L, DESC_LLR, DESC_SIZE, register_words  # noqa: F401
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "tests" / "cases" / "top"
 COMMAND = "build/model/venv/bin/python dv/model/gen_top_cases.py"
 LAT = 137
 
-# Register map
-DESC_CFG, DESC_SIZE, DESC_LLR, COMMIT = 0x040, 0x044, 0x048, 0x070
-DESC_L = {dp.QPSK: (0x050,), dp.QAM16: (0x054,), dp.QAM64: (0x058, 0x05C),
-          dp.QAM256: (0x060, 0x064, 0x068, 0x06C)}
 RESET_JOB = dp.Job()
 
 # Full-expansion and 24-extension L vectors
@@ -58,21 +56,6 @@ def job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), lvec=None, **kw)
 
 
 # registers
-
-
-def register_words(job):
-    cfg = job.mode | (job.rank - 1) << 2 | int(job.ant2) << 4 | job.wanted << 6 | job.tag << 8
-    for layer, mod in enumerate(job.mods):
-        cfg |= mod << (16 + 2 * layer)
-    words = {DESC_CFG: cfg, DESC_SIZE: job.re_count | job.group_size << 16,
-             DESC_LLR: job.llr_scale | job.llr_clip << 16}
-    for mod, addrs in DESC_L.items():
-        for index, addr in enumerate(addrs):
-            word = 0
-            for i, value in enumerate(job.lvec[mod][4 * index:4 * index + 4]):
-                word |= value << (8 * i)
-            words[addr] = word
-    return words
 
 
 def regs_lines(jobs):
@@ -304,23 +287,6 @@ def job_llrs(j, taken, groups, errors):
         if i + 1 < n:
             llr[i + 1] = x2[k]
     return llr, flags
-
-
-def llr_beats(j, taken, llr, flags):
-    lines = []
-    count = j.llr_count()
-    for i, re in enumerate(taken):
-        values = [int(v) & 0xFF for v in llr[i]]
-        sizes = [min(count, 16)] + ([count - 16] if count > 16 else [])
-        for b, size in enumerate(sizes):
-            data = 0
-            for k in range(size):
-                data |= values[16 * b + k] << (8 * k)
-            eog = b == len(sizes) - 1
-            user = j.tag | re.index << 8 | int(eog) << 24 | int(flags[i]) << 25
-            last = eog and i == len(taken) - 1
-            lines.append(f"{data:032x} {(1 << size) - 1:04x} {user:07x} {int(last)}")
-    return lines
 
 
 def build(test, seed):

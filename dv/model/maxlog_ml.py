@@ -4,8 +4,11 @@ import itertools
 
 import numpy as np
 
+import constellation as cst
+
 # Metric block per chunk of REs, in elements
 BLOCK_ELEMENTS = 1 << 23
+BIT_N = 2 * cst.MAX_DIM_BITS
 
 
 def _group_hypotheses(constellations):
@@ -20,7 +23,7 @@ def _as_real(v):
 
 
 def maxlog_llr(h, y, n0, constellations):
-    """Max-log LLRs (B, r, 8) and ML decision bits, positive LLR for bit 0.
+    """Max-log LLRs (B, r, BIT_N) and ML decision bits, positive LLR for bit 0.
 
     h is the complex channel (B, Nr, r), y the received vectors (B, Nr) and
     n0 the noise variance (B,). constellations holds one Constellation per
@@ -31,8 +34,8 @@ def maxlog_llr(h, y, n0, constellations):
     first = _group_hypotheses(constellations[:split])
     second = _group_hypotheses(constellations[split:])
     sizes = [len(c.points) for c in constellations]
-    llr = np.full((batch, rank, 8), np.nan)
-    bits = np.zeros((batch, rank, 8), dtype=np.int64)
+    llr = np.full((batch, rank, BIT_N), np.nan)
+    bits = np.zeros((batch, rank, BIT_N), dtype=np.int64)
     step = max(1, BLOCK_ELEMENTS // (len(first) * len(second)))
 
     for start in range(0, batch, step):

@@ -5,7 +5,10 @@ import numpy as np
 import datapath as dp
 
 LVAL_BITS = 5
-LVEC_LEN = {dp.QPSK: 2, dp.QAM16: 4, dp.QAM64: 8, dp.QAM256: 16}
+MOD_BITS = 3
+SYM_BITS = 6
+MET_BITS = 26
+LVEC_LEN = {dp.QPSK: 2, dp.QAM16: 4, dp.QAM64: 8, dp.QAM256: 16, dp.QAM1024: 32}
 
 
 class Bits:
@@ -43,10 +46,10 @@ def put_nested(bits, values, width):
 def desc(job):
     bits = Bits()
     bits.put(job.mode, 2).put(job.rank - 1, 2).put(job.ant2, 1).put(job.wanted, 2)
-    bits.array(job.mods, 2)
+    bits.array(job.mods, MOD_BITS)
     bits.put(job.tag, 8).put(job.re_count, 16).put(job.group_size, 8)
     bits.put(job.llr_scale, 16).put(job.llr_clip, 7)
-    for mod in (dp.QAM256, dp.QAM64, dp.QAM16, dp.QPSK):
+    for mod in range(dp.MOD_N - 1, -1, -1):
         bits.array(job.lvec[mod], LVAL_BITS)
     return bits
 
@@ -64,18 +67,18 @@ def rec(record, index, ctx, err):
     bits.array(record.r_diag[index], 16)
     put_nested(bits, record.r_off[index], 16)
     bits.array(record.layer[index], 2)
-    bits.array(record.mods[index], 2)
+    bits.array(record.mods[index], MOD_BITS)
     bits.put(record.gsh[index], 5).put(record.nvi_m[index], 16).put(record.nvi_e[index], 6)
     return bits.put(ctx, 3).put(err, 1)
 
 
 def sideband(sb, index):
     bits = Bits()
-    put_nested(bits, sb.z[index], 20)
+    put_nested(bits, sb.z[index], dp.Z_BITS)
     bits.array(sb.r_diag[index], 16)
     put_nested(bits, sb.r_off[index], 16)
     bits.array(sb.layer[index], 2)
-    bits.array(sb.mods[index], 2)
+    bits.array(sb.mods[index], MOD_BITS)
     return bits.put(sb.gsh[index], 5).put(sb.nvi_m[index], 16).put(sb.nvi_e[index], 6)
 
 
@@ -85,8 +88,8 @@ def lanes(paths, index):
     for slot in range(dp.SLOT_N - 1, -1, -1):
         valid = bool(paths.valid[index, slot])
         bits.put(valid, 1)
-        put_nested(bits, paths.sym[index, slot] if valid else np.zeros((4, 2), int), 5)
-        bits.put(paths.metric[index, slot] if valid else 0, 26)
+        put_nested(bits, paths.sym[index, slot] if valid else np.zeros((4, 2), int), SYM_BITS)
+        bits.put(paths.metric[index, slot] if valid else 0, MET_BITS)
     return bits
 
 
@@ -94,5 +97,5 @@ def soft(result, index):
     bits = Bits()
     put_nested(bits, result.valid[index], 1)
     put_nested(bits, result.dec[index], 1)
-    put_nested(bits, result.delta[index], 26)
+    put_nested(bits, result.delta[index], MET_BITS)
     return bits

@@ -7,6 +7,8 @@ from py3gpp import nrSymbolModulate
 
 import constellation as cst
 
+BIT_N = 2 * cst.MAX_DIM_BITS
+
 
 @dataclass
 class Constellation:
@@ -15,7 +17,12 @@ class Constellation:
 
 
 def nr_modulate(bits, bits_per_symbol):
-    """Map bits (..., q) to unit-energy symbols (...) with the NR mapper."""
+    """Map bits (..., q) to unit-energy symbols (...) with the NR mapper.
+
+    py3gpp has no 1024-QAM, so that order goes through the model's own mapper.
+    """
+    if bits_per_symbol not in cst.PY3GPP_BITS:
+        return cst.nr_map(bits, bits_per_symbol)
     flat = np.asarray(bits, dtype=np.int64).reshape(-1)
     symbols = np.asarray(nrSymbolModulate(flat, cst.NAME[bits_per_symbol]))
     return symbols.reshape(np.shape(bits)[:-1])
@@ -34,7 +41,7 @@ def pairs(x):
 
 @dataclass
 class Batch:
-    bits: np.ndarray   # (B, r, 8), zero past each layer's bits
+    bits: np.ndarray   # (B, r, BIT_N), zero past each layer's bits
     h: np.ndarray      # (B, Nr, r) complex
     x: np.ndarray      # (B, r) complex unit-energy symbols
     noise: np.ndarray  # (B, Nr) complex, unit variance
@@ -46,7 +53,7 @@ class Batch:
 def rayleigh_batch(rng, count, antennas, mods):
     """Random bits, channels and unit-variance noise for count REs."""
     rank = len(mods)
-    bits = np.zeros((count, rank, 8), dtype=np.int64)
+    bits = np.zeros((count, rank, BIT_N), dtype=np.int64)
     x = np.zeros((count, rank), dtype=complex)
     for layer, q in enumerate(mods):
         bits[:, layer, :q] = rng.integers(0, 2, size=(count, q))
