@@ -9,6 +9,7 @@ rtl/lcw_ram_1r1w.sv
 rtl/lcw_ram_1p.sv
 rtl/lcw_clock_gate.sv
 rtl/lcw_sb_fifo.sv
+rtl/lcw_rmul.sv
 rtl/lcw_lane_pos.sv
 rtl/lcw_top_rank.sv
 rtl/lcw_top_slot_map.sv

@@ -2,38 +2,40 @@
 //
 // We cancel the interference of the positions above from the rotated value,
 // slice both dimensions on the position's PAM grid and form the position's
-// PED. The pipeline takes a new candidate every cycle. Each stage runs on its
-// own gated clock, opened only while the stage before holds a candidate, and
-// the outputs read as zero in every cycle that delivers none.
+// PED. R(k,k) times the levels and the odd magnitudes comes from outside,
+// formed once per position and shared by the lanes. The pipeline takes a new
+// candidate every cycle. Each stage runs on its own gated clock, opened only
+// while the stage before holds a candidate, and the outputs read as zero in
+// every cycle that delivers none.
 module lcw_lane_pos
   import lcw_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_test_en,
-    input  logic                            i_run,
-    input  lcw_z_t   [DIM_N-1:0]            i_z,
-    input  lcw_r_t                          i_r_diag,
-    input  lcw_r_t   [POS_N-1:0][DIM_N-1:0] i_r_row,
-    input  lcw_sym_t [POS_N-1:0][DIM_N-1:0] i_sym,
-    input  lcw_mod_e                        i_mod,
-    output lcw_e_t   [DIM_N-1:0]            o_e,
-    output lcw_sym_t [DIM_N-1:0]            o_sym,
-    output lcw_met_t                        o_ped,
-    output logic                            o_run
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_test_en,
+    input  logic                             i_run,
+    input  lcw_z_t    [DIM_N-1:0]            i_z,
+    input  lcw_r_t    [POS_N-1:0][DIM_N-1:0] i_r_row,
+    input  lcw_sym_t  [POS_N-1:0][DIM_N-1:0] i_sym,
+    input  lcw_mod_e                         i_mod,
+    input  lcw_rlvl_t                        i_lvl,
+    input  lcw_rodd_t                        i_odd,
+    output lcw_e_t    [DIM_N-1:0]            o_e,
+    output lcw_sym_t  [DIM_N-1:0]            o_sym,
+    output lcw_met_t                         o_ped,
+    output logic                             o_run
 );
 
-  // R times a PAM value stays below 2^19 in magnitude, and e below 2^23
+  // R times a PAM value stays below 2^20 in magnitude, and e below 2^24
   localparam int unsigned PROD_W = R_W + SYM_W - 1;
   localparam int unsigned SUM_W = PROD_W + 4;
   localparam int unsigned TERM_N = 2 * POS_N;
   localparam int unsigned GROUP_N = 3;
-  localparam int unsigned LEVEL_N = 7;
-  localparam int unsigned THR_N = 2 * LEVEL_N + 1;
-  localparam int unsigned COUNT_W = $clog2(THR_N + 1);
+  localparam int unsigned LEVEL_N = PAM_MAX / 2 - 1;
+  localparam int unsigned THR_N = PAM_MAX - 1;
+  localparam int unsigned INDEX_W = $clog2(PAM_MAX);
+  localparam int unsigned ODD_W = INDEX_W - 1;
   localparam int unsigned SQ_W = 2 * DIST_SAT_W;
-  localparam int unsigned ODD_N = LEVEL_N + 1;
-  localparam int unsigned ODD_W = $clog2(ODD_N);
 
   // Cancellation sign of every product, set where the term is subtracted
   localparam logic [DIM_N-1:0][TERM_N-1:0] TERM_NEG = {8'hff, 8'h55};
@@ -70,7 +72,19 @@ module lcw_lane_pos
     return dist_t'(d);
   endfunction
 
-  // Threshold t is active on a grid of P levels when |t| <= P - 2
+  // Threshold i sits at 2 (i - 15) R. On a grid of P values only the middle
+  // P - 1 thresholds count, so we force those below to passed and those above
+  // to not passed. The passed thresholds then stay a thermometer code.
+  function automatic logic [THR_N-1:0] forced_passed(lcw_mod_e mod);
+    logic [THR_N-1:0] mask;
+    int unsigned half;
+    half = pam_size(mod) / 2 - 1;
+    for (int unsigned i = 0; i < THR_N; i++) begin
+      mask[i] = i < LEVEL_N - half;
+    end
+    return mask;
+  endfunction
+
   function automatic logic [THR_N-1:0] active_thresholds(lcw_mod_e mod);
     logic [THR_N-1:0] mask;
     int unsigned half;
@@ -108,7 +122,6 @@ module lcw_lane_pos
   // Stage 1: products R(k,j) x_j, signs applied in stage 2
   prod_t [DIM_N-1:0][TERM_N-1:0] term_r;
   lcw_z_t [DIM_N-1:0] z_r1;
-  lcw_r_t r_diag_r1;
   lcw_mod_e mod_r1;
 
   always_ff @(posedge stage_clk[1]) begin
@@ -118,15 +131,13 @@ module lcw_lane_pos
       term_r[1][2*j]   <= pam_mul(i_r_row[j][0], i_sym[j][1]);
       term_r[1][2*j+1] <= pam_mul(i_r_row[j][1], i_sym[j][0]);
     end
-    z_r1      <= i_z;
-    r_diag_r1 <= i_r_diag;
-    mod_r1    <= i_mod;
+    z_r1   <= i_z;
+    mod_r1 <= i_mod;
   end
 
   // Stage 2: three partial sums per dimension
   sum_t [DIM_N-1:0][TERM_N-1:0] signed_term;
   sum_t [DIM_N-1:0][GROUP_N-1:0] part_r;
-  lcw_r_t r_diag_r2;
   lcw_mod_e mod_r2;
 
   always_comb begin
@@ -143,85 +154,72 @@ module lcw_lane_pos
       part_r[d][1] <= signed_term[d][2] + signed_term[d][3] + signed_term[d][4];
       part_r[d][2] <= signed_term[d][5] + signed_term[d][6] + signed_term[d][7];
     end
-    r_diag_r2 <= r_diag_r1;
-    mod_r2    <= mod_r1;
+    mod_r2 <= mod_r1;
   end
 
-  // Stage 3: cancelled observation, and R times the positive levels 2 to 14
+  // Stage 3: cancelled observation
   sum_t [DIM_N-1:0] e_r3;
-  prod_t [LEVEL_N-1:0] level_r3;
-  lcw_r_t r_diag_r3;
   lcw_mod_e mod_r3;
 
   always_ff @(posedge stage_clk[3]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       e_r3[d] <= part_r[d][0] + part_r[d][1] + part_r[d][2];
     end
-    level_r3[0] <= prod_t'(r_diag_r2) <<< 1;
-    level_r3[1] <= prod_t'(r_diag_r2) <<< 2;
-    level_r3[2] <= (prod_t'(r_diag_r2) <<< 2) + (prod_t'(r_diag_r2) <<< 1);
-    level_r3[3] <= prod_t'(r_diag_r2) <<< 3;
-    level_r3[4] <= (prod_t'(r_diag_r2) <<< 3) + (prod_t'(r_diag_r2) <<< 1);
-    level_r3[5] <= (prod_t'(r_diag_r2) <<< 3) + (prod_t'(r_diag_r2) <<< 2);
-    level_r3[6] <= (prod_t'(r_diag_r2) <<< 4) - (prod_t'(r_diag_r2) <<< 1);
-    r_diag_r3 <= r_diag_r2;
-    mod_r3    <= mod_r2;
+    mod_r3 <= mod_r2;
   end
 
-  // Stage 4: compare against R times every decision level, and R times the
-  // odd magnitudes 1 to 15
-  logic [DIM_N-1:0][THR_N-1:0] above_r;
+  // Stage 4: compare against R times every decision level
+  logic [THR_N-1:0] force_passed;
+  logic [THR_N-1:0] active;
+  logic [DIM_N-1:0][THR_N-1:0] above;
+  logic [DIM_N-1:0][THR_N-1:0] passed_r;
   sum_t [DIM_N-1:0] e_r4;
-  prod_t [ODD_N-1:0] odd_r4;
-  lcw_mod_e mod_r4;
+
+  always_comb begin
+    force_passed = forced_passed(mod_r3);
+    active = active_thresholds(mod_r3);
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned i = 0; i < LEVEL_N; i++) begin
+        above[d][i] = e_r3[d] + sum_t'(i_lvl[LEVEL_N-i]) > 0;
+        above[d][LEVEL_N+1+i] = e_r3[d] > sum_t'(i_lvl[i+1]);
+      end
+      above[d][LEVEL_N] = e_r3[d] > 0;
+    end
+  end
 
   always_ff @(posedge stage_clk[4]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      for (int unsigned i = 0; i < LEVEL_N; i++) begin
-        above_r[d][i] <= e_r3[d] + sum_t'(level_r3[LEVEL_N-1-i]) > 0;
-        above_r[d][LEVEL_N+1+i] <= e_r3[d] > sum_t'(level_r3[i]);
-      end
-      above_r[d][LEVEL_N] <= e_r3[d] > 0;
+      passed_r[d] <= force_passed | (above[d] & active);
     end
-    odd_r4[0] <= prod_t'(r_diag_r3);
-    odd_r4[1] <= (prod_t'(r_diag_r3) <<< 1) + prod_t'(r_diag_r3);
-    odd_r4[2] <= (prod_t'(r_diag_r3) <<< 2) + prod_t'(r_diag_r3);
-    odd_r4[3] <= (prod_t'(r_diag_r3) <<< 3) - prod_t'(r_diag_r3);
-    odd_r4[4] <= (prod_t'(r_diag_r3) <<< 3) + prod_t'(r_diag_r3);
-    odd_r4[5] <= prod_t'(level_r3[4]) + prod_t'(r_diag_r3);
-    odd_r4[6] <= prod_t'(level_r3[5]) + prod_t'(r_diag_r3);
-    odd_r4[7] <= (prod_t'(r_diag_r3) <<< 4) - prod_t'(r_diag_r3);
     e_r4 <= e_r3;
-    mod_r4 <= mod_r3;
   end
 
-  // Stage 5: sliced value from the count of levels passed, and R times its
-  // magnitude. For an odd value v the index (|v| - 1) / 2 is v[3:1], inverted
-  // when v is negative.
-  logic [THR_N-1:0] active;
-  logic [DIM_N-1:0][COUNT_W-1:0] count;
-  lcw_sym_t [DIM_N-1:0] sym;
+  // Stage 5: the sliced value 2b - 31 sits where the thermometer ends, at
+  // grid index b, and selects R times its magnitude
+  logic [DIM_N-1:0][PAM_MAX-1:0] edge_at;
+  logic [DIM_N-1:0][INDEX_W-1:0] index;
   logic [DIM_N-1:0][ODD_W-1:0] odd_index;
+  lcw_sym_t [DIM_N-1:0] sym;
   lcw_sym_t [DIM_N-1:0] sym_r5;
-  prod_t [DIM_N-1:0] slice_r5;
+  lcw_rprod_t [DIM_N-1:0] slice_r5;
   sum_t [DIM_N-1:0] e_r5;
 
   always_comb begin
-    active = active_thresholds(mod_r4);
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      count[d] = '0;
-      for (int unsigned i = 0; i < THR_N; i++) begin
-        count[d] = count[d] + COUNT_W'(above_r[d][i] && active[i]);
+      edge_at[d] = ~{1'b0, passed_r[d]} & {passed_r[d], 1'b1};
+      index[d]   = '0;
+      for (int unsigned b = 0; b < PAM_MAX; b++) begin
+        index[d] = index[d] | (edge_at[d][b] ? INDEX_W'(b) : '0);
       end
-      sym[d] = lcw_sym_t'(2 * count[d]) - lcw_sym_t'(pam_size(mod_r4) - 1);
-      odd_index[d] = sym[d][ODD_W:1] ^ {ODD_W{sym[d][SYM_W-1]}};
+      sym[d] = {~index[d][INDEX_W-1], index[d][INDEX_W-2:0], 1'b1};
+      odd_index[d] = index[d][ODD_W-1:0] ^ {ODD_W{~index[d][INDEX_W-1]}};
     end
   end
 
   always_ff @(posedge stage_clk[5]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       sym_r5[d]   <= sym[d];
-      slice_r5[d] <= odd_r4[odd_index[d]];
+      slice_r5[d] <= i_odd[odd_index[d]];
     end
     e_r5 <= e_r4;
   end
@@ -288,6 +286,12 @@ module lcw_lane_pos
 
   a_ped_range :
   assert property (o_run |-> o_ped <= lcw_met_t'(2 ** (2 * (DIST_SAT_W - 1) - PED_SHIFT + 1)));
+
+  // R(k,k) is never negative, so the passed levels form a thermometer code
+  for (genvar d = 0; d < DIM_N; d++) begin : g_dim_checks
+    a_thermometer :
+    assert property (run_r[4] |-> $onehot(edge_at[d]));
+  end
 
   // Nothing leaves a closed pipeline
   a_idle_zero :
