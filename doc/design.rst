@@ -98,17 +98,22 @@ shift first and then add the last bit shifted out instead, because
 operand selects from registers that are set a cycle ahead, so that only a small
 mux stands before each multiply.
 
-The lane pipeline (``lcw_lane_pos``) has eight stages:
+The lane pipeline (``lcw_lane_pos``) has eight stages. A candidate whose first
+stage works in cycle ``c`` (``i_run`` high in ``c``) is in stage ``s`` in cycle
+``c + s - 1``. The products of ``R(k,k)`` come from outside the lane (see
+Shared level products).
 
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
 1     R times each symbol above, as a shift-add by the symbol as given
 2     three partial sums per dimension, the cancellation signs applied here
-3     the cancelled observation, and R times the levels 2 to 14
-4     compares against every decision level, and R times 1, 3, ..., 15
+3     the cancelled observation
+4     compares against every decision level, with R times 2, 4, ..., 30
+      read from ``i_lvl`` in cycle ``c + 3``
 5     the sliced value from the count of levels passed, and R times its
-      magnitude selected by that count
+      magnitude selected by that count from ``i_odd`` (R times 1, 3, ...,
+      31), read in cycle ``c + 4``
 6     one add or subtract and saturation to the distance
 7     squares
 8     PED of both dimensions
@@ -123,6 +128,56 @@ slot only if ``LAT_LANE_POS`` is not a multiple of three, and bank B's
 back-to-back first passes need it to be 2 modulo 3. Nine would make RE ``n``'s
 second pass meet RE ``n + 3``'s first. The next length that works is 11, which
 moves bank A's result past the unit's 54 cycles.
+
+Shared level products
+---------------------
+
+Slicing a PAM-32 dimension compares against ``R(k,k)`` times 31 levels and
+selects ``R(k,k)`` times one of 16 odd magnitudes. ``R(k,k)`` is one value per
+position and RE, so we form these products once, in ``lcw_rmul``, and every
+lane that slices that position reads them. Some of them take two adds (22R is
+16R + 4R + 2R), and a lane with products of its own would need eleven stages.
+
+``lcw_rmul`` takes ``i_r`` (``R(k,k)``, never negative) and puts its products
+on ``o_lvl`` (R times ``2j``, ``j`` = 1 to 15) and ``o_odd`` (R times
+``2j + 1``, ``j`` = 0 to 15) ``RMUL_LAT`` = 2 cycles later. It uses shifts and
+at most one add per stage, its outputs come straight from registers, and it
+has no clock gate of its own. A unit may place it behind one of its gates.
+
+Each lower stage has one set of products for its eight lanes, and each
+redetection bank one set for its ten pipelines. In any cycle every pipeline of
+a bank slices the same position, and the cycles of a bank's three passes differ
+modulo 3, so a bank's products carry one position of one RE per cycle. The
+lanes read them in these cycles, counted from the RE's handshake (phase ``p``
+runs over 0 to 2):
+
+==============================  =============  =================  =================
+Pipeline and pass               Position       ``i_lvl``          ``i_odd``
+==============================  =============  =================  =================
+Lower stage ``K``, phase ``p``  ``r - 1 - K``  ``OFS_K + 4 + p``  ``OFS_K + 5 + p``
+Bank A, flips of position 3     2, 1, 0        79, 87, 95         80, 88, 96
+Bank B, flips of position 2     1              88                 89
+Bank B, flips of position 1     0              89                 90
+Bank B, flips of position 2     0              96                 97
+==============================  =============  =================  =================
+
+Counter-hypothesis and LLR units
+--------------------------------
+
+The counter-hypothesis unit has two flip blocks, ``u_flip_top`` for position 3
+and ``u_flip_low`` for positions 2, 1 and 0 in three passes. Each has ten flip
+lanes, and flip lane ``f`` carries bit ``b_f`` of its position, so a 1024-QAM
+position uses all ten and a QPSK position two. Bank A redetects the flips of
+position 3 at positions 2, 1 and 0, and bank B those of position 2 at positions
+1 and 0 and those of position 1 at position 0. Each bank has ten
+``lcw_lane_pos`` pipelines, one per flip lane, each shared over the three
+cycles of a slot. The flips of positions 1, 2 and 3 thus take 10, 20 and 30
+lane passes per RE. The decision and the per-bit minima are taken over up to 64
+members, the 24 list slots and the 40 flip paths.
+
+The LLR unit scales and clips up to 40 LLRs per RE. Its rank-1 and SFBC
+combining paths evaluate all 32 PAM values of a 1024-QAM dimension, and their
+minimum trees run over all 32.
 
 Records and admission
 ---------------------
@@ -196,6 +251,15 @@ one, and the packer returns one when a group's last beat leaves. The credits
 are reloaded from the packer's free count in every flush cycle, and the count
 loaded in the last one is kept.
 
+The controller also keeps the lag count of the interface's output schedule.
+The packer flags each cycle in which a beat is presented and not taken, from a
+register, so the controller sees a refused beat one cycle late. It adds 1 for
+each flagged cycle and subtracts 3, never going below 0, for each slot whose
+admission record is empty (a fill RE's is not). Reset and every flush cycle
+clear the count, and ``o_credit_ok`` is low while it is above 0. The flag and
+``o_credit_ok`` are both registers, which is why an RE can still be admitted in
+the first cycles after a refused beat.
+
 The descriptor handoff is a valid/ready pair in which both sides are registers.
 The register unit drives ``o_desc_valid`` (its pending flag) and the
 controller drives ``o_desc_ready``, which is high when a context will be free in
@@ -227,6 +291,18 @@ nothing new is presented, and no group that entered the packer in or before a
 flush cycle is written to the buffer (``a_no_write_from_flush``).
 For example, with the FLUSH write taken in cycle 419, a group whose beat appears
 in 419 or 420 leaves after the flush, and one due in 421 is dropped.
+
+Output buffer
+-------------
+
+The packer writes each RE's LLR group, in transmitted layer order, as one
+320-bit word (``OUTBUF_W``) of the 64-entry output buffer, with the entry's own
+tags. The word is held in five 64-bit register-file columns behind
+``lcw_ram_1r1w``. The reader sends it as one, two or three beats, timed so that
+the last beat leaves ``LAT`` cycles after the RE's handshake. With 40-LLR
+groups in every slot the beats of consecutive REs run back to back, and no
+cycle is left to catch up after a stall. The controller's lag count holds
+admission back instead.
 
 Unit boundaries
 ---------------
@@ -283,8 +359,9 @@ schedule, and every output is the same as without it.
 
 Every gate is an ``lcw_clock_gate``. Its ``i_test_en`` pin comes straight from
 the top's ``i_test_en`` input, which holds every gate open for scan test and
-feeds no logic of its own. Only data registers sit behind a gate. A gate's enable is high in a cycle when the
-registers behind it must load at the end of that cycle. Except where the table
+feeds no logic of its own. Only data registers sit behind a gate. A gate's
+enable is high in a cycle when the registers behind it must load at the end of
+that cycle. Except where the table
 says otherwise, an enable is a register output: the first stage of a pipeline
 takes a run bit registered one cycle ahead, and every later stage takes the run
 line of the stage before it. The rule below is written once, as functions of
@@ -333,7 +410,8 @@ ordering. For an RE of rank ``r`` (``rank_m1 + 1``) let
 * ``sent[k][b]``, bit ``b`` of position ``k`` is sent: ``S``, ``b`` below the
   bit count of ``mods[k]``, and ``k <= r - 1`` in single-user mode or
   ``k = r - 1`` in multi-user mode. Flip lane ``f`` of a position carries bit
-  ``f``. ``B_k`` is the number of sent bits at position ``k``.
+  ``f``, and ``b`` and ``f`` run over 0 to 9. ``B_k`` is the number of sent
+  bits at position ``k``.
 
 A stage or lane without work passes its data on as follows, and the
 assertions of each unit check these values:
@@ -349,8 +427,9 @@ assertions of each unit check these values:
 Gates
 ~~~~~
 
-Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
-0 to 7, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to ``u_lower3``.
+Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` runs over 0 to 7
+and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
+``u_lower3``.
 
 .. list-table::
    :header-rows: 1
@@ -407,18 +486,18 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
    * - chyp_flip_lane
      - ``u_chyp.u_flip_top.g_flip[f].g_stage[s].u_gate`` and the same in
        ``u_flip_low``, ``s`` = 2 to 6
-     - 80
+     - 100
      - stage ``s`` of flip lane ``f``: nearest values, distance, PED, partial
        and full metric and the flipped value
      - the position's sent bit ``f``, then the block's sent line
    * - chyp_redetect_a
      - ``u_chyp.u_redetect.g_lane[f].u_a.g_stage[s].u_gate``, ``s`` = 1 to 8
-     - 64
+     - 80
      - stage ``s`` of bank A's pipeline ``f``
      - run bit of the pass, then the pipeline's run line
    * - chyp_redetect_b
      - ``u_chyp.u_redetect.g_lane[f].u_b.g_stage[s].u_gate``, ``s`` = 1 to 8
-     - 64
+     - 80
      - stage ``s`` of bank B's pipeline ``f``
      - run bit of the pass, then the pipeline's run line
    * - llr_comb
@@ -440,7 +519,7 @@ Paths are below ``lcw_top_mimo``. ``K`` is 1, 2 or 3, ``l`` and ``f`` run over
      - the scaler's run line
    * - Total
      -
-     - 728
+     - 780
      -
      -
 
@@ -565,7 +644,9 @@ lower stage has a position and opens ``lower_pos`` 160 cycles, and with
 ``B_k = 6`` bank A opens 144 and bank B 144. A 2x2 RE with 256-QAM on top and
 the default 256-QAM L vector has ``N = 24``, opens ``lower_pos`` 192 cycles
 in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
-position 3 and no bank A cycle.
+position 3 and no bank A cycle. A 4x4 single-user RE with 1024-QAM at every
+position has ``B_k = 10``, so ``chyp_flip_lane`` opens 50 cycles in
+``u_flip_top`` and 150 in ``u_flip_low``, and banks A and B open 240 each.
 
 The enable of lower_slot is formed from the tap in the same cycle, because
 those registers load with the tap. Every other enable is a register output. The

@@ -31,9 +31,10 @@ with both parts exact.
 Constellations and bit labels
 -----------------------------
 
-Every layer carries QPSK, 16-QAM, 64-QAM or 256-QAM, chosen per layer by the
-job. The block works on the odd-integer grid. A symbol is ``x = (v_re + j v_im) / sqrt(E)``
-with ``v_re`` and ``v_im`` taken from the PAM set ``{-(P-1), ..., -3, -1, 1, 3, ..., P-1}``.
+Every layer carries QPSK, 16-QAM, 64-QAM, 256-QAM or 1024-QAM, chosen per
+layer by the job. The block works on the odd-integer grid. A symbol is
+``x = (v_re + j v_im) / sqrt(E)`` with ``v_re`` and ``v_im`` taken from the PAM
+set ``{-(P-1), ..., -3, -1, 1, 3, ..., P-1}``.
 
 ==========  ======  ===  ======  ==========================
 Modulation  Qm      P    E       ``C = round(2^16 / sqrt(E))``
@@ -42,6 +43,7 @@ QPSK        2       2    2       46341
 16-QAM      4       4    10      20724
 64-QAM      6       8    42      10112
 256-QAM     8       16   170     5026
+1024-QAM    10      32   682     2510
 ==========  ======  ===  ======  ==========================
 
 Bits follow 38.211 section 5.1. Of a symbol's bits ``b0 ... b(Qm-1)``, the even
@@ -53,9 +55,11 @@ dimension's label bits ``c0, c1, ...`` (``c_i = b_(2i)`` for the real part and
 * 16-QAM: ``v = (1 - 2 c0) (2 - (1 - 2 c1))``
 * 64-QAM: ``v = (1 - 2 c0) (4 - (1 - 2 c1) (2 - (1 - 2 c2)))``
 * 256-QAM: ``v = (1 - 2 c0) (8 - (1 - 2 c1) (4 - (1 - 2 c2) (2 - (1 - 2 c3))))``
+* 1024-QAM: ``v = (1 - 2 c0) (16 - (1 - 2 c1) (8 - (1 - 2 c2) (4 - (1 - 2 c3) (2 - (1 - 2 c4)))))``
 
 For example a 16-QAM real part of 3 has ``c0 = 0`` and ``c1 = 1``, so ``b0 = 0``
-and ``b2 = 1``.
+and ``b2 = 1``. A 1024-QAM real part of 11 has ``c0`` to ``c4`` all 0, and 9
+differs from it in ``c4`` (``b8``) alone.
 
 Input formats
 -------------
@@ -80,13 +84,19 @@ column is scaled onto the odd-integer grid:
 both parts exact (at most 31 bits with sign). In SFBC mode both columns use the
 modulation of layer 0. The group shift is
 
-``g = min(20, max(1, msb(m) - 10))`` where ``m`` is the largest ``|Re A'|`` or
+``g = min(20, max(1, msb(m) - 12))`` where ``m`` is the largest ``|Re A'|`` or
 ``|Im A'|`` over the active columns, and ``g = 1`` when ``m = 0``.
 
 The scaled channel is ``A[a][l] = rnd(A'[a][l], g)`` for both parts. Its parts
-stay below ``2^11`` in magnitude. R and the rotated vector are both expressed in
-units of ``2^(16-g)`` times the received sample scale, and ``g`` travels with the
-group to the LLR step.
+are at most ``2^13`` in magnitude (the bound is reached when rounding carries
+``m`` up). R and the rotated vector are both expressed in units of
+``2^(16-g)`` times the received sample scale, and ``g`` travels with the group
+to the LLR step.
+
+We leave 13 bits for the largest part because the weakest column must keep its
+precision beside the strongest. For the same channel a QPSK column is about
+18.5 times as large as a 1024-QAM column after scaling, so when both are active
+the QPSK column sets ``g``.
 
 Layer ordering
 --------------
@@ -149,7 +159,10 @@ comes in equal pairs. At step ``k`` with the column ``v`` chosen for position
 ``R(k,k)`` is never negative, because each term of ``Re(conj(q) v)`` is a
 product of two numbers of the same sign. A column with ``n = 0`` gives
 ``Y = 0``, hence a zero Q column and a zero row of R. The QR keeps Q (positions
-by antennas) and the upper triangle of R, with ``R(k,j)`` for ``k < j``.
+by antennas) and the upper triangle of R, with ``R(k,j)`` for ``k < j``. Every
+R entry is, up to rounding, the projection of a column of A onto a unit vector,
+so its parts stay near or below ``2^14.5`` (the longest column) and fit the 16
+bits of R.
 
 The factorization reconstructs the scaled channel: for every active position
 ``p`` and antenna ``a``, each part of
@@ -161,8 +174,9 @@ Inverse square root
 -------------------
 
 For ``n > 0``: ``e = floor(msb(n) / 2)`` and ``N = n * 2^(28 - 2e)``, which
-lies in ``[2^28, 2^30)``. The projected columns stay below ``2^12`` in
-magnitude, so ``n < 2^27``, ``e <= 13`` and the shift is a left shift.
+lies in ``[2^28, 2^30)``. A column of A has a norm of at most
+``8 * 2^26 = 2^29``, and the projections shorten it apart from a few units of
+rounding, so ``n < 2^30``, ``e <= 14`` and the shift is a left shift.
 
 The seed is ``Y0 = SEED[N >> 24]``, with the 48-entry table
 
@@ -200,7 +214,7 @@ Rotation
 Each RE's rotated vector at position ``k`` is
 
 ``S_k = sum over a of conj(q_k[a]) * y[a]`` (exact), then
-``z_k = sat(rnd(S_k, g - 1), 20)`` for both parts.
+``z_k = sat(rnd(S_k, g - 1), 22)`` for both parts.
 
 Positions at or above the rank give ``z = 0``.
 
@@ -210,18 +224,22 @@ Search
 Distances and metrics are the same in every stage:
 
 * A partial Euclidean distance of a difference ``d`` is
-  ``PED(d) = (sat(d, 16))^2 >> 6``, at most ``2^24``, so a position's PED is at
+  ``PED(d) = (sat(d, 18))^2 >> 10``, at most ``2^24``, so a position's PED is at
   most ``2^25``.
 * A metric is a sum of PEDs, saturated at ``MET_MAX = 2^26 - 1``. Because every
   term is non-negative, the order of the additions does not matter.
 * The cancelled observation at position ``k`` for a path ``x`` is
   ``e_k = z_k - sum over j > k of R(k,j) * x_j`` (exact), with ``x_j = v_re + j v_im``.
+  Each part of ``z_k`` is at most ``2^21`` in magnitude and each part of a term
+  at most ``2 * 2^15 * 31``, so the parts of ``e_k`` stay below ``2^23`` and fit
+  26 bits.
 * Slicing one dimension with observation ``E`` and diagonal ``R = R(k,k)`` gives
   ``s = -(P-1) + 2 * count`` of the levels ``t`` in
-  ``{-(P-2), ..., -2, 0, 2, ..., P-2}`` with ``E > R t``. For ``R > 0`` this is
-  the PAM value that minimizes ``|E - R s|``, ties to the smaller ``s``. Note
-  that ``R`` can round to 0 while ``E`` is not 0, and the count rule then gives
-  ``P-1`` for ``E > 0``. The comparisons are exact, never saturated.
+  ``{-(P-2), ..., -2, 0, 2, ..., P-2}`` (31 levels for 1024-QAM) with
+  ``E > R t``. For ``R > 0`` this is the PAM value that minimizes
+  ``|E - R s|``, ties to the smaller ``s``. Note that ``R`` can round to 0 while
+  ``E`` is not 0, and the count rule then gives ``P-1`` for ``E > 0``. The
+  comparisons are exact, never saturated.
 * A position's PED is ``PED(Re e_k - R v_re) + PED(Im e_k - R v_im)``.
 
 Top stage. The top position is ``t = rank - 1``, with ``P`` from its modulation
@@ -236,6 +254,10 @@ them by ``(|F - R s|, s)``, giving ``c_0, c_1, ...``. Slot numbers run over
 default ``[5,5,3,3,2,2,0,0]`` fills slots 0 to 19: five children of each of the
 two nearest real values, three of the next two and two of the two after.
 
+Because the sum of ``L`` is at most 24, so is every entry. Even with ``P = 32``
+the top stage therefore needs the child ranks ``c_0`` to ``c_23`` at most, and
+PEDs for at most 24 parent ranks, those with a non-zero entry.
+
 Lower stages. For positions ``k = t-1`` down to 0, each candidate computes
 ``e_k`` from its own symbols above ``k``, slices both dimensions and adds the
 position's PED to its metric.
@@ -249,23 +271,26 @@ The list minimum ``M`` is the candidate of smallest metric, ties to the lowest
 slot. Its cancelled observations ``e_k(M)`` are computed with its own symbols.
 
 A flip path exists for every sent bit (position ``k``, dimension and label bit
-``c_i``). It takes ``M``'s symbols above ``k``. At position ``k`` it keeps
-``M``'s value in the other dimension and replaces the flipped dimension's value
-by the PAM value whose bit ``c_i`` differs from ``M``'s, minimizing
-``|E - R(k,k) s|`` over those values with ``E`` the dimension's part of
-``e_k(M)``, ties to the smaller ``s``. Below ``k`` it slices every position again
-from its own cancelled observations, as the lower stages do. Its metric is the
+``c_i``). Bit ``b_(2i)`` of a position is the real part's ``c_i`` and
+``b_(2i+1)`` the imaginary part's, so a 1024-QAM position has ten flip paths,
+five per dimension. A flip path takes ``M``'s symbols above ``k``. At position
+``k`` it keeps ``M``'s value in the other dimension and replaces the flipped
+dimension's value by the PAM value whose bit ``c_i`` differs from ``M``'s,
+minimizing ``|E - R(k,k) s|`` over those values with ``E`` the dimension's part
+of ``e_k(M)``, ties to the smaller ``s``. Below ``k`` it slices every position
+again from its own cancelled observations, as the lower stages do. Its metric is the
 saturated sum of all its position PEDs, the ones above ``k`` being ``M``'s.
 
 The hypothesis set is the list and the flip paths. The decision ``D`` is the
 member of smallest metric. Ties go to the list first, lowest slot first, then to
 flip paths in the order: position from ``rank-1`` down to 0, then the real
-dimension's label bits ``c0, c1, ...``, then the imaginary dimension's. For
-every sent bit, ``lambda_D`` is ``D``'s
-metric and ``lambda_C`` the smallest metric among the members whose bit differs
-from ``D``'s, read from each member's own symbols. Such a member always exists:
-if ``D = M`` it is the bit's own flip path, and otherwise either ``M`` or that
-flip path differs from ``D``. The bit's metric difference is
+dimension's label bits from ``c0`` up to ``c4`` (as many as the modulation
+has), then the imaginary dimension's. At a 1024-QAM position the order is
+``b0, b2, b4, b6, b8, b1, b3, b5, b7, b9``. For every sent bit, ``lambda_D`` is
+``D``'s metric and ``lambda_C`` the smallest metric among the members whose bit
+differs from ``D``'s, read from each member's own symbols. Such a member always
+exists: if ``D = M`` it is the bit's own flip path, and otherwise either ``M``
+or that flip path differs from ``D``. The bit's metric difference is
 ``delta = lambda_C - lambda_D``, which is never negative.
 
 Sent bits are every bit of every layer in single-user mode and the wanted
@@ -324,7 +349,7 @@ For every sent bit with metric difference ``delta``:
 
 * ``G = min(65535, rnd(NVI_M * LLR_SCALE, 16))``, per group and job, with
   ``LLR_SCALE`` the job's unsigned scale with 8 fraction bits.
-* ``T = NVI_E + 18 - 2 g``.
+* ``T = NVI_E + 14 - 2 g``.
 * ``v = rnd(delta * G, T)`` for ``T >= 1``, and ``delta * G * 2^(-T)`` for
   ``T <= 0``.
 * The magnitude is ``min(LLR_CLIP, max(1, v))``.
@@ -336,9 +361,11 @@ The result approximates ``LLR_SCALE / 256`` times the max-log LLR
 matches the decision, so an exact tie, an all-zero channel or a zero noise
 weight gives magnitude 1.
 
-Derivation of ``T``: a metric unit is ``2^(6 - 2 (16 - g))`` units of ``|y|^2``.
-Multiplying by ``NVI_M 2^(-NVI_E)`` and ``LLR_SCALE 2^(-8)`` and folding the
-``2^16`` of ``G`` gives ``delta G 2^(2g - 18 - NVI_E)``.
+Derivation of ``T``: the difference ``d`` of a PED is in units of
+``2^(g-16)`` of the received sample, so with the shift of 10 a metric unit is
+``2^(10 - 2 (16 - g)) = 2^(2g - 22)`` units of ``|y|^2``. Multiplying by
+``NVI_M 2^(-NVI_E)`` and ``LLR_SCALE 2^(-8)`` and folding the ``2^16`` of ``G``
+gives ``delta G 2^(2g - 14 - NVI_E)``.
 
 Fill REs
 --------
@@ -357,7 +384,9 @@ Each entry is at most ``P`` and each vector sums to at most 24. The reset values
 of the descriptor registers are below. The 256-QAM vector was chosen among
 eleven disc-shaped vectors of 24 extensions by the floating-point model on 2x2
 256-QAM: all were within 0.04 dB of exact max-log at a BER of 1e-2, and this one
-decided the fewest bits differently from exact max-log.
+decided the fewest bits differently from exact max-log. The 1024-QAM vector is
+chosen the same way, among disc-shaped vectors of 24 extensions, by the
+floating-point model on 2x2 1024-QAM.
 
 ==========  =====================================================
 Modulation  L
@@ -366,4 +395,5 @@ QPSK        [2, 2]
 16-QAM      [4, 4, 4, 4]
 64-QAM      [5, 5, 3, 3, 2, 2, 0, 0]
 256-QAM     [6, 5, 4, 3, 3, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0]
+1024-QAM    [6, 5, 4, 3, 3, 2, 1], then 25 zeros (entries 7 to 31)
 ==========  =====================================================

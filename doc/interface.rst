@@ -103,12 +103,19 @@ Channel entries of layers at or above the rank are ignored, and so are antennas
 LLR groups
 ----------
 
-Each RE gives one LLR group of ``n`` LLRs, one byte each, sent as one beat when
-``n <= 16`` and as two beats otherwise. LLR ``i`` is in byte ``i mod 16`` of beat
-``floor(i / 16)``, and TKEEP marks bytes ``0 ... n-1`` of the first beat and
-``0 ... n-17`` of the second. The LLRs are in transmitted layer order, each
-layer's bits ``b0, b1, ...`` in the order of 38.211 section 5.1. A positive LLR
-means bit 0.
+Each RE gives one LLR group of ``n`` LLRs, one byte each, at most 40. The LLRs
+are in transmitted layer order, each layer's bits ``b0, b1, ...`` in the order
+of 38.211 section 5.1. A positive LLR means bit 0. LLR ``i`` is in byte
+``i mod 16`` (``tdata[8j+7:8j]`` for byte ``j``) of beat ``floor(i / 16)``, and
+TKEEP marks the bytes that hold an LLR:
+
+=========  =====  =========================================================
+LLRs       Beats  TKEEP of beats 0, 1 and 2
+=========  =====  =========================================================
+1 to 16    1      bytes ``0 ... n-1``
+17 to 32   2      all 16 bytes, then bytes ``0 ... n-17``
+33 to 40   3      all 16 bytes twice, then bytes ``0 ... n-33``
+=========  =====  =========================================================
 
 ============================  ================================================
 Mode                          LLRs per RE
@@ -118,6 +125,12 @@ Multi-user                    ``Qm`` of the wanted layer only
 SFBC                          ``Qm`` of layer 0's modulation: ``x1`` on even
                               REs, ``x2`` on odd REs
 ============================  ================================================
+
+``Qm`` is 10 for 1024-QAM. Only a single-user rank-4 RE with more than 32 bits
+in all needs three beats. For example 1024-QAM on layer 0 and 256-QAM on
+layers 1 to 3 gives 34 LLRs, and the third beat has TKEEP 0x0003. A rank-4 RE
+with 1024-QAM on every layer gives 40 LLRs (TKEEP 0xFFFF, 0xFFFF, 0x00FF). A
+multi-user RE with a 1024-QAM wanted layer gives 10 LLRs in one beat.
 
 ========  =========  ===================================================
 TUSER     Bits       Meaning
@@ -240,28 +253,34 @@ Admission and latency
 
 The block takes at most one RE per slot of three cycles. It raises
 ``o_rx_tready`` for one cycle when the RE's group is factored and loaded for
-rotation, its job is active and an output buffer entry is free. The RX
-handshake is the admission. Both input readies are registered inside the block
-and then gated at the port with the reset and the flush, so neither is high in
-a flush cycle, the first one included.
+rotation, its job is active, an output buffer entry is free and the output is
+on schedule (see Output schedule). The RX handshake is the admission. Both input
+readies are registered inside the block and then gated at the port with the
+reset and the flush, so neither is high in a flush cycle, the first one
+included.
 
 With the output not back-pressured, the last beat of every RE's LLR group is
 transferred exactly ``LAT = 137`` cycles after the RE's handshake (the beat's
-handshake cycle minus the RE's handshake cycle), in every mode. A two-beat group
-sends its first beat in the cycle before. The one exception is an SFBC pair
-whose odd RE is taken later than the slot after the even RE: the even RE's group
-then leaves 134 cycles after the odd RE's handshake, because its LLRs depend on
-the odd RE, and the odd RE keeps ``LAT``.
+handshake cycle minus the RE's handshake cycle), in every mode. A group of
+``r`` beats presents its first beat ``LAT - r + 1`` cycles after the handshake,
+never earlier, and its beats follow in consecutive cycles. A rank-4 job of
+40-LLR groups admitted in every slot therefore sends three beats in every three
+cycles, with TVALID high throughout. The one exception is an SFBC pair whose
+odd RE is taken later than the slot after the even RE. The even RE's group then
+leaves ``LAT - 3`` cycles after the odd RE's handshake, because its LLRs depend
+on the odd RE, and the odd RE keeps ``LAT``.
 
 A channel group is usable at most 200 cycles after its last beat is taken, and
 the QR unit takes a new group every 18 cycles. The factorization store holds 16
 groups, so the channel stream may run up to 16 groups ahead of the REs.
 
-The block runs at one RE per slot when three conditions hold:
+The block runs at one RE per slot, with ``i_llr_tready`` held high, when three
+conditions hold:
 
 * the average group size is at least six REs, so that the QR rate keeps up,
 * the jobs are at least 12 REs long, so that the eight job contexts keep up (a
-  context lives about ``110 + 3N + 137`` cycles for a job of ``N`` REs),
+  context lives about ``110 + 3N + LAT`` cycles for a job of ``N`` REs, and
+  eight contexts cover ``24N`` cycles of back-to-back jobs),
 * every group has at least two REs, apart from a single group of one RE
   between longer ones, so that the records load in time.
 
@@ -275,6 +294,36 @@ slots, one RE per 4.0 cycles, even when every one of its records is already in
 the store. Once the store is empty it runs at the QR rate, one RE per 18
 cycles.
 
+Output schedule
+---------------
+
+A three-beat group fills all three output cycles of its slot, so a beat that
+waits for ``i_llr_tready`` delays every later beat, and no later slot has a
+spare cycle to make it up. Admission therefore waits while the output is
+behind its schedule. The controller keeps a lag count in cycles:
+
+* every cycle with ``o_llr_tvalid`` high and ``i_llr_tready`` low (a refused
+  beat) adds 1,
+* every slot in which no RE is admitted subtracts 3, but never takes the count
+  below 0 (a fill RE counts as admitted),
+* reset and every flush cycle clear it.
+
+No RE or fill RE is admitted while the lag count is above 0. A refused beat
+therefore costs at most one admission slot, whatever the group sizes. The
+slots left empty reach the output ahead of the REs admitted after them, each
+with three free beat cycles, which take up the delay.
+
+The count sees the stream through registers, so an RE can still be admitted
+in the first cycles after a refused beat, and it may leave late. Every RE whose
+handshake comes at least 3 cycles after the last refused beat has its last beat
+transferred exactly ``LAT`` cycles after its handshake, unless another beat is
+refused before that.
+
+For example, take a stream of 40-LLR groups with ``i_llr_tready`` low in one
+cycle. The lag count becomes 1, the first slot that sees it admits nothing,
+and the count returns to 0. The REs admitted before that slot leave up to one
+cycle late, and every RE admitted after it leaves at ``LAT`` again.
+
 Registers
 ---------
 
@@ -286,7 +335,7 @@ reads of it return 0. Fields not in the table read 0 and ignore writes.
 Address    Name             Access  Contents
 =========  ===============  ======  ================================================
 0x000      ID               RO      0x4C435731
-0x004      VERSION          RO      0x00010000
+0x004      VERSION          RO      0x00010100
 0x008      CTRL             RW      [0] FLUSH: write 1 to flush, reads 1 until done
 0x00C      STATUS           RO      [0] SHADOW_PENDING, [1] FLUSHING, [2] BUSY,
                                     [7:4] contexts in use
@@ -307,11 +356,14 @@ Address    Name             Access  Contents
 0x060      DESC_L_QAM256    RW      L entries 0 to 3, then 4 to 15 at 0x064,
                                     0x068 and 0x06C
 0x070      COMMIT           WO      [0] write 1 to commit the descriptor
+0x080      DESC_L_QAM1024   RW      L entries 0 to 3, then 4 to 31 at 0x084 to
+                                    0x09C
 =========  ===============  ======  ================================================
 
-Each L register holds four entries of 5 bits at bits ``[8i+4:8i]``, entry ``i``
-of the register. The descriptor registers reset to a single-user rank-1 QPSK job
-with the default L vectors of ``detection.rst``.
+Each L register holds four entries of 5 bits. Register ``r`` of a vector (at
+its first address plus ``4r``) holds entry ``4r + i`` at bits ``[8i+4:8i]``.
+The descriptor registers reset to a single-user rank-1 QPSK job with the
+default L vectors of ``detection.rst``, DESC_L_QAM1024 included.
 
 =============  =======  ============  ===========================================
 DESC_CFG       Bits     Reset         Meaning
@@ -321,29 +373,45 @@ RANK           [3:2]    0             Rank minus one
 ANT2           [4]      0             1: two receive antennas
 WANTED         [7:6]    0             Wanted layer in multi-user mode
 TAG            [15:8]   0             Job tag
-MOD0 to MOD3   [23:16]  0             Two bits per layer, layer 0 lowest:
-                                      0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+MOD0 to MOD3   [23:16]  0             Bits 1 and 0 of each layer's modulation
+                                      code, two bits per layer, layer 0 lowest
+MODX           [27:24]  0             Bit 2 of the modulation code, bit
+                                      ``24 + n`` for layer ``n``
 =============  =======  ============  ===========================================
+
+Layer ``n``'s modulation code is ``{MODX[n], MOD[n]}``. MODX resets to 0, so
+software that never writes it selects codes 0 to 3 with the MOD fields alone.
+
+====  ==========
+Code  Modulation
+====  ==========
+0     QPSK
+1     16-QAM
+2     64-QAM
+3     256-QAM
+4     1024-QAM
+5-7   Refused at commit
+====  ==========
 
 DESC_SIZE resets to 1 RE in groups of 1, and DESC_LLR to scale 0x0100 (1.0)
 and clip 127.
 
-=============  =====================================================
-ERR_STATUS     Bit
-=============  =====================================================
-DESC           0
-BUSY           1
-RX_SHORT       2
-RX_LONG        3
-RX_START       4
-CH_SHORT       5
-CH_LONG        6
-CH_START       7
-CH_END_EARLY   8
-CH_END_MISSING 9
-SFBC_LONE      10
-JOB_CUT        11
-=============  =====================================================
+==============  =====
+ERR_STATUS      Bit
+==============  =====
+DESC            0
+BUSY            1
+RX_SHORT        2
+RX_LONG         3
+RX_START        4
+CH_SHORT        5
+CH_LONG         6
+CH_START        7
+CH_END_EARLY    8
+CH_END_MISSING  9
+SFBC_LONE       10
+JOB_CUT         11
+==============  =====
 
 Commit
 ------
@@ -357,13 +425,15 @@ the DESC error, when:
 * the job is multi-user with rank 1 or with WANTED not below the rank, or
 * the job is SFBC with a rank other than 2, an odd GROUP_SIZE or an odd
   RE_COUNT, or
+* a layer's modulation code is 5, 6 or 7, or
 * an L vector has an entry above ``P``, a sum above 24 or a zero entry 0.
 
-Every L vector is checked, used by the job or not. An accepted descriptor sets
-SHADOW_PENDING and is copied into a free job context, at the earliest in the
-cycle after the commit. The copy clears SHADOW_PENDING and sets SHADOW_FREE. The
-descriptor registers keep their values, so the next job only writes what
-differs. While SHADOW_PENDING is set, every write to a descriptor register or to
+Every layer's modulation code and all five L vectors are checked, used by the
+job or not. For 1024-QAM ``P`` is 32, which a 5-bit entry can't exceed. An
+accepted descriptor sets SHADOW_PENDING and is copied into a free job context,
+at the earliest in the cycle after the commit. The copy clears SHADOW_PENDING
+and sets SHADOW_FREE. The descriptor registers keep their values, so the next
+job only writes what differs. While SHADOW_PENDING is set, every write to a descriptor register or to
 COMMIT gets SLVERR, changes nothing and sets the BUSY error.
 
 A context is freed when its job's last LLR group is written to the output
@@ -459,19 +529,18 @@ a pending commit, the SFBC pair store, partial input and the output buffer, and
 keeps the registers and the sticky status. With W the cycle of the write's last
 handshake, the flush runs in cycles W+1 to W+8, during which no input stream and
 no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
-stream stays until it is taken. A group whose first beat is on the bus when the
-flush starts ends with that beat. This includes a beat that is presented for the
-first time in W+1, because the output register loaded it at the end of W, before
-the flush. It is held until taken like any other, and if it is the first beat of
-a two-beat group, the second beat is never sent. If the packet of the job at the
-output is still open after that (its TLAST not yet sent), one closing beat
-follows, at the earliest after the flush's 8 cycles, with TDATA and TKEEP zero,
-TLAST, the flush flag, the job's tag, RE index 0 and the end-of-group and error
-flags clear. FLUSH_DONE is set in the flush's last cycle, so it can be read as
-soon as the port opens again, nine cycles after the FLUSH write's last
-handshake. A flush drops a pending descriptor without setting SHADOW_FREE. A
-descriptor copied in the FLUSH write's own cycle does set SHADOW_FREE, and the
-flush then clears its context.
+stream stays until it is taken. A group with a beat on the bus when the flush
+starts ends with that beat, and its later beats are never sent. This includes a
+beat that is presented for the first time in W+1, because the output register
+loaded it at the end of W, before the flush. It is held until taken like any
+other. If the packet of the job at the output is still open after that (its
+TLAST not yet sent), one closing beat follows, at the earliest after the
+flush's 8 cycles, with TDATA and TKEEP zero, TLAST, the flush flag, the job's
+tag, RE index 0 and the end-of-group and error flags clear. FLUSH_DONE is set
+in the flush's last cycle, so it can be read as soon as the port opens again,
+nine cycles after the FLUSH write's last handshake. A flush drops a pending
+descriptor without setting SHADOW_FREE. A descriptor copied in the FLUSH
+write's own cycle does set SHADOW_FREE, and the flush then clears its context.
 
 The output credits are reloaded in every flush cycle from the number of free
 output buffer entries, counting an entry whose group's last beat leaves in that
