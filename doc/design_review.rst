@@ -5,9 +5,9 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added four cases
 (S1 to S4). The later change of the unit boundaries, which drives every
 output between units from a register, had the same review from the requirements
-and the documents, and its cases are U1 to U8. Each row is a fault shown with a concrete case, the fix now in the
-specification, and the test or run that covers it. Every test named here passes
-in ``make test`` on the current design.
+and the documents, and its cases are U1 to U8. Each row is a fault shown with a
+concrete case, the fix now in the specification, and the test or run that
+covers it. Every test named in this table passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -227,3 +227,77 @@ in ``make test`` on the current design.
      - Corrected, and every other cycle number of the section checked against
        the gate table.
      - The gating monitor of every top-level run, which holds the gate table
+
+1024-QAM
+--------
+
+The 1024-QAM extension had the same review, from the requirements, the
+documents and the plan of the extension, and its cases are D1 to D4. The
+accuracy, synthesis and layout runs named here run outside ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Single-user rank 4 with 1024-QAM on every layer (40 LLRs, three beats
+       per RE), a long job, and TREADY low for one cycle in every 100. No slot
+       has a spare beat cycle, so each low cycle delayed every later beat by
+       one, and the 64 credits did not slow admission until the backlog
+       reached about 55 cycles. After 24 stalls an RE whose own beats all saw
+       TREADY high left 161 cycles after its handshake.
+     - High
+     - Admission waits while the output is behind its schedule. The controller
+       counts refused beats, pays them back three cycles per slot without an
+       admission, and admits nothing while the count is above 0. A refused
+       beat costs at most one admission slot, and the interface states how
+       soon after the last refused beat every RE leaves at LAT again.
+     - ``top_q1024_stall``: three-beat REs under sparse TREADY-low cycles,
+       with an assertion that every RE admitted after the output has caught
+       up leaves at LAT. ``top_q1024_rate``: the rate with TREADY high
+   * - D2
+     - Multi-user rank 2, a 1024-QAM wanted layer beside a QPSK interferer,
+       orthogonal columns of magnitude 1000, no noise, symbol 31+31j. The
+       QPSK column set the group shift to 15, the 1024-QAM column scaled to 77
+       (76.6 in floating point) and R(1,1) to 154 (153.2). The c4 metric
+       difference came out 1242 against 1467, so an LLR of 40 was off by 6,
+       about 5% of a clip of 127.
+     - Medium
+     - The scaled channel keeps two more fraction bits (group shift
+       ``msb(m) - 12``), and every later width follows from it. The accuracy
+       target is checked on every mix: QPSK beside 1024-QAM in single-user and
+       multi-user mode with the 1024-QAM layer wanted, uniform 2x2 and 4x4
+       1024-QAM, tiny noise and saturated samples.
+     - ``make accuracy``, reported per mix. ``top_q1024_mix_qpsk``: QPSK
+       beside 1024-QAM, bit-exact against the model
+   * - D3
+     - With level products in every lane, a PAM-32 slicer held 31 compares,
+       15 level products, 16 odd products and a 16-way select per dimension.
+       The redetection banks' compares grew from 480 to 1,240, the per-bit
+       minima by 43%, the SFBC combining trees 2.7 times, and every lower-stage
+       lane doubled. The counter-hypothesis unit would have grown by half or
+       more, not by the quarter planned.
+     - Medium
+     - ``R(k,k)`` times the 15 positive levels and the 16 odd magnitudes is
+       formed once per position and slot (``lcw_rmul``) and shared by the
+       eight lanes of a lower stage and the ten pipelines of a redetection
+       bank.
+     - ``make synth`` per unit, and the layout of ``lcw_chyp`` in
+       ``make pnr``
+   * - D4
+     - Stages 2 and 3 of the lane already hold three-input adds, and some
+       PAM-32 level products (22R, 26R) take two adds, so the lane needed
+       eleven stages and LAT reached 152 to 155. Eight contexts sustain jobs
+       of N REs only while 21N is at least 110 + LAT, so back-to-back jobs of
+       12 REs would have run at one RE per 3.14 cycles.
+     - Medium
+     - With the level products outside it, the lane keeps eight stages and
+       LAT stays at most 142. The interface keeps 12 REs as the full-rate job
+       length.
+     - ``top_q1024_jobs``: back-to-back 12-RE 1024-QAM jobs at full rate, and
+       the latency check in every mode
