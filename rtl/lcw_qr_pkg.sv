@@ -17,7 +17,7 @@ package lcw_qr_pkg;
   // Group shift limits
   localparam int unsigned GSH_MIN = 1;
   localparam int unsigned GSH_MAX = 20;
-  localparam int unsigned GSH_MSB_OFFSET = 10;
+  localparam int unsigned GSH_MSB_OFFSET = 12;
 
   // Newton step constant, 1.5 with 15 fraction bits
   localparam int unsigned NEWTON_THREE_HALVES = 49152;

@@ -242,6 +242,26 @@ module lcw_qr_scale
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> state_r.gsh >= GSH_W'(GSH_MIN) && state_r.gsh <= GSH_W'(GSH_MAX));
+
+  // Rounding may carry a part up to the bound itself
+  localparam lcw_qr_part_t SCALED_BOUND = lcw_qr_part_t'(1 << (GSH_MSB_OFFSET + 1));
+  logic scaled_in_range;
+
+  always_comb begin
+    scaled_in_range = 1'b1;
+    for (int c = 0; c < COL_N; c++) begin
+      for (int a = 0; a < ANT_N; a++) begin
+        for (int d = 0; d < DIM_N; d++) begin
+          if (state_r.col[c][a][d] > SCALED_BOUND || state_r.col[c][a][d] < -SCALED_BOUND) begin
+            scaled_in_range = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_scaled_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> scaled_in_range);
 `endif
 
 endmodule

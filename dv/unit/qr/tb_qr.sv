@@ -8,6 +8,9 @@ module tb_qr;
   localparam int RELEASE_DELAY_MAX = 300;
   localparam int DEFICIENT_DIAG = 2;
 
+  // The group shift leaves the scaled channel's parts below 2^13
+  localparam int SCALED_MSB = 12;
+
   // Reconstruction bound, max |A - Q R| per part in units of A
   localparam int RECON_BOUND = 2;
   localparam longint Q_ONE = 64'd32768;
@@ -16,7 +19,8 @@ module tb_qr;
   localparam int KIND_ZERO = 0;
   localparam int KIND_SATURATED = 1;
   localparam int KIND_DEFICIENT = 2;
-  localparam int KIND_N = 3;
+  localparam int KIND_QAM1024 = 3;
+  localparam int KIND_N = 4;
 
   logic                         clk;
   logic                         rst_n;
@@ -190,7 +194,9 @@ module tb_qr;
     for (int b = 0; b < 40; b++) begin
       if (largest[b]) top_bit = b;
     end
-    shift = (top_bit - 10 < 1) ? 1 : ((top_bit - 10 > 20) ? 20 : top_bit - 10);
+    shift = top_bit - SCALED_MSB;
+    if (shift < 1) shift = 1;
+    if (shift > 20) shift = 20;
     for (int l = 0; l < LAYER_N; l++) begin
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
@@ -278,6 +284,7 @@ module tb_qr;
     bit        all_zero;
     bit        saturated;
     lcw_h_t    part;
+    lcw_mod_e  layer_mod;
 
     desc = case_desc[index];
     seen_mode_rank[desc.mode][desc.rank_m1]++;
@@ -295,6 +302,13 @@ module tb_qr;
     end
     if (all_zero) seen_kind[KIND_ZERO]++;
     if (saturated) seen_kind[KIND_SATURATED]++;
+    for (int l = 0; l <= int'(desc.rank_m1); l++) begin
+      layer_mod = (desc.mode == MODE_SFBC) ? desc.mods[0] : desc.mods[l];
+      if (layer_mod == MOD_QAM1024) begin
+        seen_kind[KIND_QAM1024]++;
+        break;
+      end
+    end
   endtask
 
   task automatic compare_record(input int index, input lcw_rec_t rec);
@@ -563,10 +577,11 @@ module tb_qr;
     end
     if (!coverage_ok) begin
       fail($sformatf(
-           "cases miss a class: zero %0d saturated %0d deficient %0d, two antennas %0d",
+           "cases miss a class: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
            seen_kind[KIND_ZERO],
            seen_kind[KIND_SATURATED],
            seen_kind[KIND_DEFICIENT],
+           seen_kind[KIND_QAM1024],
            seen_ant2[1]
            ));
     end
@@ -592,9 +607,9 @@ module tb_qr;
              RECON_BOUND);
     $display("store reads deferred in %0d cycles, store full in %0d cycles", read_deferred,
              store_full);
-    $display("classes: zero %0d saturated %0d deficient %0d, two antennas %0d",
+    $display("classes: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
              seen_kind[KIND_ZERO], seen_kind[KIND_SATURATED], seen_kind[KIND_DEFICIENT],
-             seen_ant2[1]);
+             seen_kind[KIND_QAM1024], seen_ant2[1]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
