@@ -254,7 +254,7 @@ module lcw_rot
     end
   end
 
-  // Rounding to the group shift minus one, then saturation to 20 bits. The
+  // Rounding to the group shift minus one, then saturation to Z_W bits. The
   // rounding constant is decoded a stage ahead to keep the add alone.
   always_ff @(posedge i_clk) begin
     half_r <= (meta_r[STAGE_ROUND-1].shift == '0) ? '0 :
