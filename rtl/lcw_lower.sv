@@ -2,9 +2,10 @@
 //
 // Every candidate lane cancels the interference of its own symbols above
 // position rank-1-STAGE, slices both dimensions there and adds the PED to its
-// metric. Eight lane pipelines serve the three phases of a slot. When the job's
-// rank leaves no position for this stage, or the job does not search (rank 1,
-// SFBC), the lanes pass through unchanged with the same latency.
+// metric. Eight lane pipelines serve the three phases of a slot and share one
+// set of R(k,k) products, formed once per slot. When the job's rank leaves no
+// position for this stage, or the job does not search (rank 1, SFBC), the
+// lanes pass through unchanged with the same latency.
 module lcw_lower
   import lcw_pkg::*;
 #(
@@ -121,6 +122,67 @@ module lcw_lower
 
   assign window = i_tap.valid || (|tap_hist_r);
 
+  // Shared products of R(k,k). A lane reads the levels three cycles after it
+  // starts and the odd products four, so the multiplier takes R a cycle after
+  // the slot registers and its odd products wait one more cycle. Every
+  // register here is a plain pipeline stage, so the products come out the same
+  // with the gates held open.
+  localparam int unsigned READ_LVL = 3;
+  localparam int unsigned ACT_N = READ_LVL + 1;
+
+  if (1 + RMUL_LAT != READ_LVL) begin : g_rmul_lat_check
+    $error("the product chain must match the cycle in which a lane reads the levels");
+  end
+
+  logic [ACT_N:1] act_r;
+  logic rmul_open_r;
+  logic rmul_clk;
+  logic odd_clk;
+  lcw_r_t rmul_in_r;
+  lcw_rlvl_t rmul_lvl;
+  lcw_rodd_t rmul_odd;
+  lcw_rodd_t odd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r       <= '0;
+      rmul_open_r <= 1'b0;
+    end else begin
+      act_r       <= {act_r[ACT_N-1:1], i_tap.valid && active_nxt};
+      rmul_open_r <= (i_tap.valid && active_nxt) || (|act_r[RMUL_LAT:1]);
+    end
+  end
+
+  lcw_clock_gate u_rmul_gate (
+      .i_clk    (i_clk),
+      .i_en     (rmul_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (rmul_clk)
+  );
+
+  lcw_clock_gate u_odd_gate (
+      .i_clk    (i_clk),
+      .i_en     (act_r[ACT_N]),
+      .i_test_en(i_test_en),
+      .o_gclk   (odd_clk)
+  );
+
+  always_ff @(posedge rmul_clk) begin
+    rmul_in_r <= r_diag_r;
+  end
+
+  lcw_rmul u_rmul (
+      .i_clk  (rmul_clk),
+      .i_rst_n(i_rst_n),
+      .i_r    (rmul_in_r),
+      .o_lvl  (rmul_lvl),
+      .o_odd  (rmul_odd)
+  );
+
+  always_ff @(posedge odd_clk) begin
+    odd_r <= rmul_odd;
+  end
+
   // Lane valid and run lines. Lanes outside the slot window are dropped,
   // because after a flush the stage above still drains slots whose taps were
   // cleared. A lane runs its pipeline when it carries a candidate and the
@@ -195,10 +257,11 @@ module lcw_lower
         .i_test_en(i_test_en),
         .i_run    (run_in_r[l]),
         .i_z      (z_r),
-        .i_r_diag (r_diag_r),
         .i_r_row  (r_row_r),
         .i_sym    (cand_d[0].sym),
         .i_mod    (mod_r),
+        .i_lvl    (rmul_lvl),
+        .i_odd    (odd_r),
         .o_e      (),
         .o_sym    (pos_sym[l]),
         .o_ped    (pos_ped[l]),
@@ -290,6 +353,25 @@ module lcw_lower
   // Candidates run only in the three phases of a slot
   a_lane_phase :
   assert property (|run_in_r |-> $past(window));
+
+  // The lanes read the products of their own slot's R(k,k)
+  for (genvar j = 0; j < PAM_MAX / 2; j++) begin : g_product_checks
+    if (j > 0) begin : g_lvl
+      a_lvl_slot :
+      assert property ($past(
+          |run_in_r, READ_LVL
+      ) |-> rmul_lvl[j] == lcw_rprod_t'(2 * j) * lcw_rprod_t'($past(
+          r_diag_r, READ_LVL
+      )));
+    end
+
+    a_odd_slot :
+    assert property ($past(
+        |run_in_r, READ_LVL + 1
+    ) |-> odd_r[j] == lcw_rprod_t'(2 * j + 1) * lcw_rprod_t'($past(
+        r_diag_r, READ_LVL + 1
+    )));
+  end
 
   for (genvar l = 0; l < LANE_N; l++) begin : g_lane_checks
     // Only lanes that carry a candidate run, and only when the stage has a position
