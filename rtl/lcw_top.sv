@@ -46,7 +46,7 @@ module lcw_top
     pos_t top;
     lcw_z_t [DIM_N-1:0] obs;
     lcw_r_t r_diag;
-    logic [GRID_N-1:0] level_ok;
+    lcw_mod_e mod;
     lcw_lval_t [GRID_N-1:0] lvec;
   } slot_sel_t;
 
@@ -55,10 +55,11 @@ module lcw_top
     lcw_lval_t [GRID_N-1:0] out;
     out = '0;
     case (mod)
-      MOD_QPSK:  out[1:0] = lvec.qpsk;
+      MOD_QPSK: out[1:0] = lvec.qpsk;
       MOD_QAM16: out[3:0] = lvec.qam16;
       MOD_QAM64: out[7:0] = lvec.qam64;
-      default:   out = lvec.qam256;
+      MOD_QAM256: out[15:0] = lvec.qam256;
+      default: out = lvec.qam1024;
     endcase
     return out;
   endfunction
@@ -89,7 +90,7 @@ module lcw_top
     top_mod = i_sb.mods[desc.rank_m1];
     sel_nxt.obs = i_sb.z[desc.rank_m1];
     sel_nxt.r_diag = i_sb.r_diag[desc.rank_m1];
-    sel_nxt.level_ok = grid_levels(top_mod);
+    sel_nxt.mod = top_mod;
     sel_nxt.lvec = grid_lvec(desc.lvec, top_mod);
   end
 
@@ -153,17 +154,15 @@ module lcw_top
   logic [LANE_N-1:0] phase0_load;
   logic [RANK_LAT:1] search_clk;
 
-  for (genvar d = 0; d < DIM_N; d++) begin : g_dim
-    lcw_top_rank u_rank (
-        .i_stage_clk(search_clk),
-        .i_load     (valid_d[LOAD_AT]),
-        .i_obs      (sel.obs[d]),
-        .i_r_diag   (sel.r_diag),
-        .i_level_ok (sel.level_ok),
-        .o_rank     (rank[d]),
-        .o_dist     (rank_dist[d])
-    );
-  end
+  lcw_top_rank u_rank (
+      .i_stage_clk(search_clk),
+      .i_load     (valid_d[LOAD_AT]),
+      .i_obs      (sel.obs),
+      .i_r_diag   (sel.r_diag),
+      .i_mod      (sel.mod),
+      .o_rank     (rank),
+      .o_dist     (rank_dist)
+  );
 
   lcw_top_slot_map u_slot_map (
       .i_stage_clk  (search_clk),
@@ -180,7 +179,7 @@ module lcw_top
 
   logic [HOLD_DELAY:1] hold_search_d;
   pos_t [HOLD_DELAY:1] hold_top_d;
-  logic [HOLD_DELAY:1][GRID_N-1:0] hold_ok_d;
+  lcw_mod_e [HOLD_DELAY:1] hold_mod_d;
   logic search_r;
   pos_t top_r;
   logic [GRID_N-1:0] level_ok_r;
@@ -199,10 +198,10 @@ module lcw_top
 
   always_ff @(posedge i_clk) begin
     hold_top_d <= {hold_top_d[HOLD_DELAY-1:1], sel.top};
-    hold_ok_d  <= {hold_ok_d[HOLD_DELAY-1:1], sel.level_ok};
+    hold_mod_d <= {hold_mod_d[HOLD_DELAY-1:1], sel.mod};
     if (valid_d[LOAD_AT]) begin
       top_r      <= hold_top_d[HOLD_DELAY];
-      level_ok_r <= hold_ok_d[HOLD_DELAY];
+      level_ok_r <= grid_levels(hold_mod_d[HOLD_DELAY]);
     end
   end
 
@@ -459,7 +458,7 @@ module lcw_top
       lane_rule[l] = 1'b0;
       for (int unsigned p = 0; p < PHASE_N; p++) begin
         if (phase[p]) begin
-          lane_rule[l] = slot_valid[LANE_N*p+l] && (slot_child[LANE_N*p+l] < lcw_lval_t'(GRID_N));
+          lane_rule[l] = slot_valid[LANE_N*p+l] && (32'(slot_child[LANE_N*p+l]) < GRID_N);
         end
       end
     end

@@ -20,7 +20,7 @@ module lcw_top_slot_map
     output logic      [LANE_N-1:0]             o_phase0_load
 );
 
-  localparam int unsigned GROUP = 4;
+  localparam int unsigned GROUP = 8;
   localparam int unsigned GROUP_N = GRID_N / GROUP;
   localparam int unsigned PART_W = LVAL_W + $clog2(GROUP);
   localparam int unsigned CUM_W = LVAL_W + RANK_W;
@@ -29,18 +29,23 @@ module lcw_top_slot_map
   typedef logic [PART_W-1:0] part_t;
   typedef logic [CUM_W-1:0] cum_t;
 
-  // Stage 1: running sums inside each group of four parents
+  // Stage 1: running sums inside each group of eight parents
+  part_t [GRID_N-1:0] part_nxt;
   part_t [GRID_N-1:0] part_r;
 
-  always_ff @(posedge i_stage_clk[1]) begin
+  always_comb begin
     for (int unsigned g = 0; g < GROUP_N; g++) begin
-      part_r[GROUP*g] <= part_t'(i_lvec[GROUP*g]);
-      part_r[GROUP*g+1] <= part_t'(i_lvec[GROUP*g]) + part_t'(i_lvec[GROUP*g+1]);
-      part_r[GROUP*g+2] <= part_t'(i_lvec[GROUP*g]) + part_t'(i_lvec[GROUP*g+1])
-          + part_t'(i_lvec[GROUP*g+2]);
-      part_r[GROUP*g+3] <= part_t'(i_lvec[GROUP*g]) + part_t'(i_lvec[GROUP*g+1])
-          + part_t'(i_lvec[GROUP*g+2]) + part_t'(i_lvec[GROUP*g+3]);
+      part_t sum;
+      sum = '0;
+      for (int unsigned i = 0; i < GROUP; i++) begin
+        sum = sum + part_t'(i_lvec[GROUP*g+i]);
+        part_nxt[GROUP*g+i] = sum;
+      end
     end
+  end
+
+  always_ff @(posedge i_stage_clk[1]) begin
+    part_r <= part_nxt;
   end
 
   // Stage 2: end of each parent's slots, end_r[m] = L[0] + ... + L[m]
