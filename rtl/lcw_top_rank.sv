@@ -59,7 +59,8 @@ module lcw_top_rank
     return index_t'((GRID_N + pam_size(mod)) / 2 - 1);
   endfunction
 
-  // Stage 1: R and its two-term multiples
+  // Stage 1: R and its two-term multiples. These are the products of
+  // lcw_rmul, written out here because each stage has its own gate.
   lcw_rprod_t times1_r;
   lcw_rprod_t times3_r;
   lcw_rprod_t times5_r;
@@ -138,6 +139,8 @@ module lcw_top_rank
   diff_t [DIM_N-1:0][GRID_N-1:0] diff_r3;
   lcw_mod_e mod_r3;
 
+  // With R = 0 every value lies at the same distance. Slicing to the first
+  // value then ranks them in grid order, which is the tie rule.
   always_comb begin
     for (int unsigned i = 0; i < THR_N; i++) begin
       force_passed[i] = 32'(i) < 32'(first_index(mod_r2));
