@@ -1,7 +1,7 @@
 // LLR unit
 //
-// Search modes scale the counter-hypothesis unit's metric differences on an
-// 11-lane scaler shared over the three cycles of a slot. Rank 1 and SFBC go
+// Search modes scale the counter-hypothesis unit's metric differences on a
+// 14-lane scaler shared over the three cycles of a slot. Rank 1 and SFBC go
 // through the combining datapath: an SFBC even RE waits in the pair store, and
 // its odd partner starts the pair, whose x1 group leaves 11 cycles later in the
 // odd RE's slot while every other group leaves 14 cycles after its own input.
@@ -22,7 +22,8 @@ module lcw_llr
     output lcw_llrs_t             o_llrs
 );
 
-  localparam int unsigned VAL_N = 16;
+  localparam int unsigned VAL_N = PAM_MAX;
+  localparam int unsigned MOD_CODE_N = 2 ** $bits(lcw_mod_e);
   localparam int unsigned LABEL_N = BIT_N / DIM_N;
   localparam int unsigned SLOT_W = $clog2(VAL_N);
   localparam int unsigned SHIFT_W = 8;
@@ -31,8 +32,11 @@ module lcw_llr
   localparam int unsigned ODD = 1;
   localparam int unsigned GAIN_PROD_W = NVI_M_W + SCALE_W;
   localparam int unsigned GAIN_ROUND = 16;
-  localparam int T_OFFSET = 18;
-  // Search LLRs run on 11 lanes in three phases
+  localparam int unsigned SCALE_FRAC = 8;
+  // A metric unit is 2^(PED_SHIFT + 2g - 2 Q_W) of |y|^2, because z keeps the 15 fraction bits
+  // of Q and one bit of the group shift, and G is NVI_M times the scale over 2^8
+  localparam int T_OFFSET = 2 * Q_W - (GAIN_ROUND - SCALE_FRAC) - PED_SHIFT;
+  // Search LLRs run on 14 lanes in three phases
   localparam int unsigned PHASE_LANES = (LLR_N + PHASE_N - 1) / PHASE_N;
   localparam int unsigned PHASE_W = $clog2(PHASE_N);
   // Cycles from the input: x2 and x1 results of the combining datapath, search results
@@ -59,7 +63,7 @@ module lcw_llr
     lcw_r_t [DIM_N-1:0] r_cross;
   } pair_sb_t;
 
-  // Label bits c0..c3 of every slot, per modulation
+  // Label bits c0..c4 of every slot, per modulation
   function automatic logic [LABEL_N-1:0] label_word(int mod, int slot);
     logic [LABEL_N-1:0] word;
     int value;
@@ -82,11 +86,16 @@ module lcw_llr
     return word;
   endfunction
 
-  logic [3:0][VAL_N-1:0][LABEL_N-1:0] label_table;
+  // Codes above 1024-QAM are refused at commit, and their rows read as zero
+  logic [MOD_CODE_N-1:0][VAL_N-1:0][LABEL_N-1:0] label_table;
 
-  for (genvar mod = 0; mod < 4; mod++) begin : g_label_mod
+  for (genvar mod = 0; mod < MOD_CODE_N; mod++) begin : g_label_mod
     for (genvar slot = 0; slot < VAL_N; slot++) begin : g_label_slot
-      assign label_table[mod][slot] = label_word(mod, slot);
+      if (mod <= int'(MOD_QAM1024)) begin : g_code
+        assign label_table[mod][slot] = label_word(mod, slot);
+      end else begin : g_refused
+        assign label_table[mod][slot] = '0;
+      end
     end
   end
 
@@ -500,7 +509,7 @@ module lcw_llr
     end
   end
 
-  // Phase p feeds bits 11p to 11p + 10 of the flattened position-bit index
+  // Phase p feeds bits 14p to 14p + 13 of the flattened position-bit index
   logic [PHASE_W-1:0] phase;
   logic phase_first;
   lcw_met_t [PHASE_LANES-1:0] phase_delta;

@@ -1,16 +1,14 @@
 // Rank-1 and SFBC combining datapath
 //
-// The x2 pass forms the summed PEDs of both REs of a pair for every PAM value,
-// decides x2 per part and hands the metrics to two minimum trees. The x1 pass
-// cancels the decided x2 from both REs, forms x1's summed PEDs and runs its own
-// minimum trees. Rank 1 uses the x1 pass alone with the odd RE and the
-// cancellation at zero. Results: x2 after 5 cycles, x1 after 8. No control state,
-// and register stage k (1 to 8, the minimum trees included) runs on its own
-// clock i_stage_clk[k].
+// The x2 pass forms the summed PEDs of both REs of a pair for every PAM value, decides x2 per
+// part and hands the PEDs to two minimum trees. The x1 pass cancels the decided x2 from both REs,
+// forms x1's PEDs and runs its own minimum trees. Rank 1 uses the x1 pass alone with the odd RE
+// and the cancellation at zero. Results: x2 after 5 cycles, x1 after 8. No control state, and
+// register stage k (1 to 8, the minimum trees included) runs on its own clock i_stage_clk[k].
 module lcw_llr_comb
   import lcw_pkg::*;
 #(
-    localparam int unsigned VAL_N   = 16,
+    localparam int unsigned VAL_N   = PAM_MAX,
     localparam int unsigned LABEL_N = BIT_N / DIM_N,
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
     localparam int unsigned SIDE_N  = 2
@@ -32,8 +30,10 @@ module lcw_llr_comb
   localparam int unsigned ODD = 1;
   localparam int unsigned RE = 0;
   localparam int unsigned IM = 1;
-  localparam int unsigned PED_W = 2 * DIST_SAT_W - PED_SHIFT + 1;
-  localparam int unsigned WIDE_W = 24;
+  localparam int unsigned MAG_N = VAL_N / 2;
+  localparam int unsigned PAIR_N = VAL_N / 2;
+  localparam int unsigned PED_W = 2 * DIST_SAT_W - 1 - PED_SHIFT;
+  localparam int unsigned WIDE_W = Z_W + 2;
   localparam int unsigned PROD_W = R_W + SYM_W - 1;
   localparam int unsigned SUM_W = PED_W + 2;
 
@@ -42,7 +42,9 @@ module lcw_llr_comb
   typedef logic signed [DIST_SAT_W-1:0] dist_t;
   typedef logic [PED_W-1:0] ped_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef prod_t [MAG_N-1:0] mag_prod_t;
 
+  // Slot j holds s = 2j - 31, and slots MAG_N + m and MAG_N - 1 - m hold +-(2m + 1)
   function automatic int slot_value(int slot);
     return 2 * slot - (VAL_N - 1);
   endfunction
@@ -62,9 +64,25 @@ module lcw_llr_comb
     return PED_W'(square >>> PED_SHIFT);
   endfunction
 
-  // R times the constant PAM value of a slot, shift and add
-  function automatic wide_t pam_mul(lcw_r_t r, int slot);
-    return wide_t'(r) * wide_t'(slot_value(slot));
+  // R times the odd magnitudes 1, 3, ..., 31, shift and add
+  function automatic mag_prod_t odd_products(lcw_r_t r);
+    mag_prod_t result;
+    for (int mag = 0; mag < int'(MAG_N); mag++) begin
+      result[mag] = PROD_W'(wide_t'(r) * wide_t'(2 * mag + 1));
+    end
+    return result;
+  endfunction
+
+  // Signed product of a slot from the magnitude products
+  function automatic wide_t slot_product(mag_prod_t table_in, int slot);
+    if (slot >= int'(MAG_N)) begin
+      return wide_t'(table_in[slot-int'(MAG_N)]);
+    end
+    return -wide_t'(table_in[int'(MAG_N)-1-slot]);
+  endfunction
+
+  function automatic int magnitude_index(int slot);
+    return (slot >= int'(MAG_N)) ? slot - int'(MAG_N) : int'(MAG_N) - 1 - slot;
   endfunction
 
   function automatic logic [VAL_N-1:0] grid_mask(lcw_mod_e mod);
@@ -77,19 +95,8 @@ module lcw_llr_comb
     return mask;
   endfunction
 
-  // One-hot selection of a precomputed product, mirrored for the negated symbol
-  function automatic prod_t pick(prod_t [VAL_N-1:0] table_in, logic [VAL_N-1:0] hot, logic mirror);
-    prod_t result;
-    result = '0;
-    for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      if (hot[slot]) begin
-        result = result | table_in[mirror?int'(VAL_N)-1-slot : slot];
-      end
-    end
-    return result;
-  endfunction
-
   // Stage 1: x2 distances
+  mag_prod_t [SIDE_N-1:0] r11_prod;
   dist_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x2_dist_nxt;
   dist_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x2_dist_r1;
   lcw_z_t [SIDE_N-1:0][DIM_N-1:0] z0_r1;
@@ -99,15 +106,18 @@ module lcw_llr_comb
   logic cancel_r1;
 
   always_comb begin
+    for (int side = 0; side < int'(SIDE_N); side++) begin
+      r11_prod[side] = odd_products(i_r_diag[side][1]);
+    end
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
       x2_dist_nxt[EVEN][RE][slot] =
-          saturate(wide_t'(i_z[EVEN][1][RE]) + pam_mul(i_r_diag[EVEN][1], slot));
+          saturate(wide_t'(i_z[EVEN][1][RE]) + slot_product(r11_prod[EVEN], slot));
       x2_dist_nxt[EVEN][IM][slot] =
-          saturate(wide_t'(i_z[EVEN][1][IM]) - pam_mul(i_r_diag[EVEN][1], slot));
+          saturate(wide_t'(i_z[EVEN][1][IM]) - slot_product(r11_prod[EVEN], slot));
       x2_dist_nxt[ODD][RE][slot] =
-          saturate(wide_t'(i_z[ODD][1][RE]) - pam_mul(i_r_diag[ODD][1], slot));
+          saturate(wide_t'(i_z[ODD][1][RE]) - slot_product(r11_prod[ODD], slot));
       x2_dist_nxt[ODD][IM][slot] =
-          saturate(wide_t'(i_z[ODD][1][IM]) - pam_mul(i_r_diag[ODD][1], slot));
+          saturate(wide_t'(i_z[ODD][1][IM]) - slot_product(r11_prod[ODD], slot));
     end
   end
 
@@ -162,75 +172,93 @@ module lcw_llr_comb
     );
   end
 
-  // Stage 3: x2 decision. Every value is compared with every other in one level, so the
-  // decision is one-hot a cycle after the PEDs. Each compare is a four-input carry-save sum.
+  // Stage 3: x2 decision. Neighbouring slots are compared first, then each of the 16 winners
+  // with every other, so the decision is one-hot a cycle after the PEDs. Each compare is a
+  // four-input sum, and ties go to the lower slot as in the trees.
+  function automatic logic not_above(ped_t first_a, ped_t first_b, ped_t second_a, ped_t second_b);
+    return sum_t'(first_a) + sum_t'(first_b) - sum_t'(second_a) - sum_t'(second_b) <= 0;
+  endfunction
+
+  logic [VAL_N-1:0] grid_r2;
+  logic [DIM_N-1:0][PAIR_N-1:0] pair_right;
+  logic [DIM_N-1:0][PAIR_N-1:0] pair_on;
+  ped_t [DIM_N-1:0][PAIR_N-1:0][SIDE_N-1:0] pair_ped;
+  logic [DIM_N-1:0][PAIR_N-1:0] pair_win;
   logic [DIM_N-1:0][VAL_N-1:0] x2_hot_nxt;
   logic [DIM_N-1:0][VAL_N-1:0] x2_hot_r3;
-  logic [VAL_N-1:0] grid_r2;
 
   assign grid_r2 = grid_mask(mod_r2);
 
-  // First of two values not above the second, one compare per pair of slots
-  logic [DIM_N-1:0][VAL_N-1:0][VAL_N-1:0] not_above;
-
   always_comb begin
-    not_above = '0;
     for (int dim = 0; dim < int'(DIM_N); dim++) begin
-      for (int slot = 0; slot < int'(VAL_N); slot++) begin
-        for (int other = slot + 1; other < int'(VAL_N); other++) begin
-          not_above[dim][slot][other] = sum_t'(x2_ped_r2[EVEN][dim][slot]) +
-              sum_t'(x2_ped_r2[ODD][dim][slot]) - sum_t'(x2_ped_r2[EVEN][dim][other]) -
-              sum_t'(x2_ped_r2[ODD][dim][other]) <= 0;
+      for (int pair = 0; pair < int'(PAIR_N); pair++) begin
+        pair_on[dim][pair] = grid_r2[2*pair] || grid_r2[2*pair+1];
+        pair_right[dim][pair] = grid_r2[2*pair+1] && (!grid_r2[2*pair] || !not_above(
+          x2_ped_r2[EVEN][dim][2*pair],
+          x2_ped_r2[ODD][dim][2*pair],
+          x2_ped_r2[EVEN][dim][2*pair+1],
+          x2_ped_r2[ODD][dim][2*pair+1]
+        ));
+        for (int side = 0; side < int'(SIDE_N); side++) begin
+          pair_ped[dim][pair][side] = pair_right[dim][pair] ?
+              x2_ped_r2[side][dim][2*pair+1] : x2_ped_r2[side][dim][2*pair];
         end
       end
     end
   end
 
-  // A value wins when it is strictly below every lower slot and not above every higher one
+  // A winner is strictly below every lower pair and not above every higher one
   always_comb begin
     for (int dim = 0; dim < int'(DIM_N); dim++) begin
-      for (int slot = 0; slot < int'(VAL_N); slot++) begin
-        x2_hot_nxt[dim][slot] = grid_r2[slot];
-        for (int other = 0; other < slot; other++) begin
-          if (grid_r2[other] && not_above[dim][other][slot]) begin
-            x2_hot_nxt[dim][slot] = 1'b0;
+      for (int pair = 0; pair < int'(PAIR_N); pair++) begin
+        pair_win[dim][pair] = pair_on[dim][pair];
+        for (int other = 0; other < int'(PAIR_N); other++) begin
+          if (other < pair && pair_on[dim][other] && not_above(
+                  pair_ped[dim][other][EVEN],
+                  pair_ped[dim][other][ODD],
+                  pair_ped[dim][pair][EVEN],
+                  pair_ped[dim][pair][ODD]
+              )) begin
+            pair_win[dim][pair] = 1'b0;
+          end
+          if (other > pair && pair_on[dim][other] && !not_above(
+                  pair_ped[dim][pair][EVEN],
+                  pair_ped[dim][pair][ODD],
+                  pair_ped[dim][other][EVEN],
+                  pair_ped[dim][other][ODD]
+              )) begin
+            pair_win[dim][pair] = 1'b0;
           end
         end
-        for (int other = slot + 1; other < int'(VAL_N); other++) begin
-          if (grid_r2[other] && !not_above[dim][slot][other]) begin
-            x2_hot_nxt[dim][slot] = 1'b0;
-          end
-        end
+        x2_hot_nxt[dim][2*pair]   = pair_win[dim][pair] && !pair_right[dim][pair];
+        x2_hot_nxt[dim][2*pair+1] = pair_win[dim][pair] && pair_right[dim][pair];
       end
     end
   end
 
-  // Stage 3: x1 distances before cancellation, and every product of the cross terms
-  wide_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x1_base_nxt;
-  wide_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x1_base_r3;
-  prod_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] cross_prod_nxt;
-  prod_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] cross_prod_r3;
+  // Stage 3: R times the magnitudes for x1 and the cross terms
+  mag_prod_t [SIDE_N-1:0] r00_prod_nxt;
+  mag_prod_t [SIDE_N-1:0] r00_prod_r3;
+  mag_prod_t [SIDE_N-1:0][DIM_N-1:0] cross_prod_nxt;
+  mag_prod_t [SIDE_N-1:0][DIM_N-1:0] cross_prod_r3;
+  lcw_z_t [SIDE_N-1:0][DIM_N-1:0] z0_r3;
   lcw_mod_e mod_r3;
   logic cancel_r3;
 
   always_comb begin
-    for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      x1_base_nxt[EVEN][RE][slot] = wide_t'(z0_r2[EVEN][RE]) - pam_mul(r00_r2[EVEN], slot);
-      x1_base_nxt[EVEN][IM][slot] = wide_t'(z0_r2[EVEN][IM]) - pam_mul(r00_r2[EVEN], slot);
-      x1_base_nxt[ODD][RE][slot]  = wide_t'(z0_r2[ODD][RE]) - pam_mul(r00_r2[ODD], slot);
-      x1_base_nxt[ODD][IM][slot]  = wide_t'(z0_r2[ODD][IM]) + pam_mul(r00_r2[ODD], slot);
-      for (int side = 0; side < int'(SIDE_N); side++) begin
-        for (int dim = 0; dim < int'(DIM_N); dim++) begin
-          cross_prod_nxt[side][dim][slot] = PROD_W'(pam_mul(cross_r2[side][dim], slot));
-        end
+    for (int side = 0; side < int'(SIDE_N); side++) begin
+      r00_prod_nxt[side] = odd_products(r00_r2[side]);
+      for (int dim = 0; dim < int'(DIM_N); dim++) begin
+        cross_prod_nxt[side][dim] = odd_products(cross_r2[side][dim]);
       end
     end
   end
 
   always_ff @(posedge i_stage_clk[3]) begin
     x2_hot_r3 <= x2_hot_nxt;
-    x1_base_r3 <= x1_base_nxt;
+    r00_prod_r3 <= r00_prod_nxt;
     cross_prod_r3 <= cross_prod_nxt;
+    z0_r3 <= z0_r2;
     mod_r3 <= mod_r2;
     cancel_r3 <= cancel_r2;
   end
@@ -238,34 +266,86 @@ module lcw_llr_comb
   // Stage 4: cancellation of x2, then x1 distances
   //   even: Re u = Re z0 + a xr + b xi,    Im u = Im z0 - a xi + b xr
   //   odd:  Re u' = Re z0' - a' xr + b' xi, Im u' = Im z0' - a' xi - b' xr
-  logic [VAL_N-1:0] hot_re;
-  logic [VAL_N-1:0] hot_im;
+  // Each term is a magnitude product picked by the decision's magnitude, negated by its sign
+  // through an inversion and a carry into the sum.
+  logic [DIM_N-1:0][MAG_N-1:0] x2_mag_hot;
+  logic [DIM_N-1:0] x2_negative;
   prod_t [SIDE_N-1:0][DIM_N-1:0][1:0] term;
+  logic [SIDE_N-1:0][DIM_N-1:0][1:0] term_negate;
+  logic [SIDE_N-1:0][DIM_N-1:0] x1_negate;
   dist_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x1_dist_nxt;
   dist_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x1_dist_r4;
   lcw_mod_e mod_r4;
 
-  assign hot_re = cancel_r3 ? x2_hot_r3[RE] : '0;
-  assign hot_im = cancel_r3 ? x2_hot_r3[IM] : '0;
+  function automatic prod_t pick(mag_prod_t table_in, logic [MAG_N-1:0] hot);
+    prod_t result;
+    result = '0;
+    for (int mag = 0; mag < int'(MAG_N); mag++) begin
+      if (hot[mag]) begin
+        result = result | table_in[mag];
+      end
+    end
+    return result;
+  endfunction
 
   always_comb begin
-    term[EVEN][RE][0] = pick(cross_prod_r3[EVEN][RE], hot_re, 1'b0);
-    term[EVEN][RE][1] = pick(cross_prod_r3[EVEN][IM], hot_im, 1'b0);
-    term[EVEN][IM][0] = pick(cross_prod_r3[EVEN][RE], hot_im, 1'b1);
-    term[EVEN][IM][1] = pick(cross_prod_r3[EVEN][IM], hot_re, 1'b0);
-    term[ODD][RE][0]  = pick(cross_prod_r3[ODD][RE], hot_re, 1'b1);
-    term[ODD][RE][1]  = pick(cross_prod_r3[ODD][IM], hot_im, 1'b0);
-    term[ODD][IM][0]  = pick(cross_prod_r3[ODD][RE], hot_im, 1'b1);
-    term[ODD][IM][1]  = pick(cross_prod_r3[ODD][IM], hot_re, 1'b1);
+    for (int dim = 0; dim < int'(DIM_N); dim++) begin
+      for (int mag = 0; mag < int'(MAG_N); mag++) begin
+        x2_mag_hot[dim][mag] = cancel_r3 &&
+            (x2_hot_r3[dim][MAG_N+mag] || x2_hot_r3[dim][MAG_N-1-mag]);
+      end
+      x2_negative[dim] = x2_hot_r3[dim][MAG_N-1:0] != '0;
+    end
+
+    term[EVEN][RE][0] = pick(cross_prod_r3[EVEN][RE], x2_mag_hot[RE]);
+    term[EVEN][RE][1] = pick(cross_prod_r3[EVEN][IM], x2_mag_hot[IM]);
+    term[EVEN][IM][0] = pick(cross_prod_r3[EVEN][RE], x2_mag_hot[IM]);
+    term[EVEN][IM][1] = pick(cross_prod_r3[EVEN][IM], x2_mag_hot[RE]);
+    term[ODD][RE][0] = pick(cross_prod_r3[ODD][RE], x2_mag_hot[RE]);
+    term[ODD][RE][1] = pick(cross_prod_r3[ODD][IM], x2_mag_hot[IM]);
+    term[ODD][IM][0] = pick(cross_prod_r3[ODD][RE], x2_mag_hot[IM]);
+    term[ODD][IM][1] = pick(cross_prod_r3[ODD][IM], x2_mag_hot[RE]);
+
+    term_negate[EVEN][RE][0] = x2_negative[RE];
+    term_negate[EVEN][RE][1] = x2_negative[IM];
+    term_negate[EVEN][IM][0] = !x2_negative[IM];
+    term_negate[EVEN][IM][1] = x2_negative[RE];
+    term_negate[ODD][RE][0] = !x2_negative[RE];
+    term_negate[ODD][RE][1] = x2_negative[IM];
+    term_negate[ODD][IM][0] = !x2_negative[IM];
+    term_negate[ODD][IM][1] = !x2_negative[RE];
+
+    // R00 s enters negated except on the odd imaginary side
+    x1_negate[EVEN][RE] = 1'b1;
+    x1_negate[EVEN][IM] = 1'b1;
+    x1_negate[ODD][RE] = 1'b1;
+    x1_negate[ODD][IM] = 1'b0;
   end
 
+  // A negated product is its inversion plus one, and the ones go in as carries of the same sum
+  function automatic wide_t invert_if(prod_t value, logic invert);
+    prod_t result;
+    result = invert ? ~value : value;
+    return wide_t'(result);
+  endfunction
+
   always_comb begin
+    logic  own_negate;
+    wide_t own;
+    wide_t first;
+    wide_t second;
+    wide_t carries;
     for (int side = 0; side < int'(SIDE_N); side++) begin
       for (int dim = 0; dim < int'(DIM_N); dim++) begin
+        first  = invert_if(term[side][dim][0], term_negate[side][dim][0]);
+        second = invert_if(term[side][dim][1], term_negate[side][dim][1]);
         for (int slot = 0; slot < int'(VAL_N); slot++) begin
+          own_negate = x1_negate[side][dim] ^ (slot < int'(MAG_N));
+          own = invert_if(r00_prod_r3[side][magnitude_index(slot)], own_negate);
+          carries = wide_t'(own_negate) + wide_t'(term_negate[side][dim][0]) +
+              wide_t'(term_negate[side][dim][1]);
           x1_dist_nxt[side][dim][slot] =
-              saturate(x1_base_r3[side][dim][slot] + wide_t'(term[side][dim][0]) +
-                       wide_t'(term[side][dim][1]));
+              saturate(wide_t'(z0_r3[side][dim]) + own + first + second + carries);
         end
       end
     end

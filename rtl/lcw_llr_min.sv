@@ -1,17 +1,17 @@
 // Per-dimension decision and bit metric differences
 //
-// We add the two PED halves of every PAM value, then run one minimum tree per
-// label bit and bit value and one argmin tree over all values. PAM values sit
-// at fixed slots (slot j holds s = 2j - 15), so a tree leaf picks its slot by
-// modulation. Three register stages, each on its own clock, and no control
-// state.
+// One minimum tree over the 32 PAM slots gives the decision and the smallest metric of every
+// aligned block of 2, 4, 8 and 16 slots. The 1024-QAM label bits c0 to c3 are constant on such
+// blocks, so their per-bit minima come from block minima, and only c4 has leaves of its own. A
+// lower modulation sits on the inner slots, where its bit j > 0 is 1024-QAM bit j + 4 - mod (bit
+// 1 inverted, which leaves the difference alone), so the same trees serve every modulation.
 module lcw_llr_min
   import lcw_pkg::*;
 #(
-    localparam int unsigned VAL_N   = 16,
+    localparam int unsigned VAL_N   = PAM_MAX,
     localparam int unsigned LABEL_N = BIT_N / DIM_N,
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
-    localparam int unsigned PED_W   = 2 * DIST_SAT_W - PED_SHIFT + 1
+    localparam int unsigned PED_W   = 2 * DIST_SAT_W - 1 - PED_SHIFT
 ) (
     input  logic     [        3:1]            i_stage_clk,
     input  lcw_mod_e                          i_mod,
@@ -21,27 +21,37 @@ module lcw_llr_min
     output logic     [ SLOT_W-1:0]            o_argmin
 );
 
-  localparam int unsigned LEAF_N = VAL_N / 2;
+  localparam int unsigned LAST = LABEL_N - 1;
+  localparam int unsigned PAIR_N = VAL_N / 2;
+  localparam int unsigned QUAD_N = VAL_N / 4;
+  localparam int unsigned OCT_N = VAL_N / 8;
   localparam int unsigned KEY_W = MET_W + 1;
   localparam int unsigned DIFF_W = KEY_W + 1;
-  localparam logic [KEY_W-1:0] KEY_EMPTY = {1'b1, MET_W'(0)};
+  localparam int unsigned SUM_W = PED_W + 2;
 
+  // A key is the metric with an empty flag on top, so an empty node loses every compare
   typedef logic [KEY_W-1:0] key_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [PED_W-1:0] ped_t;
 
-  // PAM value of slot j, the label bit of a value and whether the slot is on the grid
+  typedef struct packed {
+    key_t key;
+    logic [SLOT_W-1:0] slot;
+  } node_t;
+
   function automatic int slot_value(int slot);
     return 2 * slot - (VAL_N - 1);
   endfunction
 
-  function automatic int label_bit(int value, int pam, int index);
+  function automatic int label_bit(int value, int index);
     int level;
     int half;
     if (index == 0) begin
       return (value < 0) ? 1 : 0;
     end
     level = (value < 0) ? -value : value;
-    half  = pam / 2;
+    half  = VAL_N / 2;
     for (int step = 1; step < index; step++) begin
       level = (level > half) ? level - half : half - level;
       half  = half / 2;
@@ -49,168 +59,233 @@ module lcw_llr_min
     return (level > half) ? 1 : 0;
   endfunction
 
-  function automatic bit on_grid(int slot, int pam);
+  function automatic logic [VAL_N-1:0] grid_mask(lcw_mod_e mod);
+    logic [VAL_N-1:0] mask;
     int value;
-    value = slot_value(slot);
-    return ((value < 0) ? -value : value) <= pam - 1;
+    for (int slot = 0; slot < int'(VAL_N); slot++) begin
+      value = slot_value(slot);
+      mask[slot] = ((value < 0) ? -value : value) <= int'(pam_size(mod)) - 1;
+    end
+    return mask;
   endfunction
 
-  // Slot of leaf k of the set of values whose label bit equals bit_value, or -1
-  function automatic int leaf_slot(int mod, int index, int bit_value, int leaf);
-    int pam;
+  // Leaf k of the slots whose bit c4 is bit_value, in ascending order
+  function automatic int last_leaf(int bit_value, int leaf);
     int found;
-    pam   = 2 << mod;
     found = 0;
-    if ((1 << index) >= pam) begin
-      return -1;
-    end
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      if (on_grid(slot, pam) && label_bit(slot_value(slot), pam, index) == bit_value) begin
+      if (label_bit(slot_value(slot), LAST) == bit_value) begin
         if (found == leaf) begin
           return slot;
         end
         found++;
       end
     end
-    return -1;
+    return 0;
   endfunction
 
-  function automatic key_t key_min(key_t a, key_t b);
-    return (a <= b) ? a : b;
+  // Block k of size 2^(4 - index) among those whose label bit index is bit_value
+  function automatic int label_block(int index, int bit_value, int block);
+    int size;
+    int found;
+    size  = 1 << (LAST - index);
+    found = 0;
+    for (int start = 0; start < int'(VAL_N); start += size) begin
+      if (label_bit(slot_value(start), index) == bit_value) begin
+        if (found == block) begin
+          return start / size;
+        end
+        found++;
+      end
+    end
+    return 0;
   endfunction
 
-  // Stage 1: metrics
-  logic [VAL_N-1:0][MET_W-1:0] metric_nxt;
-  logic [VAL_N-1:0][MET_W-1:0] metric_r1;
+  // 1024-QAM tree that holds the modulation's label bit index
+  function automatic int bit_tree(lcw_mod_e mod, int index);
+    return (index == 0) ? 0 : index + int'(LAST) - int'(mod);
+  endfunction
+
+  function automatic key_t key_min(key_t first, key_t second);
+    return (first <= second) ? first : second;
+  endfunction
+
+  // Ties go to the first node, which holds the lower slots
+  function automatic node_t node_min(node_t first, node_t second, int level);
+    node_t result;
+    if (first.key <= second.key) begin
+      result = first;
+    end else begin
+      result = second;
+      result.slot[level-1] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic logic second_lower(ped_t first_a, ped_t first_b, ped_t second_a,
+                                        ped_t second_b);
+    return sum_t'(second_a) + sum_t'(second_b) - sum_t'(first_a) - sum_t'(first_b) < 0;
+  endfunction
+
+  // Stage 1: metrics, and beside the adds the first tree level from four-input compares
+  logic [VAL_N-1:0] on_grid;
+  lcw_met_t [VAL_N-1:0] metric;
+  node_t [PAIR_N-1:0] pair_nxt;
+  node_t [PAIR_N-1:0] pair_r1;
+  key_t [1:0][PAIR_N/2-1:0] last_nxt;
+  key_t [1:0][PAIR_N/2-1:0] last_r1;
   lcw_mod_e mod_r1;
+
+  assign on_grid = grid_mask(i_mod);
 
   always_comb begin
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      metric_nxt[slot] = MET_W'(i_ped_a[slot]) + MET_W'(i_ped_b[slot]);
+      metric[slot] = MET_W'(i_ped_a[slot]) + MET_W'(i_ped_b[slot]);
+    end
+  end
+
+  for (genvar pair = 0; pair < PAIR_N; pair++) begin : g_pair
+    localparam int FIRST = 2 * pair;
+    localparam int SECOND = 2 * pair + 1;
+    logic take_second;
+
+    assign take_second = on_grid[SECOND] && (!on_grid[FIRST] || second_lower(
+        i_ped_a[FIRST], i_ped_b[FIRST], i_ped_a[SECOND], i_ped_b[SECOND]
+    ));
+
+    always_comb begin
+      pair_nxt[pair] = '0;
+      pair_nxt[pair].key = take_second ? {1'b0, metric[SECOND]} : {!on_grid[FIRST], metric[FIRST]};
+      pair_nxt[pair].slot[0] = take_second;
+    end
+  end
+
+  for (genvar bit_value = 0; bit_value < 2; bit_value++) begin : g_last_value
+    for (genvar pair = 0; pair < PAIR_N / 2; pair++) begin : g_last_pair
+      localparam int FIRST = last_leaf(bit_value, 2 * pair);
+      localparam int SECOND = last_leaf(bit_value, 2 * pair + 1);
+      logic take_second;
+
+      assign take_second = on_grid[SECOND] && (!on_grid[FIRST] || second_lower(
+          i_ped_a[FIRST], i_ped_b[FIRST], i_ped_a[SECOND], i_ped_b[SECOND]
+      ));
+      assign last_nxt[bit_value][pair] = take_second ? {1'b0, metric[SECOND]} :
+          {!on_grid[FIRST], metric[FIRST]};
     end
   end
 
   always_ff @(posedge i_stage_clk[1]) begin
-    metric_r1 <= metric_nxt;
-    mod_r1 <= i_mod;
+    pair_r1 <= pair_nxt;
+    last_r1 <= last_nxt;
+    mod_r1  <= i_mod;
   end
 
-  // Stage 2: leaves by modulation
-  key_t [LABEL_N-1:0][1:0][LEAF_N-1:0] leaf;
-  key_t [VAL_N-1:0] arg_leaf;
+  // Stage 2: two more levels down to blocks of eight, and two candidates a bit value for c2 to c4
+  node_t [QUAD_N-1:0] quad;
+  node_t [OCT_N-1:0] oct_nxt;
+  node_t [OCT_N-1:0] oct_r2;
+  key_t [LAST:2][1:0][1:0] cand_nxt;
+  key_t [LAST:2][1:0][1:0] cand_r2;
+  lcw_mod_e mod_r2;
 
-  for (genvar index = 0; index < LABEL_N; index++) begin : g_label
-    for (genvar bit_value = 0; bit_value < 2; bit_value++) begin : g_value
-      for (genvar leaf_index = 0; leaf_index < LEAF_N; leaf_index++) begin : g_leaf
-        key_t [3:0] choice;
-        for (genvar mod = 0; mod < 4; mod++) begin : g_mod
-          localparam int SLOT = leaf_slot(mod, index, bit_value, leaf_index);
-          if (SLOT >= 0) begin : g_used
-            assign choice[mod] = {1'b0, metric_r1[SLOT]};
-          end else begin : g_empty
-            assign choice[mod] = KEY_EMPTY;
-          end
-        end
-        assign leaf[index][bit_value][leaf_index] = choice[mod_r1];
-      end
+  always_comb begin
+    for (int block = 0; block < int'(QUAD_N); block++) begin
+      quad[block] = node_min(pair_r1[2*block], pair_r1[2*block+1], 2);
+    end
+    for (int block = 0; block < int'(OCT_N); block++) begin
+      oct_nxt[block] = node_min(quad[2*block], quad[2*block+1], 3);
     end
   end
 
-  always_comb begin
-    for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      arg_leaf[slot] = on_grid(slot, int'(pam_size(mod_r1))) ? {1'b0, metric_r1[slot]} : KEY_EMPTY;
+  for (genvar bit_value = 0; bit_value < 2; bit_value++) begin : g_cand_value
+    key_t [3:0] last_level2;
+    key_t [3:0] pair_level2;
+    key_t [3:0] quad_level1;
+
+    for (genvar node = 0; node < 4; node++) begin : g_level2
+      localparam int FIRST_PAIR = label_block(LAST - 1, bit_value, 2 * node);
+      localparam int SECOND_PAIR = label_block(LAST - 1, bit_value, 2 * node + 1);
+      localparam int QUAD = label_block(LAST - 2, bit_value, node);
+
+      assign last_level2[node] = key_min(last_r1[bit_value][2*node], last_r1[bit_value][2*node+1]);
+      assign pair_level2[node] = key_min(pair_r1[FIRST_PAIR].key, pair_r1[SECOND_PAIR].key);
+      assign quad_level1[node] = quad[QUAD].key;
     end
-  end
 
-  // Stage 2: two tree levels. Ties go to the lower slot, which is always the left operand.
-  key_t [LABEL_N-1:0][1:0][1:0] pair_nxt;
-  key_t [LABEL_N-1:0][1:0][1:0] pair_r2;
-  key_t [3:0] quad_nxt;
-  key_t [3:0] quad_r2;
-  logic [3:0][1:0] quad_index_nxt;
-  logic [3:0][1:0] quad_index_r2;
-
-  always_comb begin
-    for (int index = 0; index < int'(LABEL_N); index++) begin
-      for (int bit_value = 0; bit_value < 2; bit_value++) begin
-        for (int half = 0; half < 2; half++) begin
-          pair_nxt[index][bit_value][half] = key_min(
-            key_min(
-              leaf[index][bit_value][4*half], leaf[index][bit_value][4*half+1]
-            ),
-            key_min(
-              leaf[index][bit_value][4*half+2], leaf[index][bit_value][4*half+3])
-          );
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    logic left_low;
-    logic right_low;
-    key_t left;
-    key_t right;
-    for (int quad = 0; quad < 4; quad++) begin
-      left_low = arg_leaf[4*quad] <= arg_leaf[4*quad+1];
-      right_low = arg_leaf[4*quad+2] <= arg_leaf[4*quad+3];
-      left = left_low ? arg_leaf[4*quad] : arg_leaf[4*quad+1];
-      right = right_low ? arg_leaf[4*quad+2] : arg_leaf[4*quad+3];
-      if (left <= right) begin
-        quad_nxt[quad] = left;
-        quad_index_nxt[quad] = {1'b0, !left_low};
-      end else begin
-        quad_nxt[quad] = right;
-        quad_index_nxt[quad] = {1'b1, !right_low};
-      end
+    for (genvar node = 0; node < 2; node++) begin : g_cand
+      assign cand_nxt[LAST][bit_value][node] = key_min(last_level2[2*node], last_level2[2*node+1]);
+      assign cand_nxt[LAST-1][bit_value][node] = key_min(
+          pair_level2[2*node], pair_level2[2*node+1]
+      );
+      assign cand_nxt[LAST-2][bit_value][node] = key_min(
+          quad_level1[2*node], quad_level1[2*node+1]
+      );
     end
   end
 
   always_ff @(posedge i_stage_clk[2]) begin
-    pair_r2 <= pair_nxt;
-    quad_r2 <= quad_nxt;
-    quad_index_r2 <= quad_index_nxt;
+    oct_r2  <= oct_nxt;
+    cand_r2 <= cand_nxt;
+    mod_r2  <= mod_r1;
   end
 
-  // Stage 3: last level and the difference of the two minima in one step. All four
-  // pairwise differences are formed next to the comparisons, so no adder follows a compare.
+  // Stage 3: the last two levels of the decision, and each bit's difference of the two minima in
+  // one step. The four differences of each sign are formed beside the compares, so no adder
+  // follows a compare. c1 and c0 take their candidates from the blocks of eight.
+  key_t [LAST:0][1:0][1:0] cand;
+  lcw_met_t [LAST:0] tree_delta;
   lcw_met_t [LABEL_N-1:0] delta_nxt;
+  node_t [1:0] half;
   logic [SLOT_W-1:0] argmin_nxt;
+
+  assign cand[LAST:2] = cand_r2;
+
+  for (genvar bit_value = 0; bit_value < 2; bit_value++) begin : g_oct_cand
+    localparam int HALF = label_block(0, bit_value, 0);
+
+    for (genvar node = 0; node < 2; node++) begin : g_node
+      localparam int OCT = label_block(1, bit_value, node);
+
+      assign cand[1][bit_value][node] = oct_r2[OCT].key;
+      assign cand[0][bit_value][node] = oct_r2[2*HALF+node].key;
+    end
+  end
 
   always_comb begin
     logic zero_second;
     logic one_second;
     diff_t [1:0][1:0] forward;
     diff_t [1:0][1:0] backward;
-    for (int index = 0; index < int'(LABEL_N); index++) begin
-      zero_second = pair_r2[index][0][1] < pair_r2[index][0][0];
-      one_second  = pair_r2[index][1][1] < pair_r2[index][1][0];
+    for (int tree = 0; tree <= int'(LAST); tree++) begin
+      zero_second = cand[tree][0][1] < cand[tree][0][0];
+      one_second  = cand[tree][1][1] < cand[tree][1][0];
       for (int zero = 0; zero < 2; zero++) begin
         for (int one = 0; one < 2; one++) begin
-          forward[zero][one]  = diff_t'(pair_r2[index][0][zero]) - diff_t'(pair_r2[index][1][one]);
-          backward[zero][one] = diff_t'(pair_r2[index][1][one]) - diff_t'(pair_r2[index][0][zero]);
+          forward[zero][one]  = diff_t'(cand[tree][0][zero]) - diff_t'(cand[tree][1][one]);
+          backward[zero][one] = diff_t'(cand[tree][1][one]) - diff_t'(cand[tree][0][zero]);
         end
       end
-      delta_nxt[index] = MET_W'(forward[zero_second][one_second][DIFF_W-1] ?
+      tree_delta[tree] = MET_W'(forward[zero_second][one_second][DIFF_W-1] ?
                                   backward[zero_second][one_second] :
                                   forward[zero_second][one_second]);
+    end
+
+    // Bits past the modulation's own read as zero
+    for (int index = 0; index < int'(LABEL_N); index++) begin
+      delta_nxt[index] = '0;
+      for (int tree = 0; tree <= int'(LAST); tree++) begin
+        if (bit_tree(mod_r2, index) == tree) begin
+          delta_nxt[index] = tree_delta[tree];
+        end
+      end
     end
   end
 
   always_comb begin
-    logic low_first;
-    logic high_first;
-    key_t low;
-    key_t high;
-    low_first = quad_r2[0] <= quad_r2[1];
-    high_first = quad_r2[2] <= quad_r2[3];
-    low = low_first ? quad_r2[0] : quad_r2[1];
-    high = high_first ? quad_r2[2] : quad_r2[3];
-    if (low <= high) begin
-      argmin_nxt = low_first ? {2'b00, quad_index_r2[0]} : {2'b01, quad_index_r2[1]};
-    end else begin
-      argmin_nxt = high_first ? {2'b10, quad_index_r2[2]} : {2'b11, quad_index_r2[3]};
+    for (int block = 0; block < 2; block++) begin
+      half[block] = node_min(oct_r2[2*block], oct_r2[2*block+1], 4);
     end
+    argmin_nxt = (half[0].key <= half[1].key) ? half[0].slot : half[1].slot | SLOT_W'(PAIR_N);
   end
 
   always_ff @(posedge i_stage_clk[3]) begin
