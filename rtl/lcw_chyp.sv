@@ -48,12 +48,17 @@ module lcw_chyp
   // Line registers holding the RE at each step
   localparam int unsigned TOP_SB = sb_at(CYC_TOP_FLIP);
   localparam int unsigned SB_A1 = sb_at(CYC_A_OP1);
-  localparam int unsigned SB_A2 = sb_at(CYC_A_OP2);
-  localparam int unsigned SB_A3 = sb_at(CYC_A_OP3);
   localparam int unsigned SB_B1 = sb_at(CYC_B_OP1);
-  localparam int unsigned SB_B2 = sb_at(CYC_B_OP2);
   localparam int unsigned SB_B3 = sb_at(CYC_B_OP3);
   localparam int unsigned SB_P0 = sb_at(CYC_P0_DONE);
+
+  // The lane_pos operands are registered in the cycle before each pass
+  localparam int unsigned OP_A1 = sb_at(CYC_A_OP1 - 1);
+  localparam int unsigned OP_A2 = sb_at(CYC_A_OP2 - 1);
+  localparam int unsigned OP_A3 = sb_at(CYC_A_OP3 - 1);
+  localparam int unsigned OP_B1 = sb_at(CYC_B_OP1 - 1);
+  localparam int unsigned OP_B2 = sb_at(CYC_B_OP2 - 1);
+  localparam int unsigned OP_B3 = sb_at(CYC_B_OP3 - 1);
   localparam int unsigned M_A1 = m_at(CYC_A_OP1);
   localparam int unsigned M_B1 = m_at(CYC_B_OP1);
   localparam int unsigned M_B3 = m_at(CYC_B_OP3);
@@ -202,20 +207,44 @@ module lcw_chyp
   end
 
   // M's cancelled observations at positions 2, 1 and 0
+  op_t m_op_nxt;
   op_t m_op;
   lcw_e_t [DIM_N-1:0] m_obs;
   lcw_sym_t [DIM_N-1:0] m_obs_sym_unused;
   lcw_met_t m_obs_ped_unused;
 
   always_comb begin
-    if (vld[CYC_M_OBS]) begin
-      m_op = operands(sb_r[sb_at(CYC_M_OBS)], ctl_r[sb_at(CYC_M_OBS)].active, 2);
-    end else if (vld[CYC_M_OBS+1]) begin
-      m_op = operands(sb_r[sb_at(CYC_M_OBS+1)], ctl_r[sb_at(CYC_M_OBS+1)].active, 1);
+    if (vld[CYC_M_OBS-1]) begin
+      m_op_nxt = operands(sb_r[sb_at(CYC_M_OBS-1)], ctl_r[sb_at(CYC_M_OBS-1)].active, 2);
+    end else if (vld[CYC_M_OBS]) begin
+      m_op_nxt = operands(sb_r[sb_at(CYC_M_OBS)], ctl_r[sb_at(CYC_M_OBS)].active, 1);
     end else begin
-      m_op = operands(sb_r[sb_at(CYC_M_OBS+2)], ctl_r[sb_at(CYC_M_OBS+2)].active, 0);
+      m_op_nxt = operands(sb_r[sb_at(CYC_M_OBS+1)], ctl_r[sb_at(CYC_M_OBS+1)].active, 0);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    m_op <= m_op_nxt;
+  end
+
+  // Level products of each observation pass
+  lcw_r_t m_r_r;
+  lcw_rlvl_t m_lvl;
+  lcw_rodd_t m_odd;
+  lcw_rodd_t m_odd_r;
+
+  always_ff @(posedge i_clk) begin
+    m_r_r   <= m_op.r_diag;
+    m_odd_r <= m_odd;
+  end
+
+  lcw_rmul u_m_rmul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_r    (m_r_r),
+      .o_lvl  (m_lvl),
+      .o_odd  (m_odd)
+  );
 
   logic m_obs_run;
 
@@ -225,8 +254,9 @@ module lcw_chyp
       .i_test_en(i_test_en),
       .i_run    (obs_run_r),
       .i_z      (m_op.z),
-      .i_r_diag (m_op.r_diag),
       .i_r_row  (m_op.r_row),
+      .i_lvl    (m_lvl),
+      .i_odd    (m_odd_r),
       .i_sym    (m_sym_r[m_at(CYC_M_OBS)]),
       .i_mod    (m_op.mod),
       .o_e      (m_obs),
@@ -235,7 +265,19 @@ module lcw_chyp
       .o_run    (m_obs_run)
   );
 
-  // Flips of position 3, whose observation is z itself
+  // Flips of position 3, whose observation is z itself. The line register
+  // that holds R two cycles ahead feeds the products directly.
+  lcw_rodd_t top_odd;
+  lcw_rlvl_t top_lvl_unused;
+
+  lcw_rmul u_top_rmul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_r    (sb_r[sb_at(CYC_TOP_FLIP-RMUL_LAT)].r_diag[3]),
+      .o_lvl  (top_lvl_unused),
+      .o_odd  (top_odd)
+  );
+
   lcw_e_t [DIM_N-1:0] top_e;
   lcw_sym_t [FLIP_N-1:0] top_sym;
   lcw_met_t [FLIP_N-1:0] top_metric;
@@ -255,7 +297,7 @@ module lcw_chyp
       .i_run    (top_run_r),
       .i_sent   (top_sent_r),
       .i_e      (top_e),
-      .i_r_diag (sb_r[TOP_SB].r_diag[3]),
+      .i_odd    (top_odd),
       .i_mod    (sb_r[TOP_SB].mods[3]),
       .i_active (ctl_r[TOP_SB].active[3]),
       .i_m_sym  (m_sym_r[m_at(CYC_TOP_FLIP+1)][3]),
@@ -268,8 +310,37 @@ module lcw_chyp
 
   assign top_path = flip_paths(m_sym_r[M_A1], 3, top_sym, top_metric, ctl_r[SB_A1].sent[3]);
 
-  // Flips of positions 2, 1 and 0 in consecutive cycles
-  lcw_r_t low_r_diag;
+  // Flips of positions 2, 1 and 0 in consecutive cycles, with R selected
+  // a cycle ahead of the products
+  localparam int unsigned CYC_LOW_R = CYC_LOW_FLIP - RMUL_LAT - 1;
+
+  lcw_r_t low_r_nxt;
+  lcw_r_t low_r_r;
+  lcw_rodd_t low_odd;
+  lcw_rlvl_t low_lvl_unused;
+
+  always_comb begin
+    if (vld[CYC_LOW_R]) begin
+      low_r_nxt = sb_r[sb_at(CYC_LOW_R)].r_diag[2];
+    end else if (vld[CYC_LOW_R+1]) begin
+      low_r_nxt = sb_r[sb_at(CYC_LOW_R+1)].r_diag[1];
+    end else begin
+      low_r_nxt = sb_r[sb_at(CYC_LOW_R+2)].r_diag[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    low_r_r <= low_r_nxt;
+  end
+
+  lcw_rmul u_low_rmul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_r    (low_r_r),
+      .o_lvl  (low_lvl_unused),
+      .o_odd  (low_odd)
+  );
+
   lcw_mod_e low_mod;
   logic low_active;
   lcw_sym_t [DIM_N-1:0] low_m_sym;
@@ -283,15 +354,12 @@ module lcw_chyp
 
   always_comb begin
     if (vld[CYC_LOW_FLIP]) begin
-      low_r_diag = sb_r[sb_at(CYC_LOW_FLIP)].r_diag[2];
       low_mod    = sb_r[sb_at(CYC_LOW_FLIP)].mods[2];
       low_active = ctl_r[sb_at(CYC_LOW_FLIP)].active[2];
     end else if (vld[CYC_LOW_FLIP+1]) begin
-      low_r_diag = sb_r[sb_at(CYC_LOW_FLIP+1)].r_diag[1];
       low_mod    = sb_r[sb_at(CYC_LOW_FLIP+1)].mods[1];
       low_active = ctl_r[sb_at(CYC_LOW_FLIP+1)].active[1];
     end else begin
-      low_r_diag = sb_r[sb_at(CYC_LOW_FLIP+2)].r_diag[0];
       low_mod    = sb_r[sb_at(CYC_LOW_FLIP+2)].mods[0];
       low_active = ctl_r[sb_at(CYC_LOW_FLIP+2)].active[0];
     end
@@ -322,7 +390,7 @@ module lcw_chyp
       .i_run    (low_run_r),
       .i_sent   (low_sent_r),
       .i_e      (m_obs),
-      .i_r_diag (low_r_diag),
+      .i_odd    (low_odd),
       .i_mod    (low_mod),
       .i_active (low_active),
       .i_m_sym  (low_m_sym),
@@ -351,15 +419,15 @@ module lcw_chyp
       .i_a_run   (a_run_r),
       .i_b_run   (b_run_r),
       .i_top_path(top_path),
-      .i_op_a1   (operands(sb_r[SB_A1], ctl_r[SB_A1].active, 2)),
-      .i_op_a2   (operands(sb_r[SB_A2], ctl_r[SB_A2].active, 1)),
-      .i_op_a3   (operands(sb_r[SB_A3], ctl_r[SB_A3].active, 0)),
+      .i_op_a1   (operands(sb_r[OP_A1], ctl_r[OP_A1].active, 2)),
+      .i_op_a2   (operands(sb_r[OP_A2], ctl_r[OP_A2].active, 1)),
+      .i_op_a3   (operands(sb_r[OP_A3], ctl_r[OP_A3].active, 0)),
       .i_p2_path (p2_path),
       .i_p1_path (p1_path),
       .i_m_sym   (m_sym_r[M_B2]),
-      .i_op_b1   (operands(sb_r[SB_B1], ctl_r[SB_B1].active, 1)),
-      .i_op_b2   (operands(sb_r[SB_B2], ctl_r[SB_B2].active, 0)),
-      .i_op_b3   (operands(sb_r[SB_B3], ctl_r[SB_B3].active, 0)),
+      .i_op_b1   (operands(sb_r[OP_B1], ctl_r[OP_B1].active, 1)),
+      .i_op_b2   (operands(sb_r[OP_B2], ctl_r[OP_B2].active, 0)),
+      .i_op_b3   (operands(sb_r[OP_B3], ctl_r[OP_B3].active, 0)),
       .o_path3   (path3),
       .o_path2   (path2),
       .o_path1   (path1)

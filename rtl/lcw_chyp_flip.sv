@@ -2,32 +2,33 @@
 //
 // For every label bit of both dimensions we find the PAM value nearest to M's
 // cancelled observation whose bit differs from M's, and the metric of the
-// path down to this position. The distances to all 16 values give a
+// path down to this position. The distances to all 32 values give a
 // thermometer code, so the nearest allowed value is the highest allowed one
 // below the observation or the lowest allowed one at or above it. One
-// position enters per cycle, with M's values one cycle and the metric above
-// the position five cycles after the observation. The part shared by all
-// flips runs on gated clocks while the position's RE searches, and each flip
-// lane only while its bit is sent, so an unsent lane leaves zero.
+// position enters per cycle with R times the odd magnitudes, M's values come
+// one cycle later and the metric above the position five cycles later. The
+// part shared by all flips runs on gated clocks while the position's RE
+// searches, and each flip lane only while its bit is sent, so an unsent lane
+// leaves zero.
 module lcw_chyp_flip
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_test_en,
-    input  logic                  i_run,
-    input  logic     [FLIP_N-1:0] i_sent,
-    input  lcw_e_t   [ DIM_N-1:0] i_e,
-    input  lcw_r_t                i_r_diag,
-    input  lcw_mod_e              i_mod,
-    input  logic                  i_active,
-    input  lcw_sym_t [ DIM_N-1:0] i_m_sym,
-    input  logic                  i_first,
-    input  lcw_met_t              i_above,
-    output lcw_sym_t [FLIP_N-1:0] o_sym,
-    output lcw_met_t [FLIP_N-1:0] o_metric,
-    output lcw_met_t              o_above
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_test_en,
+    input  logic                   i_run,
+    input  logic      [FLIP_N-1:0] i_sent,
+    input  lcw_e_t    [ DIM_N-1:0] i_e,
+    input  lcw_rodd_t              i_odd,
+    input  lcw_mod_e               i_mod,
+    input  logic                   i_active,
+    input  lcw_sym_t  [ DIM_N-1:0] i_m_sym,
+    input  logic                   i_first,
+    input  lcw_met_t               i_above,
+    output lcw_sym_t  [FLIP_N-1:0] o_sym,
+    output lcw_met_t  [FLIP_N-1:0] o_metric,
+    output lcw_met_t               o_above
 );
 
   localparam int unsigned PED_W = 2 * DIST_SAT_W - PED_SHIFT;
@@ -81,7 +82,10 @@ module lcw_chyp_flip
     );
   end
 
-  // Stage 1: observation minus R times every value
+  // Stage 1: observation minus R times every value, the values 2i + 1 and
+  // -(2i + 1) sitting at levels LEVEL_N / 2 + i and LEVEL_N / 2 - 1 - i
+  localparam int unsigned HALF_N = LEVEL_N / 2;
+
   diff_t [DIM_N-1:0][LEVEL_N-1:0] diff_r1;
   logic zero_r1;
   lcw_mod_e mod_r1;
@@ -89,11 +93,12 @@ module lcw_chyp_flip
 
   always_ff @(posedge shared_clk[1]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
-      for (int unsigned j = 0; j < LEVEL_N; j++) begin
-        diff_r1[d][j] <= diff_t'(i_e[d]) - diff_t'(i_r_diag) * diff_t'(value_of(level_t'(j)));
+      for (int unsigned i = 0; i < HALF_N; i++) begin
+        diff_r1[d][HALF_N+i]   <= diff_t'(i_e[d]) - diff_t'(i_odd[i]);
+        diff_r1[d][HALF_N-1-i] <= diff_t'(i_e[d]) + diff_t'(i_odd[i]);
       end
     end
-    zero_r1   <= i_r_diag == '0;
+    zero_r1   <= i_odd[0] == '0;
     mod_r1    <= i_mod;
     active_r1 <= i_active;
   end

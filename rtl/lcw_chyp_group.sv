@@ -1,11 +1,12 @@
-// Reduction of eight flip paths of one position
+// Reduction of the ten flip paths of one position
 //
 // Every bit gets the smallest metric among the paths that agree with M's bit
 // and among those that differ, and the group's best path is found in tie
 // order. Positions from TREE_POS_N up cannot differ from M in this group, so
 // they take the group minimum as the agreeing value and no differing one.
-// Four cycles from the paths to the result, one compare level per cycle and
-// one group per cycle.
+// The ten paths go down to five, three, two and one, an odd last entry
+// passing a level unchanged, so five cycles from the paths to the result at
+// one compare level per cycle and one group per cycle.
 module lcw_chyp_group
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
@@ -20,8 +21,23 @@ module lcw_chyp_group
     output best_t                  o_best
 );
 
-  localparam int unsigned HALF_N = FLIP_N / 4;
-  localparam int unsigned PAIR_N = FLIP_N / 2;
+  localparam int unsigned PAIR_N = (FLIP_N + 1) / 2;
+  localparam int unsigned TRIO_N = (PAIR_N + 1) / 2;
+  localparam int unsigned DUO_N = (TRIO_N + 1) / 2;
+
+  typedef key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0] tree_key_t;
+
+  function automatic tree_key_t merge(tree_key_t a, tree_key_t b);
+    tree_key_t result;
+    for (int unsigned k = 0; k < TREE_POS_N; k++) begin
+      for (int unsigned b_index = 0; b_index < BIT_N; b_index++) begin
+        for (int unsigned v = 0; v < POL_N; v++) begin
+          result[k][b_index][v] = min_key(a[k][b_index][v], b[k][b_index][v]);
+        end
+      end
+    end
+    return result;
+  endfunction
 
   // Labels
   best_t [FLIP_N-1:0] path_r;
@@ -34,10 +50,10 @@ module lcw_chyp_group
     end
   end
 
-  // Eight paths to four
-  key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][FLIP_N-1:0] key;
-  key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][PAIR_N-1:0] key_pair_r;
+  // Ten paths to five
+  tree_key_t [FLIP_N-1:0] key;
   best_t [FLIP_N-1:0] ordered;
+  tree_key_t [PAIR_N-1:0] key_pair_r;
   best_t [PAIR_N-1:0] best_pair_r;
 
   always_comb begin
@@ -45,10 +61,10 @@ module lcw_chyp_group
       ordered[f] = path_r[tie_lane(f)];
       for (int unsigned k = 0; k < TREE_POS_N; k++) begin
         for (int unsigned b = 0; b < BIT_N; b++) begin
-          key[k][b][AGREE][f] = {
+          key[f][k][b][AGREE] = {
             ~(path_r[f].valid && path_r[f].bits[k][b] == i_m_bits[k][b]), path_r[f].metric
           };
-          key[k][b][DIFFER][f] = {
+          key[f][k][b][DIFFER] = {
             ~(path_r[f].valid && path_r[f].bits[k][b] != i_m_bits[k][b]), path_r[f].metric
           };
         end
@@ -58,46 +74,45 @@ module lcw_chyp_group
 
   always_ff @(posedge i_clk) begin
     for (int unsigned p = 0; p < PAIR_N; p++) begin
-      for (int unsigned k = 0; k < TREE_POS_N; k++) begin
-        for (int unsigned b = 0; b < BIT_N; b++) begin
-          for (int unsigned v = 0; v < POL_N; v++) begin
-            key_pair_r[k][b][v][p] <= min_key(key[k][b][v][2*p], key[k][b][v][2*p+1]);
-          end
-        end
-      end
+      key_pair_r[p]  <= merge(key[2*p], key[2*p+1]);
       best_pair_r[p] <= pick_best(ordered[2*p], ordered[2*p+1]);
     end
   end
 
-  // Four to two
-  key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0][HALF_N-1:0] key_half_r;
-  best_t [HALF_N-1:0] best_half_r;
+  // Five to three
+  tree_key_t [TRIO_N-1:0] key_trio_r;
+  best_t [TRIO_N-1:0] best_trio_r;
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned h = 0; h < HALF_N; h++) begin
-      for (int unsigned k = 0; k < TREE_POS_N; k++) begin
-        for (int unsigned b = 0; b < BIT_N; b++) begin
-          for (int unsigned v = 0; v < POL_N; v++) begin
-            key_half_r[k][b][v][h] <= min_key(key_pair_r[k][b][v][2*h], key_pair_r[k][b][v][2*h+1]);
-          end
-        end
-      end
-      best_half_r[h] <= pick_best(best_pair_r[2*h], best_pair_r[2*h+1]);
+    for (int unsigned t = 0; t < PAIR_N / 2; t++) begin
+      key_trio_r[t]  <= merge(key_pair_r[2*t], key_pair_r[2*t+1]);
+      best_trio_r[t] <= pick_best(best_pair_r[2*t], best_pair_r[2*t+1]);
     end
+    key_trio_r[TRIO_N-1]  <= key_pair_r[PAIR_N-1];
+    best_trio_r[TRIO_N-1] <= best_pair_r[PAIR_N-1];
+  end
+
+  // Three to two
+  tree_key_t [DUO_N-1:0] key_duo_r;
+  best_t [DUO_N-1:0] best_duo_r;
+
+  always_ff @(posedge i_clk) begin
+    key_duo_r[0]  <= merge(key_trio_r[0], key_trio_r[1]);
+    best_duo_r[0] <= pick_best(best_trio_r[0], best_trio_r[1]);
+    key_duo_r[1]  <= key_trio_r[2];
+    best_duo_r[1] <= best_trio_r[2];
   end
 
   // Last level, the best path's metric being the group minimum
+  tree_key_t key_last;
   bit_key_t key_min;
   best_t best;
 
   always_comb begin
-    best = pick_best(best_half_r[0], best_half_r[1]);
+    best = pick_best(best_duo_r[0], best_duo_r[1]);
+    key_last = merge(key_duo_r[0], key_duo_r[1]);
     for (int unsigned k = 0; k < TREE_POS_N; k++) begin
-      for (int unsigned b = 0; b < BIT_N; b++) begin
-        for (int unsigned v = 0; v < POL_N; v++) begin
-          key_min[k][b][v] = min_key(key_half_r[k][b][v][0], key_half_r[k][b][v][1]);
-        end
-      end
+      key_min[k] = key_last[k];
     end
     for (int unsigned k = TREE_POS_N; k < POS_N; k++) begin
       for (int unsigned b = 0; b < BIT_N; b++) begin
@@ -111,5 +126,12 @@ module lcw_chyp_group
     o_key  <= key_min;
     o_best <= best;
   end
+
+`ifndef SYNTHESIS
+  // The levels above are written out for exactly ten paths
+  initial begin
+    a_path_count : assert (FLIP_N == 10 && PAIR_N == 5 && TRIO_N == 3 && DUO_N == 2);
+  end
+`endif
 
 endmodule

@@ -3,16 +3,22 @@ package lcw_chyp_pkg;
 
   import lcw_pkg::*;
 
-  // Every PAM value of the 256-QAM grid, index j for the value 2j - 15
-  localparam int unsigned LEVEL_N = 16;
-  localparam int unsigned LEVEL_W = 4;
-  localparam int unsigned LABEL_N = 4;
+  // Every PAM value of the 1024-QAM grid, index j for the value 2j - 31
+  localparam int unsigned LEVEL_N = PAM_MAX;
+  localparam int unsigned LEVEL_W = $clog2(PAM_MAX);
+  localparam int unsigned LABEL_N = BIT_N / DIM_N;
+  localparam int unsigned MOD_CODE_N = 2 ** $bits(lcw_mod_e);
   localparam int unsigned FLIP_N = BIT_N;
   localparam int unsigned KEY_W = MET_W + 1;
   localparam int unsigned POL_N = 2;
 
   // Cancelled observation minus R times a PAM value
   localparam int unsigned DIFF_W = E_W + 1;
+
+  // A lane_pos pass reads the level products 3 cycles and the odd ones 4
+  // cycles after its operands
+  localparam int unsigned LANE_LVL_READ = 3;
+  localparam int unsigned LANE_ODD_READ = 4;
 
   // Cycles after the unit's input at which each step takes its operands. Every
   // tree and fold compares one level of keys per cycle.
@@ -32,7 +38,7 @@ package lcw_chyp_pkg;
   localparam int unsigned CYC_P0_DONE = CYC_B_OP1 + 2;
   localparam int unsigned CYC_P1_DONE = CYC_B_OP3 + LAT_LANE_POS;
   localparam int unsigned CYC_P2_DONE = CYC_B_OP2 + LAT_LANE_POS;
-  localparam int unsigned GROUP_LAT = 4;
+  localparam int unsigned GROUP_LAT = 5;
   localparam int unsigned CYC_GROUP = CYC_A_DONE + 1;
   localparam int unsigned CYC_MERGE = CYC_GROUP + GROUP_LAT;
   localparam int unsigned CYC_DECIDE = CYC_MERGE + 4;
@@ -151,27 +157,34 @@ package lcw_chyp_pkg;
   function automatic label_row_t label_row(int unsigned nbits);
     label_row_t row;
     for (int unsigned j = 0; j < LEVEL_N; j++) begin
-      row[j] = label_formula(nbits, 2 * int'(j) - 15);
+      row[j] = label_formula(nbits, 2 * int'(j) - int'(LEVEL_N - 1));
     end
     return row;
   endfunction
 
-  localparam label_row_t [3:0] LABEL_TABLE = '{
-      label_row(4),
-      label_row(3),
-      label_row(2),
-      label_row(1)
-  };
+  // Codes above 1024-QAM are refused at commit, and read like 1024-QAM here
+  // so that the table is defined for every code
+  typedef label_row_t [MOD_CODE_N-1:0] label_table_t;
+
+  function automatic label_table_t label_table();
+    label_table_t table_rows;
+    for (int unsigned m = 0; m < MOD_CODE_N; m++) begin
+      table_rows[m] = label_row((m < LABEL_N) ? m + 1 : LABEL_N);
+    end
+    return table_rows;
+  endfunction
+
+  localparam label_table_t LABEL_TABLE = label_table();
 
   function automatic label_t label_of(lcw_mod_e mod, lcw_sym_t s);
     return LABEL_TABLE[mod][level_of(s)];
   endfunction
 
-  // Levels of the 16-value grid that belong to the modulation's grid
+  // Levels of the 32-value grid that belong to the modulation's grid
   function automatic logic [LEVEL_N-1:0] grid_mask(lcw_mod_e mod);
     logic [LEVEL_N-1:0] mask;
     for (int unsigned j = 0; j < LEVEL_N; j++) begin
-      mask[j] = (j >= 8 - pam_size(mod) / 2) && (j < 8 + pam_size(mod) / 2);
+      mask[j] = (j >= LEVEL_N / 2 - pam_size(mod) / 2) && (j < LEVEL_N / 2 + pam_size(mod) / 2);
     end
     return mask;
   endfunction

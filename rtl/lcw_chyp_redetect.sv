@@ -1,12 +1,15 @@
 // Re-detection of the positions below every flip
 //
-// Two banks of eight lane_pos pipelines are shared over the three cycles of a
+// Two banks of ten lane_pos pipelines are shared over the three cycles of a
 // slot. Bank A takes the flips of position 3 through positions 2, 1 and 0.
 // Bank B takes the flips of position 2 through positions 1 and 0, and those
 // of position 1 through position 0. A lane_pos result comes back eight cycles
 // after its operands, which is two cycles on in the slot, so the passes of one
 // RE on one pipeline never meet those of the REs around it. Bank B returns
 // its paths without M's symbols above the flip, which M's line restores.
+// The operands of a pass arrive a cycle ahead and are registered, and each
+// bank forms R times the levels and odd magnitudes once per pass, for the
+// position that the pass slices, for all its pipelines to read.
 // A pipeline runs, on its gated clocks, only for a pass whose path carries a
 // sent bit, and an idle pipeline adds nothing to its path.
 module lcw_chyp_redetect
@@ -66,6 +69,29 @@ module lcw_chyp_redetect
     end
     return result;
   endfunction
+
+  // The passes of a bank are one-hot, so their paths merge by AND-OR with
+  // no priority chain in front of the lanes' multipliers
+  function automatic lcw_lane_t merge_passes(logic [2:0] pass, lcw_lane_t first, lcw_lane_t second,
+                                             lcw_lane_t third);
+    return (pass[0] ? first : '0) | (pass[1] ? second : '0) | (pass[2] ? third : '0);
+  endfunction
+
+  // Every lane gets its own copy of the pass lines, registered a cycle
+  // ahead, because one copy driving all the lanes' symbol inputs was the
+  // slowest path into their multipliers.
+  logic [FLIP_N-1:0][2:0] a_pass_r;
+  logic [FLIP_N-1:0][2:0] b_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_pass_r <= '0;
+      b_pass_r <= '0;
+    end else begin
+      a_pass_r <= {FLIP_N{i_vld[CYC_A_OP3-1], i_vld[CYC_A_OP2-1], i_vld[CYC_A_OP1-1]}};
+      b_pass_r <= {FLIP_N{i_vld[CYC_B_OP2-1], i_vld[CYC_B_OP3-1], i_vld[CYC_B_OP1-1]}};
+    end
+  end
 
   // Bank A
   op_t a_op;
@@ -129,18 +155,21 @@ module lcw_chyp_redetect
       .o_data(o_path3)
   );
 
-  // Bank A operands by pass
+  // Bank A operands, registered in the cycle before each pass
+  op_t a_op_nxt;
+
   always_comb begin
-    if (i_vld[CYC_A_OP1]) begin
-      a_op = i_op_a1;
-      a_in = i_top_path;
-    end else if (i_vld[CYC_A_OP2]) begin
-      a_op = i_op_a2;
-      a_in = a_path1;
+    if (i_vld[CYC_A_OP1-1]) begin
+      a_op_nxt = i_op_a1;
+    end else if (i_vld[CYC_A_OP2-1]) begin
+      a_op_nxt = i_op_a2;
     end else begin
-      a_op = i_op_a3;
-      a_in = a_path2;
+      a_op_nxt = i_op_a3;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_op <= a_op_nxt;
   end
 
   // Bank B
@@ -216,25 +245,65 @@ module lcw_chyp_redetect
       .o_data(o_path1)
   );
 
-  // Bank B operands by pass
+  // Bank B operands, registered in the cycle before each pass
+  op_t b_op_nxt;
+
   always_comb begin
-    if (i_vld[CYC_B_OP1]) begin
-      b_op = i_op_b1;
-      b_in = i_p2_path;
-    end else if (i_vld[CYC_B_OP3]) begin
-      b_op = i_op_b3;
-      b_in = i_p1_path;
+    if (i_vld[CYC_B_OP1-1]) begin
+      b_op_nxt = i_op_b1;
+    end else if (i_vld[CYC_B_OP3-1]) begin
+      b_op_nxt = i_op_b3;
     end else begin
-      b_op = i_op_b2;
-      b_in = b_p2_path1;
+      b_op_nxt = i_op_b2;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    b_op <= b_op_nxt;
+  end
+
+  // Level products of each pass. The pass's R is registered in its first
+  // cycle, so the products reach the lanes when their stages 4 and 5 read them.
+  lcw_r_t a_r_r;
+  lcw_rlvl_t a_lvl;
+  lcw_rodd_t a_odd;
+  lcw_rodd_t a_odd_r;
+  lcw_r_t b_r_r;
+  lcw_rlvl_t b_lvl;
+  lcw_rodd_t b_odd;
+  lcw_rodd_t b_odd_r;
+
+  always_ff @(posedge i_clk) begin
+    a_r_r   <= a_op.r_diag;
+    a_odd_r <= a_odd;
+    b_r_r   <= b_op.r_diag;
+    b_odd_r <= b_odd;
+  end
+
+  lcw_rmul u_a_rmul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_r    (a_r_r),
+      .o_lvl  (a_lvl),
+      .o_odd  (a_odd)
+  );
+
+  lcw_rmul u_b_rmul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_r    (b_r_r),
+      .o_lvl  (b_lvl),
+      .o_odd  (b_odd)
+  );
 
   // Lane pipelines
   logic [FLIP_N-1:0] a_run_out;
   logic [FLIP_N-1:0] b_run_out;
 
   for (genvar f = 0; f < FLIP_N; f++) begin : g_lane
+    assign a_in[f] = merge_passes(a_pass_r[f], i_top_path[f], a_path1[f], a_path2[f]);
+    assign b_in[f] = merge_passes(b_pass_r[f], i_p2_path[f], i_p1_path[f], b_p2_path1[f]);
+
     lcw_e_t [DIM_N-1:0] a_e_unused;
     lcw_e_t [DIM_N-1:0] b_e_unused;
 
@@ -244,8 +313,9 @@ module lcw_chyp_redetect
         .i_test_en(i_test_en),
         .i_run    (i_a_run[f]),
         .i_z      (a_op.z),
-        .i_r_diag (a_op.r_diag),
         .i_r_row  (a_op.r_row),
+        .i_lvl    (a_lvl),
+        .i_odd    (a_odd_r),
         .i_sym    (a_in[f].sym),
         .i_mod    (a_op.mod),
         .o_e      (a_e_unused),
@@ -260,8 +330,9 @@ module lcw_chyp_redetect
         .i_test_en(i_test_en),
         .i_run    (i_b_run[f]),
         .i_z      (b_op.z),
-        .i_r_diag (b_op.r_diag),
         .i_r_row  (b_op.r_row),
+        .i_lvl    (b_lvl),
+        .i_odd    (b_odd_r),
         .i_sym    (b_in[f].sym),
         .i_mod    (b_op.mod),
         .o_e      (b_e_unused),
@@ -300,6 +371,11 @@ module lcw_chyp_redetect
   assert property (@(posedge i_clk) disable iff (!i_rst_n) a_run_out != '0 |-> a_back);
   a_bank_b_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_run_out != '0 |-> b_back);
+
+  // The products of a pass arrive in the cycles that the lanes read them
+  initial begin
+    a_product_timing : assert (RMUL_LAT + 1 == LANE_LVL_READ && LANE_ODD_READ == LANE_LVL_READ + 1);
+  end
 
   // One pass per pipeline and cycle
   a_bank_a_pass_once :

@@ -2,6 +2,7 @@ rtl/lcw_pkg.sv
 rtl/lcw_gate_pkg.sv
 rtl/lcw_clock_gate.sv
 rtl/lcw_chyp_pkg.sv
+rtl/lcw_rmul.sv
 rtl/lcw_lane_pos.sv
 rtl/lcw_chyp_delay.sv
 rtl/lcw_chyp_list.sv

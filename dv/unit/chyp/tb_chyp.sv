@@ -337,6 +337,12 @@ module tb_chyp;
   cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].rank_m1 == 2'd3);
   qam256_on_top :
   cover property (@(posedge clk) rst_n && tap.valid && sb.mods[0] == MOD_QAM256);
+  qam1024_on_top :
+  cover property (@(posedge clk) rst_n && tap.valid &&
+      sb.mods[ctx[tap.ctx].rank_m1] == MOD_QAM1024);
+  qam1024_below :
+  cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].rank_m1 != 2'd0 &&
+      sb.mods[0] == MOD_QAM1024);
 `endif
 
 endmodule
