@@ -1,18 +1,93 @@
-"""Per-RE context of the clock-gating rule in doc/design.rst, as the model sees each RE."""
+"""The clock-gating rule of doc/design.rst per RE: its context and each part's open cycles."""
+
+from dataclasses import dataclass
 
 import datapath as dp
 
 ROLE_NONE, ROLE_EVEN, ROLE_ODD, ROLE_LONE = 0, 1, 2, 3
+LANE_N = 8
+PHASE_N = 3
+STAGES = (1, 2, 3)
+MOD_NAMES = ("qpsk", "qam16", "qam64", "qam256", "qam1024")
 
 
-def searching(job):
-    """The tree search runs for every RE of rank 2 and up that is not SFBC."""
-    return job.mode != dp.SFBC and job.rank >= 2
+@dataclass
+class Context:
+    """What the rule reads of one RE: its job, the modulation at each tree position and its
+    SFBC role."""
+    job: dp.Job
+    pos_mods: tuple
+    role: int
+
+    @property
+    def searches(self):
+        """The tree search runs for every RE of rank 2 and up that is not SFBC."""
+        return self.job.mode != dp.SFBC and self.job.rank >= 2
+
+    @property
+    def top_mod(self):
+        return self.pos_mods[self.job.rank - 1]
+
+    @property
+    def candidates(self):
+        """L total of the top modulation, the modulation that the ordering puts on top."""
+        return sum(self.job.l_vector(self.top_mod))
+
+    def lane_phases(self, lane):
+        if not self.searches:
+            return 0
+        return sum(1 for p in range(PHASE_N) if LANE_N * p + lane < self.candidates)
+
+    def stage_active(self, stage):
+        return int(self.searches and self.job.rank - 1 >= stage)
+
+    def sent(self, position):
+        """Bits sent at a tree position, which is the flip lane count it opens."""
+        job = self.job
+        if not self.searches or position > job.rank - 1:
+            return 0
+        if job.mode == dp.MU and position != job.rank - 1:
+            return 0
+        return int(dp.qm(self.pos_mods[position]))
+
+    @property
+    def combines(self):
+        rank1 = self.job.mode == dp.SU and self.job.rank == 1
+        return int(rank1 or self.role in (ROLE_ODD, ROLE_LONE))
 
 
-def candidates(job, pos_mods):
-    """L total of the top modulation, the modulation that the ordering puts on top."""
-    return sum(job.lvec[pos_mods[job.rank - 1]])
+def _stage_parts(group, cycles):
+    return tuple((f"{group}.{k}", lambda c, k=k: cycles(c, k)) for k in STAGES)
+
+
+# Open cycles per RE, summed over the gates of each part. A part is a whole group, or the
+# share of it that the specification's table states on its own (a lane, stage or flip block).
+PARTS = (
+    ("top_search", lambda c: 5 * c.searches),
+    *((f"top_lane.{l}", lambda c, l=l: 3 * c.lane_phases(l)) for l in range(LANE_N)),
+    *_stage_parts("lower_slot", lambda c, k: c.stage_active(k)),
+    *_stage_parts("lower_in", lambda c, k: c.searches * c.candidates),
+    *_stage_parts("lower_pos", lambda c, k: 8 * c.candidates * c.stage_active(k)),
+    *_stage_parts("lower_wait", lambda c, k: 10 * c.searches * c.candidates),
+    ("chyp_obs", lambda c: 24 * c.searches),
+    ("chyp_flip_shared.top", lambda c: 6 * c.searches),
+    ("chyp_flip_shared.low", lambda c: 18 * c.searches),
+    ("chyp_flip_lane.top", lambda c: 5 * c.sent(3)),
+    ("chyp_flip_lane.low", lambda c: 5 * (c.sent(2) + c.sent(1) + c.sent(0))),
+    ("chyp_redetect_a", lambda c: 24 * c.sent(3)),
+    ("chyp_redetect_b", lambda c: 8 * (2 * c.sent(2) + c.sent(1))),
+    ("llr_comb", lambda c: 8 * c.combines),
+    ("llr_comb_scale", lambda c: 2 * (int(c.role == ROLE_ODD) + c.combines)),
+    ("llr_search_scale", lambda c: 6 * c.searches),
+)
+
+# Gates in the search path's lanes, and the phases or passes in which each may open
+LANE_GATES = {"top_lane": (24, 3), "lower_in": (24, 3), "lower_pos": (192, 3),
+              "lower_wait": (240, 3), "chyp_flip_lane.top": (50, 1),
+              "chyp_flip_lane.low": (50, 3), "chyp_redetect_a": (80, 3),
+              "chyp_redetect_b": (80, 3)}
+LANE_GROUPS = {name.split(".")[0] for name in LANE_GATES}
+LANE_CYCLES = sum(gates * passes for gates, passes in LANE_GATES.values())
 
 
 def sfbc_role(job, index, last):
@@ -23,23 +98,40 @@ def sfbc_role(job, index, last):
     return ROLE_LONE if last else ROLE_EVEN
 
 
-def re_class(job, pos_mods):
-    """Label of an RE's mode, rank and L total, for the gated share."""
+def open_cycles(context):
+    return [int(cycles(context)) for _, cycles in PARTS]
+
+
+def lane_cycles_open(context):
+    return sum(n for (name, _), n in zip(PARTS, open_cycles(context))
+               if name.split(".")[0] in LANE_GROUPS)
+
+
+def re_class(context):
+    """Label of an RE's mode, rank, top modulation and L total, for the gated share."""
+    job = context.job
     if job.mode == dp.SFBC:
         label = "sfbc"
     else:
         label = ("mu" if job.mode == dp.MU else "su") + f"_r{job.rank}"
-        if searching(job):
-            label += f"_l{candidates(job, pos_mods)}"
+        if context.searches:
+            label += f"_{MOD_NAMES[context.top_mod]}_l{context.candidates}"
     return ("x2_" if job.ant2 else "") + label
 
 
+def parts_line():
+    return "parts " + " ".join(name for name, _ in PARTS)
+
+
 def context_line(re, last):
-    """One re line of gates.txt: tag, RE, fill, mode, rank, 2x2, modulation per position,
-    candidate count, L total of each modulation, SFBC role and class."""
+    """One re line of gates.txt: tag, RE, fill, mode, rank, 2x2, wanted layer, modulation per
+    position, candidate count, L total of each modulation, SFBC role, class, then the open
+    cycles of every part."""
     job = re.job
+    context = Context(job, tuple(re.pos_mods), sfbc_role(job, re.index, last))
     mods = " ".join(str(m) for m in re.pos_mods)
-    totals = " ".join(str(sum(job.lvec[m])) for m in range(4))
+    totals = " ".join(str(sum(job.l_vector(m))) for m in range(dp.MOD_N))
+    counts = " ".join(str(n) for n in open_cycles(context))
     return (f"re {job.tag:02x} {re.index} {int(re.fill)} {job.mode} {job.rank} {int(job.ant2)} "
-            f"{mods} {candidates(job, re.pos_mods)} {totals} {sfbc_role(job, re.index, last)} "
-            f"{re_class(job, re.pos_mods)}")
+            f"{job.wanted} {mods} {context.candidates} {totals} {context.role} "
+            f"{re_class(context)} {counts}")

@@ -2,7 +2,10 @@
 package tb_top_gate_pkg;
 
   localparam int GATE_MAX = 2048;
-  localparam int OFFSET_MAX = 8;
+  localparam int PASS_MAX = 8;
+  localparam int PART_MAX = 64;
+  localparam int POS_N = 4;
+  localparam int MOD_N = 5;
 
   // Gate groups of the specification's table
   typedef enum int {
@@ -31,38 +34,35 @@ package tb_top_gate_pkg;
     COVER_X2
   } cover_mode_e;
 
-  // Which fact of the RE opens each offset of a gate
+  // What opens a gate in one pass: the RE searches, its lane carries a candidate in that
+  // phase (and the lower stage has a position), the lower stage has a position, a bit of a
+  // position is sent, the RE combines, or it is an SFBC odd RE
   typedef enum int {
     RULE_SEARCH,
     RULE_LANE,
-    RULE_LANE_POS,
-    RULE_SLOT,
-    RULE_FLIP_TOP,
-    RULE_FLIP_LOW,
-    RULE_REDETECT_A,
-    RULE_REDETECT_B,
+    RULE_LANE_STAGE,
+    RULE_STAGE,
+    RULE_SENT,
     RULE_COMB,
-    RULE_COMB_SCALE
+    RULE_COMB_X2
   } rule_e;
 
-  // One gate instance, the cycles after the RX handshake in which it may open for an RE, and
-  // the part of its group that a line of the per-RE totals covers (a lower stage, a flip
-  // block or a top lane gate)
+  // One gate instance and the cycles after the RX handshake in which it may open for an RE
   typedef struct {
     string path;
     group_e group;
-    rule_e rule;
-    int stage;
+    int part;
     int lane;
     int unit;
-    int part;
     bit lane_gate;
     int offset_n;
-    int offsets[OFFSET_MAX];
+    int offsets[PASS_MAX];
+    rule_e rules[PASS_MAX];
+    int positions[PASS_MAX];
     int probe;
   } gate_t;
 
-  // One RE's context as the model gives it
+  // One RE's context and open cycles per part, as the model gives them
   typedef struct {
     int tag;
     int re;
@@ -70,11 +70,13 @@ package tb_top_gate_pkg;
     int mode;
     int rank;
     bit ant2;
-    int mods[4];
+    int wanted;
+    int mods[POS_N];
     int candidates;
-    int l_totals[4];
+    int l_totals[MOD_N];
     int sfbc_role;
     string label;
+    int counts[PART_MAX];
   } re_ctx_t;
 
   // SFBC roles: an even RE held for its pair, an odd RE, an even RE that ends its job
@@ -87,23 +89,14 @@ package tb_top_gate_pkg;
   logic enables[GATE_MAX];
   logic pulses[GATE_MAX];
 
+  // The RE that the monitor checked in this cycle, for the cover points
+  bit checked_valid;
+  re_ctx_t checked;
+
   function automatic string group_name(group_e group);
-    case (group)
-      TOP_SEARCH: return "top_search";
-      TOP_LANE: return "top_lane";
-      LOWER_SLOT: return "lower_slot";
-      LOWER_IN: return "lower_in";
-      LOWER_POS: return "lower_pos";
-      LOWER_WAIT: return "lower_wait";
-      CHYP_OBS: return "chyp_obs";
-      CHYP_FLIP_SHARED: return "chyp_flip_shared";
-      CHYP_FLIP_LANE: return "chyp_flip_lane";
-      CHYP_REDETECT_A: return "chyp_redetect_a";
-      CHYP_REDETECT_B: return "chyp_redetect_b";
-      LLR_COMB: return "llr_comb";
-      LLR_COMB_SCALE: return "llr_comb_scale";
-      default: return "llr_search_scale";
-    endcase
+    string name;
+    name = group.name();
+    return name.tolower();
   endfunction
 
   function automatic int register(string name);
@@ -112,6 +105,52 @@ package tb_top_gate_pkg;
     enables[names.size()-1] = 1'b0;
     pulses[names.size()-1]  = 1'b0;
     return names.size() - 1;
+  endfunction
+
+  // Words of a line, and "A:B" as the numbers A to B
+  function automatic void split(string text, ref string words[$]);
+    int start;
+    words.delete();
+    start = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      bit space;
+      space = i == text.len() || text[i] inside {8'h20, 8'h09, 8'h0A, 8'h0D};
+      if (space && start >= 0) begin
+        words.push_back(text.substr(start, i - 1));
+        start = -1;
+      end else if (!space && start < 0) start = i;
+    end
+  endfunction
+
+  function automatic void expand(string text, ref string words[$]);
+    string listed[$];
+    split(text, listed);
+    words.delete();
+    foreach (listed[i]) begin
+      int colon;
+      colon = -1;
+      for (int c = 0; c < listed[i].len(); c++) if (listed[i][c] == ":") colon = c;
+      if (colon < 0) words.push_back(listed[i]);
+      else
+        for (
+            int n = listed[i].substr(0, colon - 1).atoi();
+            n <= listed[i].substr(colon + 1, listed[i].len() - 1).atoi();
+            n++
+        )
+        words.push_back($sformatf("%0d", n));
+    end
+  endfunction
+
+  // A template with {key} replaced by value
+  function automatic string fill(string text, string key, string value);
+    string marker;
+    marker = {"{", key, "}"};
+    for (int i = 0; i + marker.len() <= text.len(); i++)
+    if (text.substr(i, i + marker.len() - 1) == marker)
+      return fill(
+          {text.substr(0, i - 1), value, text.substr(i + marker.len(), text.len() - 1)}, key, value
+      );
+    return text;
   endfunction
 
 endpackage

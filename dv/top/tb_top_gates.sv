@@ -1,11 +1,4 @@
 // Clock-gate monitor: open cycles of every gate, RE by RE, against the gating rule
-//
-// A probe bound into every lcw_clock_gate samples its enable. Each open cycle of a gate belongs
-// to the RE whose RX handshake lies one of the gate's offsets earlier, on the admission grid,
-// and the RE's open cycles must be exactly those that the rule gives for its context in
-// gates.txt. The combining scaler's two offsets share a cycle phase, and such a cycle goes to
-// the RE whose context opens it. With the test enable high, every gate's clock must also pulse
-// in every cycle, while its enable is still checked against the rule.
 module tb_top_gates
   import tb_top_gate_pkg::*;
 (
@@ -40,20 +33,10 @@ module tb_top_gates
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
   localparam int LANE_N = 8;
-  localparam int POS_N = 4;
-  localparam int OFS_TOP_SEARCH = 17;
-  localparam int OFS_TOP_LANE = 23;
-  localparam int OFS_LOWER[3] = '{27, 39, 51};
-  localparam int OFS_CHYP_OBS = 70;
-  localparam int OFS_FLIP_TOP = 69;
-  localparam int OFS_FLIP_LOW = 78;
-  localparam int OFS_REDETECT_A[3] = '{75, 83, 91};
-  localparam int OFS_REDETECT_B[3] = '{84, 85, 92};
-  localparam int OFS_LLR_COMB = 116;
-  localparam int OFS_LLR_SEARCH_SCALE = 118;
-  localparam int OFS_COMB_SCALE_X2 = 121;
-  localparam int OFS_COMB_SCALE_X1 = 124;
   localparam int ERROR_LIMIT = 20;
+
+  // Words of an re line of gates.txt ahead of the part counts
+  localparam int CONTEXT_WORDS = 11 + POS_N + MOD_N;
 
   bind lcw_clock_gate tb_top_gate_probe u_gate_probe (
       .i_clk (i_clk),
@@ -63,12 +46,16 @@ module tb_top_gates
 
   int errors;
   gate_t gates[$];
-  int part_gate[$];
+  string part_names[$];
   int resolve_lag;
   int last_offset;
   int pick_offset[GATE_MAX][3];
   int pick_shared[GATE_MAX][3];
   string case_file;
+
+  // Parts of the model's per-RE counts, in the order of gates.txt, and each table part's column
+  int count_column[$];
+  int count_n;
 
   // Expected contexts, keyed by tag and RE, and fill REs in output order
   re_ctx_t expect_ctx[int][$];
@@ -118,106 +105,96 @@ module tb_top_gates
     return tag * 65536 + index;
   endfunction
 
-  // Gate table
-  function automatic void add_gate(string path, group_e group, rule_e rule, int stage, int lane,
-                                   bit lane_gate, int offsets[$], int unit = 0);
-    gate_t gate;
-    gate.path = path;
-    gate.group = group;
-    gate.rule = rule;
-    gate.stage = stage;
-    gate.lane = lane;
-    gate.unit = unit;
-    gate.lane_gate = lane_gate;
-    gate.offset_n = offsets.size();
-    foreach (offsets[i]) gate.offsets[i] = offsets[i];
-    gate.probe = -1;
-    gate.part  = -1;
-    foreach (part_gate[p]) begin
-      gate_t other;
-      other = gates[part_gate[p]];
-      if (other.group == group && other.unit == unit && group != TOP_LANE) gate.part = p;
+  // One row of the gate table: a group, or the part of it that the per-RE counts give on its
+  // own. PATH names every gate by {k} for the unit, {l} for the lane and {s} for the stage.
+  // FIRST holds, per unit, the offset of the first stage in the first pass, and each further
+  // stage opens a cycle later. Every pass adds its offset of PASSES and has its own word of
+  // RULES, or the one word given: search, lane, lane_stage, stage, sentK, comb or comb_x2.
+  function automatic void add_row(group_e group, string part, string path, string unit_list,
+                                  int lanes, string stages, string first, string passes,
+                                  string rules);
+    string unit_words [$];
+    string stage_words[$];
+    string first_words[$];
+    string pass_words [$];
+    string rule_words [$];
+    if (unit_list == "") unit_words.push_back("");
+    else split(unit_list, unit_words);
+    if (stages == "") stage_words.push_back("");
+    else expand(stages, stage_words);
+    split(first, first_words);
+    split(passes, pass_words);
+    split(rules, rule_words);
+    if (first_words.size() != unit_words.size() || pass_words.size() > PASS_MAX ||
+        !(rule_words.size() inside {1, pass_words.size()}))
+      $fatal(1, "gate table row %s%s does not match its units or passes", group_name(group), part);
+    foreach (unit_words[u]) begin
+      for (int l = 0; l < (lanes > 0 ? lanes : 1); l++) begin
+        string part_name;
+        int part_index;
+        part_name =
+            fill(fill({group_name(group), part}, "k", unit_words[u]), "l", $sformatf("%0d", l));
+        part_index = -1;
+        foreach (part_names[p]) if (part_names[p] == part_name) part_index = p;
+        if (part_index < 0) begin
+          part_index = part_names.size();
+          part_names.push_back(part_name);
+        end
+        foreach (stage_words[s]) begin
+          gate_t gate;
+          gate.path = fill(fill(fill(path, "k", unit_words[u]), "l", $sformatf("%0d", l)), "s",
+                           stage_words[s]);
+          gate.group = group;
+          gate.part = part_index;
+          gate.lane = l;
+          gate.unit = unit_words[u].atoi();
+          gate.lane_gate = lanes > 0;
+          gate.offset_n = pass_words.size();
+          gate.probe = -1;
+          foreach (pass_words[i]) begin
+            string rule;
+            gate.offsets[i] = first_words[u].atoi() + s + pass_words[i].atoi();
+            rule = rule_words.size() == 1 ? rule_words[0] : rule_words[i];
+            gate.positions[i] = 0;
+            if (rule == "search") gate.rules[i] = RULE_SEARCH;
+            else if (rule == "lane") gate.rules[i] = RULE_LANE;
+            else if (rule == "lane_stage") gate.rules[i] = RULE_LANE_STAGE;
+            else if (rule == "stage") gate.rules[i] = RULE_STAGE;
+            else if (rule == "comb") gate.rules[i] = RULE_COMB;
+            else if (rule == "comb_x2") gate.rules[i] = RULE_COMB_X2;
+            else if (rule.len() == 5 && rule.substr(0, 3) == "sent") begin
+              gate.rules[i] = RULE_SENT;
+              gate.positions[i] = rule.substr(4, 4).atoi();
+            end else $fatal(1, "gate table row %s%s: rule %s", group_name(group), part, rule);
+          end
+          gates.push_back(gate);
+        end
+      end
     end
-    if (gate.part < 0) begin
-      gate.part = part_gate.size();
-      part_gate.push_back(gates.size());
-    end
-    gates.push_back(gate);
   endfunction
 
+  // The gate table of the specification, with the flip lanes and redetection pipelines of
+  // ten bits a position
   function automatic void build_table();
-    string lower;
-    string flip;
-    string stage_gate;
-    for (int s = 1; s <= 5; s++)
-    add_gate($sformatf("u_top.g_search[%0d].u_gate", s), TOP_SEARCH, RULE_SEARCH, s, 0, 0,
-             '{OFS_TOP_SEARCH + s});
-    for (int l = 0; l < LANE_N; l++) begin
-      add_gate($sformatf("u_top.g_lane[%0d].u_choose_gate", l), TOP_LANE, RULE_LANE, 0, l, 1,
-               '{OFS_TOP_LANE, OFS_TOP_LANE + 1, OFS_TOP_LANE + 2}, l);
-      add_gate($sformatf("u_top.g_lane[%0d].u_square_gate", l), TOP_LANE, RULE_LANE, 0, l, 1,
-               '{OFS_TOP_LANE + 1, OFS_TOP_LANE + 2, OFS_TOP_LANE + 3}, l);
-      add_gate($sformatf("u_top.g_lane[%0d].u_out_gate", l), TOP_LANE, RULE_LANE, 0, l, 1,
-               '{OFS_TOP_LANE + 2, OFS_TOP_LANE + 3, OFS_TOP_LANE + 4}, l);
-    end
-
-    // Lower stages
-    for (int k = 1; k <= 3; k++) begin
-      int base;
-      base  = OFS_LOWER[k-1];
-      lower = $sformatf("u_lower%0d", k);
-      add_gate({lower, ".u_slot_gate"}, LOWER_SLOT, RULE_SLOT, k, 0, 0, '{base}, k);
-      for (int l = 0; l < LANE_N; l++) begin
-        add_gate($sformatf("%s.g_lane[%0d].u_in_gate", lower, l), LOWER_IN, RULE_LANE, k, l, 1,
-                 '{base, base + 1, base + 2}, k);
-        for (int s = 1; s <= 8; s++)
-        add_gate($sformatf("%s.g_lane[%0d].u_lane_pos.g_stage[%0d].u_gate", lower, l, s), LOWER_POS,
-                 RULE_LANE_POS, k, l, 1, '{base + s, base + s + 1, base + s + 2}, k);
-        for (int s = 1; s <= 10; s++)
-        add_gate($sformatf("%s.g_lane[%0d].g_wait[%0d].u_gate", lower, l, s), LOWER_WAIT, RULE_LANE,
-                 k, l, 1, '{base + s, base + s + 1, base + s + 2}, k);
-      end
-    end
-
-    // Counter-hypothesis unit: passes j = 0 to 2 run for positions 2 down to 0
-    for (int s = 1; s <= 8; s++)
-    add_gate($sformatf("u_chyp.u_m_obs.g_stage[%0d].u_gate", s), CHYP_OBS, RULE_SEARCH, s, 0, 0,
-             '{OFS_CHYP_OBS + s, OFS_CHYP_OBS + s + 1, OFS_CHYP_OBS + s + 2});
-    for (int s = 1; s <= 6; s++) begin
-      add_gate($sformatf("u_chyp.u_flip_top.g_stage[%0d].u_gate", s), CHYP_FLIP_SHARED, RULE_SEARCH,
-               s, 0, 0, '{OFS_FLIP_TOP + s});
-      add_gate($sformatf("u_chyp.u_flip_low.g_stage[%0d].u_gate", s), CHYP_FLIP_SHARED, RULE_SEARCH,
-               s, 0, 0, '{OFS_FLIP_LOW + s, OFS_FLIP_LOW + s + 1, OFS_FLIP_LOW + s + 2}, 1);
-    end
-    for (int f = 0; f < LANE_N; f++) begin
-      for (int s = 2; s <= 6; s++) begin
-        add_gate($sformatf("u_chyp.u_flip_top.g_flip[%0d].g_stage[%0d].u_gate", f, s),
-                 CHYP_FLIP_LANE, RULE_FLIP_TOP, s, f, 1, '{OFS_FLIP_TOP + s});
-        add_gate($sformatf("u_chyp.u_flip_low.g_flip[%0d].g_stage[%0d].u_gate", f, s),
-                 CHYP_FLIP_LANE, RULE_FLIP_LOW, s, f, 1,
-                 '{OFS_FLIP_LOW + s, OFS_FLIP_LOW + s + 1, OFS_FLIP_LOW + s + 2}, 1);
-      end
-      for (int s = 1; s <= 8; s++) begin
-        add_gate($sformatf("u_chyp.u_redetect.g_lane[%0d].u_a.g_stage[%0d].u_gate", f, s),
-                 CHYP_REDETECT_A, RULE_REDETECT_A, s, f, 1,
-                 '{OFS_REDETECT_A[0] + s, OFS_REDETECT_A[1] + s, OFS_REDETECT_A[2] + s});
-        add_gate($sformatf("u_chyp.u_redetect.g_lane[%0d].u_b.g_stage[%0d].u_gate", f, s),
-                 CHYP_REDETECT_B, RULE_REDETECT_B, s, f, 1,
-                 '{OFS_REDETECT_B[0] + s, OFS_REDETECT_B[1] + s, OFS_REDETECT_B[2] + s});
-      end
-    end
-
-    // LLR unit, one register stage per gate
-    for (int s = 1; s <= 8; s++)
-    add_gate($sformatf("u_llr.g_comb[%0d].u_gate", s), LLR_COMB, RULE_COMB, s, 0, 0,
-             '{OFS_LLR_COMB + s});
-    for (int s = 1; s <= 2; s++) begin
-      add_gate($sformatf("u_llr.g_comb_scale[%0d].u_gate", s), LLR_COMB_SCALE, RULE_COMB_SCALE, s,
-               0, 0, '{OFS_COMB_SCALE_X2 + s, OFS_COMB_SCALE_X1 + s});
-      add_gate(
-          $sformatf("u_llr.g_search_scale[%0d].u_gate", s), LLR_SEARCH_SCALE, RULE_SEARCH, s, 0, 0,
-          '{OFS_LLR_SEARCH_SCALE + s, OFS_LLR_SEARCH_SCALE + s + 1, OFS_LLR_SEARCH_SCALE + s + 2});
-    end
+    // verilog_format: off
+    //      group             part    path                                                       units    lanes stages               first       passes    rules
+    add_row(TOP_SEARCH,       "",     "u_top.g_search[{s}].u_gate",                              "",      0,    "1:5",               "18",       "0",      "search");
+    add_row(TOP_LANE,         ".{l}", "u_top.g_lane[{l}].u_{s}_gate",                            "",      8,    "choose square out", "23",       "0 1 2",  "lane");
+    add_row(LOWER_SLOT,       ".{k}", "u_lower{k}.u_slot_gate",                                  "1 2 3", 0,    "",                  "27 39 51", "0",      "stage");
+    add_row(LOWER_IN,         ".{k}", "u_lower{k}.g_lane[{l}].u_in_gate",                        "1 2 3", 8,    "",                  "27 39 51", "0 1 2",  "lane");
+    add_row(LOWER_POS,        ".{k}", "u_lower{k}.g_lane[{l}].u_lane_pos.g_stage[{s}].u_gate",   "1 2 3", 8,    "1:8",               "28 40 52", "0 1 2",  "lane_stage");
+    add_row(LOWER_WAIT,       ".{k}", "u_lower{k}.g_lane[{l}].g_wait[{s}].u_gate",               "1 2 3", 8,    "1:10",              "28 40 52", "0 1 2",  "lane");
+    add_row(CHYP_OBS,         "",     "u_chyp.u_m_obs.g_stage[{s}].u_gate",                      "",      0,    "1:8",               "71",       "0 1 2",  "search");
+    add_row(CHYP_FLIP_SHARED, ".top", "u_chyp.u_flip_top.g_stage[{s}].u_gate",                   "",      0,    "1:6",               "70",       "0",      "search");
+    add_row(CHYP_FLIP_SHARED, ".low", "u_chyp.u_flip_low.g_stage[{s}].u_gate",                   "",      0,    "1:6",               "79",       "0 1 2",  "search");
+    add_row(CHYP_FLIP_LANE,   ".top", "u_chyp.u_flip_top.g_flip[{l}].g_stage[{s}].u_gate",       "",      10,   "2:6",               "71",       "0",      "sent3");
+    add_row(CHYP_FLIP_LANE,   ".low", "u_chyp.u_flip_low.g_flip[{l}].g_stage[{s}].u_gate",       "",      10,   "2:6",               "80",       "0 1 2",  "sent2 sent1 sent0");
+    add_row(CHYP_REDETECT_A,  "",     "u_chyp.u_redetect.g_lane[{l}].u_a.g_stage[{s}].u_gate",   "",      10,   "1:8",               "76",       "0 8 16", "sent3");
+    add_row(CHYP_REDETECT_B,  "",     "u_chyp.u_redetect.g_lane[{l}].u_b.g_stage[{s}].u_gate",   "",      10,   "1:8",               "85",       "0 1 8",  "sent2 sent1 sent2");
+    add_row(LLR_COMB,         "",     "u_llr.g_comb[{s}].u_gate",                                "",      0,    "1:8",               "117",      "0",      "comb");
+    add_row(LLR_COMB_SCALE,   "",     "u_llr.g_comb_scale[{s}].u_gate",                          "",      0,    "1:2",               "122",      "0 3",    "comb_x2 comb");
+    add_row(LLR_SEARCH_SCALE, "",     "u_llr.g_search_scale[{s}].u_gate",                        "",      0,    "1:2",               "119",      "0 1 2",  "search");
+    // verilog_format: on
   endfunction
 
   // Probes to gates by path, and the offsets that each cycle phase of a gate picks
@@ -252,11 +229,14 @@ module tb_top_gates
         pick_offset[g][r] = -1;
         pick_shared[g][r] = -1;
       end
+      // Two passes may share a cycle phase only under different rules, and the RE that
+      // expects the gate there then takes the cycle
       for (int i = 0; i < gates[g].offset_n; i++) begin
         int r;
         r = gates[g].offsets[i] % 3;
         if (pick_offset[g][r] < 0) pick_offset[g][r] = i;
-        else if (gates[g].group == LLR_COMB_SCALE && pick_shared[g][r] < 0) pick_shared[g][r] = i;
+        else if (pick_shared[g][r] < 0 && gates[g].rules[pick_offset[g][r]] != gates[g].rules[i])
+          pick_shared[g][r] = i;
         else
           fail($sformatf(
                "%s: two offsets share a cycle phase, so its cycles cannot be told apart",
@@ -265,7 +245,7 @@ module tb_top_gates
         if (gates[g].offsets[i] > last_offset) last_offset = gates[g].offsets[i];
       end
       // Every fill RE opens a search gate or the first combining stage by then, so its
-      // slot is known before the combining scaler has to tell two slots apart
+      // slot is known before a shared phase has to tell two slots apart
       if (gates[g].group == LLR_COMB && (resolve_lag < 0 || gates[g].offsets[0] < resolve_lag))
         resolve_lag = gates[g].offsets[0];
     end
@@ -289,6 +269,7 @@ module tb_top_gates
     return searches(re) && LANE_N * phase_index + lane < re.candidates;
   endfunction
 
+  // Bit b of a position has 2 (modulation + 1) label bits below it
   function automatic bit sent(re_ctx_t re, int position, int bit_index);
     if (!searches(re) || position > re.rank - 1 || bit_index >= 2 * (re.mods[position] + 1))
       return 0;
@@ -301,41 +282,36 @@ module tb_top_gates
 
   function automatic int expected_mask(gate_t gate, re_ctx_t re);
     int mask;
-    bit comb;
     mask = 0;
-    comb = combines(re);
     for (int i = 0; i < gate.offset_n; i++) begin
       bit open;
-      case (gate.rule)
+      case (gate.rules[i])
         RULE_SEARCH: open = searches(re);
         RULE_LANE: open = lane_on(re, i, gate.lane);
-        RULE_LANE_POS: open = lane_on(re, i, gate.lane) && re.rank - 1 >= gate.stage;
-        RULE_SLOT: open = searches(re) && re.rank - 1 >= gate.stage;
-        RULE_FLIP_TOP: open = sent(re, 3, gate.lane);
-        RULE_FLIP_LOW: open = sent(re, 2 - i, gate.lane);
-        RULE_REDETECT_A: open = sent(re, 3, gate.lane);
-        RULE_REDETECT_B: open = sent(re, i == 1 ? 1 : 2, gate.lane);
-        RULE_COMB: open = comb;
-        // x2 of an SFBC odd RE, then x1 of every combining RE
-        default: open = i == 0 ? re.sfbc_role == ROLE_ODD : comb;
+        RULE_LANE_STAGE: open = lane_on(re, i, gate.lane) && re.rank - 1 >= gate.unit;
+        RULE_STAGE: open = searches(re) && re.rank - 1 >= gate.unit;
+        RULE_SENT: open = sent(re, gate.positions[i], gate.lane);
+        RULE_COMB: open = combines(re);
+        default: open = re.sfbc_role == ROLE_ODD;
       endcase
       if (open) mask |= 1 << i;
     end
     return mask;
   endfunction
 
-  // gates.txt: job lines give RE counts, re lines the model's context of every RE sent
+  // gates.txt: the parts line names the count columns, job lines give RE counts, and re lines
+  // the model's context and open cycles of every RE sent
   function automatic void load_pass(string case_dir);
     int fd;
     int line_number;
     string line;
-    string word;
+    string words[$];
     re_ctx_t re;
-    int fields;
     case_file = {case_dir, "/gates.txt"};
     expect_ctx.delete();
     fills.delete();
     re_count_of.delete();
+    count_n = -1;
     fd = $fopen(case_file, "r");
     if (fd == 0) begin
       fail({"cannot open ", case_file});
@@ -345,46 +321,60 @@ module tb_top_gates
     while ($fgets(
         line, fd
     ) != 0) begin
+      int field;
       line_number++;
       if (tb_top_pkg::is_blank(line)) continue;
-      fields = $sscanf(line, "%s", word);
-      if (word == "job") begin
-        int tag;
-        int count;
-        fields = $sscanf(line, "job %h %d", tag, count);
-        if (fields != 2) fail($sformatf("%s:%0d: unparsed line", case_file, line_number));
-        else re_count_of[tag] = count;
+      split(line, words);
+      if (words[0] == "parts") begin
+        words.pop_front();
+        map_parts(words);
         continue;
       end
-      fields = $sscanf(
-          line,
-          "re %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
-          re.tag,
-          re.re,
-          re.fill,
-          re.mode,
-          re.rank,
-          re.ant2,
-          re.mods[0],
-          re.mods[1],
-          re.mods[2],
-          re.mods[3],
-          re.candidates,
-          re.l_totals[0],
-          re.l_totals[1],
-          re.l_totals[2],
-          re.l_totals[3],
-          re.sfbc_role,
-          re.label
-      );
-      if (word != "re" || fields != 17) begin
+      if (words[0] == "job" && words.size() == 3) begin
+        re_count_of[words[1].atohex()] = words[2].atoi();
+        continue;
+      end
+      if (words[0] != "re" || count_n < 0 || words.size() != CONTEXT_WORDS + count_n) begin
         fail($sformatf("%s:%0d: unparsed line", case_file, line_number));
         continue;
       end
+      re.tag = words[1].atohex();
+      re.re = words[2].atoi();
+      re.fill = words[3].atoi() != 0;
+      re.mode = words[4].atoi();
+      re.rank = words[5].atoi();
+      re.ant2 = words[6].atoi() != 0;
+      re.wanted = words[7].atoi();
+      field = 8;
+      foreach (re.mods[k]) re.mods[k] = words[field++].atoi();
+      re.candidates = words[field++].atoi();
+      foreach (re.l_totals[m]) re.l_totals[m] = words[field++].atoi();
+      re.sfbc_role = words[field++].atoi();
+      re.label = words[field++];
+      foreach (re.counts[p]) re.counts[p] = 0;
+      for (int p = 0; p < count_n; p++) re.counts[p] = words[field++].atoi();
       if (re.fill) fills.push_back(re);
       else expect_ctx[key(re.tag, re.re)].push_back(re);
     end
     $fclose(fd);
+  endfunction
+
+  // Every part of the gate table must have a count column and every column a part
+  function automatic void map_parts(string columns[$]);
+    count_n = columns.size();
+    if (count_n > PART_MAX) fail($sformatf("%s: more than %0d parts", case_file, PART_MAX));
+    count_column.delete();
+    foreach (part_names[p]) begin
+      int column;
+      column = -1;
+      foreach (columns[c]) if (columns[c] == part_names[p]) column = c;
+      if (column < 0) fail($sformatf("%s gives no open cycles of %s", case_file, part_names[p]));
+      count_column.push_back(column);
+    end
+    foreach (columns[c])
+    if (!(c inside {count_column}))
+      fail($sformatf("%s gives open cycles of %s, which no gate belongs to", case_file, columns[c]
+           ));
   endfunction
 
   // Admission, grid and flush, taken at the rising edge
@@ -580,90 +570,20 @@ module tb_top_gates
     return re;
   endfunction
 
-  // The specification also gives each group's open cycles per RE as a formula, and some per
-  // lower stage, flip block or top lane gate, which must agree with the sums over the gate table
-  function automatic int part_total(gate_t gate, re_ctx_t re, int sent_bits[POS_N]);
-    int search;
-    int stage_on;
-    int lane_phases;
-    search = int'(searches(re));
-    stage_on = int'(search != 0 && re.rank - 1 >= gate.unit);
-    lane_phases = 0;
-    for (int p = 0; p < 3; p++) lane_phases += int'(lane_on(re, p, gate.lane));
-    case (gate.group)
-      TOP_SEARCH: return 5 * search;
-      TOP_LANE: return lane_phases;
-      LOWER_SLOT: return stage_on;
-      LOWER_IN: return search * re.candidates;
-      LOWER_POS: return 8 * re.candidates * stage_on;
-      LOWER_WAIT: return 10 * search * re.candidates;
-      CHYP_OBS: return 24 * search;
-      CHYP_FLIP_SHARED: return gate.unit == 0 ? 6 * search : 18 * search;
-      CHYP_FLIP_LANE:
-      return gate.unit == 0 ? 5 * sent_bits[3] : 5 * (sent_bits[2] + sent_bits[1] + sent_bits[0]);
-      CHYP_REDETECT_A: return 24 * sent_bits[3];
-      CHYP_REDETECT_B: return 8 * (2 * sent_bits[2] + sent_bits[1]);
-      LLR_COMB: return 8 * int'(combines(re));
-      LLR_COMB_SCALE: return 2 * (int'(re.sfbc_role == ROLE_ODD) + int'(combines(re)));
-      default: return 6 * search;
-    endcase
-  endfunction
-
-  function automatic void check_totals(int slot, re_ctx_t re, int expected_count[GROUP_N],
-                                       int part_count[]);
-    int total[GROUP_N];
-    int search;
-    int stages;
-    int sent_bits[POS_N];
-    search = int'(searches(re));
-    stages = 0;
-    for (int k = 1; k <= 3; k++) if (search != 0 && re.rank - 1 >= k) stages++;
-    for (int k = 0; k < POS_N; k++) begin
-      sent_bits[k] = 0;
-      for (int b = 0; b < 8; b++) sent_bits[k] += int'(sent(re, k, b));
-    end
-    total[TOP_SEARCH] = 5 * search;
-    total[TOP_LANE] = 3 * search * re.candidates;
-    total[LOWER_SLOT] = stages;
-    total[LOWER_IN] = 3 * search * re.candidates;
-    total[LOWER_POS] = 8 * search * re.candidates * stages;
-    total[LOWER_WAIT] = 30 * search * re.candidates;
-    total[CHYP_OBS] = 24 * search;
-    total[CHYP_FLIP_SHARED] = 24 * search;
-    total[CHYP_FLIP_LANE] = 5 * (sent_bits[3] + sent_bits[2] + sent_bits[1] + sent_bits[0]);
-    total[CHYP_REDETECT_A] = 24 * sent_bits[3];
-    total[CHYP_REDETECT_B] = 8 * (2 * sent_bits[2] + sent_bits[1]);
-    total[LLR_COMB] = 8 * int'(combines(re));
-    total[LLR_COMB_SCALE] = 2 * (int'(re.sfbc_role == ROLE_ODD) + int'(combines(re)));
-    total[LLR_SEARCH_SCALE] = 6 * search;
-    foreach (total[i])
-    if (total[i] != expected_count[i])
+  // The model's open cycles of each part, which the specification's per-RE table gives,
+  // must equal the gate table's sum over the part's gates. This checks the gate table.
+  function automatic void check_counts(int slot, re_ctx_t re, int part_count[]);
+    foreach (part_count[p]) begin
+      if (count_column[p] < 0 || part_count[p] == re.counts[count_column[p]]) continue;
       fail($sformatf(
-           "%s: the gate table gives group %s %0d cycles, the totals %0d",
+           "%s: the gate table opens %s %0d cycles, the model %0d",
            describe(
                slot
            ),
-           group_name(
-               group_e'(i)
-           ),
-           expected_count[i],
-           total[i]
+           part_names[p],
+           part_count[p],
+           re.counts[count_column[p]]
            ));
-    foreach (part_gate[p]) begin
-      gate_t gate;
-      gate = gates[part_gate[p]];
-      if (part_total(gate, re, sent_bits) != part_count[p])
-        fail($sformatf(
-             "%s: the gate table gives %s and the gates of its part %0d cycles, the totals %0d",
-             describe(
-                 slot
-             ),
-             gate.path,
-             part_count[p],
-             part_total(
-                 gate, re, sent_bits
-             )
-             ));
     end
   endfunction
 
@@ -677,6 +597,7 @@ module tb_top_gates
     int lane_open;
     int mismatches;
     bit cut;
+    bit reordered;
     if (!slot_claimed.exists(slot)) begin
       if (slot_active.exists(slot) && slot_active[slot] && !is_cut(slot)) begin
         foreach (gates[g]) begin
@@ -690,14 +611,18 @@ module tb_top_gates
       drop_slot(slot);
       return;
     end
-    re  = slot_ctx[slot];
+    re = slot_ctx[slot];
     cut = is_cut(slot);
-    if (re.fill && !cut && differs(slot, re)) re = fill_order(slot, re);
+    reordered = 0;
+    if (re.fill && !cut && differs(slot, re)) begin
+      re = fill_order(slot, re);
+      reordered = re.mods != slot_ctx[slot].mods;
+    end
     foreach (open_count[i]) begin
       open_count[i] = 0;
       expected_count[i] = 0;
     end
-    part_count = new[part_gate.size()];
+    part_count = new[part_names.size()];
     foreach (part_count[p]) part_count[p] = 0;
     lane_total = 0;
     lane_open = 0;
@@ -740,7 +665,8 @@ module tb_top_gates
                ));
       end
     end
-    check_totals(slot, re, expected_count, part_count);
+    // The model's counts hold for its own order of a fill RE's modulations
+    if (!reordered) check_counts(slot, re, part_count);
     if (mismatches > 0) begin
       foreach (open_count[i])
       if (open_count[i] != expected_count[i] && !cut)
@@ -764,6 +690,8 @@ module tb_top_gates
       share_res[re.label]++;
       o_cover_mode = re.ant2 ? COVER_X2 : re.mode == MODE_MU ? COVER_MU :
           re.mode == MODE_SFBC ? COVER_SFBC : COVER_SU;
+      checked = re;
+      checked_valid = 1;
     end
     drop_slot(slot);
   endfunction
@@ -812,6 +740,7 @@ module tb_top_gates
     o_cover_mode = -1;
     o_cover_open = '0;
     o_cover_closed = '0;
+    checked_valid = 0;
     if ($isunknown(sampled_test_en)) fail("test enable unknown");
     else if (sampled_test_en) check_open();
     if (sampled_rst_n !== 1'b1) begin
