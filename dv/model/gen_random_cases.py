@@ -11,6 +11,7 @@ import datapath as dp
 import framing as fr
 import gen_gate_cases
 import gen_top_cases as gt
+import regmap
 
 COMMAND = "dv/model/gen_random_cases.py"
 
@@ -23,6 +24,9 @@ SCALE_MAX = 0xFFFF
 # Faults that leave a job open until the next job's start, on the RX and channel streams
 RX_NEEDS_NEXT = ("cut", "no_start", "tag")
 CH_NEEDS_NEXT = ("no_start",)
+
+# Share of layers that carry 1024-QAM, the others spread evenly over QPSK to 256-QAM
+QAM1024_SHARE = 0.2
 
 # Modes, kinds and flow profiles with their weights
 MODES = ((dp.SU, 5), (dp.MU, 2), (dp.SFBC, 2))
@@ -120,7 +124,9 @@ def draw_clip(rng):
     return int(rng.integers(1, CLIP_MAX + 1))
 
 
-def draw_job(rng, tag):
+def draw_job(rng, extra, tag):
+    """A job from rng, with its 1024-QAM layers and L vector from extra, so that a seed's
+    jobs, faults, flow and scenario stay those it drew before 1024-QAM was added."""
     mode = pick(rng, MODES)
     ant2 = rng.random() < 0.2
     wanted = 0
@@ -131,9 +137,11 @@ def draw_job(rng, tag):
         wanted = int(rng.integers(rank))
     else:
         rank = 2
-    mods = tuple(int(m) for m in rng.integers(0, 4, size=4))
+    mods = tuple(dp.QAM1024 if extra.random() < QAM1024_SHARE else int(m)
+                 for m in rng.integers(0, dp.QAM1024, size=4))
     count = draw_count(rng, mode == dp.SFBC)
-    lvec = {mod: draw_lvec(rng, mod) for mod in range(4)}
+    lvec = {mod: draw_lvec(rng, mod) for mod in range(dp.QAM1024)}
+    lvec[dp.QAM1024] = draw_lvec(extra, dp.QAM1024)
     return dp.Job(mode=mode, rank=rank, mods=mods, ant2=ant2, wanted=wanted, tag=tag,
                   re_count=count, group_size=draw_group(rng, count, mode == dp.SFBC),
                   llr_scale=draw_scale(rng), llr_clip=draw_clip(rng), lvec=lvec)
@@ -141,7 +149,7 @@ def draw_job(rng, tag):
 
 def draw_snr(rng, j):
     top = max(j.layer_mod(l) for l in range(j.layers))
-    low = (2.0, 8.0, 14.0, 20.0)[top]
+    low = (2.0, 8.0, 14.0, 20.0, 26.0)[top]
     return float(rng.uniform(low, low + 16.0))
 
 
@@ -185,7 +193,8 @@ def needs_next(spec):
 
 def bad_words(rng, j, words):
     bad = dict(words)
-    options = ["clip", "count", "group", "mode3", "l_zero", "l_over", "l_sum"]
+    options = ["clip", "count", "group", "mode3", "mod_code", "l_zero", "l_over", "l_sum",
+               "l_sum_1024"]
     if j.rank > 2:
         options.append("ant2")
     if j.mode == dp.SFBC:
@@ -194,7 +203,7 @@ def bad_words(rng, j, words):
         options += ["mu_wanted", "mu_rank"]
     choice = options[rng.integers(len(options))]
     cfg, size, llr = words[gt.DESC_CFG], words[gt.DESC_SIZE], words[gt.DESC_LLR]
-    mod = int(rng.integers(4))
+    mod = int(rng.integers(dp.MOD_N))
     l_addr = gt.DESC_L[mod][0]
     if choice == "clip":
         bad[gt.DESC_LLR] = llr & ~(0x7F << 16)
@@ -206,11 +215,21 @@ def bad_words(rng, j, words):
         bad[gt.DESC_CFG] = cfg | 3
     elif choice == "l_zero":
         bad[l_addr] = words[l_addr] & ~0x1F
+    elif choice == "mod_code":
+        # codes 5 to 7, on any layer, used by the job or not
+        layer, low = int(rng.integers(4)), int(rng.integers(1, 4))
+        field = 3 << (regmap.CFG_MOD + 2 * layer)
+        bad[gt.DESC_CFG] = (cfg & ~field) | low << (regmap.CFG_MOD + 2 * layer) | \
+            1 << (regmap.CFG_MODX + layer)
     elif choice == "l_over":
+        # a 5-bit entry never exceeds P = 32, so 1024-QAM cannot go over
+        mod = mod % dp.QAM1024
+        l_addr = gt.DESC_L[mod][0]
         bad[l_addr] = (words[l_addr] & ~0x1F) | ((2 << mod) + 1)
-    elif choice == "l_sum":
-        bad[gt.DESC_L[dp.QAM64][0]] = 0x08080808
-        bad[gt.DESC_L[dp.QAM64][1]] = 0x00000001
+    elif choice in ("l_sum", "l_sum_1024"):
+        mod = dp.QAM64 if choice == "l_sum" else dp.QAM1024
+        bad[gt.DESC_L[mod][0]] = 0x08080808
+        bad[gt.DESC_L[mod][1]] = 0x00000001
     elif choice == "ant2":
         bad[gt.DESC_CFG] = cfg | 1 << 4
     elif choice == "sfbc_rank":
@@ -263,6 +282,7 @@ def noise_weight(rng, groups):
 
 def draw_case(seed, res_target):
     rng = np.random.default_rng(seed)
+    extra = np.random.default_rng([seed, dp.QAM1024])
     flow = pick(rng, FLOWS)
     scenario = pick(rng, SCENARIOS)
     fault_rate = float(rng.choice([0.0, 0.1, 0.25]))
@@ -271,7 +291,7 @@ def draw_case(seed, res_target):
 
     specs, total = [], 0
     while total < res_target:
-        j = draw_job(rng, tags[len(specs)])
+        j = draw_job(rng, extra, tags[len(specs)])
         specs.append(gt.Spec(j, kind=pick(rng, KINDS), snr=0.0))
         total += j.re_count
         if len(specs) == 200:
