@@ -54,6 +54,7 @@ module tb_top_cover (
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
   localparam int OUTBUF_ENTRIES = 64;
+  localparam int QAM1024 = 4;
   localparam int EOG = 24;
   localparam int ERROR = 25;
   localparam int FLUSH = 26;
@@ -83,6 +84,7 @@ module tb_top_cover (
   logic        ch_open_r;
   logic        llr_open_r;
 
+  logic        group_end;
   logic        write_fire;
   logic [11:0] write_addr;
   logic [31:0] write_data;
@@ -96,6 +98,7 @@ module tb_top_cover (
   assign write_strb  = w_hs ? i_wstrb : write_strb_r;
   assign flush_write = write_fire && write_addr == ADDR_CTRL && write_data[0] && write_strb[0];
   assign beat_first  = i_beat_index == 0;
+  assign group_end   = llr_hs && i_llr_tuser[EOG] && !i_llr_tuser[FLUSH];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,6 +290,109 @@ module tb_top_cover (
 
   gate_cover gate_cover_inst = new;
 
+  // 1024-QAM at each tree position of the REs that the gating monitor checked. Each function
+  // gives the rank of an RE that fits, and 0 otherwise.
+  function automatic bit checked_qam1024(int mode, bit ant2, int position);
+    return tb_top_gate_pkg::checked_valid && tb_top_gate_pkg::checked.mode == mode &&
+        tb_top_gate_pkg::checked.ant2 == ant2 && position < tb_top_gate_pkg::checked.rank &&
+        tb_top_gate_pkg::checked.mods[position] == QAM1024;
+  endfunction
+
+  function automatic int su_rank(bit ant2, int position);
+    return checked_qam1024(MODE_SU, ant2, position) ? tb_top_gate_pkg::checked.rank : 0;
+  endfunction
+
+  // An interfering layer, below the wanted one
+  function automatic int mu_rank(bit ant2, int position);
+    return checked_qam1024(MODE_MU, ant2, position) &&
+        position < tb_top_gate_pkg::checked.rank - 1 ? tb_top_gate_pkg::checked.rank : 0;
+  endfunction
+
+  // The wanted layer, which the ordering puts on top
+  function automatic int wanted_rank(bit ant2, int layer);
+    return checked_qam1024(MODE_MU, ant2, tb_top_gate_pkg::checked.rank - 1) &&
+        tb_top_gate_pkg::checked.wanted == layer ? tb_top_gate_pkg::checked.rank : 0;
+  endfunction
+
+  function automatic int sfbc_antennas();
+    if (checked_qam1024(MODE_SFBC, 0, 0)) return 4;
+    return checked_qam1024(MODE_SFBC, 1, 0) ? 2 : 0;
+  endfunction
+
+  // verilog_format: off
+  covergroup qam1024_cover @(posedge i_clk);
+    su_position0: coverpoint su_rank(0, 0) {
+      bins rank1 = {1};
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    su_position1: coverpoint su_rank(0, 1) {
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    su_position2: coverpoint su_rank(0, 2) {
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    su_position3: coverpoint su_rank(0, 3) {
+      bins rank4 = {4};
+    }
+    mu_wanted0: coverpoint wanted_rank(0, 0) {
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    mu_wanted1: coverpoint wanted_rank(0, 1) {
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    mu_wanted2: coverpoint wanted_rank(0, 2) {
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    mu_wanted3: coverpoint wanted_rank(0, 3) {
+      bins rank4 = {4};
+    }
+    mu_position0: coverpoint mu_rank(0, 0) {
+      bins rank2 = {2};
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    mu_position1: coverpoint mu_rank(0, 1) {
+      bins rank3 = {3};
+      bins rank4 = {4};
+    }
+    mu_position2: coverpoint mu_rank(0, 2) {
+      bins rank4 = {4};
+    }
+    sfbc: coverpoint sfbc_antennas() {
+      bins four_antennas = {4};
+      bins two_antennas = {2};
+    }
+    x2_su_position0: coverpoint su_rank(1, 0) {
+      bins rank1 = {1};
+      bins rank2 = {2};
+    }
+    x2_su_position1: coverpoint su_rank(1, 1) {
+      bins rank2 = {2};
+    }
+    x2_mu_wanted0: coverpoint wanted_rank(1, 0) {
+      bins rank2 = {2};
+    }
+    x2_mu_wanted1: coverpoint wanted_rank(1, 1) {
+      bins rank2 = {2};
+    }
+    x2_mu_position0: coverpoint mu_rank(1, 0) {
+      bins rank2 = {2};
+    }
+  endgroup
+  // verilog_format: on
+
+  qam1024_cover qam1024_cover_inst = new;
+
   // Mode, rank and antennas of the job at the output
   su_rank1 :
   cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 1);
@@ -316,6 +422,8 @@ module tb_top_cover (
   cover property (@(posedge i_clk) llr_hs && i_job_mod == 2);
   mod_qam256 :
   cover property (@(posedge i_clk) llr_hs && i_job_mod == 3);
+  mod_qam1024 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mod == QAM1024);
 
   // TKEEP of a group's first beat
   keep_first_2 :
@@ -352,6 +460,27 @@ module tb_top_cover (
   cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'h3FFF);
   keep_second_16 :
   cover property (@(posedge i_clk) llr_hs && !beat_first && i_llr_tkeep == 16'hFFFF);
+
+  // TKEEP of a group's third beat, which holds LLRs 32 to 39
+  keep_third_2 :
+  cover property (@(posedge i_clk) llr_hs && i_beat_index == 2 && i_llr_tkeep == 16'h0003);
+  keep_third_4 :
+  cover property (@(posedge i_clk) llr_hs && i_beat_index == 2 && i_llr_tkeep == 16'h000F);
+  keep_third_6 :
+  cover property (@(posedge i_clk) llr_hs && i_beat_index == 2 && i_llr_tkeep == 16'h003F);
+  keep_third_8 :
+  cover property (@(posedge i_clk) llr_hs && i_beat_index == 2 && i_llr_tkeep == 16'h00FF);
+
+  // Groups of one, two and three beats, and three-beat groups back to back
+  group_one_beat :
+  cover property (@(posedge i_clk) group_end && i_beat_index == 0);
+  group_two_beats :
+  cover property (@(posedge i_clk) group_end && i_beat_index == 1);
+  group_three_beats :
+  cover property (@(posedge i_clk) group_end && i_beat_index == 2);
+  three_beat_groups_back_to_back :
+  cover property (@(posedge i_clk) group_end && i_beat_index == 2 ##1 llr_hs ##1 llr_hs ##1
+                  group_end && i_beat_index == 2);
 
   // Output framing and flow
   two_beat_group :

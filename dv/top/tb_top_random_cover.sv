@@ -27,6 +27,7 @@ module tb_top_random_cover (
   localparam int QAM16 = 1;
   localparam int QAM64 = 2;
   localparam int QAM256 = 3;
+  localparam int QAM1024 = 4;
   localparam int GROUP_MAX = 255;
   localparam int CLIP_MAX = 127;
   localparam int EOG = 24;
@@ -54,6 +55,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 1 && i_job_mod == QAM64);
   su_rank1_qam256 :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 1 && i_job_mod == QAM256);
+  su_rank1_qam1024 :
+  cover property (@(posedge i_clk) group_end && su && i_job_rank == 1 && i_job_mod == QAM1024);
   su_rank2_qpsk :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 2 && i_job_mod == QPSK);
   su_rank2_qam16 :
@@ -62,6 +65,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 2 && i_job_mod == QAM64);
   su_rank2_qam256 :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 2 && i_job_mod == QAM256);
+  su_rank2_qam1024 :
+  cover property (@(posedge i_clk) group_end && su && i_job_rank == 2 && i_job_mod == QAM1024);
   su_rank3_qpsk :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 3 && i_job_mod == QPSK);
   su_rank3_qam16 :
@@ -70,6 +75,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 3 && i_job_mod == QAM64);
   su_rank3_qam256 :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 3 && i_job_mod == QAM256);
+  su_rank3_qam1024 :
+  cover property (@(posedge i_clk) group_end && su && i_job_rank == 3 && i_job_mod == QAM1024);
   su_rank4_qpsk :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 4 && i_job_mod == QPSK);
   su_rank4_qam16 :
@@ -78,6 +85,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 4 && i_job_mod == QAM64);
   su_rank4_qam256 :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 4 && i_job_mod == QAM256);
+  su_rank4_qam1024 :
+  cover property (@(posedge i_clk) group_end && su && i_job_rank == 4 && i_job_mod == QAM1024);
 
   // Multi-user rank and modulation of the wanted layer
   mu_rank2_qpsk :
@@ -88,6 +97,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 2 && i_job_mod == QAM64);
   mu_rank2_qam256 :
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 2 && i_job_mod == QAM256);
+  mu_rank2_qam1024 :
+  cover property (@(posedge i_clk) group_end && mu && i_job_rank == 2 && i_job_mod == QAM1024);
   mu_rank3_qpsk :
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 3 && i_job_mod == QPSK);
   mu_rank3_qam16 :
@@ -96,6 +107,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 3 && i_job_mod == QAM64);
   mu_rank3_qam256 :
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 3 && i_job_mod == QAM256);
+  mu_rank3_qam1024 :
+  cover property (@(posedge i_clk) group_end && mu && i_job_rank == 3 && i_job_mod == QAM1024);
   mu_rank4_qpsk :
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 4 && i_job_mod == QPSK);
   mu_rank4_qam16 :
@@ -104,6 +117,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 4 && i_job_mod == QAM64);
   mu_rank4_qam256 :
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 4 && i_job_mod == QAM256);
+  mu_rank4_qam1024 :
+  cover property (@(posedge i_clk) group_end && mu && i_job_rank == 4 && i_job_mod == QAM1024);
 
   // SFBC modulation, and two antennas in every mode
   sfbc_qpsk :
@@ -114,6 +129,8 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && sfbc && i_job_mod == QAM64);
   sfbc_qam256 :
   cover property (@(posedge i_clk) group_end && sfbc && i_job_mod == QAM256);
+  sfbc_qam1024 :
+  cover property (@(posedge i_clk) group_end && sfbc && i_job_mod == QAM1024);
   su_two_antennas :
   cover property (@(posedge i_clk) group_end && su && i_job_ant2);
   mu_two_antennas :
