@@ -93,6 +93,15 @@ path, its group and the cycles after the RX handshake in which it may open. A
 gate in the design that the table lacks, or a gate of the table that the design
 lacks, fails the run, and so does an enable that is unknown out of reset.
 
+The table is one row per group, or per part of a group where the
+specification's per-RE table counts a lower stage, a flip block or a top lane
+on its own. A row names the instances by a path pattern over units, lanes and
+stages, gives the offset of its first stage and the offset that each pass or
+phase adds, and says which fact of the RE opens the gate in each pass. For
+example the row of ``chyp_redetect_b`` covers ten lanes of eight stages, opens
+stage 1 in cycles 85, 86 and 93 and is opened in those passes by the sent bits
+of positions 2, 1 and 2. A new gate group is one more row.
+
 An open cycle of a gate belongs to the RE whose handshake lies one of the gate's
 offsets earlier on the admission grid, because the offsets of a gate differ
 modulo 3. The combining scaler's gates are the one exception, since their x2 and
@@ -101,19 +110,23 @@ opens the gate at that offset, and a cycle that both candidate REs expect fails
 the run. When the RE's last offset has passed, the monitor compares the cycles
 each gate opened with the cycles that the gating rule gives for the RE's
 context, and a difference fails the run with the RE, the gate, and the seen and
-expected counts, followed by the counts of the groups that differ. The expected
-cycles of each group, summed over its gates, must also match the specification's
-per-RE formula, and so must the sums per lower stage, per flip block and per top
-lane gate where the formula gives them. This checks the gate table itself. The
-context comes from the reference model, not from the design: ``gates.txt`` in
-each case folder gives, for every RE the case sends, its mode, rank, antennas,
-the modulation at each tree position after the group's ordering, the candidate
-count of the top modulation and the RE's SFBC role.
-``dv/model/gen_gate_cases.py`` writes it by replaying the case's own register,
-RX and channel files through the model, which must reproduce ``expected.txt``
-first. A case folder without ``gates.txt`` fails every run on it, so the command
-runs again with ``--counts-only`` whenever a top case is added or written anew.
-The random generator writes ``gates.txt`` of each random case the same way.
+expected counts, followed by the counts of the groups that differ.
+
+The context comes from the reference model, not from the design: ``gates.txt``
+in each case folder gives, for every RE the case sends, its mode, rank,
+antennas, wanted layer, the modulation at each tree position after the group's
+ordering, the candidate count of the top modulation, the L total of every
+modulation and the RE's SFBC role. It also gives the open cycles of every part,
+which ``dv/model/gating.py`` computes from the specification's table of open
+cycles per RE, and the monitor's expected cycles, summed over the gates of each
+part, must equal them. This checks the gate table itself. A part that the table
+has and the file lacks, or the reverse, fails the run.
+``dv/model/gen_gate_cases.py`` writes ``gates.txt`` by replaying the case's own
+register, RX and channel files through the model, which must reproduce
+``expected.txt`` first. A case folder without ``gates.txt`` fails every run on
+it, so the command runs again with ``--counts-only`` whenever a top case is
+added or written anew. The random generator writes ``gates.txt`` of each random
+case the same way.
 
 A fill RE has no handshake. It takes the next slot without one that has opened a
 gate by the cycle of the first combining stage, which every fill RE reaches with
@@ -121,16 +134,22 @@ a search gate or that stage, because a fill RE is the last of its job and never
 an SFBC even RE that is held. It has no group either, and the specification does
 not say which modulation each of its tree positions carries, so the monitor
 accepts the first order of the job's layer modulations that explains every gate
-and prints it when it differs from the model's. REs in flight at a flush are
-checked only for opening no cycle outside the rule, and REs in flight at a reset
-are not checked. Open cycles during reset and in the cycle after it are ignored.
+and prints it when it differs from the model's. The model's part counts are then
+not compared, since they hold for the model's order. REs in flight at a flush
+are checked only for opening no cycle outside the rule, and REs in flight at a
+reset are not checked. Open cycles during reset and in the cycle after it are
+ignored.
 
-The monitor prints the share of lane cycles gated per class of RE (mode, rank
-and the top modulation's L total) as ``MEASURE gate_lane_share`` lines. The lane
-gates are those of ``top_lane``, ``lower_in``, ``lower_pos``, ``lower_wait``,
-``chyp_flip_lane``, ``chyp_redetect_a`` and ``chyp_redetect_b``, which have
-1,984 lane cycles per RE. ``make gate-share`` runs ``top_gate_share`` and tabulates
-these lines.
+The monitor prints the share of lane cycles gated per class of RE as
+``MEASURE gate_lane_share`` lines. A class is the mode, the rank, and for a
+searching RE the top modulation and its L total (for example
+``su_r4_qam1024_l24``). The lane gates are those of ``top_lane``, ``lower_in``,
+``lower_pos``, ``lower_wait``, ``chyp_flip_lane``, ``chyp_redetect_a`` and
+``chyp_redetect_b``, which have 2,120 lane cycles per RE. ``make gate-share``
+runs ``top_gate_share`` and tabulates these lines, and
+``gen_gate_cases.py --share`` prints the shares that the rule gives for the
+same case. The two must agree whenever the run passes, because every open cycle
+is checked.
 
 Test enable
 ~~~~~~~~~~~
@@ -138,7 +157,7 @@ Test enable
 ``tb_top`` drives ``i_test_en`` low unless the run is given ``+lcw_test_en=1``,
 which raises it at time zero, before the first reset edge, and holds it to the
 end, through any reset of the scenario. With the input high, the gating monitor
-also checks that the gated clock of every one of the 728 gates pulses in every
+also checks that the gated clock of every one of the 780 gates pulses in every
 cycle, in reset and out of it. The probe sees the pulse on the gate's own
 output, so a gate that ignores ``i_test_en`` fails the run on the first cycle.
 The functional enables are still checked against ``gates.txt`` as above,
@@ -297,19 +316,24 @@ whose name ends in the scenario runs an all-zero channel case.
    * - gate_su, gate_mu_sfbc, gate_x2
      - Clock gating in every mode: single-user ranks 1 to 4 with each
        modulation on top and mixed modulations whose ordering picks the top,
-       multi-user with each modulation wanted, SFBC of every modulation, and
-       2x2 jobs of every mode
+       multi-user with each modulation wanted, 1024-QAM wanted on every layer
+       of ranks 2 to 4 and interfering at every lower position, SFBC of every
+       modulation, and 2x2 jobs of every mode with 1024-QAM at both positions
+       and on either wanted layer
    * - gate_ltotal
-     - L totals of 1, 8, 20 and 24, vectors with zero entries between non-zero
-       ones for every modulation, and mixed modulations with a different L
-       total each
+     - L totals of 1, 8, 20 and 24 with 64-QAM and with 1024-QAM on top,
+       vectors with zero entries between non-zero ones for every modulation
+       (the 1024-QAM one up to parent rank 31), and mixed modulations with a
+       different L total each
    * - gate_share
-     - Single-user ranks 2 to 4, multi-user and 2x2 at 64-QAM with L totals of
-       8, 20 and 24, then rank 1 and SFBC, for the gated share
+     - Single-user ranks 2 to 4, multi-user and 2x2 with 64-QAM and with
+       1024-QAM on every layer at L totals of 8, 20 and 24, then rank 1 and
+       SFBC, for the gated share
    * - gate_change
      - Eight back-to-back jobs at full rate whose L vectors, ranks and modes
        change with every job, so that the gates follow each slot's own context
-       while older jobs are in flight
+       while older jobs are in flight. One job is multi-user with 1024-QAM
+       wanted and one a rank-4 job of three-beat groups
    * - gate_change_reset, gate_change_flush_output, gate_change_flush_gap, gate_change_flush_channel
      - The reset and flush scenarios on gate_change, with gates open in the first
        two
@@ -378,7 +402,8 @@ regress SEEDS="..."`` runs any other list outside CI (64 seeds from 1001 by
 default, ``RANDOM_RES`` sets the REs drawn per seed). The generator
 ``dv/model/gen_random_cases.py`` writes each case into ``build/random`` when a
 run needs it, so no random case is committed. It keeps drawing jobs until the
-case holds 2,500 REs, so CI runs about 25,000 REs over the ten seeds.
+case holds 2,500 REs. Faults drop some of them. The ten seeds of CI send 24,617
+REs in all, and 1024-QAM is on 226 of the 1,258 layers that their jobs use.
 
 Each seed draws the following.
 
@@ -387,7 +412,11 @@ Each seed draws the following.
   layer, RE counts from 1 to 2,000 with most below 50, group sizes from 1 to 255
   (both even for SFBC), and LLR scale and clip at their extremes (scale 0, 1,
   0xFFFF, clip 1, 2, 127) or at random. Tags are distinct within a case.
-* L vectors for all four modulations, since every vector is checked: the
+* Modulations: 1024-QAM on one layer in five in every mode, and QPSK to 256-QAM
+  evenly on the others. The 1024-QAM layers and L vector come from a second
+  random stream of the seed, so the jobs, faults, flow and scenario of a seed
+  stay those it drew before 1024-QAM was added.
+* L vectors for all five modulations, since every vector is checked: the
   defaults, full expansion, or a random vector with entry 0 set, entries up to
   ``P``, zeros and gaps allowed, and a total from 1 to the smaller of ``P^2``
   and 24.
@@ -399,7 +428,9 @@ Each seed draws the following.
   directed error tests (early and late TLAST, lost TLAST, lost start, unknown
   tag, stray beats, a start inside a job, short and long channel packets, early
   and missing end flags, lost channel start), and a refused commit ahead of one
-  job in twenty, with a descriptor that fails one commit check.
+  job in twenty, with a descriptor that fails one commit check. The refused
+  descriptors include modulation codes 5 to 7 on any layer and a 1024-QAM L
+  vector whose sum exceeds 24.
 * Flow: full rate, random TVALID and TREADY, long output stalls, or a trickle
   on every stream.
 * Scenario: plain, ``reset`` (the reset scenario above), or ``flush_random``.
@@ -469,12 +500,18 @@ the job at the output.
      - An LLR beat of an SFBC job
    * - two_antennas
      - An LLR beat of a two-antenna job
-   * - mod_qpsk ... mod_qam256
+   * - mod_qpsk ... mod_qam1024
      - An LLR beat whose first layer sent has each modulation
    * - keep_first_N
      - A group's first beat with TKEEP of N bytes, N = 2, 4, ... 16
    * - keep_second_N
      - A group's second beat with TKEEP of N bytes, N = 2, 4, ... 16
+   * - keep_third_N
+     - A group's third beat with TKEEP of N bytes, N = 2, 4, 6, 8
+   * - group_one_beat, group_two_beats, group_three_beats
+     - The last beat of a group of one, two and three beats
+   * - three_beat_groups_back_to_back
+     - Two three-beat groups in six consecutive cycles
    * - two_beat_group
      - Both beats of a group in consecutive cycles
    * - jobs_back_to_back
@@ -517,6 +554,21 @@ the job at the output.
      - An RE of each mode (single-user, multi-user, SFBC, 2x2) that opens at
        least one gate of the group, and one that leaves at least one gate of
        the group closed throughout, for each of the 14 gate groups
+   * - qam1024_cover: su_positionK, x2_su_positionK
+     - A single-user RE of each rank above K with 1024-QAM at tree position K,
+       with four and with two antennas
+   * - qam1024_cover: mu_wantedW, x2_mu_wantedW
+     - A multi-user RE of each rank above W whose wanted layer W carries
+       1024-QAM, with four and with two antennas
+   * - qam1024_cover: mu_positionK, x2_mu_position0
+     - A multi-user RE of each rank above K + 1 with an interfering 1024-QAM
+       layer at tree position K
+   * - qam1024_cover: sfbc
+     - An SFBC 1024-QAM RE with four and with two antennas
+
+The ``qam1024_cover`` points are taken on each RE when the gating monitor has
+checked its gates, from the RE's context in ``gates.txt``, because only the
+model knows which tree position the ordering gives each layer.
 
 The random regression's points are in ``dv/top/tb_top_random_cover.sv`` and
 are counted on the last beat of a group.
@@ -529,7 +581,7 @@ are counted on the last beat of a group.
      - Meaning
    * - su_rankR_M
      - A single-user job of rank R (1 to 4) whose first layer has modulation M
-       (qpsk, qam16, qam64, qam256)
+       (qpsk, qam16, qam64, qam256, qam1024)
    * - mu_rankR_M
      - A multi-user job of rank R (2 to 4) whose wanted layer has modulation M
    * - sfbc_M
