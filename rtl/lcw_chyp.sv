@@ -116,6 +116,8 @@ module lcw_chyp
   logic [FLIP_N-1:0] low_sent_r;
   logic [FLIP_N-1:0] a_run_r;
   logic [FLIP_N-1:0] b_run_r;
+  logic [FLIP_N-1:0][2:0] a_pass_r;
+  logic [FLIP_N-1:0][2:0] b_pass_r;
 
   function automatic logic searching(bits_t sent);
     return sent != '0;
@@ -130,6 +132,8 @@ module lcw_chyp
       low_sent_r <= '0;
       a_run_r    <= '0;
       b_run_r    <= '0;
+      a_pass_r   <= '0;
+      b_pass_r   <= '0;
     end else begin
       obs_run_r <= 1'b0;
       for (int unsigned j = 0; j < 3; j++) begin
@@ -162,6 +166,18 @@ module lcw_chyp
         b_run_r <= ctl_r[sb_at(CYC_B_OP3-1)].sent[1];
       end else if (vld[CYC_B_OP2-1]) begin
         b_run_r <= ctl_r[sb_at(CYC_B_OP2-1)].sent[2];
+      end
+      for (int unsigned f = 0; f < FLIP_N; f++) begin
+        a_pass_r[f] <= {
+          vld[CYC_A_OP3-1] && ctl_r[sb_at(CYC_A_OP3-1)].sent[3][f],
+          vld[CYC_A_OP2-1] && ctl_r[sb_at(CYC_A_OP2-1)].sent[3][f],
+          vld[CYC_A_OP1-1] && ctl_r[sb_at(CYC_A_OP1-1)].sent[3][f]
+        };
+        b_pass_r[f] <= {
+          vld[CYC_B_OP2-1] && ctl_r[sb_at(CYC_B_OP2-1)].sent[2][f],
+          vld[CYC_B_OP3-1] && ctl_r[sb_at(CYC_B_OP3-1)].sent[1][f],
+          vld[CYC_B_OP1-1] && ctl_r[sb_at(CYC_B_OP1-1)].sent[2][f]
+        };
       end
     end
   end
@@ -418,6 +434,8 @@ module lcw_chyp
       .i_vld     (vld),
       .i_a_run   (a_run_r),
       .i_b_run   (b_run_r),
+      .i_a_pass  (a_pass_r),
+      .i_b_pass  (b_pass_r),
       .i_top_path(top_path),
       .i_op_a1   (operands(sb_r[OP_A1], ctl_r[OP_A1].active, 2)),
       .i_op_a2   (operands(sb_r[OP_A2], ctl_r[OP_A2].active, 1)),

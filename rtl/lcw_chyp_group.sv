@@ -2,11 +2,12 @@
 //
 // Every bit gets the smallest metric among the paths that agree with M's bit
 // and among those that differ, and the group's best path is found in tie
-// order. Positions from TREE_POS_N up cannot differ from M in this group, so
-// they take the group minimum as the agreeing value and no differing one.
-// The ten paths go down to five, three, two and one, an odd last entry
-// passing a level unchanged, so five cycles from the paths to the result at
-// one compare level per cycle and one group per cycle.
+// order. Rather than a compare tree per bit, we compare every pair of paths
+// once, by metric and then tie order, and each bit takes the one member of its
+// set that is ahead of all the others. Positions from TREE_POS_N up cannot
+// differ from M in this group, so they take the group minimum as the agreeing
+// value and no differing one. Three cycles from the paths to the result, one
+// group per cycle.
 module lcw_chyp_group
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
@@ -21,98 +22,96 @@ module lcw_chyp_group
     output best_t                  o_best
 );
 
-  localparam int unsigned PAIR_N = (FLIP_N + 1) / 2;
-  localparam int unsigned TRIO_N = (PAIR_N + 1) / 2;
-  localparam int unsigned DUO_N = (TRIO_N + 1) / 2;
+  localparam int unsigned PAIR_N = FLIP_N * (FLIP_N - 1) / 2;
 
-  typedef key_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0] tree_key_t;
+  typedef logic [FLIP_N-1:0] members_t;
+  typedef logic [PAIR_N-1:0] pairs_t;
 
-  function automatic tree_key_t merge(tree_key_t a, tree_key_t b);
-    tree_key_t result;
-    for (int unsigned k = 0; k < TREE_POS_N; k++) begin
-      for (int unsigned b_index = 0; b_index < BIT_N; b_index++) begin
-        for (int unsigned v = 0; v < POL_N; v++) begin
-          result[k][b_index][v] = min_key(a[k][b_index][v], b[k][b_index][v]);
-        end
-      end
-    end
-    return result;
+  // Bit of the pair r < s
+  function automatic int unsigned pair_of(int unsigned r, int unsigned s);
+    return r * FLIP_N - r * (r + 1) / 2 + s - r - 1;
   endfunction
 
-  // Labels
+  // Stage 1: labels, in tie order
   best_t [FLIP_N-1:0] path_r;
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned f = 0; f < FLIP_N; f++) begin
-      path_r[f].valid  <= i_path[f].valid;
-      path_r[f].metric <= i_path[f].metric;
-      path_r[f].bits   <= symbol_bits(i_path[f].sym, i_mods);
+    for (int unsigned r = 0; r < FLIP_N; r++) begin
+      path_r[r].valid  <= i_path[tie_lane(r)].valid;
+      path_r[r].metric <= i_path[tie_lane(r)].metric;
+      path_r[r].bits   <= symbol_bits(i_path[tie_lane(r)].sym, i_mods);
     end
   end
 
-  // Ten paths to five
-  tree_key_t [FLIP_N-1:0] key;
-  best_t [FLIP_N-1:0] ordered;
-  tree_key_t [PAIR_N-1:0] key_pair_r;
-  best_t [PAIR_N-1:0] best_pair_r;
+  // Stage 2: every pair compared, and the members of every per-bit set. Path
+  // r is ahead of path s when its key is smaller, or equal with r first in
+  // tie order.
+  pairs_t ahead_r;
+  members_t [TREE_POS_N-1:0][BIT_N-1:0][POL_N-1:0] member_r;
+  best_t [FLIP_N-1:0] path_r2;
 
-  always_comb begin
-    for (int unsigned f = 0; f < FLIP_N; f++) begin
-      ordered[f] = path_r[tie_lane(f)];
+  always_ff @(posedge i_clk) begin
+    for (int unsigned r = 0; r < FLIP_N; r++) begin
+      for (int unsigned s = r + 1; s < FLIP_N; s++) begin
+        ahead_r[pair_of(r, s)] <= {~path_r[r].valid, path_r[r].metric} <=
+            {~path_r[s].valid, path_r[s].metric};
+      end
       for (int unsigned k = 0; k < TREE_POS_N; k++) begin
         for (int unsigned b = 0; b < BIT_N; b++) begin
-          key[f][k][b][AGREE] = {
-            ~(path_r[f].valid && path_r[f].bits[k][b] == i_m_bits[k][b]), path_r[f].metric
-          };
-          key[f][k][b][DIFFER] = {
-            ~(path_r[f].valid && path_r[f].bits[k][b] != i_m_bits[k][b]), path_r[f].metric
-          };
+          member_r[k][b][AGREE][r]  <= path_r[r].valid && path_r[r].bits[k][b] == i_m_bits[k][b];
+          member_r[k][b][DIFFER][r] <= path_r[r].valid && path_r[r].bits[k][b] != i_m_bits[k][b];
         end
       end
     end
+    path_r2 <= path_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < PAIR_N; p++) begin
-      key_pair_r[p]  <= merge(key[2*p], key[2*p+1]);
-      best_pair_r[p] <= pick_best(ordered[2*p], ordered[2*p+1]);
+  // Stage 3: the member ahead of every other member of its set
+  function automatic logic is_ahead(int unsigned r, int unsigned s, pairs_t ahead);
+    return (r < s) ? ahead[pair_of(r, s)] : !ahead[pair_of(s, r)];
+  endfunction
+
+  function automatic members_t first_of(members_t members, pairs_t ahead);
+    members_t first;
+    for (int unsigned r = 0; r < FLIP_N; r++) begin
+      first[r] = members[r];
+      for (int unsigned s = 0; s < FLIP_N; s++) begin
+        if (s != r) begin
+          first[r] = first[r] && (!members[s] || is_ahead(r, s, ahead));
+        end
+      end
     end
-  end
+    return first;
+  endfunction
 
-  // Five to three
-  tree_key_t [TRIO_N-1:0] key_trio_r;
-  best_t [TRIO_N-1:0] best_trio_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned t = 0; t < PAIR_N / 2; t++) begin
-      key_trio_r[t]  <= merge(key_pair_r[2*t], key_pair_r[2*t+1]);
-      best_trio_r[t] <= pick_best(best_pair_r[2*t], best_pair_r[2*t+1]);
+  // The winner is one-hot, or none for an empty set, whose key is then all
+  // flag and no metric
+  function automatic key_t key_of(members_t first, best_t [FLIP_N-1:0] path);
+    lcw_met_t metric;
+    metric = '0;
+    for (int unsigned r = 0; r < FLIP_N; r++) begin
+      metric = metric | (first[r] ? path[r].metric : '0);
     end
-    key_trio_r[TRIO_N-1]  <= key_pair_r[PAIR_N-1];
-    best_trio_r[TRIO_N-1] <= best_pair_r[PAIR_N-1];
-  end
+    return {first == '0, metric};
+  endfunction
 
-  // Three to two
-  tree_key_t [DUO_N-1:0] key_duo_r;
-  best_t [DUO_N-1:0] best_duo_r;
-
-  always_ff @(posedge i_clk) begin
-    key_duo_r[0]  <= merge(key_trio_r[0], key_trio_r[1]);
-    best_duo_r[0] <= pick_best(best_trio_r[0], best_trio_r[1]);
-    key_duo_r[1]  <= key_trio_r[2];
-    best_duo_r[1] <= best_trio_r[2];
-  end
-
-  // Last level, the best path's metric being the group minimum
-  tree_key_t key_last;
   bit_key_t key_min;
+  members_t best_first;
   best_t best;
 
+  // Every path takes part in the best pick, the invalid ones ordered last
   always_comb begin
-    best = pick_best(best_duo_r[0], best_duo_r[1]);
-    key_last = merge(key_duo_r[0], key_duo_r[1]);
+    best_first = first_of('1, ahead_r);
+    best = '0;
+    for (int unsigned r = 0; r < FLIP_N; r++) begin
+      best = best | (best_first[r] ? path_r2[r] : '0);
+    end
     for (int unsigned k = 0; k < TREE_POS_N; k++) begin
-      key_min[k] = key_last[k];
+      for (int unsigned b = 0; b < BIT_N; b++) begin
+        for (int unsigned v = 0; v < POL_N; v++) begin
+          key_min[k][b][v] = key_of(first_of(member_r[k][b][v], ahead_r), path_r2);
+        end
+      end
     end
     for (int unsigned k = TREE_POS_N; k < POS_N; k++) begin
       for (int unsigned b = 0; b < BIT_N; b++) begin
@@ -128,10 +127,9 @@ module lcw_chyp_group
   end
 
 `ifndef SYNTHESIS
-  // The levels above are written out for exactly ten paths
-  initial begin
-    a_path_count : assert (FLIP_N == 10 && PAIR_N == 5 && TRIO_N == 3 && DUO_N == 2);
-  end
+  // Exactly one path leads, so the best pick selects one path whole
+  a_one_best :
+  assert property (@(posedge i_clk) !$isunknown(path_r2) |-> $onehot(best_first));
 `endif
 
 endmodule

@@ -38,7 +38,7 @@ package lcw_chyp_pkg;
   localparam int unsigned CYC_P0_DONE = CYC_B_OP1 + 2;
   localparam int unsigned CYC_P1_DONE = CYC_B_OP3 + LAT_LANE_POS;
   localparam int unsigned CYC_P2_DONE = CYC_B_OP2 + LAT_LANE_POS;
-  localparam int unsigned GROUP_LAT = 5;
+  localparam int unsigned GROUP_LAT = 3;
   localparam int unsigned CYC_GROUP = CYC_A_DONE + 1;
   localparam int unsigned CYC_MERGE = CYC_GROUP + GROUP_LAT;
   localparam int unsigned CYC_DECIDE = CYC_MERGE + 4;

@@ -22,6 +22,8 @@ module lcw_chyp_redetect
     input  logic      [LAT_CHYP:0]            i_vld,
     input  logic      [FLIP_N-1:0]            i_a_run,
     input  logic      [FLIP_N-1:0]            i_b_run,
+    input  logic      [FLIP_N-1:0][      2:0] i_a_pass,
+    input  logic      [FLIP_N-1:0][      2:0] i_b_pass,
     input  lcw_lane_t [FLIP_N-1:0]            i_top_path,
     input  op_t                               i_op_a1,
     input  op_t                               i_op_a2,
@@ -70,28 +72,15 @@ module lcw_chyp_redetect
     return result;
   endfunction
 
-  // The passes of a bank are one-hot, so their paths merge by AND-OR with
-  // no priority chain in front of the lanes' multipliers
+  // Each lane selects its path by its own pass lines, which are one-hot and
+  // set only for the passes that the lane runs. A select shared by all lanes
+  // was the slowest path into their multipliers, and synthesis merges plain
+  // copies of it.
   function automatic lcw_lane_t merge_passes(logic [2:0] pass, lcw_lane_t first, lcw_lane_t second,
                                              lcw_lane_t third);
     return (pass[0] ? first : '0) | (pass[1] ? second : '0) | (pass[2] ? third : '0);
   endfunction
 
-  // Every lane gets its own copy of the pass lines, registered a cycle
-  // ahead, because one copy driving all the lanes' symbol inputs was the
-  // slowest path into their multipliers.
-  logic [FLIP_N-1:0][2:0] a_pass_r;
-  logic [FLIP_N-1:0][2:0] b_pass_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_pass_r <= '0;
-      b_pass_r <= '0;
-    end else begin
-      a_pass_r <= {FLIP_N{i_vld[CYC_A_OP3-1], i_vld[CYC_A_OP2-1], i_vld[CYC_A_OP1-1]}};
-      b_pass_r <= {FLIP_N{i_vld[CYC_B_OP2-1], i_vld[CYC_B_OP3-1], i_vld[CYC_B_OP1-1]}};
-    end
-  end
 
   // Bank A
   op_t a_op;
@@ -301,8 +290,8 @@ module lcw_chyp_redetect
   logic [FLIP_N-1:0] b_run_out;
 
   for (genvar f = 0; f < FLIP_N; f++) begin : g_lane
-    assign a_in[f] = merge_passes(a_pass_r[f], i_top_path[f], a_path1[f], a_path2[f]);
-    assign b_in[f] = merge_passes(b_pass_r[f], i_p2_path[f], i_p1_path[f], b_p2_path1[f]);
+    assign a_in[f] = merge_passes(i_a_pass[f], i_top_path[f], a_path1[f], a_path2[f]);
+    assign b_in[f] = merge_passes(i_b_pass[f], i_p2_path[f], i_p1_path[f], b_p2_path1[f]);
 
     lcw_e_t [DIM_N-1:0] a_e_unused;
     lcw_e_t [DIM_N-1:0] b_e_unused;
@@ -356,8 +345,30 @@ module lcw_chyp_redetect
   assign b_back = i_vld[CYC_B_OP2] || i_vld[CYC_P1_DONE] || i_vld[CYC_P2_DONE];
 
   for (genvar f = 0; f < FLIP_N; f++) begin : g_valid
-    assign a_in_valid[f] = a_in[f].valid;
-    assign b_in_valid[f] = b_in[f].valid;
+    assign a_in_valid[f] = merge_passes(
+        {
+          i_vld[CYC_A_OP3], i_vld[CYC_A_OP2], i_vld[CYC_A_OP1]
+        },
+        i_top_path[f],
+        a_path1[f],
+        a_path2[f]
+    ).valid;
+    assign b_in_valid[f] = merge_passes(
+        {
+          i_vld[CYC_B_OP2], i_vld[CYC_B_OP3], i_vld[CYC_B_OP1]
+        },
+        i_p2_path[f],
+        i_p1_path[f],
+        b_p2_path1[f]
+    ).valid;
+
+    // The pass lines of a lane are its run bit spread over the passes
+    a_lane_a_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_a_pass[f] == ({i_vld[CYC_A_OP3], i_vld[CYC_A_OP2], i_vld[CYC_A_OP1]} & {3{i_a_run[f]}}));
+    a_lane_b_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_b_pass[f] == ({i_vld[CYC_B_OP2], i_vld[CYC_B_OP3], i_vld[CYC_B_OP1]} & {3{i_b_run[f]}}));
   end
 
   // A pipeline runs for exactly the passes whose path carries a sent bit
