@@ -51,11 +51,13 @@ module lcw_regs
   localparam int unsigned MODE_W = 2;
   localparam int unsigned RANK_W = 2;
   localparam int unsigned MODS_W = 2 * LAYER_N;
+  localparam int unsigned MODX_LSB = 24;
   localparam int unsigned DONE_COUNT_W = 16;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CYCLES + 1);
 
-  // L registers: QPSK, 16-QAM, two for 64-QAM, four for 256-QAM
-  localparam int unsigned LREG_N = 8;
+  // L registers: QPSK, 16-QAM, two for 64-QAM, four for 256-QAM, then eight for 1024-QAM in a
+  // block of their own
+  localparam int unsigned LREG_N = 16;
   localparam int unsigned LREG_W = $clog2(LREG_N);
   localparam int unsigned LREG_ENTRY_N = 4;
   localparam int unsigned LSUM_W = 7;
@@ -63,6 +65,8 @@ module lcw_regs
   localparam int unsigned LREG_QAM16 = 1;
   localparam int unsigned LREG_QAM64 = 2;
   localparam int unsigned LREG_QAM256 = 4;
+  localparam int unsigned LREG_QAM1024 = 8;
+  localparam int unsigned LREG_QAM1024_N = LREG_N - LREG_QAM1024;
 
   typedef enum logic [4:0] {
     SEL_NONE,
@@ -98,6 +102,8 @@ module lcw_regs
   localparam logic [WORD_ADDR_W-1:0] WORD_DESC_LLR = REG_DESC_LLR[AXIL_ADDR_W-1:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_DESC_L_QPSK = REG_DESC_L_QPSK[AXIL_ADDR_W-1:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_COMMIT = REG_COMMIT[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_ADDR_W-1:0] WORD_DESC_L_QAM1024 = REG_DESC_L_QAM1024[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_ADDR_W-1:0] WORD_DESC_L_QAM1024_N = WORD_ADDR_W'(LREG_QAM1024_N);
 
   // Bits [1:0] pick a byte, which WSTRB already does for AXI4-Lite.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,6 +130,9 @@ module lcw_regs
       default: begin
         if (word >= WORD_DESC_L_QPSK && word < WORD_COMMIT) begin
           decode = SEL_DESC_L;
+        end else if (word >= WORD_DESC_L_QAM1024 &&
+                     word < WORD_DESC_L_QAM1024 + WORD_DESC_L_QAM1024_N) begin
+          decode = SEL_DESC_L;
         end else begin
           decode = SEL_NONE;
         end
@@ -132,7 +141,11 @@ module lcw_regs
   endfunction
 
   function automatic logic [LREG_W-1:0] lreg_index(logic [WORD_ADDR_W-1:0] word);
-    lreg_index = LREG_W'(word - WORD_DESC_L_QPSK);
+    if (word >= WORD_DESC_L_QAM1024) begin
+      lreg_index = LREG_W'(word - WORD_DESC_L_QAM1024) + LREG_W'(LREG_QAM1024);
+    end else begin
+      lreg_index = LREG_W'(word - WORD_DESC_L_QPSK);
+    end
   endfunction
 
   function automatic int unsigned lreg_pam(int unsigned index);
@@ -142,8 +155,10 @@ module lcw_regs
       lreg_pam = 4;
     end else if (index < LREG_QAM256) begin
       lreg_pam = 8;
-    end else begin
+    end else if (index < LREG_QAM1024) begin
       lreg_pam = 16;
+    end else begin
+      lreg_pam = 32;
     end
   endfunction
 
@@ -153,7 +168,7 @@ module lcw_regs
 
   function automatic logic lreg_first(int unsigned index);
     lreg_first = index == LREG_QPSK || index == LREG_QAM16 || index == LREG_QAM64 ||
-        index == LREG_QAM256;
+        index == LREG_QAM256 || index == LREG_QAM1024;
   endfunction
 
   // Sum of one L register and whether an entry breaks a per-entry rule
@@ -178,8 +193,10 @@ module lcw_regs
         lreg_default[i] = LVEC_DEFAULT.qam16[i];
       end else if (index < LREG_QAM256) begin
         lreg_default[i] = LVEC_DEFAULT.qam64[(index-LREG_QAM64)*LREG_ENTRY_N+i];
-      end else begin
+      end else if (index < LREG_QAM1024) begin
         lreg_default[i] = LVEC_DEFAULT.qam256[(index-LREG_QAM256)*LREG_ENTRY_N+i];
+      end else begin
+        lreg_default[i] = LVEC_DEFAULT.qam1024[(index-LREG_QAM1024)*LREG_ENTRY_N+i];
       end
     end
   endfunction
@@ -232,6 +249,7 @@ module lcw_regs
   logic      [      RANK_W-1:0]                   wanted_r;
   logic      [       TAG_W-1:0]                   tag_r;
   logic      [      MODS_W-1:0]                   mods_r;
+  logic      [     LAYER_N-1:0]                   modx_r;
   logic      [        RE_W-1:0]                   re_count_r;
   logic      [        GS_W-1:0]                   group_size_r;
   logic      [     SCALE_W-1:0]                   llr_scale_r;
@@ -243,6 +261,7 @@ module lcw_regs
   logic      [      RANK_W-1:0]                   wanted_nxt;
   logic      [       TAG_W-1:0]                   tag_nxt;
   logic      [      MODS_W-1:0]                   mods_nxt;
+  logic      [     LAYER_N-1:0]                   modx_nxt;
   logic      [        RE_W-1:0]                   re_count_nxt;
   logic      [        GS_W-1:0]                   group_size_nxt;
   logic      [     SCALE_W-1:0]                   llr_scale_nxt;
@@ -261,6 +280,8 @@ module lcw_regs
   logic                                           desc_bad;
   logic      [      LSUM_W+1:0]                   lsum_qam64;
   logic      [      LSUM_W+1:0]                   lsum_qam256;
+  logic      [      LSUM_W+2:0]                   lsum_qam1024;
+  logic                                           mod_bad;
 
   // Status, interrupts and errors
   logic                                           flush_req_nxt;
@@ -358,6 +379,23 @@ module lcw_regs
       ((LSUM_W + 2)'(lsum_r[LREG_QAM256+2]) + (LSUM_W + 2)'(lsum_r[LREG_QAM256+3]));
 
   always_comb begin
+    lsum_qam1024 = '0;
+    for (int index = LREG_QAM1024; index < LREG_N; index++) begin
+      lsum_qam1024 = lsum_qam1024 + (LSUM_W + 3)'(lsum_r[index]);
+    end
+  end
+
+  // Codes 5 to 7 are refused on every layer, sent or not
+  always_comb begin
+    mod_bad = 1'b0;
+    for (int layer = 0; layer < LAYER_N; layer++) begin
+      if ({modx_r[layer], mods_r[2*layer+:2]} > MOD_QAM1024) begin
+        mod_bad = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     desc_bad = 1'b0;
     if (mode_r == 2'd3) begin
       desc_bad = 1'b1;
@@ -374,11 +412,12 @@ module lcw_regs
     if (mode_r == MODE_SFBC && (rank_m1_r != 2'd1 || group_size_r[0] || re_count_r[0])) begin
       desc_bad = 1'b1;
     end
-    if (lbad_r != '0) begin
+    if (mod_bad || lbad_r != '0) begin
       desc_bad = 1'b1;
     end
     if (lsum_r[LREG_QPSK] > LSUM_W'(LSUM_MAX) || lsum_r[LREG_QAM16] > LSUM_W'(LSUM_MAX) ||
-        lsum_qam64 > (LSUM_W + 2)'(LSUM_MAX) || lsum_qam256 > (LSUM_W + 2)'(LSUM_MAX)) begin
+        lsum_qam64 > (LSUM_W + 2)'(LSUM_MAX) || lsum_qam256 > (LSUM_W + 2)'(LSUM_MAX) ||
+        lsum_qam1024 > (LSUM_W + 3)'(LSUM_MAX)) begin
       desc_bad = 1'b1;
     end
   end
@@ -391,6 +430,7 @@ module lcw_regs
     wanted_nxt = wanted_r;
     tag_nxt = tag_r;
     mods_nxt = mods_r;
+    modx_nxt = modx_r;
     re_count_nxt = re_count_r;
     group_size_nxt = group_size_r;
     llr_scale_nxt = llr_scale_r;
@@ -411,6 +451,9 @@ module lcw_regs
           end
           if (wr_strb[2]) begin
             mods_nxt = wr_data[23:16];
+          end
+          if (wr_strb[3]) begin
+            modx_nxt = wr_data[MODX_LSB+:LAYER_N];
           end
         end
         SEL_DESC_SIZE: begin
@@ -460,6 +503,7 @@ module lcw_regs
       wanted_r <= '0;
       tag_r <= '0;
       mods_r <= '0;
+      modx_r <= '0;
       re_count_r <= RE_W'(1);
       group_size_r <= GS_W'(1);
       llr_scale_r <= SCALE_W'(16'h0100);
@@ -476,6 +520,7 @@ module lcw_regs
       wanted_r <= wanted_nxt;
       tag_r <= tag_nxt;
       mods_r <= mods_nxt;
+      modx_r <= modx_nxt;
       re_count_r <= re_count_nxt;
       group_size_r <= group_size_nxt;
       llr_scale_r <= llr_scale_nxt;
@@ -511,7 +556,7 @@ module lcw_regs
     o_desc.ant2 = ant2_r;
     o_desc.wanted = wanted_r;
     for (int layer = 0; layer < LAYER_N; layer++) begin
-      o_desc.mods[layer] = lcw_mod_e'(mods_r[2*layer+:2]);
+      o_desc.mods[layer] = lcw_mod_e'({modx_r[layer], mods_r[2*layer+:2]});
     end
     o_desc.tag = tag_r;
     o_desc.re_count = re_count_r;
@@ -529,6 +574,9 @@ module lcw_regs
     end
     for (int i = 0; i < 16; i++) begin
       o_desc.lvec.qam256[i] = lreg_r[LREG_QAM256+i/LREG_ENTRY_N][i%LREG_ENTRY_N];
+    end
+    for (int i = 0; i < 32; i++) begin
+      o_desc.lvec.qam1024[i] = lreg_r[LREG_QAM1024+i/LREG_ENTRY_N][i%LREG_ENTRY_N];
     end
   end
 
@@ -675,6 +723,7 @@ module lcw_regs
         rd_data[7:6] = wanted_r;
         rd_data[15:8] = tag_r;
         rd_data[23:16] = mods_r;
+        rd_data[MODX_LSB+:LAYER_N] = modx_r;
       end
       SEL_DESC_SIZE: begin
         rd_data[15:0]  = re_count_r;

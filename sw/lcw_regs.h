@@ -20,10 +20,11 @@
 #define LCW_REG_DESC_L_QAM64  0x058u
 #define LCW_REG_DESC_L_QAM256 0x060u
 #define LCW_REG_COMMIT        0x070u
+#define LCW_REG_DESC_L_QAM1024 0x080u
 
 /* Identity */
 #define LCW_ID_VALUE      0x4C435731u
-#define LCW_VERSION_VALUE 0x00010000u
+#define LCW_VERSION_VALUE 0x00010100u
 
 /* CTRL */
 #define LCW_CTRL_FLUSH (1u << 0)
@@ -77,6 +78,10 @@
 #define LCW_CFG_TAG_MASK     (0xFFu << LCW_CFG_TAG_SHIFT)
 #define LCW_CFG_MOD_SHIFT(layer) (16 + 2 * (layer))
 #define LCW_CFG_MOD_MASK(layer)  (0x3u << LCW_CFG_MOD_SHIFT(layer))
+/* MODX bit n is bit 2 of layer n's modulation code */
+#define LCW_CFG_MODX_SHIFT       24
+#define LCW_CFG_MODX_MASK        (0xFu << LCW_CFG_MODX_SHIFT)
+#define LCW_CFG_MODX(layer)      (1u << (LCW_CFG_MODX_SHIFT + (layer)))
 
 #define LCW_MODE_SU   0u
 #define LCW_MODE_MU   1u
@@ -86,6 +91,7 @@
 #define LCW_MOD_QAM16  1u
 #define LCW_MOD_QAM64  2u
 #define LCW_MOD_QAM256 3u
+#define LCW_MOD_QAM1024 4u
 
 /* The RANK field holds the rank minus one */
 #define LCW_CFG(mode, rank, ant2, wanted, tag, mods)                  \
@@ -94,11 +100,17 @@
    ((ant2) ? LCW_CFG_ANT2 : 0u) |                                     \
    (((wanted) & 0x3u) << LCW_CFG_WANTED_SHIFT) |                      \
    (((tag) & 0xFFu) << LCW_CFG_TAG_SHIFT) |                           \
-   (((mods) & 0xFFu) << LCW_CFG_MOD_SHIFT(0)))
+   (((mods) & 0xFFu) << LCW_CFG_MOD_SHIFT(0)) |                       \
+   ((((mods) >> 8) & 0xFu) << LCW_CFG_MODX_SHIFT))
 
-/* Modulations of layers 0 to 3, for LCW_CFG */
-#define LCW_MODS(mod0, mod1, mod2, mod3) \
-  (((mod0) & 0x3u) | (((mod1) & 0x3u) << 2) | (((mod2) & 0x3u) << 4) | (((mod3) & 0x3u) << 6))
+/* Modulations of layers 0 to 3, for LCW_CFG: the two low bits of each code in [7:0], two per
+   layer, and bit 2 of each code in [11:8]. Codes 0 to 3 give the 1.0 value. */
+#define LCW_MOD_LOW(mod, layer)  (((mod) & 0x3u) << (2 * (layer)))
+#define LCW_MOD_HIGH(mod, layer) ((((mod) >> 2) & 0x1u) << (8 + (layer)))
+#define LCW_MODS(mod0, mod1, mod2, mod3)                                    \
+  (LCW_MOD_LOW(mod0, 0) | LCW_MOD_LOW(mod1, 1) | LCW_MOD_LOW(mod2, 2) |     \
+   LCW_MOD_LOW(mod3, 3) | LCW_MOD_HIGH(mod0, 0) | LCW_MOD_HIGH(mod1, 1) |   \
+   LCW_MOD_HIGH(mod2, 2) | LCW_MOD_HIGH(mod3, 3))
 
 /* DESC_SIZE */
 #define LCW_SIZE_RE_COUNT_SHIFT   0
@@ -120,9 +132,10 @@
 #define LCW_L_ENTRY_MASK(i)  (0x1Fu << LCW_L_ENTRY_SHIFT(i))
 #define LCW_L_WORD(l0, l1, l2, l3) \
   (((l0) & 0x1Fu) | (((l1) & 0x1Fu) << 8) | (((l2) & 0x1Fu) << 16) | (((l3) & 0x1Fu) << 24))
-/* Register holding entry i of the 64-QAM or 256-QAM vector */
-#define LCW_REG_DESC_L_QAM64_ENTRY(i)  (LCW_REG_DESC_L_QAM64 + 4u * ((i) / 4u))
-#define LCW_REG_DESC_L_QAM256_ENTRY(i) (LCW_REG_DESC_L_QAM256 + 4u * ((i) / 4u))
+/* Register holding entry i of the 64-QAM, 256-QAM or 1024-QAM vector */
+#define LCW_REG_DESC_L_QAM64_ENTRY(i)   (LCW_REG_DESC_L_QAM64 + 4u * ((i) / 4u))
+#define LCW_REG_DESC_L_QAM256_ENTRY(i)  (LCW_REG_DESC_L_QAM256 + 4u * ((i) / 4u))
+#define LCW_REG_DESC_L_QAM1024_ENTRY(i) (LCW_REG_DESC_L_QAM1024 + 4u * ((i) / 4u))
 #define LCW_L_SUM_MAX 24u
 
 /* COMMIT */
@@ -140,5 +153,13 @@
 #define LCW_RESET_L_QAM256_1    0x00010203u
 #define LCW_RESET_L_QAM256_2    0x00000000u
 #define LCW_RESET_L_QAM256_3    0x00000000u
+#define LCW_RESET_L_QAM1024_0   0x03040506u
+#define LCW_RESET_L_QAM1024_1   0x00010203u
+#define LCW_RESET_L_QAM1024_2   0x00000000u
+#define LCW_RESET_L_QAM1024_3   0x00000000u
+#define LCW_RESET_L_QAM1024_4   0x00000000u
+#define LCW_RESET_L_QAM1024_5   0x00000000u
+#define LCW_RESET_L_QAM1024_6   0x00000000u
+#define LCW_RESET_L_QAM1024_7   0x00000000u
 
 #endif

@@ -20,6 +20,10 @@ module tb_regs;
   localparam logic [11:0] A_L_QAM64 = 12'h058;
   localparam logic [11:0] A_L_QAM256 = 12'h060;
   localparam logic [11:0] A_COMMIT = 12'h070;
+  localparam logic [11:0] A_L_QAM1024 = 12'h080;
+  localparam logic [11:0] A_L_END = 12'h0A0;
+  localparam int L_REGS = 16;
+  localparam int L_QAM1024 = 8;
   localparam int OKAY = 0;
   localparam int SLVERR = 2;
   localparam int FLUSH_LEN = 8;
@@ -229,6 +233,7 @@ module tb_regs;
         '{"DESC_L_QAM64", "address", "LCW_REG_DESC_L_QAM64", 32'(A_L_QAM64)},
         '{"DESC_L_QAM256", "address", "LCW_REG_DESC_L_QAM256", 32'(A_L_QAM256)},
         '{"COMMIT", "address", "LCW_REG_COMMIT", 32'(A_COMMIT)},
+        '{"DESC_L_QAM1024", "address", "LCW_REG_DESC_L_QAM1024", 32'(A_L_QAM1024)},
         '{"DESC_L_QAM64", "entry 0", "LCW_REG_DESC_L_QAM64_ENTRY(0)", 32'h058},
         '{"DESC_L_QAM64", "entry 3", "LCW_REG_DESC_L_QAM64_ENTRY(3)", 32'h058},
         '{"DESC_L_QAM64", "entry 4", "LCW_REG_DESC_L_QAM64_ENTRY(4)", 32'h05C},
@@ -239,9 +244,17 @@ module tb_regs;
         '{"DESC_L_QAM256", "entry 11", "LCW_REG_DESC_L_QAM256_ENTRY(11)", 32'h068},
         '{"DESC_L_QAM256", "entry 12", "LCW_REG_DESC_L_QAM256_ENTRY(12)", 32'h06C},
         '{"DESC_L_QAM256", "entry 15", "LCW_REG_DESC_L_QAM256_ENTRY(15)", 32'h06C},
+        '{"DESC_L_QAM1024", "entry 0", "LCW_REG_DESC_L_QAM1024_ENTRY(0)", 32'h080},
+        '{"DESC_L_QAM1024", "entry 3", "LCW_REG_DESC_L_QAM1024_ENTRY(3)", 32'h080},
+        '{"DESC_L_QAM1024", "entry 4", "LCW_REG_DESC_L_QAM1024_ENTRY(4)", 32'h084},
+        '{"DESC_L_QAM1024", "entry 13", "LCW_REG_DESC_L_QAM1024_ENTRY(13)", 32'h08C},
+        '{"DESC_L_QAM1024", "entry 16", "LCW_REG_DESC_L_QAM1024_ENTRY(16)", 32'h090},
+        '{"DESC_L_QAM1024", "entry 27", "LCW_REG_DESC_L_QAM1024_ENTRY(27)", 32'h098},
+        '{"DESC_L_QAM1024", "entry 28", "LCW_REG_DESC_L_QAM1024_ENTRY(28)", 32'h09C},
+        '{"DESC_L_QAM1024", "entry 31", "LCW_REG_DESC_L_QAM1024_ENTRY(31)", 32'h09C},
 
         '{"ID", "value", "LCW_ID_VALUE", 32'h4C43_5731},
-        '{"VERSION", "value", "LCW_VERSION_VALUE", 32'h0001_0000},
+        '{"VERSION", "value", "LCW_VERSION_VALUE", 32'h0001_0100},
 
         '{"CTRL", "FLUSH", "LCW_CTRL_FLUSH", 32'h0000_0001},
         '{"STATUS", "SHADOW_PENDING", "LCW_STATUS_SHADOW_PENDING", 32'h0000_0001},
@@ -288,6 +301,10 @@ module tb_regs;
         '{"DESC_CFG", "MOD1", "LCW_CFG_MOD_MASK(1)", 32'h000C_0000},
         '{"DESC_CFG", "MOD2", "LCW_CFG_MOD_MASK(2)", 32'h0030_0000},
         '{"DESC_CFG", "MOD3", "LCW_CFG_MOD_MASK(3)", 32'h00C0_0000},
+        '{"DESC_CFG", "MODX", "LCW_CFG_MODX_SHIFT", 24},
+        '{"DESC_CFG", "MODX", "LCW_CFG_MODX_MASK", 32'h0F00_0000},
+        '{"DESC_CFG", "MODX of layer 0", "LCW_CFG_MODX(0)", 32'h0100_0000},
+        '{"DESC_CFG", "MODX of layer 3", "LCW_CFG_MODX(3)", 32'h0800_0000},
         '{"DESC_CFG", "MODE single-user", "LCW_MODE_SU", 0},
         '{"DESC_CFG", "MODE multi-user", "LCW_MODE_MU", 1},
         '{"DESC_CFG", "MODE SFBC", "LCW_MODE_SFBC", 2},
@@ -295,6 +312,7 @@ module tb_regs;
         '{"DESC_CFG", "MOD 16-QAM", "LCW_MOD_QAM16", 1},
         '{"DESC_CFG", "MOD 64-QAM", "LCW_MOD_QAM64", 2},
         '{"DESC_CFG", "MOD 256-QAM", "LCW_MOD_QAM256", 3},
+        '{"DESC_CFG", "MOD 1024-QAM", "LCW_MOD_QAM1024", 4},
         '{
             "DESC_CFG",
             "MOD0 to MOD3",
@@ -308,6 +326,18 @@ module tb_regs;
             32'h0039_A5CD
         },
         '{"DESC_CFG", "every field", "LCW_CFG(LCW_MODE_SFBC, 2, 1, 0, 0x5A, 0)", 32'h0000_5A16},
+        '{
+            "DESC_CFG",
+            "MOD0 to MOD3 and MODX",
+            "LCW_MODS(LCW_MOD_QAM1024, LCW_MOD_QPSK, LCW_MOD_QAM1024, LCW_MOD_QAM16)",
+            32'h0000_0540
+        },
+        '{
+            "DESC_CFG",
+            "every field with MODX",
+            "LCW_CFG(LCW_MODE_SU, 4, 0, 0, 0x12, LCW_MODS(4, 3, 4, 2))",
+            32'h058C_120C
+        },
 
         '{"DESC_SIZE", "RE_COUNT", "LCW_SIZE_RE_COUNT_SHIFT", 0},
         '{"DESC_SIZE", "RE_COUNT", "LCW_SIZE_RE_COUNT_MASK", 32'h0000_FFFF},
@@ -341,7 +371,15 @@ module tb_regs;
         '{"DESC_L_QAM256", "reset of entries 0 to 3", "LCW_RESET_L_QAM256_0", 32'h0304_0506},
         '{"DESC_L_QAM256", "reset of entries 4 to 7", "LCW_RESET_L_QAM256_1", 32'h0001_0203},
         '{"DESC_L_QAM256", "reset of entries 8 to 11", "LCW_RESET_L_QAM256_2", 32'h0000_0000},
-        '{"DESC_L_QAM256", "reset of entries 12 to 15", "LCW_RESET_L_QAM256_3", 32'h0000_0000}
+        '{"DESC_L_QAM256", "reset of entries 12 to 15", "LCW_RESET_L_QAM256_3", 32'h0000_0000},
+        '{"DESC_L_QAM1024", "reset of entries 0 to 3", "LCW_RESET_L_QAM1024_0", 32'h0304_0506},
+        '{"DESC_L_QAM1024", "reset of entries 4 to 7", "LCW_RESET_L_QAM1024_1", 32'h0001_0203},
+        '{"DESC_L_QAM1024", "reset of entries 8 to 11", "LCW_RESET_L_QAM1024_2", 32'h0000_0000},
+        '{"DESC_L_QAM1024", "reset of entries 12 to 15", "LCW_RESET_L_QAM1024_3", 32'h0000_0000},
+        '{"DESC_L_QAM1024", "reset of entries 16 to 19", "LCW_RESET_L_QAM1024_4", 32'h0000_0000},
+        '{"DESC_L_QAM1024", "reset of entries 20 to 23", "LCW_RESET_L_QAM1024_5", 32'h0000_0000},
+        '{"DESC_L_QAM1024", "reset of entries 24 to 27", "LCW_RESET_L_QAM1024_6", 32'h0000_0000},
+        '{"DESC_L_QAM1024", "reset of entries 28 to 31", "LCW_RESET_L_QAM1024_7", 32'h0000_0000}
     };
     int mismatches = 0;
 
@@ -461,11 +499,12 @@ module tb_regs;
   logic [1:0] m_wanted;
   logic [7:0] m_tag;
   logic [7:0] m_mods;
+  logic [3:0] m_modx;
   logic [15:0] m_re_count;
   logic [7:0] m_group_size;
   logic [15:0] m_scale;
   logic [6:0] m_clip;
-  logic [4:0] m_l[8][4];
+  logic [4:0] m_l[L_REGS][4];
   bit m_pending;
   logic [3:0] m_irq;
   logic [3:0] m_irq_en;
@@ -528,22 +567,34 @@ module tb_regs;
       A_DESC_SIZE: return R_SIZE;
       A_DESC_LLR: return R_LLR;
       A_COMMIT: return R_COMMIT;
-      default: return (word >= A_L_QPSK && word <= 12'h06C) ? R_L : R_NONE;
+      default:
+      return ((word >= A_L_QPSK && word <= 12'h06C) || (word >= A_L_QAM1024 && word < A_L_END)) ?
+          R_L : R_NONE;
     endcase
   endfunction
 
+  // L registers in model order: QPSK, 16-QAM, 64-QAM 0 and 1, 256-QAM 0 to 3, 1024-QAM 0 to 7
   function automatic int l_index(logic [11:0] addr);
+    if (addr >= A_L_QAM1024) return L_QAM1024 + (int'(addr[11:2]) - int'(A_L_QAM1024[11:2]));
     return (int'(addr[11:2]) - int'(A_L_QPSK[11:2]));
   endfunction
 
   function automatic void model_reset();
-    int defaults[8][4] = '{
+    int defaults[L_REGS][4] = '{
         '{2, 2, 0, 0},
         '{4, 4, 4, 4},
         '{5, 5, 3, 3},
         '{2, 2, 0, 0},
         '{6, 5, 4, 3},
         '{3, 2, 1, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{6, 5, 4, 3},
+        '{3, 2, 1, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
+        '{0, 0, 0, 0},
         '{0, 0, 0, 0},
         '{0, 0, 0, 0}
     };
@@ -553,11 +604,12 @@ module tb_regs;
     m_wanted = 0;
     m_tag = 0;
     m_mods = 0;
+    m_modx = 0;
     m_re_count = 1;
     m_group_size = 1;
     m_scale = 16'h0100;
     m_clip = 127;
-    for (int r = 0; r < 8; r++) begin
+    for (int r = 0; r < L_REGS; r++) begin
       for (int e = 0; e < 4; e++) begin
         m_l[r][e] = 5'(defaults[r][e]);
       end
@@ -592,7 +644,7 @@ module tb_regs;
         addr
     ))
       R_ID: data = 32'h4C435731;
-      R_VERSION: data = 32'h00010000;
+      R_VERSION: data = 32'h00010100;
       R_CTRL: data[0] = m_flush_left > 0;
       R_STATUS: data = {24'b0, 4'(m_ctx_count), 1'b0, busy, 1'(m_flush_left > 0), m_pending};
       R_IRQ_STATUS: data[3:0] = m_irq;
@@ -600,7 +652,7 @@ module tb_regs;
       R_ERR_STATUS: data[ERRORS-1:0] = m_err;
       R_ERR_JOB: data = {m_err_job_valid, 23'b0, m_err_job_tag};
       R_DONE_JOB: data = {m_done_count, 8'b0, m_done_tag};
-      R_CFG: data = {8'b0, m_mods, m_tag, m_wanted, 1'b0, m_ant2, m_rank, m_mode};
+      R_CFG: data = {4'b0, m_modx, m_mods, m_tag, m_wanted, 1'b0, m_ant2, m_rank, m_mode};
       R_SIZE: data = {8'b0, m_group_size, m_re_count};
       R_LLR: data = {9'b0, m_clip, m_scale};
       R_L: data = l_word(l_index(addr));
@@ -610,17 +662,24 @@ module tb_regs;
   endfunction
 
   // Commit checks of the interface specification
+  function automatic int model_mod(int layer);
+    return int'({m_modx[layer], m_mods[2*layer+:2]});
+  endfunction
+
   function automatic bit model_desc_ok();
-    int pam[8] = '{2, 4, 8, 8, 16, 16, 16, 16};
-    int first[4] = '{0, 1, 2, 4};
-    int last[4] = '{0, 1, 3, 7};
+    int pam[L_REGS] = '{2, 4, 8, 8, 16, 16, 16, 16, 32, 32, 32, 32, 32, 32, 32, 32};
+    int first[5] = '{0, 1, 2, 4, 8};
+    int last[5] = '{0, 1, 3, 7, 15};
     int rank = int'(m_rank) + 1;
     if (m_mode == 3) return 0;
+    for (int layer = 0; layer < 4; layer++) begin
+      if (model_mod(layer) > 4) return 0;
+    end
     if (m_re_count == 0 || m_group_size == 0 || m_clip == 0) return 0;
     if (m_ant2 && rank > 2) return 0;
     if (m_mode == 1 && (rank == 1 || int'(m_wanted) >= rank)) return 0;
     if (m_mode == 2 && (rank != 2 || m_group_size[0] || m_re_count[0])) return 0;
-    for (int v = 0; v < 4; v++) begin
+    for (int v = 0; v < 5; v++) begin
       int sum = 0;
       if (m_l[first[v]][0] == 0) return 0;
       for (int r = first[v]; r <= last[v]; r++) begin
@@ -641,7 +700,7 @@ module tb_regs;
     d.ant2 = m_ant2;
     d.wanted = m_wanted;
     for (int layer = 0; layer < 4; layer++) begin
-      d.mods[layer] = lcw_mod_e'(m_mods[2*layer+:2]);
+      d.mods[layer] = lcw_mod_e'(model_mod(layer));
     end
     d.tag = m_tag;
     d.re_count = m_re_count;
@@ -652,6 +711,7 @@ module tb_regs;
     for (int e = 0; e < 4; e++) d.lvec.qam16[e] = m_l[1][e];
     for (int e = 0; e < 8; e++) d.lvec.qam64[e] = m_l[2+e/4][e%4];
     for (int e = 0; e < 16; e++) d.lvec.qam256[e] = m_l[4+e/4][e%4];
+    for (int e = 0; e < 32; e++) d.lvec.qam1024[e] = m_l[L_QAM1024+e/4][e%4];
     return d;
   endfunction
 
@@ -683,6 +743,7 @@ module tb_regs;
         end
         if (strb[1]) m_tag = data[15:8];
         if (strb[2]) m_mods = data[23:16];
+        if (strb[3]) m_modx = data[27:24];
       end
       R_SIZE: begin
         if (strb[0]) m_re_count[7:0] = data[7:0];
@@ -991,7 +1052,7 @@ module tb_regs;
 
   // Tests
   task automatic test_reset_values();
-    string names[21] = '{
+    string names[29] = '{
         "ID",
         "VERSION",
         "CTRL",
@@ -1012,11 +1073,19 @@ module tb_regs;
         "DESC_L_QAM256_ENTRY(4)",
         "DESC_L_QAM256_ENTRY(8)",
         "DESC_L_QAM256_ENTRY(12)",
+        "DESC_L_QAM1024",
+        "DESC_L_QAM1024_ENTRY(4)",
+        "DESC_L_QAM1024_ENTRY(8)",
+        "DESC_L_QAM1024_ENTRY(12)",
+        "DESC_L_QAM1024_ENTRY(16)",
+        "DESC_L_QAM1024_ENTRY(20)",
+        "DESC_L_QAM1024_ENTRY(24)",
+        "DESC_L_QAM1024_ENTRY(28)",
         "COMMIT"
     };
-    logic [31:0] values[21] = '{
+    logic [31:0] values[29] = '{
         32'h4C435731,
-        32'h00010000,
+        32'h00010100,
         32'h0,
         32'h0,
         32'h0,
@@ -1035,16 +1104,24 @@ module tb_regs;
         32'h0001_0203,
         32'h0,
         32'h0,
+        32'h0304_0506,
+        32'h0001_0203,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
         32'h0
     };
-    for (int i = 0; i < 21; i++) begin
+    for (int i = 0; i < 29; i++) begin
       expect_read(header_address(names[i]), values[i], OKAY, {"reset value of ", names[i]});
     end
   endtask
 
   // Each writable register through its header address, read back through the register map's
   task automatic test_header_addresses();
-    string names[12] = '{
+    string names[16] = '{
         "IRQ_ENABLE",
         "DESC_CFG",
         "DESC_SIZE",
@@ -1056,9 +1133,13 @@ module tb_regs;
         "DESC_L_QAM256_ENTRY(0)",
         "DESC_L_QAM256_ENTRY(4)",
         "DESC_L_QAM256_ENTRY(8)",
-        "DESC_L_QAM256_ENTRY(12)"
+        "DESC_L_QAM256_ENTRY(12)",
+        "DESC_L_QAM1024_ENTRY(0)",
+        "DESC_L_QAM1024_ENTRY(7)",
+        "DESC_L_QAM1024_ENTRY(18)",
+        "DESC_L_QAM1024_ENTRY(31)"
     };
-    logic [11:0] addrs[12] = '{
+    logic [11:0] addrs[16] = '{
         A_IRQ_ENABLE,
         A_DESC_CFG,
         A_DESC_SIZE,
@@ -1070,11 +1151,15 @@ module tb_regs;
         A_L_QAM256,
         12'h064,
         12'h068,
-        12'h06C
+        12'h06C,
+        A_L_QAM1024,
+        12'h084,
+        12'h090,
+        12'h09C
     };
-    logic [31:0] values[12] = '{
+    logic [31:0] values[16] = '{
         32'h0000_0005,
-        32'h0039_A5CD,
+        32'h0A39_A5CD,
         32'h003C_BEEF,
         32'h0064_0180,
         32'h0000_0701,
@@ -1084,9 +1169,13 @@ module tb_regs;
         32'h1716_1514,
         32'h1B1A_1918,
         32'h1F1E_1D1C,
-        32'h0302_0100
+        32'h0302_0100,
+        32'h0706_0504,
+        32'h1F00_1E01,
+        32'h0B0A_0908,
+        32'h0F0E_0D0C
     };
-    logic [31:0] defaults[12] = '{
+    logic [31:0] defaults[16] = '{
         32'h0,
         32'h0,
         32'h0001_0001,
@@ -1095,6 +1184,10 @@ module tb_regs;
         32'h0404_0404,
         32'h0303_0505,
         32'h0000_0202,
+        32'h0304_0506,
+        32'h0001_0203,
+        32'h0,
+        32'h0,
         32'h0304_0506,
         32'h0001_0203,
         32'h0,
@@ -1112,7 +1205,16 @@ module tb_regs;
   endtask
 
   task automatic test_unmapped();
-    logic [11:0] holes[] = '{12'h024, 12'h03C, 12'h04C, 12'h074, 12'h100, 12'hFFC};
+    logic [11:0] holes[] = '{
+        12'h024,
+        12'h03C,
+        12'h04C,
+        12'h074,
+        12'h07C,
+        12'h0A0,
+        12'h100,
+        12'hFFC
+    };
     foreach (holes[i]) begin
       expect_read(holes[i], 32'h0, SLVERR, "unmapped");
       expect_write(holes[i], 32'hFFFF_FFFF, SLVERR, "unmapped");
@@ -1321,7 +1423,32 @@ module tb_regs;
         '{12'h068, 32'h0000_0100, 0, "256-QAM sum 25 through entry 9"},
         '{12'h068, 32'h0000_0000, 1, "256-QAM back to 24"},
         '{12'h064, 32'h0001_0203, 1, "256-QAM default 1"},
-        '{A_L_QAM256, 32'h0304_0506, 1, "256-QAM default 0"}
+        '{A_L_QAM256, 32'h0304_0506, 1, "256-QAM default 0"},
+        '{A_DESC_CFG, 32'h0100_0000, 1, "1024-QAM on layer 0"},
+        '{A_DESC_CFG, 32'h0F00_000C, 1, "1024-QAM on every layer, rank 4"},
+        '{A_DESC_CFG, 32'h0F01_000C, 0, "code 5 on layer 0"},
+        '{A_DESC_CFG, 32'h0F08_000C, 0, "code 6 on layer 1"},
+        '{A_DESC_CFG, 32'h0F30_000C, 0, "code 7 on layer 2"},
+        '{A_DESC_CFG, 32'h0840_0000, 0, "code 5 on layer 3, unused at rank 1"},
+        '{A_DESC_CFG, 32'h0800_0000, 1, "code 4 on layer 3, unused at rank 1"},
+        '{A_DESC_CFG, 32'h0303_0045, 0, "code 7 on the interferer of a multi-user job"},
+        '{A_DESC_CFG, 32'h0200_0045, 1, "multi-user with 1024-QAM wanted"},
+        '{A_DESC_CFG, 32'h00FF_0000, 1, "MODX clear, 256-QAM everywhere"},
+        '{A_DESC_CFG, 32'h0000_0000, 1, "1.0 descriptor again"},
+        '{A_L_QAM1024, 32'h0000_0000, 0, "1024-QAM entry 0 zero"},
+        '{A_L_QAM1024, 32'h0000_0018, 0, "1024-QAM entry 0 is 24, sum 30"},
+        '{12'h084, 32'h0000_0000, 1, "1024-QAM sum 24 in entry 0"},
+        '{A_L_QAM1024, 32'h0000_0019, 0, "1024-QAM entry 0 is 25"},
+        '{A_L_QAM1024, 32'h0000_001F, 0, "1024-QAM entry 0 is 31"},
+        '{A_L_QAM1024, 32'h0000_0001, 1, "1024-QAM single path"},
+        '{12'h09C, 32'h1700_0000, 1, "1024-QAM entry 31 brings the sum to 24"},
+        '{12'h090, 32'h0000_0100, 0, "1024-QAM sum 25 through entry 17"},
+        '{12'h090, 32'h0000_0000, 1, "1024-QAM back to 24"},
+        '{12'h08C, 32'h0101_0101, 0, "1024-QAM sum 28 in the middle"},
+        '{12'h08C, 32'h0000_0000, 1, "1024-QAM middle cleared"},
+        '{12'h09C, 32'h0000_0000, 1, "1024-QAM entry 31 cleared"},
+        '{12'h084, 32'h0001_0203, 1, "1024-QAM default 1"},
+        '{A_L_QAM1024, 32'h0304_0506, 1, "1024-QAM default 0"}
     };
     foreach (cases[i]) begin
       expect_write(cases[i].addr, cases[i].data, OKAY, cases[i].what);
@@ -1652,10 +1779,16 @@ module tb_regs;
         12'h064,
         12'h068,
         12'h06C,
+        A_L_QAM1024,
+        12'h084,
+        12'h08C,
+        12'h098,
+        12'h09C,
         A_COMMIT,
         A_COMMIT,
         A_COMMIT,
         12'h04C,
+        12'h07C,
         12'h200
     };
     logic [7:0] cfg_low[] = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h45, 8'h06, 8'h14, 8'h03};
@@ -1670,6 +1803,10 @@ module tb_regs;
       if (decode(addr) == R_L && !wild) data = (data & 32'h0101_0101) | 32'h1;
       if (addr == A_DESC_CFG && !wild) begin
         data[7:0] = cfg_low[$urandom_range(0, cfg_low.size()-1)];
+        // 1024-QAM on the layers with MODX set, not codes 5 to 7
+        for (int layer = 0; layer < 4; layer++) begin
+          if (data[24+layer]) data[16+2*layer+:2] = 2'b00;
+        end
       end
       if (addr == A_DESC_SIZE && !wild) data = data & 32'h000E_000E;
       if ($urandom_range(0, 1) == 0) begin
