@@ -32,9 +32,10 @@ DEFAULT_L = {
     4: [4, 4, 4, 4],
     6: [5, 5, 3, 3, 2, 2, 0, 0],
     8: [6, 5, 4, 3, 3, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0],
+    10: [6, 6, 4, 4, 2, 2] + [0] * 26,
 }
 
-# Disc-shaped 256-QAM candidates, 24 extensions each
+# Disc-shaped candidates, 24 extensions each
 L256_CANDIDATES = [
     [6, 5, 4, 3, 3, 2, 1],
     [5, 4, 4, 3, 3, 2, 2, 1],
@@ -48,6 +49,20 @@ L256_CANDIDATES = [
     [8, 6, 4, 3, 2, 1],
     [7, 5, 4, 3, 2, 2, 1],
 ]
+L1024_CANDIDATES = [
+    [6, 5, 4, 3, 3, 2, 1],
+    [7, 5, 4, 3, 2, 2, 1],
+    [8, 6, 4, 3, 2, 1],
+    [6, 6, 4, 4, 2, 2],
+    [5, 5, 4, 4, 3, 3],
+    [5, 5, 4, 4, 2, 2, 1, 1],
+    [5, 4, 4, 3, 3, 2, 2, 1],
+    [4, 4, 4, 4, 3, 3, 1, 1],
+    [4, 4, 3, 3, 3, 2, 2, 2, 1],
+    [4, 3, 3, 3, 3, 2, 2, 2, 1, 1],
+    [3, 3, 3, 3, 3, 3, 2, 2, 1, 1],
+]
+SWEEP = {8: L256_CANDIDATES, 10: L1024_CANDIDATES}
 
 # case: receive antennas, per-layer bits, SNR grid (dB), exhaustive reference by default
 CASES = {
@@ -58,11 +73,12 @@ CASES = {
     "64qam-2x2": (2, [6, 6], range(20, 31), True),
     "64qam-4x4": (4, [6, 6, 6, 6], range(16, 24), False),
     "mixed-2x2": (2, [4, 8], range(20, 31), True),
+    "1024qam-2x2": (2, [10, 10], range(33, 40), True),
 }
 
 
-def pad_l(lvec, levels=16):
-    return list(lvec) + [0] * (levels - len(lvec))
+def pad_l(lvec, bits=8):
+    return list(lvec) + [0] * ((1 << (bits // 2)) - len(lvec))
 
 
 def label(lvec):
@@ -73,10 +89,14 @@ def build_configs(args, mods):
     """(name, ordering, L map) per detector configuration."""
     lmap = dict(DEFAULT_L)
     if args.l256:
-        lmap[8] = pad_l(args.l256)
+        lmap[8] = pad_l(args.l256, 8)
+    if args.l1024:
+        lmap[10] = pad_l(args.l1024, 10)
     if args.sweep_l:
-        return [(f"{ordering} L={label(c)}", ordering, {**lmap, 8: pad_l(c)})
-                for c in L256_CANDIDATES for ordering in args.orderings]
+        # the candidates replace the vector of the case's highest order
+        top = max(mods)
+        return [(f"{ordering} L={label(c)}", ordering, {**lmap, top: pad_l(c, top)})
+                for c in SWEEP[top] for ordering in args.orderings]
     return [(ordering, ordering, lmap) for ordering in args.orderings]
 
 
@@ -128,15 +148,18 @@ def main():
                         type=lambda s: s.split(","))
     parser.add_argument("--l256", type=lambda s: [int(v) for v in s.split(",")],
                         help="256-QAM L vector, comma separated")
+    parser.add_argument("--l1024", type=lambda s: [int(v) for v in s.split(",")],
+                        help="1024-QAM L vector, comma separated")
     parser.add_argument("--sweep-l", action="store_true",
-                        help="run every 256-QAM L candidate")
+                        help="run every L candidate of the case's highest order")
     parser.add_argument("--errors", type=int, default=5000,
                         help="bit errors aimed for at BER 1e-2")
     parser.add_argument("--ml", action="store_true",
                         help="add the exhaustive reference where it is off by default "
                         "(64qam-4x4 takes about 17 minutes on 8 cores with --errors 600)")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()),
+                        help="worker processes, JOBS from the environment by default")
     parser.add_argument("--out", help="also write the report to this file")
     args = parser.parse_args()
 
