@@ -16,12 +16,14 @@ module tb_top;
   localparam logic [11:0] ADDR_DESC_SIZE = 12'h044;
   localparam logic [11:0] ADDR_DESC_LLR = 12'h048;
   localparam logic [11:0] ADDR_COMMIT = 12'h070;
+  localparam logic [11:0] ADDR_DESC_L_QAM1024 = 12'h080;
+  localparam logic [11:0] ADDR_DESC_L_QAM1024_LAST = 12'h09C;
   localparam logic [31:0] ID_VALUE = 32'h4C43_5731;
   localparam logic [1:0] OKAY = 2'b00;
   localparam int IRQ_ERROR = 2;
   localparam int IRQ_FLUSH_DONE = 3;
-  localparam int SPEC_LAT = 137;
-  localparam int SFBC_PAIR_LAT = 134;
+  localparam int WAIT_LAT = LAT > 0 ? LAT : LAT_LIMIT;
+  localparam int MODE_SU = 0;
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
   localparam int POLL_LIMIT = 20000;
@@ -496,6 +498,7 @@ module tb_top;
     if ($value$plusargs("lcw_ready=%d", percent)) begin
       meta.llr_ready = percent;
       meta.llr_stall = 0;
+      meta.llr_sparse = 0;
       changed = 1;
     end
     if (!changed) return;
@@ -507,6 +510,7 @@ module tb_top;
     meta.measure_rate = 0;
     meta.measure_chlat = 0;
     meta.measure_qr = 0;
+    meta.measure_schedule = 0;
     $display("timing: RX valid %0d%%, channel valid %0d%%, LLR ready %0d%%", meta.rx_valid,
              meta.ch_valid, meta.llr_ready);
   endfunction
@@ -529,9 +533,12 @@ module tb_top;
       $fatal(1, "case files");
     end
     override_timing();
+    if (LAT > LAT_LIMIT) fail($sformatf("the package's LAT is %0d, the limit %0d", LAT, LAT_LIMIT));
     budget = meta.budget > 0 ? meta.budget :
         20000 + 60 * (rx_beats.size() + ch_beats.size() + expected.size());
     if (meta.budget == 0 && (meta.llr_stall > 0 || meta.llr_ready < 50)) budget = 4 * budget;
+    if (meta.llr_sparse > 0 && (meta.llr_ready != 100 || meta.llr_stall != 0))
+      fail("meta.txt combines llr_sparse with llr_ready or llr_stall");
     $display("case %s: %0d register actions, %0d RX beats, %0d channel beats, %0d LLR beats",
              case_dir, ops.size(), rx_beats.size(), ch_beats.size(), expected.size());
   endfunction
@@ -557,14 +564,20 @@ module tb_top;
     job.clip = int'(shadow[ADDR_DESC_LLR][22:16]);
     job.rank = rank;
     job.ant2 = cfg[4];
-    job.first_mod = job.mode == MODE_MU ? int'(cfg[16+2*cfg[7:6]+:2]) : int'(cfg[17:16]);
-    if (job.mode == MODE_MU) job.n_llr = 2 * (int'(cfg[16+2*cfg[7:6]+:2]) + 1);
-    else if (job.mode == MODE_SFBC) job.n_llr = 2 * (int'(cfg[17:16]) + 1);
-    else begin
+    job.first_mod = layer_mod(cfg, job.mode == MODE_MU ? int'(cfg[7:6]) : 0);
+    if (job.mode == MODE_SU) begin
       job.n_llr = 0;
-      for (int l = 0; l < rank; l++) job.n_llr += 2 * (int'(cfg[16+2*l+:2]) + 1);
+      for (int l = 0; l < rank; l++) job.n_llr += mod_bits(layer_mod(cfg, l));
+    end else begin
+      job.n_llr = mod_bits(job.first_mod);
     end
     return job;
+  endfunction
+
+  // Descriptor registers whose writes the shadow copy follows
+  function automatic bit is_desc_addr(logic [11:0] addr);
+    return (addr >= ADDR_DESC_CFG && addr < ADDR_COMMIT) ||
+        (addr >= ADDR_DESC_L_QAM1024 && addr <= ADDR_DESC_L_QAM1024_LAST);
   endfunction
 
   // An accepted commit opens a job at the output and lets its first beats go
@@ -614,7 +627,7 @@ module tb_top;
       fail($sformatf(
            "regs.txt:%0d: write %h to %h got BRESP %0d, expected %0d", line, data, addr, resp, want
            ));
-    if (resp === OKAY && addr >= ADDR_DESC_CFG && addr < ADDR_COMMIT) shadow[addr] = data;
+    if (resp === OKAY && is_desc_addr(addr)) shadow[addr] = data;
     if (resp === OKAY && addr == ADDR_COMMIT && data[0]) commit_seen();
   endtask
 
@@ -679,11 +692,17 @@ module tb_top;
     u_ch.valid_pct = meta.ch_valid;
     u_sink.ready_pct = meta.llr_ready;
     u_sink.stall_len = meta.llr_stall;
+    u_sink.sparse_quiet = meta.llr_sparse;
     u_sink.hold = 0;
-    u_score.lat_expected = meta.llr_ready == 100 && meta.llr_stall == 0 ?
-        (meta.lat >= 0 ? meta.lat : SPEC_LAT) : -1;
-    if (meta.measure_lat && u_score.lat_expected < 0)
+    u_score.lat_expected = meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 ?
+        LAT : -1;
+    if (meta.measure_lat && meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 &&
+        LAT < 0)
+      fail("meta.txt asks for a latency measurement, and this build has no LAT");
+    else if (meta.measure_lat && u_score.lat_expected < 0)
       fail("meta.txt asks for a latency measurement under backpressure");
+    if (meta.measure_schedule && LAT < 0)
+      fail("meta.txt asks for the output schedule, and this build has no LAT");
   endtask
 
   task automatic wait_cycles(int count);
@@ -697,6 +716,7 @@ module tb_top;
       @(posedge clk);
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
+    u_sink.sparse_quiet = 0;
     wait_cycles(DRAIN_CYCLES);
   endtask
 
@@ -763,8 +783,7 @@ module tb_top;
       u_host.write_strobe(ops[0].addr, ops[0].data, 4'hF, 1, resp);
       if (resp !== ops[0].resp)
         fail($sformatf("first write after reset got BRESP %0d, expected %0d", resp, ops[0].resp));
-      if (resp === OKAY && ops[0].addr >= ADDR_DESC_CFG && ops[0].addr < ADDR_COMMIT)
-        shadow[ops[0].addr] = ops[0].data;
+      if (resp === OKAY && is_desc_addr(ops[0].addr)) shadow[ops[0].addr] = ops[0].data;
       if (resp === OKAY && ops[0].addr == ADDR_COMMIT && ops[0].data[0]) commit_seen();
       consumed = 1;
     end else begin
@@ -816,6 +835,7 @@ module tb_top;
     u_ch.present_now();
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
+    u_sink.sparse_quiet = 0;
 
     // Reset ends at this edge, and every port has a request in the next cycle
     @(posedge clk);
@@ -844,6 +864,7 @@ module tb_top;
     join
     u_sink.ready_pct = meta.llr_ready;
     u_sink.stall_len = meta.llr_stall;
+    u_sink.sparse_quiet = meta.llr_sparse;
     fork
       run_ops(consumed);
     join_none
@@ -898,6 +919,7 @@ module tb_top;
     u_sink.hold = 0;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
+    u_sink.sparse_quiet = 0;
     while (u_rx.pending() > 0 || u_ch.taken < ch_rest) @(posedge clk);
     wait_cycles(DRAIN_CYCLES);
     u_score.flush_end();
@@ -926,17 +948,22 @@ module tb_top;
     u_ch.limit = first_job_beats(ch_beats);
   endtask
 
-  // Output stalled between the two beats of a group
+  // Output stalled inside a group, on the beat that +lcw_flush_beat names (1 when absent)
   task automatic scenario_flush_output();
+    int held_beat;
+    if (!$value$plusargs("lcw_flush_beat=%d", held_beat)) held_beat = 1;
+    if (held_beat < 1) fail("+lcw_flush_beat takes a beat after the first");
     start_first_job();
+
+    // Hold the output right after the edge that took the beat before it
     do
-      @(posedge clk);
-    while (!(llr_tvalid && llr_tready && !llr_tuser[24]) && u_score.expected.size() > 2);
-    @(negedge clk);
+      @(negedge clk);
+    while (!(u_score.last_beat_cycle == cycle - 1 && u_score.beat_index == held_beat) &&
+           u_score.expected.size() > 2);
     u_sink.hold = 1;
     wait_cycles(2);
-    if (!(llr_tvalid && llr_tuser[24] && u_score.beat_index == 1))
-      fail("no second beat of a group held on the LLR stream");
+    if (!(llr_tvalid && u_score.beat_index == held_beat))
+      fail($sformatf("beat %0d of a group not held on the LLR stream", held_beat));
     wait (!host_busy);
     @(negedge clk);
     u_ch.keep_presented();
@@ -953,7 +980,7 @@ module tb_top;
     u_rx.limit = stop;
     wait (u_rx.taken >= stop);
     wait (!host_busy);
-    wait_cycles(2 * SPEC_LAT + 200);
+    wait_cycles(2 * WAIT_LAT + 200);
     if (!u_score.packet_open) fail("no packet open before the flush");
     @(negedge clk);
     u_ch.keep_presented();
@@ -968,7 +995,7 @@ module tb_top;
     u_ch.limit = cut;
     wait (u_ch.taken >= cut);
     wait (!host_busy);
-    wait_cycles(2 * SPEC_LAT + 200);
+    wait_cycles(2 * WAIT_LAT + 200);
     flush_and_rerun(cut + 2);
   endtask
 
@@ -1010,14 +1037,15 @@ module tb_top;
     u_sink.hold   = 1;
     first_present = -1;
 
-    // The first group leaves 137 cycles after its RE, or 134 after the odd RE of an SFBC pair
+    // The first group ends LAT cycles after its RE, or LAT - 3 after the odd RE of an SFBC pair,
+    // and its first beat comes as many cycles earlier as the group has beats after it
     wait (u_score.jobs.size() > 0);
     pair = u_score.jobs[0].mode == MODE_SFBC && u_score.jobs[0].re_count > 1;
     wait (u_score.rx_handshakes.size() >= (pair ? 2 : 1));
-    present = u_score.rx_handshakes[0] + SPEC_LAT;
-    if (pair && u_score.rx_handshakes[1] + SFBC_PAIR_LAT > present)
-      present = u_score.rx_handshakes[1] + SFBC_PAIR_LAT;
-    if (!u_score.expected[0].user[24]) present--;
+    present = u_score.rx_handshakes[0] + LAT;
+    if (pair && u_score.rx_handshakes[1] + SFBC_GAP_LAT > present)
+      present = u_score.rx_handshakes[1] + SFBC_GAP_LAT;
+    present -= llr_beats(u_score.jobs[0].n_llr) - 1;
     wait (!host_busy);
     u_ch.keep_presented();
     flush_and_rerun(u_ch.limit, present + edge_offset);
@@ -1075,7 +1103,8 @@ module tb_top;
     endcase
     u_score.rate_tag   = meta.rate_tag;
     u_score.rate_limit = meta.rate_limit;
-    u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
+    u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr,
+                   meta.measure_schedule);
 `ifndef LCW_NETLIST
     u_gates.report();
 `endif

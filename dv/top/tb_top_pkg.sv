@@ -11,10 +11,12 @@
 //                 decimal gate holds the beat back until that many commits were accepted
 //   expected.txt  <tdata> <tkeep> <tuser> <tlast> per LLR beat, tdata outside TKEEP ignored
 //   meta.txt      key=value per line: rx_valid, ch_valid, llr_ready (percent per cycle, 100
-//                 when absent), llr_stall (length of long TREADY stalls, 0 for none), lat
-//                 (checked on every RE when llr_ready is 100 and llr_stall 0), measure (comma
-//                 list of lat, rate, chlat, qr), budget (cycle watchdog), err_status (hex,
-//                 ERR_STATUS after the run), scenario (used unless +lcw_scenario is given),
+//                 when absent), llr_stall (length of long TREADY stalls, 0 for none),
+//                 llr_sparse (bursts of single TREADY-low cycles between quiet runs of at least
+//                 this length, 0 for none), lat (must equal the package's LAT when given),
+//                 measure (comma list of lat, rate, chlat, qr, schedule), budget (cycle
+//                 watchdog), err_status (hex, ERR_STATUS after the run), scenario (used
+//                 unless +lcw_scenario is given),
 //                 gate_shadow (1: job starts wait until the descriptor has left the shadow),
 //                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
 //                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
@@ -23,6 +25,43 @@ package tb_top_pkg;
 
   localparam int BEAT_W = 256;
   localparam int USER_MAX_W = 10;
+  localparam int SLOT_CYCLES = 3;
+  localparam int LLR_BEAT_BYTES = 16;
+
+  // The netlist run compiles no design package, so there the latency is unknown and every
+  // check that needs it is off
+`ifndef LCW_NETLIST
+  localparam int LAT = lcw_pkg::LAT;
+  localparam int LAT_LIMIT = lcw_pkg::LAT_LIMIT;
+`else
+  localparam int LAT = -1;
+  localparam int LAT_LIMIT = 160;
+`endif
+
+  // An SFBC even RE whose odd RE came later leaves one slot short of LAT after the odd RE
+  localparam int SFBC_GAP_LAT = LAT - SLOT_CYCLES;
+
+  // Beats of a group of n LLRs, and TKEEP of its beat b
+  function automatic int llr_beats(int n_llr);
+    return (n_llr + LLR_BEAT_BYTES - 1) / LLR_BEAT_BYTES;
+  endfunction
+
+  function automatic logic [15:0] llr_keep(int n_llr, int beat);
+    int bytes;
+    bytes = n_llr - LLR_BEAT_BYTES * beat;
+    if (bytes > LLR_BEAT_BYTES) bytes = LLR_BEAT_BYTES;
+    if (bytes < 0) bytes = 0;
+    return 16'((32'(1) << bytes) - 1);
+  endfunction
+
+  // Modulation code of a layer in DESC_CFG: MOD in [23:16], two bits a layer, and bit 2 in MODX
+  function automatic int layer_mod(logic [31:0] cfg, int layer);
+    return int'({cfg[24+layer], cfg[16+2*layer+:2]});
+  endfunction
+
+  function automatic int mod_bits(int mod);
+    return 2 * (mod + 1);
+  endfunction
 
   // One stream beat of a case file
   typedef struct {
@@ -75,11 +114,13 @@ package tb_top_pkg;
     int ch_valid;
     int llr_ready;
     int llr_stall;
+    int llr_sparse;
     int lat;
     bit measure_lat;
     bit measure_rate;
     bit measure_chlat;
     bit measure_qr;
+    bit measure_schedule;
     int rate_tag;
     real rate_limit;
     int budget;
@@ -297,11 +338,13 @@ package tb_top_pkg;
         ch_valid: 100,
         llr_ready: 100,
         llr_stall: 0,
+        llr_sparse: 0,
         lat: -1,
         measure_lat: 0,
         measure_rate: 0,
         measure_chlat: 0,
         measure_qr: 0,
+        measure_schedule: 0,
         rate_tag: -1,
         rate_limit: 3.0,
         budget: 0,
@@ -354,6 +397,7 @@ package tb_top_pkg;
             else if (item == "rate") meta.measure_rate = 1;
             else if (item == "chlat") meta.measure_chlat = 1;
             else if (item == "qr") meta.measure_qr = 1;
+            else if (item == "schedule") meta.measure_schedule = 1;
             else if (item.len() > 0) begin
               error = $sformatf("%s:%0d: unknown measurement %s", path, line_number, item);
               $fclose(fd);
@@ -379,7 +423,7 @@ package tb_top_pkg;
       end else if (key == "scenario" && value.len() > 0) begin
         meta.scenario = value;
       end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
-                   key == "llr_stall" || key == "lat" || key == "budget" ||
+                   key == "llr_stall" || key == "llr_sparse" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
                    key == "flush_ch" || key == "flush_delay" || key == "idle") begin
         if (!is_dec(value)) begin
@@ -392,6 +436,7 @@ package tb_top_pkg;
           "ch_valid": meta.ch_valid = value.atoi();
           "llr_ready": meta.llr_ready = value.atoi();
           "llr_stall": meta.llr_stall = value.atoi();
+          "llr_sparse": meta.llr_sparse = value.atoi();
           "lat": meta.lat = value.atoi();
           "gate_shadow": meta.gate_shadow = value.atoi() != 0;
           "flush_ops": meta.flush_ops = value.atoi();
@@ -409,6 +454,11 @@ package tb_top_pkg;
     if (meta.rx_valid > 100 || meta.ch_valid > 100 || meta.llr_ready > 100 ||
         (meta.llr_ready == 0 && meta.llr_stall == 0)) begin
       error = {path, ": probability out of range"};
+      return 0;
+    end
+    if (meta.lat >= 0 && LAT >= 0 && meta.lat != LAT) begin
+      error = $sformatf("%s: the case expects latency %0d, the package's LAT is %0d", path,
+                        meta.lat, LAT);
       return 0;
     end
     return 1;

@@ -23,10 +23,21 @@ module tb_top_score
 );
 
   localparam int MODE_SFBC = 2;
-  localparam int SFBC_GAP_LAT = 134;
   localparam int ERROR_LIMIT = 20;
   localparam int OUTBUF_ENTRIES = 64;
-  localparam int SLOT_CYCLES = 3;
+
+  // An RE admitted this many cycles or more after the last refused beat, with the lag count at
+  // 0, must leave at LAT. The count sees refused beats through the block's registers, so REs
+  // admitted sooner may still leave late.
+  localparam int CATCH_UP_CYCLES = 3;
+
+  // How an RE was admitted: behind the output or too soon after a refused beat, on schedule
+  // before any refused beat, or on schedule after one
+  typedef enum int {
+    SCHEDULE_OFF,
+    SCHEDULE_FIRST,
+    SCHEDULE_AGAIN
+  } schedule_e;
 
   typedef enum int {
     FLUSH_NONE,
@@ -69,6 +80,22 @@ module tb_top_score
   int fill_partner;
   int outstanding_max;
 
+  // Output schedule: refused beats (TVALID high, TREADY low) and the lag count they build,
+  // which every slot without an admission takes down by 3
+  int lag;
+  int lag_max;
+  int last_refused;
+  int refused_count;
+  int refused_through[$];
+  int schedule_cycle;
+  bit schedule_known;
+  schedule_e on_schedule[int][$];
+  int schedule_res;
+  int schedule_admitted;
+  bit llr_waiting;
+  int presented_at;
+  int last_beat_cycle;
+
   // Admission rate of every RE, or of one job's REs against its own limit
   int rate_tag;
   real rate_limit;
@@ -87,6 +114,13 @@ module tb_top_score
   function automatic void clear();
     errors = 0;
     grid_phase = -1;
+    last_refused = -1;
+    refused_count = 0;
+    refused_through.delete();
+    schedule_cycle = -1;
+    llr_waiting = 0;
+    presented_at = -1;
+    last_beat_cycle = -1;
     rate_tag = -1;
     rate_limit = 3.0;
     restart();
@@ -122,6 +156,12 @@ module tb_top_score
     lat_gap_count = 0;
     fill_partner = -1;
     outstanding_max = 0;
+    lag = 0;
+    lag_max = 0;
+    schedule_known = 1;
+    on_schedule.delete();
+    schedule_res = 0;
+    schedule_admitted = 0;
     ch_last_time.delete();
     ch_groups.delete();
     ch_tag = -1;
@@ -156,6 +196,10 @@ module tb_top_score
     held_allowed = held;
     rx_in_job    = 0;
     lat_expected = -1;
+    // The block clears its lag count in every flush cycle while a held beat may still be
+    // refused, so the schedule is followed again from the next pass
+    schedule_known = 0;
+    lag = 0;
     while (expected.size() > (held ? 1 : 0)) void'(expected.pop_back());
   endfunction
 
@@ -175,14 +219,36 @@ module tb_top_score
     return tag * 65536 + index;
   endfunction
 
-  function automatic int llr_beats(int n_llr);
-    return n_llr > 16 ? 2 : 1;
+  // Refused beats in cycles first to last, both included and both already seen
+  function automatic int refused_between(int first, int last);
+    if (last >= refused_through.size()) last = refused_through.size() - 1;
+    if (last < first || last < 0) return 0;
+    return refused_through[last] - (first > 0 ? refused_through[first-1] : 0);
   endfunction
 
-  function automatic logic [15:0] keep_of(int n_llr, int index);
-    int bytes;
-    bytes = index == 0 ? (n_llr > 16 ? 16 : n_llr) : n_llr - 16;
-    return 16'((32'(1) << bytes) - 1);
+  // Once a cycle, from whichever edge process comes first: refused beats, the lag count they
+  // add to, and the cycle in which each LLR beat was first presented
+  function automatic void schedule_step();
+    bit refused;
+    if (schedule_cycle == i_cycle) return;
+    schedule_cycle = i_cycle;
+    refused = i_llr_tvalid === 1'b1 && i_llr_tready === 1'b0;
+    if (refused) begin
+      refused_count++;
+      last_refused = i_cycle;
+      lag++;
+      if (lag > lag_max) lag_max = lag;
+    end
+    while (refused_through.size() < i_cycle) begin
+      refused_through.push_back(refused_through.size() > 0 ? refused_through[$] : 0);
+    end
+    refused_through.push_back(refused_count);
+    if (i_llr_tvalid === 1'b1) begin
+      if (!llr_waiting) presented_at = i_cycle;
+      llr_waiting = i_llr_tready !== 1'b1;
+    end else begin
+      llr_waiting = 0;
+    end
   endfunction
 
   // Compare one beat with the next expected one
@@ -216,6 +282,7 @@ module tb_top_score
     int partner;
     int wanted;
     int seen;
+    schedule_e admitted_on_schedule;
     if (fill_partner >= 0) begin
       if (key(tag, re) != fill_partner || !error || has_handshake(tag, re))
         fail($sformatf("SFBC even RE %0d of tag %0d left before its odd RE was taken", re - 1, tag
@@ -227,9 +294,13 @@ module tb_top_score
       return;
     end
     taken = rx_time[key(tag, re)].pop_front();
-    if (lat_expected < 0 || error) return;
+    admitted_on_schedule = SCHEDULE_OFF;
+    if (on_schedule.exists(key(tag, re)) && on_schedule[key(tag, re)].size() > 0)
+      admitted_on_schedule = on_schedule[key(tag, re)].pop_front();
+    if (error || LAT < 0) return;
+    if (lat_expected < 0 && !(schedule_known && admitted_on_schedule != SCHEDULE_OFF)) return;
     seen   = i_cycle - taken;
-    wanted = lat_expected;
+    wanted = LAT;
     if (mode == MODE_SFBC && re % 2 == 0) begin
       // The odd RE may be a fill RE, which has no handshake and leaves no gap rule, so the
       // even RE is judged when the odd RE's group comes
@@ -243,11 +314,26 @@ module tb_top_score
         lat_gap_count++;
       end
     end
-    if (seen != wanted)
+
+    // Under backpressure only an RE admitted on schedule with no refused beat up to its due
+    // cycle is held to LAT
+    if (lat_expected < 0) begin
+      if (wanted != LAT || refused_between(taken, taken + LAT) > 0) return;
+      if (admitted_on_schedule == SCHEDULE_AGAIN) schedule_res++;
+      if (seen != LAT)
+        fail($sformatf(
+             "tag %0d RE %0d was admitted on schedule and left %0d cycles after it, expected %0d",
+             tag,
+             re,
+             seen,
+             LAT
+             ));
+    end else if (seen != wanted) begin
       fail($sformatf("latency of tag %0d RE %0d is %0d, expected %0d", tag, re, seen, wanted));
-    if (beats == 2 && i_cycle - first_beat_cycle != 1)
-      fail($sformatf("two beats of tag %0d RE %0d not in consecutive cycles", tag, re));
-    if (wanted == lat_expected) begin
+    end
+    if (i_cycle - first_beat_cycle != beats - 1)
+      fail($sformatf("%0d beats of tag %0d RE %0d not in consecutive cycles", beats, tag, re));
+    if (lat_expected >= 0 && wanted == lat_expected) begin
       if (lat_count == 0 || seen < lat_min) lat_min = seen;
       if (lat_count == 0 || seen > lat_max) lat_max = seen;
       lat_count++;
@@ -263,6 +349,7 @@ module tb_top_score
     bit eog;
     bit error;
     int beats;
+    int earliest;
     logic signed [7:0] llr;
     tag = int'(user[7:0]);
     re = int'(user[23:8]);
@@ -277,14 +364,14 @@ module tb_top_score
     if (tag != int'(job.tag)) fail($sformatf("beat carries tag %0d, job tag is %0d", tag, job.tag));
     if (re != next_re)
       fail($sformatf("beat of tag %0d carries RE %0d, expected RE %0d", tag, re, next_re));
-    if (keep != keep_of(job.n_llr, beat_index))
+    if (keep != llr_keep(job.n_llr, beat_index))
       fail($sformatf(
            "tag %0d RE %0d beat %0d: TKEEP %h, expected %h",
            tag,
            re,
            beat_index,
            keep,
-           keep_of(
+           llr_keep(
                job.n_llr, beat_index
            )
            ));
@@ -321,6 +408,19 @@ module tb_top_score
                job.clip
                ));
       end
+    end
+    // A group is never presented ahead of its schedule, with or without backpressure
+    if (beat_index == 0 && LAT >= 0 && !error && has_handshake(tag, re)) begin
+      earliest = rx_time[key(tag, re)][0] + LAT - beats + 1;
+      if (presented_at < earliest)
+        fail($sformatf(
+             "first of %0d beats of tag %0d RE %0d presented in cycle %0d, %0d cycles early",
+             beats,
+             tag,
+             re,
+             presented_at,
+             earliest - presented_at
+             ));
     end
     packet_open = 1;
     if (beat_index == 0) first_beat_cycle = i_cycle;
@@ -368,7 +468,9 @@ module tb_top_score
 
   // Output beats
   always @(posedge i_clk) begin
+    schedule_step();
     if (i_llr_tvalid && i_llr_tready) begin
+      last_beat_cycle = i_cycle;
       if (i_llr_tuser[26]) begin
         closing(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
       end else begin
@@ -387,6 +489,8 @@ module tb_top_score
   // RX admissions by tag and RE, their grid, and channel-group latency where an RE waited
   always @(posedge i_clk) begin
     bit admitted;
+    schedule_step();
+    admitted = 0;
     if (i_rx_tvalid && rx_valid_since < 0) rx_valid_since = i_cycle;
     if (i_rx_tvalid && i_rx_tready) begin
       admitted = 0;
@@ -409,6 +513,7 @@ module tb_top_score
                grid_phase
                ));
         grid_phase = i_cycle % 3;
+        admit_on_schedule(rx_tag, rx_re);
         rx_time[key(rx_tag, rx_re)].push_back(i_cycle);
         rx_handshakes.push_back(i_cycle);
         rx_handshake_tags.push_back(rx_tag);
@@ -437,6 +542,10 @@ module tb_top_score
       end
       rx_valid_since = -1;
     end
+
+    // A slot without an admission takes the lag count down by 3
+    if (grid_phase >= 0 && i_cycle % SLOT_CYCLES == grid_phase && !admitted)
+      lag = lag > SLOT_CYCLES ? lag - SLOT_CYCLES : 0;
     if (i_ch_tvalid && i_ch_tready) begin
       if (i_ch_tuser[0]) begin
         ch_tag   = int'(i_ch_tuser[9:2]);
@@ -450,6 +559,25 @@ module tb_top_score
     end
   end
 
+  // An admission long enough after the last refused beat must find the lag count at 0, since the
+  // block admits nothing while its own count, which sees the same beats later, is above 0
+  function automatic void admit_on_schedule(int tag, int re);
+    bit settled;
+    settled = last_refused < 0 || i_cycle - last_refused >= CATCH_UP_CYCLES;
+    if (schedule_known && settled && lag > 0)
+      fail($sformatf(
+           "tag %0d RE %0d admitted with the lag count at %0d, %0d cycles after the last refused beat",
+           tag,
+           re,
+           lag,
+           i_cycle - last_refused
+           ));
+    if (!settled || lag > 0) on_schedule[key(tag, re)].push_back(SCHEDULE_OFF);
+    else if (last_refused < 0) on_schedule[key(tag, re)].push_back(SCHEDULE_FIRST);
+    else on_schedule[key(tag, re)].push_back(SCHEDULE_AGAIN);
+    if (schedule_known && settled && lag == 0 && last_refused >= 0) schedule_admitted++;
+  endfunction
+
   // End of a run: nothing missing, every job closed
   function automatic void check_end();
     if (expected.size() > 0)
@@ -459,11 +587,20 @@ module tb_top_score
     if (fill_partner >= 0) fail("an SFBC even RE left and its odd RE never came");
   endfunction
 
-  function automatic void report(bit lat, bit rate, bit chlat, bit qr);
+  // Handshake cycles of one job's REs, or of every RE
+  function automatic void admissions(int tag, ref int times[$]);
+    times.delete();
+    foreach (rx_handshakes[i]) begin
+      if (tag < 0 || rx_handshake_tags[i] == tag) times.push_back(rx_handshakes[i]);
+    end
+  endfunction
+
+  function automatic void report(bit lat, bit rate, bit chlat, bit qr, bit schedule);
     $display("MEASURE outstanding_max=%0d", outstanding_max);
     if (lat) begin
       if (lat_count == 0) fail("no latency measured");
       else begin
+        if (LAT > LAT_LIMIT) fail($sformatf("latency %0d, limit %0d", LAT, LAT_LIMIT));
         $display("MEASURE lat=%0d", lat_max);
         $display("MEASURE lat_min=%0d", lat_min);
         $display("MEASURE lat_res=%0d", lat_count);
@@ -474,9 +611,7 @@ module tb_top_score
       int times[$];
       int n;
       real overall;
-      foreach (rx_handshakes[i]) begin
-        if (rx_handshake_tags[i] == rate_tag) times.push_back(rx_handshakes[i]);
-      end
+      admissions(rate_tag, times);
       n = times.size();
       if (n < 8) fail($sformatf("too few REs of tag %02h to measure its admission rate", rate_tag));
       else begin
@@ -508,6 +643,32 @@ module tb_top_score
         $display("MEASURE rate_steady_cycles_per_re=%0.3f", steady);
         $display("MEASURE rate_res=%0d", n);
         if (steady > 3.0) fail($sformatf("admission rate %0.3f cycles per RE, target 3.0", steady));
+      end
+    end
+    // Each refused beat may cost one admission slot, counted over the job of rate_tag or over
+    // every RE, and REs admitted after the output caught up must have been checked against LAT
+    if (schedule) begin
+      int times[$];
+      int n;
+      int lost;
+      int refused;
+      admissions(rate_tag, times);
+      n = times.size();
+      if (n < 8) fail("too few REs to measure the output schedule");
+      else begin
+        lost = (times[n-1] - times[0]) / SLOT_CYCLES + 1 - n;
+        refused = refused_between(times[0], times[n-1]);
+        $display("MEASURE schedule_refused_beats=%0d", refused);
+        $display("MEASURE schedule_lost_slots=%0d", lost);
+        $display("MEASURE schedule_lag_max=%0d", lag_max);
+        $display("MEASURE schedule_res_after_refusal=%0d", schedule_admitted);
+        $display("MEASURE schedule_res_checked=%0d", schedule_res);
+        if (refused == 0) fail("no LLR beat was refused while REs were admitted");
+        if (lost > refused)
+          fail($sformatf("%0d refused beats cost %0d admission slots", refused, lost));
+        if (schedule_admitted == 0) fail("no RE was admitted on schedule after a refused beat");
+        if (schedule_res == 0)
+          fail("no RE admitted on schedule after a refused beat was held to LAT");
       end
     end
     if (chlat) begin
