@@ -16,13 +16,20 @@ Top-level testbench
 ``tb_top`` instantiates ``lcw_top_mimo`` with bus-functional models on every
 port: an AXI4-Lite host with random delays on each channel and random BREADY and
 RREADY, two AXI4-Stream sources with random TVALID, and an LLR sink with random
-TREADY and optional long stalls. The host model (``dv/common/lcw_axil_host.sv``)
-is the one ``tb_regs`` uses, and queues requests on each channel so that
-several can be in flight. A case folder in ``dv/tests/cases/top`` holds
+TREADY and optional long stalls or sparse refusals. The host model
+(``dv/common/lcw_axil_host.sv``) is the one ``tb_regs`` uses, and queues
+requests on each channel so that several can be in flight. A case folder in ``dv/tests/cases/top`` holds
 the register actions (``regs.txt``), the RX and channel beats, the expected LLR
 beats and the run settings (``meta.txt``, with valid and ready percentages,
-stall length, latency and measurement requests and the expected ERR_STATUS).
-The generator ``dv/model/gen_top_cases.py`` writes the cases from the model.
+stall length, the quiet length of sparse refusals, measurement requests and the
+expected ERR_STATUS). The generator ``dv/model/gen_top_cases.py`` writes the
+cases from the model. The testbench takes ``LAT`` from ``rtl/lcw_pkg.sv``, and
+a case that states a latency must agree with it.
+
+In sparse mode (``llr_sparse=Q``) the sink holds TREADY high except for bursts
+of one to six single low cycles, half of them within two cycles of the one
+before, each burst after a quiet run of ``Q`` to ``2Q`` cycles. This is the
+stall pattern of the output schedule checks below.
 A job's first beat on each input waits for the commit of its tag, as the
 interface requires.
 
@@ -35,8 +42,9 @@ plain          The case once, then the final register checks
 reset          Reset after a quarter of the LLR beats with STATUS reads in
                flight, then requests on every port in the first cycle after
                reset, then the whole case again
-flush_output   Output stalled with the second beat of a two-beat group on the
-               bus, flush, then the whole case again
+flush_output   Output stalled with a beat after the first of a group on the bus
+               (beat 1, or the beat that ``+lcw_flush_beat`` names), flush, then
+               the whole case again
 flush_gap      RX stopped halfway through the first job (on an odd count, so an
                SFBC job has an even RE waiting), the output drained, flush, then
                the whole case again
@@ -55,11 +63,25 @@ Every run checks the following.
   order, TKEEP, end-of-group, TLAST on the last RE or with the error flag, and a
   closing beat after a flush only while a packet is open. No LLR is zero, none
   exceeds the clip, and every LLR of a fill RE is -1.
+* TKEEP of each beat follows the group size: one beat up to 16 LLRs, two up
+  to 32, three up to 40, and the last beat holds the rest.
 * With the output not back-pressured, the last beat of every group leaves
-  exactly 137 cycles after its RE's handshake (134 after the odd RE for an SFBC
-  pair with a gap), and the two beats of a group go in consecutive cycles. An
-  even SFBC RE whose odd RE is a fill RE has no stated latency, so only its
-  order is checked.
+  exactly ``LAT`` cycles after its RE's handshake (``LAT - 3`` after the odd RE
+  for an SFBC pair with a gap), and the ``r`` beats of a group go in
+  consecutive cycles, the first at ``LAT - r + 1``. An even SFBC RE whose odd
+  RE is a fill RE has no stated latency, so only its order is checked.
+* With or without backpressure, no group presents its first beat earlier than
+  ``LAT - r + 1`` cycles after its RE's handshake.
+* The output schedule. The scoreboard keeps the lag count of the interface
+  from what it sees at the ports. A refused beat (TVALID high, TREADY low) adds
+  1, and a slot of the admission grid without an RX admission subtracts 3, not
+  below 0. An RE admitted at least ``CATCH_UP_CYCLES`` (3) cycles after the last
+  refused beat must find this count at 0, because the block's own count sees
+  the same beats later and admits nothing while it is above 0. Such an RE must
+  also leave exactly ``LAT`` cycles after its handshake, in consecutive beats,
+  when no beat is refused from its handshake to that cycle. A flush stops
+  these checks until the next pass, because the block clears its count in
+  every flush cycle while a held beat may still be refused.
 * RX admissions keep one phase of the three-cycle slot, and at most 64 REs are
   admitted and not yet out.
 * Protocol assertions: presented beats and requests hold until taken, outputs
@@ -76,12 +98,20 @@ Every run checks the following.
 * A watchdog ends a run that exceeds its cycle budget.
 
 Measurements are printed as ``MEASURE`` lines and checked where ``meta.txt``
-asks for them: latency (``lat``), admission rate (at most 3.0 cycles per RE in
-steady state), channel-group latency (at most 200 cycles) and QR rate (a group
-every 18 cycles). When ``meta.txt`` names a job by ``rate_tag``, the rate is
-taken over that job's REs alone, as the slots from its first handshake to one
-slot past its last divided by its RE count, and checked against
+asks for them: latency (``lat``, also checked against the limit of 160),
+admission rate (at most 3.0 cycles per RE in steady state), channel-group
+latency (at most 200 cycles), QR rate (a group every 18 cycles) and the output
+schedule (``schedule``). When ``meta.txt`` names a job by ``rate_tag``, the
+rate is taken over that job's REs alone, as the slots from its first handshake
+to one slot past its last divided by its RE count, and checked against
 ``rate_limit``.
+
+The schedule measurement counts the refused beats and the slots without an
+admission from the first to the last admission of the job named by
+``rate_tag`` (or of every RE). It fails when the slots lost outnumber the
+refused beats, so each refused beat costs at most one admission slot. It also
+fails when no beat was refused or when no RE admitted after a refused beat was
+held to ``LAT``, since the test then showed nothing.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -213,8 +243,9 @@ accesses), so a wrong address also shows as a wrong access.
 Top-level tests
 ---------------
 
-The table drops the ``top_`` prefix of the test names. A flush or reset test
-whose name ends in the scenario runs an all-zero channel case.
+The tables drop the ``top_`` prefix of the test names. In the first table, a
+flush or reset test whose name ends in the scenario runs an all-zero channel
+case.
 
 .. list-table::
    :header-rows: 1
@@ -346,6 +377,106 @@ whose name ends in the scenario runs an all-zero channel case.
      - The reset and output flush scenarios on gate_change with the test
        enable held high throughout
 
+The 1024-QAM tests below carry 1024-QAM on at least one layer of most jobs.
+At the Es/N0 of 30 to 42 dB that 1024-QAM needs, the most significant bits'
+LLRs are far above the clip, so these jobs use an LLR scale of 0x20 unless the
+row says otherwise, which keeps about two thirds of the LLRs below the clip.
+The ``meta.txt`` of each case lists, per job, how many REs carry 1024-QAM at
+each tree position after the group's ordering. Column gains that double from
+one layer to the next put a single 1024-QAM layer at a chosen position in the
+single-user cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - q1024_su_r1
+     - Rank 1 at LLR scales 1.0, 1.5 and 0.125, a clip of 40, and groups of 2,
+       with latency checked
+   * - q1024_su_r2, q1024_su_r3
+     - Ranks 2 and 3 with 1024-QAM on every layer, and one 1024-QAM layer
+       beside 256-QAM, 64-QAM or QPSK at each tree position. su_r2 runs with
+       random valid and ready, su_r3 with latency checked
+   * - q1024_su_r4
+     - Rank 4 with 32, 34, 36, 38 and 40 LLRs per RE (third beats of 2 to 8
+       bytes), one 1024-QAM layer at each tree position, and 300-cycle output
+       stalls that fill the output buffer with three-beat groups
+   * - q1024_mu_w0 ... q1024_mu_w3
+     - Multi-user with the wanted 1024-QAM layer at layer 0 to 3, at every
+       rank that allows it, beside other modulations and beside 1024-QAM
+       interferers. w0 and w2 check latency, w1 and w3 run with random valid
+       and ready
+   * - q1024_sfbc
+     - SFBC 1024-QAM pairs in groups of 2 and 6 and with a clip of 20, with
+       latency checked
+   * - q1024_sfbc_lone
+     - An SFBC 1024-QAM job ending on an even RE, then a good one
+   * - q1024_x2
+     - Two receive antennas with 1024-QAM in single-user rank 1 and 2,
+       multi-user with either layer wanted, and SFBC
+   * - q1024_mix_qpsk, q1024_mix_qpsk_mu
+     - 1024-QAM beside QPSK in one group, single-user and multi-user with the
+       1024-QAM layer wanted, with latency checked. mix_qpsk_mu holds the
+       noiseless orthogonal case of D2, with the corner symbol 31+31j on every
+       other RE
+   * - q1024_mix_all
+     - A different modulation on every layer, single-user and multi-user, with
+       random valid and ready
+   * - q1024_after_256, q1024_before_256
+     - A 1024-QAM job admitted in the slot after a 256-QAM job, and the
+       reverse, in single-user, multi-user and SFBC modes. Latency is checked,
+       and the admission rate must stay at 3.0 cycles per RE across the job
+       changes
+   * - q1024_err_rx, q1024_err_ch
+     - Early RX TLAST, a start inside a rank-4 1024-QAM job (a fill RE of 40
+       LLRs, all -1) and RX beats past the count, then short and long channel
+       packets and an early end flag, each case followed by a good job
+   * - q1024_rate
+     - Rank 4 with 1024-QAM on every layer and the default L vector (24
+       extensions), groups of 6, TREADY high: exactly 3.000 cycles per RE over
+       240 REs, three beats in every three cycles, latency and channel-group
+       latency (R1)
+   * - q1024_jobs
+     - Sixteen back-to-back 1024-QAM jobs of 12 REs in every mode at full rate
+       and latency checked, so that all eight contexts are reused (D4)
+   * - q1024_jobs_random
+     - The q1024_jobs case at 70% valid and ready
+   * - q1024_stall
+     - A 720-RE rank-4 1024-QAM job in three-beat groups with sparse refusals
+       (``llr_sparse=300``) and the output schedule measured: each refused beat
+       costs at most one slot, and every RE admitted 3 cycles or more after the
+       last refused beat leaves at LAT unless a beat is refused before it does
+       (D1)
+   * - q1024_saturated, q1024_zero, q1024_deficient, q1024_ties
+     - Saturated samples with a tiny noise variance (latency checked), all-zero
+       channels with 500-cycle stalls (the model's LLRs must all be -1),
+       rank-deficient channels and exact metric ties, each with 1024-QAM in
+       every mode
+   * - q1024_desc_error
+     - VERSION, the reset value of DESC_L_QAM1024 read back, modulation codes
+       5 to 7 refused on a used and an unused layer, the fifth L vector refused
+       for a sum of 25, a zero entry 0 and a large entry 31, a 1024-QAM layer
+       read back through MOD and MODX, then a job with a vector of 24 spread
+       over entries 0 to 27, on all-zero channels
+   * - q1024_flush, q1024_flush_last
+     - Flush in the middle of a rank-4 1024-QAM job with the output stalled on
+       the second or on the third beat of a three-beat group. The held beat
+       leaves, the rest of the group is never sent and a closing beat follows
+   * - q1024_flush_gap, q1024_flush_edge
+     - The flush_gap scenario on the same job, and the flush_edge scenario
+       with the FLUSH write taken in the cycle in which the first beat of a
+       three-beat group appears
+   * - q1024_reset
+     - The reset scenario on q1024_su_r4
+   * - q1024_test_en, q1024_test_en_su_r4
+     - q1024_jobs and q1024_su_r4 with ``+lcw_test_en=1`` beside the twin block
+
+The 1.0 tests keep their cases, whose expected files the model writes again
+for the 1.1 widths, so every 1.0 mode's latency is measured again against the
+package's ``LAT``.
+
 Reset from unknown state
 ------------------------
 
@@ -381,7 +512,9 @@ cell model is missing, or if an RTL file is newer than the netlist.
 The netlist build defines ``LCW_NETLIST``, which a testbench uses to leave out
 anything that reaches into the design hierarchy. In ``tb_top`` that is the
 clock-gating monitor, which binds a probe into every ``lcw_clock_gate``, so a
-netlist run does not check the gating. ``tb_reset_x`` watches the ports alone.
+netlist run does not check the gating. The netlist run compiles no design
+package either, so it has no ``LAT`` and leaves out every latency and schedule
+check. ``tb_reset_x`` watches the ports alone.
 A netlist run does not check the RTL's own assertions, which synthesis drops, nor timing. Synthesis
 turns registers whose value never changes into constants, so they start known
 in the netlist where the RTL starts them unknown.

@@ -3,22 +3,40 @@
 
 import argparse
 import pathlib
+import re
 import sys
 from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 import arith
+import constellation as cst
 import datapath as dp
 import framing as fr
 import stimulus as st
-from framing import llr_beats  # noqa: F401
+from framing import llr_beats
+
+# The random generator takes the register map from here too
 from regmap import COMMIT, DESC_CFG, DESC_L, DESC_LLR, DESC_SIZE, register_words  # noqa: F401
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "tests" / "cases" / "top"
 COMMAND = "build/model/venv/bin/python dv/model/gen_top_cases.py"
-LAT = 137
+
+
+def package_figure(name):
+    """A sum of integers and other figures of rtl/lcw_pkg.sv, such as LAT."""
+    text = (ROOT / "rtl" / "lcw_pkg.sv").read_text()
+    values = {}
+    for key, expr in re.findall(r"localparam int unsigned (\w+) = ([\w +]+);", text):
+        terms = expr.replace(" ", "").split("+")
+        if all(t.isdigit() or t in values for t in terms):
+            values[key] = sum(int(t) if t.isdigit() else values[t] for t in terms)
+    return values[name]
+
+
+# The testbench reads LAT from the package itself. Cases that state it must agree.
+LAT = package_figure("LAT")
 
 RESET_JOB = dp.Job()
 
@@ -28,7 +46,7 @@ L64_24 = {dp.QAM64: (6, 6, 4, 4, 2, 2, 0, 0)}
 L16_PARTIAL = {dp.QAM16: (4, 3, 2, 1)}
 
 # kinds whose received vectors are built exactly, without noise
-NOISELESS = ("ties", "r5")
+NOISELESS = ("ties", "r5", "d2")
 
 
 @dataclass
@@ -38,6 +56,7 @@ class Spec:
     snr: float = 20.0
     rx_fault: tuple = ()
     ch_fault: tuple = ()
+    gains: tuple = ()       # amplitude of each layer's channel column, 1 when empty
 
 
 @dataclass
@@ -46,6 +65,7 @@ class Test:
     note: str
     specs: list
     meta: dict = field(default_factory=dict)
+    all_minus_one: bool = False     # every LLR must be -1, as with an all-zero channel
 
 
 def job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), lvec=None, **kw):
@@ -93,9 +113,17 @@ def job_stimulus(rng, spec):
     layers = j.layers
     antennas = 2 if j.ant2 else 4
     n0 = 10.0 ** (-spec.snr / 10.0)
-    scale = scale_for(layers, n0)
+    gains = np.ones(4)
+    gains[:len(spec.gains)] = spec.gains
+    scale = scale_for(np.sum(gains[:layers] ** 2) if spec.gains else layers, n0)
 
     h = (rng.standard_normal((groups, 4, 4)) + 1j * rng.standard_normal((groups, 4, 4))) / np.sqrt(2)
+    if spec.gains:
+        h = h * gains[None, :, None]
+    if spec.kind == "d2":
+        # orthogonal columns of 1000 on antennas 0 and 1, the wanted layer's symbol a corner
+        h[:] = 0
+        h[:, 0, 0] = h[:, 1, 1] = 1000 / scale
     if spec.kind == "deficient":
         h[:, 1] = h[:, 0] * rng.choice([1, -1, 1j], size=(groups, 1))
     if spec.kind in ("ties", "r5"):
@@ -103,6 +131,9 @@ def job_stimulus(rng, spec):
         for layer in range(layers):
             h[:, layer, layer] = 0.5 if spec.kind == "ties" else (1.0, 3.0)[layer] / 4
     x = np.stack([symbols(rng, j.layer_mod(l), n) for l in range(4)], axis=1)
+    if spec.kind == "d2":
+        q = int(dp.qm(j.mods[j.wanted]))
+        x[::2, j.wanted] = ((1 << q // 2) - 1) * (1 + 1j) / np.sqrt(cst.ENERGY[q])
     group_of = np.arange(n) // j.group_size
     hk = h[group_of]
     if j.mode == dp.SFBC:
@@ -247,22 +278,41 @@ def zero_sideband(template):
     return zero
 
 
-def job_llrs(j, taken, groups, errors):
-    """LLRs and error flags of every RE the job sends, in order."""
+def job_inputs(j, taken, groups):
+    """Channel, received vector, noise weight and error flag of every RE the job sends."""
     n = len(taken)
     h = np.zeros((n, 4, 4, 2), dtype=np.int64)
     y = np.zeros((n, 4, 2), dtype=np.int64)
     nvi_m = np.zeros(n, dtype=np.int64)
     nvi_e = np.zeros(n, dtype=np.int64)
     flags = np.zeros(n, dtype=bool)
-    for i, re in enumerate(taken):
-        flags[i] = re.err
-        if re.fill:
+    for i, re_taken in enumerate(taken):
+        flags[i] = re_taken.err
+        if re_taken.fill:
             continue
-        group = groups[re.index // j.group_size]
+        group = groups[re_taken.index // j.group_size]
         h[i], nvi_m[i], nvi_e[i] = group_from_words(group.words)
         flags[i] |= group.err
-        y[i] = re.y
+        y[i] = re_taken.y
+    return h, y, nvi_m, nvi_e, flags
+
+
+def qam1024_positions(j, taken, groups):
+    """How many REs of the job carry 1024-QAM at each tree position."""
+    h, _, nvi_m, nvi_e, _ = job_inputs(j, taken, groups)
+    rec = dp.factorize(j, h, nvi_m, nvi_e, arith.FIXED)
+    counts = {}
+    for position in range(j.layers):
+        count = int(np.sum(rec.mods[:, position] == dp.QAM1024))
+        if count:
+            counts[position] = count
+    return counts
+
+
+def job_llrs(j, taken, groups, errors):
+    """LLRs and error flags of every RE the job sends, in order."""
+    n = len(taken)
+    h, y, nvi_m, nvi_e, flags = job_inputs(j, taken, groups)
     rec = dp.factorize(j, h, nvi_m, nvi_e, arith.FIXED)
     sb = dp.rotate(j, rec, y, arith.FIXED)
     if j.mode != dp.SFBC:
@@ -301,27 +351,36 @@ def build(test, seed):
     fr.frame_rx(jobs, rx, out)
     fr.frame_ch(jobs, ch, out)
     expected = []
+    positions = []
     for index, j in enumerate(jobs):
         taken = out.res[index]
         if not taken:
             raise ValueError(f"{test.name}: job {j.tag:#x} sends nothing")
         llr, flags = job_llrs(j, taken, out.groups[index], out.errors)
+        if test.all_minus_one and np.any(llr != -1):
+            raise ValueError(f"{test.name}: job {j.tag:#x} has LLRs other than -1")
         expected += llr_beats(j, taken, llr, flags)
+        if dp.QAM1024 in j.mods[:j.layers] and j.mode != dp.SFBC:
+            counts = qam1024_positions(j, taken, out.groups[index])
+            positions.append(f"{j.tag:02x} " + " ".join(f"{p}:{c}" for p, c in counts.items()))
     return (regs_lines(jobs), [rx_line(b) for b in rx], [ch_line(b) for b in ch], expected,
-            out.error_bits())
+            out.error_bits(), positions)
 
 
 def write(test, seed):
-    regs, rx, ch, expected, errors = build(test, seed)
+    regs, rx, ch, expected, errors, positions = build(test, seed)
     header = f"# generated by {COMMAND} (seed {seed})"
     meta = {"seed": seed, **test.meta, "err_status": f"{errors:03x}"}
     folder = OUT / test.name
     folder.mkdir(parents=True, exist_ok=True)
+    notes = [f"# {test.note}", "# Es/N0 per job (dB): " + ", ".join(
+        f"{s.job.tag:02x} {s.kind} " + ("no noise" if s.kind in NOISELESS else f"{s.snr:g}")
+        for s in test.specs)]
+    if positions:
+        notes.append("# REs with 1024-QAM at tree position p (p:count) per job: " +
+                     ", ".join(positions))
     files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,
-             "meta.txt": [f"# {test.note}", "# Es/N0 per job (dB): " + ", ".join(
-                 f"{s.job.tag:02x} {s.kind} " + ("no noise" if s.kind in NOISELESS else f"{s.snr:g}")
-                 for s in test.specs)]
-             + [f"{k}={v}" for k, v in meta.items()]}
+             "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
     for name, lines in files.items():
         (folder / name).write_text("\n".join([header] + lines) + "\n")
     res = sum(1 for line in rx)
@@ -340,7 +399,7 @@ def every_mod_jobs(tag, rank, mode=dp.SU, res=24, group=6, **kw):
 
 
 def tests():
-    lat = {"lat": LAT, "measure": "lat"}
+    lat = {"measure": "lat"}
     busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
     stall = {"rx_valid": 90, "ch_valid": 90, "llr_ready": 80, "llr_stall": 300}
     out = []
@@ -401,7 +460,7 @@ def tests():
         job(0xA8, 12, 6, dp.MU, 4, (3, 2, 1, 0), wanted=0),
         job(0xA9, 12, 6, rank=2, mods=(2, 2, 0, 0), lvec=L64_24)]
     out.append(Test("jobs", "back-to-back jobs of 12 REs in mixed modes at full rate",
-                    [Spec(j, snr=20) for j in mixed_modes], {"lat": LAT, "measure": "lat,rate"}))
+                    [Spec(j, snr=20) for j in mixed_modes], {"measure": "lat,rate"}))
 
     deficient = [Spec(job(0xB0 + r, 12, 6, rank=r, mods=(1,) * 4), kind="deficient", snr=20)
                  for r in (2, 3, 4)]
@@ -464,7 +523,7 @@ def tests():
 
     rate = job(0x11, 240, 6, rank=4, mods=(2,) * 4, lvec=L64_24)
     out.append(Test("rate", "full rate, groups of 6, both streams together, L total 24",
-                    [Spec(rate, snr=20)], {"lat": LAT, "measure": "lat,rate,chlat"}))
+                    [Spec(rate, snr=20)], {"measure": "lat,rate,chlat"}))
 
     wide = [job(0x12 + index, 12, 6, rank=4, mods=mods)
             for index, mods in enumerate(((3, 3, 1, 0), (3, 3, 3, 0), (3, 3, 3, 1), (3, 3, 3, 2)))]
@@ -502,15 +561,234 @@ def tests():
               Spec(job(0x17, 12, 1, rank=4, mods=(2, 1, 3, 0)), snr=22)]
     out.append(Test("groups_one", "a job in groups of 1 RE with every record waiting in the store,"
                     " three REs in four slots",
-                    one_re, {"lat": LAT, "measure": "lat,rate", "rate_tag": "17", "rate_limit": "4.0"}))
+                    one_re, {"measure": "lat,rate", "rate_tag": "17", "rate_limit": "4.0"}))
+    return out + qam1024_tests()
+
+
+# 1024-QAM
+
+M = dp.QAM1024
+Q1024_SCALE = 0x20
+
+
+def ordered_gains(mods, order):
+    """Column gains that sort the layers of order from the bottom of the tree to the top.
+
+    Each scaled column is twice as strong as the one below it, so the sorted QR keeps the
+    order in most groups. The power over the layers stays that of unit columns.
+    """
+    gains = np.zeros(len(order))
+    for position, layer in enumerate(order):
+        gains[layer] = (2.0 ** position) / dp.CSCALE[mods[layer]]
+    gains *= np.sqrt(len(order) / np.sum(gains ** 2))
+    return tuple(float(g) for g in gains)
+
+
+def qjob(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), **kw):
+    """A job whose LLRs mostly stay below the clip at the high Es/N0 that 1024-QAM needs."""
+    kw.setdefault("llr_scale", Q1024_SCALE)
+    return job(tag, res, group, mode, rank, mods, **kw)
+
+
+def placed(tag, res, group, mods, order, snr, **kw):
+    rank = len(order)
+    return Spec(qjob(tag, res, group, rank=rank, mods=mods + (0,) * (4 - len(mods)), **kw),
+                snr=snr, gains=ordered_gains(mods, order))
+
+
+def qam1024_tests():
+    lat = {"measure": "lat"}
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
+    stall = {"rx_valid": 90, "ch_valid": 90, "llr_ready": 80, "llr_stall": 300}
+    out = []
+
+    def add(name, note, specs, meta, **kw):
+        out.append(Test("q1024_" + name, note, specs, meta, **kw))
+
+    # Single-user, rank 1 to 4. Column gains move the 1024-QAM layer through the tree positions.
+    add("su_r1", "rank-1 1024-QAM at LLR scales of 1.0, 1.5 and the 1024-QAM cases' 0.125, a"
+        " clip of 40, and groups of 2",
+        [Spec(qjob(0x01, 24, 6, mods=(M, 0, 0, 0), llr_scale=0x100), snr=36),
+         Spec(qjob(0x02, 18, 3, mods=(M, 0, 0, 0), llr_scale=0x180, llr_clip=40), snr=30),
+         Spec(qjob(0x03, 12, 2, mods=(M, 0, 0, 0)), snr=42)], lat)
+    add("su_r2", "rank-2 1024-QAM, and beside 256-QAM and QPSK at either tree position",
+        [Spec(qjob(0x04, 24, 6, rank=2, mods=(M, M, 0, 0)), snr=38),
+         placed(0x05, 18, 6, (M, 3), (0, 1), 36),
+         placed(0x06, 18, 6, (M, 3), (1, 0), 36),
+         placed(0x07, 12, 4, (0, M), (0, 1), 34)], busy)
+    add("su_r3", "rank-3 1024-QAM, and a 1024-QAM layer at each tree position",
+        [Spec(qjob(0x08, 24, 6, rank=3, mods=(M, M, M, 0)), snr=40),
+         placed(0x09, 12, 6, (M, 2, 3), (0, 1, 2), 38),
+         placed(0x0A, 12, 6, (2, M, 3), (0, 1, 2), 38),
+         placed(0x0B, 12, 6, (2, 3, M), (0, 1, 2), 38)], lat)
+    add("su_r4", "rank-4 groups of 32 to 40 LLRs, a 1024-QAM layer at each tree position, and"
+        " 300-cycle output stalls",
+        [Spec(qjob(0x0C, 24, 6, rank=4, mods=(M, M, M, M)), snr=42),
+         placed(0x0D, 12, 6, (M, 3, 3, 3), (0, 1, 2, 3), 40),
+         placed(0x0E, 12, 6, (3, M, 3, 3), (0, 1, 2, 3), 40),
+         placed(0x0F, 12, 6, (3, 3, M, 3), (0, 1, 2, 3), 40),
+         placed(0x10, 12, 6, (3, 3, 3, M), (0, 1, 2, 3), 40),
+         Spec(qjob(0x11, 12, 4, rank=4, mods=(M, M, 3, 3)), snr=40),
+         Spec(qjob(0x12, 12, 4, rank=4, mods=(3, M, M, M)), snr=40),
+         Spec(qjob(0x13, 12, 4, rank=4, mods=(M, M, M, 0)), snr=40)], stall)
+
+    # Multi-user with the wanted 1024-QAM layer at every layer index
+    interferers = (1, 0, 3, 2)
+    for wanted in range(4):
+        specs = []
+        for rank in range(max(2, wanted + 1), 5):
+            mods = [interferers[(l + rank) % 4] for l in range(4)]
+            mods[wanted] = M
+            specs.append(Spec(qjob(0x20 + 4 * wanted + rank - 1, 12, 6, dp.MU, rank, tuple(mods),
+                                  wanted=wanted), snr=36))
+        specs.append(Spec(qjob(0x20 + 4 * wanted, 12, 6, dp.MU, max(2, wanted + 1), (M,) * 4,
+                              wanted=wanted), snr=40))
+        add(f"mu_w{wanted}", f"multi-user, the wanted 1024-QAM layer is layer {wanted}, with"
+            " other modulations and with 1024-QAM interferers", specs,
+            busy if wanted % 2 else lat)
+
+    # SFBC
+    add("sfbc", "SFBC pairs of 1024-QAM in groups of 2 and 6, and with a small clip",
+        [Spec(qjob(0x30, 24, 2, dp.SFBC, 2, (M, 0, 0, 0)), snr=40),
+         Spec(qjob(0x31, 24, 6, dp.SFBC, 2, (M, 0, 0, 0)), snr=34),
+         Spec(qjob(0x32, 12, 4, dp.SFBC, 2, (M, 0, 0, 0), llr_clip=20), snr=38)], lat)
+    add("sfbc_lone", "SFBC 1024-QAM job ending on an even RE, then a good one",
+        [Spec(qjob(0x34, 12, 4, dp.SFBC, 2, (M, 0, 0, 0)), snr=38, rx_fault=(("short", 6),)),
+         Spec(qjob(0x35, 12, 4, dp.SFBC, 2, (M, 0, 0, 0)), snr=38)], {})
+
+    # Two receive antennas
+    add("x2", "2x2 1024-QAM in every mode, antennas 2 and 3 carry data to ignore",
+        [Spec(qjob(0x38, 12, 6, mods=(M, 0, 0, 0), ant2=True), snr=36),
+         Spec(qjob(0x39, 24, 6, rank=2, mods=(M, M, 0, 0), ant2=True), snr=42),
+         Spec(qjob(0x3A, 12, 4, rank=2, mods=(M, 0, 0, 0), ant2=True), snr=36),
+         Spec(qjob(0x3B, 12, 6, dp.MU, 2, (1, M, 0, 0), ant2=True, wanted=1), snr=38),
+         Spec(qjob(0x3C, 12, 6, dp.MU, 2, (M, 3, 0, 0), ant2=True, wanted=0), snr=38),
+         Spec(qjob(0x3D, 12, 4, dp.SFBC, 2, (M, 0, 0, 0), ant2=True), snr=40)], busy)
+
+    # Mixed modulations
+    add("mix_qpsk", "1024-QAM beside QPSK in one group, single-user",
+        [Spec(qjob(0x40, 24, 6, rank=2, mods=(M, 0, 0, 0)), snr=34),
+         Spec(qjob(0x41, 24, 6, rank=2, mods=(0, M, 0, 0)), snr=34),
+         Spec(qjob(0x42, 12, 6, rank=3, mods=(M, 0, 0, 0)), snr=36),
+         Spec(qjob(0x43, 12, 6, rank=4, mods=(0, M, 0, M)), snr=38)], lat)
+    add("mix_qpsk_mu", "1024-QAM wanted beside QPSK interferers, and the orthogonal noiseless"
+        " pair of finding D2 with the corner symbol on every other RE",
+        [Spec(qjob(0x44, 24, 6, dp.MU, 2, (M, 0, 0, 0), wanted=0), snr=34),
+         Spec(qjob(0x45, 24, 6, dp.MU, 2, (0, M, 0, 0), wanted=1), snr=34),
+         Spec(qjob(0x46, 12, 6, dp.MU, 4, (0, 0, M, 0), wanted=2), snr=36),
+         Spec(qjob(0x47, 12, 6, dp.MU, 2, (M, 0, 0, 0), wanted=0), kind="d2", snr=30)], lat)
+    add("mix_all", "a different modulation on every layer",
+        [Spec(qjob(0x48, 12, 6, rank=4, mods=(M, 3, 2, 1)), snr=36),
+         Spec(qjob(0x49, 12, 6, rank=4, mods=(0, M, 1, 3)), snr=36),
+         Spec(qjob(0x4A, 12, 6, rank=4, mods=(2, 0, M, 3)), snr=36),
+         Spec(qjob(0x4B, 12, 6, rank=4, mods=(1, 2, 3, M)), snr=36),
+         Spec(qjob(0x4C, 12, 6, rank=3, mods=(M, 2, 0, 0)), snr=34),
+         Spec(qjob(0x4D, 12, 6, dp.MU, 4, (3, 1, M, 0), wanted=2), snr=36),
+         Spec(qjob(0x4E, 12, 6, dp.MU, 3, (M, 2, 1, 0), wanted=1), snr=36)], busy)
+
+    # Job changes between 256-QAM and 1024-QAM in the next slot, at full rate
+    lead = Spec(qjob(0x50, 12, 6, rank=2, mods=(3, 3, 0, 0)), snr=30)
+    add("after_256", "a 1024-QAM job in the slot after a 256-QAM job, in single-user and SFBC"
+        " modes, at full rate",
+        [lead,
+         Spec(qjob(0x51, 24, 6, rank=4, mods=(3, 3, 3, 3)), snr=32),
+         Spec(qjob(0x52, 24, 6, rank=4, mods=(M, M, M, M)), snr=40),
+         Spec(qjob(0x53, 24, 6, dp.SFBC, 2, (3, 0, 0, 0)), snr=30),
+         Spec(qjob(0x54, 24, 6, dp.SFBC, 2, (M, 0, 0, 0)), snr=38)], {"measure": "lat,rate"})
+    add("before_256", "a 256-QAM job in the slot after a 1024-QAM job, in single-user and"
+        " multi-user modes, at full rate",
+        [replace(lead, job=replace(lead.job, tag=0x58)),
+         Spec(qjob(0x59, 24, 6, rank=4, mods=(M, M, M, M)), snr=40),
+         Spec(qjob(0x5A, 24, 6, rank=4, mods=(3, 3, 3, 3)), snr=32),
+         Spec(qjob(0x5B, 24, 6, dp.MU, 3, (M, 1, 0, 0), wanted=0), snr=36),
+         Spec(qjob(0x5C, 24, 6, dp.MU, 3, (3, 1, 0, 0), wanted=0), snr=32)],
+        {"measure": "lat,rate"})
+
+    # A long three-beat job for the flush scenarios, which stop inside the first job
+    add("flush", "rank-4 1024-QAM in three-beat groups, then a rank-2 job",
+        [Spec(qjob(0x60, 48, 6, rank=4, mods=(M, M, M, M)), snr=40),
+         Spec(qjob(0x61, 24, 6, rank=2, mods=(M, 3, 0, 0)), snr=36)], lat)
+
+    # Input errors inside 1024-QAM jobs
+    good = qjob(0x6F, 24, 6, rank=4, mods=(M, M, 3, 3))
+    add("err_rx", "RX TLAST early, a start inside a job (fill RE of 40 LLRs) and RX beats past"
+        " the count in 1024-QAM jobs, then a good job",
+        [Spec(qjob(0x62, 24, 6, rank=4, mods=(M, M, M, M)), snr=40, rx_fault=(("short", 9),)),
+         Spec(qjob(0x63, 24, 6, rank=4, mods=(M, M, M, M)), snr=40, rx_fault=(("cut", 10),)),
+         Spec(qjob(0x64, 12, 6, mods=(M, 0, 0, 0)), snr=36, rx_fault=(("long", 5),)),
+         Spec(replace(good, tag=0x65), snr=40)], busy)
+    add("err_ch", "a short and a long channel packet and an early end flag in 1024-QAM jobs,"
+        " then a good job",
+        [Spec(qjob(0x66, 12, 4, rank=4, mods=(M, M, M, M)), snr=40, ch_fault=(("short", 1),)),
+         Spec(qjob(0x67, 12, 4, rank=2, mods=(M, M, 0, 0)), snr=38, ch_fault=(("long", 1),)),
+         Spec(qjob(0x68, 24, 6, dp.MU, 3, (1, M, 0, 0), wanted=1), snr=36,
+              ch_fault=(("early", 1),)),
+         Spec(replace(good, tag=0x69), snr=40)], busy)
+
+    # Rate, job changes and the output schedule
+    add("rate", "rank-4 1024-QAM on every layer, the default L vector of 24 extensions, groups"
+        " of 6, at full rate",
+        [Spec(qjob(0x70, 240, 6, rank=4, mods=(M, M, M, M)), snr=40)],
+        {"measure": "lat,rate,chlat", "rate_tag": "70"})
+    mixed = [qjob(0x71, 12, 6, mods=(M, 0, 0, 0)),
+             qjob(0x72, 12, 6, rank=2, mods=(M, 3, 0, 0)),
+             qjob(0x73, 12, 6, rank=3, mods=(2, M, 1, 0)),
+             qjob(0x74, 12, 6, rank=4, mods=(M, M, M, M)),
+             qjob(0x75, 12, 6, dp.MU, 2, (0, M, 0, 0), wanted=1),
+             qjob(0x76, 12, 6, dp.MU, 4, (M, 3, 2, 1), wanted=0),
+             qjob(0x77, 12, 6, dp.SFBC, 2, (M, 0, 0, 0)),
+             qjob(0x78, 12, 6, rank=2, mods=(M, M, 0, 0), ant2=True),
+             qjob(0x79, 12, 6, rank=4, mods=(3, M, 3, M)),
+             qjob(0x7A, 12, 6, dp.MU, 3, (1, 2, M, 0), wanted=2),
+             qjob(0x7B, 12, 6, rank=4, mods=(M, M, M, 0)),
+             qjob(0x7C, 12, 6, dp.SFBC, 2, (M, 0, 0, 0), ant2=True),
+             qjob(0x7D, 12, 6, rank=4, mods=(M, M, M, M)),
+             qjob(0x7E, 12, 6, rank=3, mods=(M, M, M, 0)),
+             qjob(0x7F, 12, 6, dp.MU, 4, (M, M, M, M), wanted=3),
+             qjob(0x80, 12, 6, rank=4, mods=(M, 1, M, 2))]
+    add("jobs", "sixteen back-to-back 1024-QAM jobs of 12 REs in every mode at full rate",
+        [Spec(j, snr=38) for j in mixed], {"measure": "lat,rate"})
+    add("stall", "a long rank-4 1024-QAM job in three-beat groups with bursts of single"
+        " refused LLR beats between quiet runs",
+        [Spec(qjob(0x81, 720, 6, rank=4, mods=(M, M, M, M)), snr=40)],
+        {"llr_sparse": 300, "measure": "schedule", "rate_tag": "81"})
+
+    # Corner cases
+    add("saturated", "saturated samples with a tiny noise variance",
+        [Spec(qjob(0x88, 12, 6, mods=(M, 0, 0, 0)), kind="saturated", snr=60),
+         Spec(qjob(0x89, 12, 6, rank=2, mods=(M, M, 0, 0)), kind="saturated", snr=60),
+         Spec(qjob(0x8A, 12, 6, rank=4, mods=(M, M, M, M)), kind="saturated", snr=60),
+         Spec(qjob(0x8B, 12, 6, dp.MU, 3, (0, 3, M, 0), wanted=2), kind="saturated", snr=60),
+         Spec(qjob(0x8C, 12, 6, dp.SFBC, 2, (M, 0, 0, 0)), kind="saturated", snr=60)], lat)
+    add("zero", "all-zero channels, every LLR -1, with long output stalls",
+        [Spec(qjob(0x90, 12, 4, mods=(M, 0, 0, 0)), kind="zero", snr=30),
+         Spec(qjob(0x91, 12, 4, rank=4, mods=(M, M, M, M)), kind="zero", snr=30),
+         Spec(qjob(0x92, 12, 4, dp.MU, 4, (1, 3, 2, M), wanted=3), kind="zero", snr=30),
+         Spec(qjob(0x93, 12, 4, dp.SFBC, 2, (M, 0, 0, 0)), kind="zero", snr=30),
+         Spec(qjob(0x94, 12, 4, rank=2, mods=(M, M, 0, 0), ant2=True), kind="zero", snr=30)],
+        {"rx_valid": 80, "ch_valid": 80, "llr_ready": 60, "llr_stall": 500}, all_minus_one=True)
+    add("deficient", "rank-deficient channels",
+        [Spec(qjob(0x98, 12, 6, rank=2, mods=(M, M, 0, 0)), kind="deficient", snr=40),
+         Spec(qjob(0x99, 12, 6, rank=3, mods=(M, 2, M, 0)), kind="deficient", snr=40),
+         Spec(qjob(0x9A, 12, 6, rank=4, mods=(M, M, M, M)), kind="deficient", snr=40),
+         Spec(qjob(0x9B, 12, 6, dp.MU, 3, (1, M, 0, 0), wanted=1), kind="deficient", snr=40)],
+        busy)
+    add("ties", "exact metric ties",
+        [Spec(qjob(0xA0 + r, 12, 6, rank=r, mods=(M,) * 4), kind="ties") for r in (1, 2, 3, 4)]
+        + [Spec(qjob(0xA5, 12, 6, rank=3, mods=(M, 1, 3, 0), lvec=L16_PARTIAL), kind="ties"),
+           Spec(qjob(0xA6, 12, 6, dp.MU, 4, (M,) * 4, wanted=2), kind="ties"),
+           Spec(qjob(0xA7, 12, 6, dp.SFBC, 2, (M, 0, 0, 0)), kind="ties")], busy)
     return out
 
 
 def main():
+    global OUT
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=4401)
+    parser.add_argument("--out", type=pathlib.Path, default=OUT, help="folder of the case folders")
     parser.add_argument("tests", nargs="*", help="names to write, every test by default")
     args = parser.parse_args()
+    OUT = args.out
     for index, test in enumerate(tests()):
         if args.tests and test.name not in args.tests:
             continue

@@ -14,11 +14,25 @@ import random
 ROOT = pathlib.Path(__file__).resolve().parents[2] / "dv" / "tests" / "cases" / "top"
 
 MODE_SU, MODE_MU, MODE_SFBC = 0, 1, 2
-QPSK, QAM16, QAM64, QAM256 = 0, 1, 2, 3
+QPSK, QAM16, QAM64, QAM256, QAM1024 = 0, 1, 2, 3, 4
 
+ID, VERSION, STATUS = 0x000, 0x004, 0x00C
 DESC_CFG, DESC_SIZE, DESC_LLR, COMMIT = 0x040, 0x044, 0x048, 0x070
 DESC_L = {QPSK: [0x050], QAM16: [0x054], QAM64: [0x058, 0x05C],
-          QAM256: [0x060, 0x064, 0x068, 0x06C]}
+          QAM256: [0x060, 0x064, 0x068, 0x06C], QAM1024: list(range(0x080, 0x0A0, 4))}
+ID_VALUE, VERSION_VALUE = 0x4C435731, 0x00010100
+
+# DESC_CFG: bits 1 and 0 of each layer's modulation code from bit 16, bit 2 from bit 24
+CFG_MOD, CFG_MODX = 16, 24
+
+# Reset value of the 1024-QAM L vector
+L1024_DEFAULT = (6, 6, 4, 4, 2, 2) + (0,) * 26
+
+
+def l_words(entries):
+    """Register words of an L vector, four 5-bit entries a register at bits [8i+4:8i]."""
+    return [sum(value << (8 * i) for i, value in enumerate(entries[start:start + 4]))
+            for start in range(0, len(entries), 4)]
 
 
 def bits(mod):
@@ -44,7 +58,7 @@ class Job:
         cfg = (self.mode | (self.rank - 1) << 2 | int(self.ant2) << 4 | self.wanted << 6
                | self.tag << 8)
         for layer, mod in enumerate(self.mods):
-            cfg |= mod << (16 + 2 * layer)
+            cfg |= (mod & 3) << (CFG_MOD + 2 * layer) | (mod >> 2) << (CFG_MODX + layer)
         lines = [(DESC_CFG, cfg), (DESC_SIZE, self.res | self.group << 16),
                  (DESC_LLR, self.scale | self.clip << 16)]
         for mod, entries in self.lvec.items():
@@ -110,12 +124,43 @@ def refused_commits():
     ]
     repair = [(DESC_CFG, good_cfg), (DESC_SIZE, 0x0006000c), (DESC_LLR, 0x007f0100),
               (0x050, 0x00000202), (0x054, 0x04040404), (0x058, 0x03030505)]
-    lines = ["read 000 4c435731 ffffffff", "read 004 00010000 ffffffff"]
+    lines = [f"read {ID:03x} {ID_VALUE:08x} ffffffff",
+             f"read {VERSION:03x} {VERSION_VALUE:08x} ffffffff"]
     for writes in bad:
         lines += [f"{addr:03x} {data:08x} 0" for addr, data in writes]
         lines.append(f"{COMMIT:03x} 00000001 2")
         lines += [f"{addr:03x} {data:08x} 0" for addr, data in repair]
-    lines.append("read 00c 00000000 00000001")
+    lines.append(f"read {STATUS:03x} 00000000 00000001")
+    return lines
+
+
+def refused_qam1024_commits():
+    """The 1024-QAM commit checks: codes 5 to 7 on any layer and the fifth L vector."""
+    good_cfg = 0x01005104  # rank 2, tag 0x51, 1024-QAM on layer 0 and QPSK on layer 1
+    l1024 = DESC_L[QAM1024]
+    reset = l_words(L1024_DEFAULT)
+    bad = [
+        [(DESC_CFG, good_cfg | 1 << (CFG_MOD + 6) | 1 << (CFG_MODX + 3))],  # code 5, unused layer
+        [(DESC_CFG, 0x00025104 | 1 << (CFG_MODX + 0))],                   # code 6 on layer 0
+        [(DESC_CFG, good_cfg | 3 << (CFG_MOD + 2) | 1 << (CFG_MODX + 1))],  # code 7 on layer 1
+        [(l1024[0], 0x06060606), (l1024[1], 0x00000001)],                 # sum 25
+        [(l1024[0], reset[0] & ~0x1f)],                                   # entry 0 zero
+        [(l1024[7], 0x1f000000)],                                         # entry 31 is 31
+    ]
+    repair = [(DESC_CFG, good_cfg), (l1024[0], reset[0]), (l1024[1], reset[1]),
+              (l1024[7], reset[7])]
+    lines = [f"read {VERSION:03x} {VERSION_VALUE:08x} ffffffff"]
+    lines += [f"read {addr:03x} {word:08x} ffffffff" for addr, word in zip(l1024, reset)]
+    for writes in bad:
+        lines += [f"{addr:03x} {data:08x} 0" for addr, data in writes]
+        lines.append(f"{COMMIT:03x} 00000001 2")
+        lines += [f"{addr:03x} {data:08x} 0" for addr, data in repair]
+    # a 1024-QAM layer read back through MOD and MODX, then a vector of 24 over many entries
+    lines += [f"read {DESC_CFG:03x} {good_cfg:08x} ffffffff",
+              f"{l1024[0]:03x} 01010101 0", f"{l1024[1]:03x} 00000000 0",
+              f"{l1024[5]:03x} 01010101 0",
+              f"{l1024[6]:03x} 04040404 0", f"read {l1024[6]:03x} 04040404 ffffffff",
+              f"read {STATUS:03x} 00000000 00000001"]
     return lines
 
 
@@ -143,15 +188,15 @@ def main():
     write("zero_r1_qpsk", [Job(0x11, 8, 4)],
           {"rx_valid": 70, "ch_valid": 70, "llr_ready": 70}, 1)
     write("zero_r1_qpsk_lat", [Job(0x12, 24, 6)],
-          {"lat": 137, "measure": "lat"}, 2)
+          {"measure": "lat"}, 2)
     write("zero_r4_qam64", [Job(0x22, 96, 6, rank=4, mods=(QAM64,) * 4)],
           {"rx_valid": 80, "ch_valid": 80, "llr_ready": 60, "llr_stall": 500}, 3)
     write("zero_rate", [Job(0x33, 240, 6, rank=4, mods=(QAM64,) * 4, lvec=full_rate_l64)],
-          {"lat": 137, "measure": "lat,rate,chlat"}, 4)
+          {"measure": "lat,rate,chlat"}, 4)
     write("zero_qr", [Job(0x44, 48, 1, rank=2, mods=(QAM16,) * 4)],
-          {"lat": 137, "measure": "lat,qr"}, 5)
+          {"measure": "lat,qr"}, 5)
     write("zero_sfbc_lat", [Job(0x55, 24, 4, mode=MODE_SFBC, rank=2, mods=(QAM16,) * 4)],
-          {"rx_valid": 50, "ch_valid": 80, "lat": 137, "measure": "lat"}, 6)
+          {"rx_valid": 50, "ch_valid": 80, "measure": "lat"}, 6)
     mixed = [
         Job(0x60, 12, 6),
         Job(0x61, 12, 4, rank=2, mods=(QAM16, QAM64, QPSK, QPSK)),
@@ -172,12 +217,15 @@ def main():
         Job(0x76, 12, 6, rank=2, ant2=True, mods=(QAM256, QAM256, QPSK, QPSK)),
         Job(0x77, 12, 6, rank=4, mods=(QPSK, QAM16, QAM64, QAM256)),
     ]
-    write("zero_jobs_rate", full_rate, {"lat": 137, "measure": "lat,rate"}, 8)
+    write("zero_jobs_rate", full_rate, {"measure": "lat,rate"}, 8)
     write("zero_desc_error", [Job(0x51, 12, 6, rank=2, mods=(QAM16,) * 4)],
           {"rx_valid": 80, "ch_valid": 80, "llr_ready": 80, "err_status": "001"}, 9,
           refused_commits())
     write("zero_jobs", mixed,
           {"rx_valid": 90, "ch_valid": 90, "llr_ready": 70, "llr_stall": 400}, 7)
+    write("q1024_desc_error", [Job(0x51, 12, 6, rank=2, mods=(QAM1024, QPSK, QPSK, QPSK))],
+          {"rx_valid": 80, "ch_valid": 80, "llr_ready": 80, "err_status": "001"}, 10,
+          refused_qam1024_commits())
 
 
 if __name__ == "__main__":
