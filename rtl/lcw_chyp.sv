@@ -193,6 +193,7 @@ module lcw_chyp
 
   lcw_chyp_list u_list (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_lane    (i_lane),
       .i_mods    (list_mods),
       .i_first   (vld[CYC_LIST_FOLD]),
@@ -507,6 +508,7 @@ module lcw_chyp
 
   lcw_chyp_group u_group_upper (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_path  (group_path),
       .i_mods  (group_mods),
       .i_m_bits(group_m_bits),
@@ -518,6 +520,7 @@ module lcw_chyp
       .TREE_POS_N(1)
   ) u_group_low (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_path  (restore_above(path0, m_sym_r[M_G1], 0)),
       .i_mods  (group_mods),
       .i_m_bits(group_m_bits),

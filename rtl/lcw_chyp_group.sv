@@ -15,6 +15,7 @@ module lcw_chyp_group
     parameter int unsigned TREE_POS_N = POS_N
 ) (
     input  logic                   i_clk,
+    input  logic                   i_rst_n,
     input  lcw_lane_t [FLIP_N-1:0] i_path,
     input  lcw_mod_e  [ POS_N-1:0] i_mods,
     input  bits_t                  i_m_bits,
@@ -127,9 +128,13 @@ module lcw_chyp_group
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
   // Exactly one path leads, so the best pick selects one path whole
   a_one_best :
-  assert property (@(posedge i_clk) !$isunknown(path_r2) |-> $onehot(best_first));
+  assert property (!$isunknown(ahead_r) |-> $onehot(best_first));
 `endif
 
 endmodule

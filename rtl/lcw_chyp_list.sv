@@ -12,6 +12,7 @@ module lcw_chyp_list
   import lcw_chyp_pkg::*;
 (
     input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
     input  lcw_lane_t [LANE_N-1:0]                       i_lane,
     input  lcw_mod_e  [ POS_N-1:0]                       i_mods,
     input  logic                                         i_first,
@@ -176,9 +177,13 @@ module lcw_chyp_list
   assign o_bit_key  = key_acc_r;
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
   // Exactly one lane leads a phase, so its minimum is one lane whole
   a_one_min :
-  assert property (@(posedge i_clk) !$isunknown(lane_r3) |-> $onehot(min_first_r));
+  assert property (!$isunknown(ahead_r) |-> $onehot(min_first_r));
 `endif
 
 endmodule
