@@ -395,5 +395,5 @@ QPSK        [2, 2]
 16-QAM      [4, 4, 4, 4]
 64-QAM      [5, 5, 3, 3, 2, 2, 0, 0]
 256-QAM     [6, 5, 4, 3, 3, 2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0]
-1024-QAM    [6, 5, 4, 3, 3, 2, 1], then 25 zeros (entries 7 to 31)
+1024-QAM    [6, 6, 4, 4, 2, 2], then 26 zeros (entries 6 to 31)
 ==========  =====================================================
