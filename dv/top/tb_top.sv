@@ -1074,6 +1074,7 @@ module tb_top;
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.rate_tag   = meta.rate_tag;
+    u_score.rate_jobs  = meta.rate_jobs;
     u_score.rate_limit = meta.rate_limit;
     u_score.report(meta.measure_lat, meta.measure_rate, meta.measure_chlat, meta.measure_qr);
 `ifndef LCW_NETLIST

@@ -81,6 +81,7 @@ package tb_top_pkg;
     bit measure_chlat;
     bit measure_qr;
     int rate_tag;
+    int rate_jobs;
     real rate_limit;
     int budget;
     bit check_err;
@@ -303,6 +304,7 @@ package tb_top_pkg;
         measure_chlat: 0,
         measure_qr: 0,
         rate_tag: -1,
+        rate_jobs: 1,
         rate_limit: 3.0,
         budget: 0,
         check_err: 0,
@@ -366,6 +368,13 @@ package tb_top_pkg;
         meta.err_status = 32'(value.atohex());
       end else if (key == "rate_tag" && is_hex(value)) begin
         meta.rate_tag = value.atohex();
+      end else if (key == "rate_jobs" && value.len() > 0) begin
+        meta.rate_jobs = value.atoi();
+        if (meta.rate_jobs < 1) begin
+          error = $sformatf("%s:%0d: rate_jobs needs a value of 1 or more", path, line_number);
+          $fclose(fd);
+          return 0;
+        end
       end else if (key == "rate_limit" && value.len() > 0) begin
         meta.rate_limit = value.atoreal();
         if (!(meta.rate_limit >= 3.0)) begin

@@ -69,8 +69,10 @@ module tb_top_score
   int fill_partner;
   int outstanding_max;
 
-  // Admission rate of every RE, or of one job's REs against its own limit
+  // Admission rate of every RE, or of the REs of rate_jobs jobs from tag rate_tag on against
+  // their own limit
   int rate_tag;
+  int rate_jobs;
   real rate_limit;
 
   // Channel groups by tag and index
@@ -88,6 +90,7 @@ module tb_top_score
     errors = 0;
     grid_phase = -1;
     rate_tag = -1;
+    rate_jobs = 1;
     rate_limit = 3.0;
     restart();
   endfunction
@@ -475,14 +478,16 @@ module tb_top_score
       int n;
       real overall;
       foreach (rx_handshakes[i]) begin
-        if (rx_handshake_tags[i] == rate_tag) times.push_back(rx_handshakes[i]);
+        if (rx_handshake_tags[i] >= rate_tag && rx_handshake_tags[i] < rate_tag + rate_jobs)
+          times.push_back(rx_handshakes[i]);
       end
       n = times.size();
       if (n < 8) fail($sformatf("too few REs of tag %02h to measure its admission rate", rate_tag));
       else begin
-        // The job's REs against the slots they span, so a full-rate job gives exactly 3.000
+        // The jobs' REs against the slots they span, so full-rate jobs give exactly 3.000
         overall = real'(times[n-1] - times[0] + SLOT_CYCLES) / real'(n);
         $display("MEASURE rate_job=%02h", rate_tag);
+        $display("MEASURE rate_jobs=%0d", rate_jobs);
         $display("MEASURE rate_job_cycles_per_re=%0.3f", overall);
         $display("MEASURE rate_job_res=%0d", n);
         if (overall > rate_limit)
