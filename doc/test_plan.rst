@@ -225,6 +225,11 @@ whose name ends in the scenario runs an all-zero channel case.
      - A 120-RE job in one group, so that the QR unit fills the store, then a
        12-RE job in groups of 1, bit-exact with latency checked. The second job
        must be admitted at 4.0 cycles per RE, three slots in four (U1)
+   * - groups_split
+     - The same long first job, then a 13-RE job in groups of 2, whose last
+       group has one RE, and a 12-RE job in groups of 2. Every record is in
+       the store, and the REs of the last two jobs together must be admitted
+       at 3.0 cycles per RE, so the single group of one RE costs no slot
    * - jobs
      - Ten back-to-back jobs of 12 REs in mixed modes at full rate (R2)
    * - jobs_random

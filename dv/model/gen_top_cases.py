@@ -537,6 +537,16 @@ def tests():
     out.append(Test("groups_one", "a job in groups of 1 RE with every record waiting in the store,"
                     " three REs in four slots",
                     one_re, {"lat": LAT, "measure": "lat,rate", "rate_tag": "17", "rate_limit": "4.0"}))
+
+    # The short last group of the middle job is a single group of one RE between groups of two,
+    # with every record in the store behind the long first job, so no slot is lost across it
+    split = [Spec(job(0x18, 120, 120, rank=2, mods=(1, 2, 0, 0)), snr=20),
+             Spec(job(0x19, 13, 2, rank=4, mods=(2, 1, 3, 0)), snr=22),
+             Spec(job(0x1A, 12, 2, rank=3, mods=(1, 2, 2, 0)), snr=22)]
+    out.append(Test("groups_split", "a 13-RE job in groups of 2 back to back with a 12-RE job in"
+                    " groups of 2, every record in the store, one RE per slot across both",
+                    split, {"lat": LAT, "measure": "lat,rate", "rate_tag": "19", "rate_jobs": "2",
+                            "rate_limit": "3.0"}))
     return out
 
 

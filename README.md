@@ -95,13 +95,14 @@ empty HOME in a fresh clone (lint, test, elab, coverage, formal and mutants).
 clones of 5f0c9f3 and 3b2d8dd, whose RTL differs from 955482c only by a
 simulation-only assertion in `rtl/lcw_pack.sv` that synthesis does not read.
 The `make pnr` clone was brought to 955482c before its `lcw_pack` job started.
-Later commits change only documentation.
+Later commits add the test `top_groups_split`, whose row says so, and change documentation.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Admission rate, rank 4, groups of 6, L total 24 | 3 cycles per RE | 3.000 | `make test` (`top_rate`) |
 | Admission rate, ten mixed jobs of 12 REs | 3 cycles per RE | 3.000 | `make test` (`top_jobs`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | at most 4 cycles per RE (`doc/interface.rst`) | 4.000 | `make test` (`top_groups_one`) |
+| Admission rate across a single group of one RE between groups of two, records in the store | 3 cycles per RE (`doc/interface.rst`) | 3.000, measured after the sign-off run | `make test` (`top_groups_split`) |
 | Latency, handshake to last LLR beat, every RE and mode | identical, at most 160 | 137 in all 59 runs that measure it | `make test` |
 | Channel-group latency at the ports | at most 200 | 112 to 114 | `make test` (`top_rate` and others) |
 | QR unit latency, group to record written | at most 200 | 107 | `make test` (`qr`) |
@@ -109,7 +110,7 @@ Later commits change only documentation.
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.12 dB | `make ber` |
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
-| Top-level tests | all pass | 208 runs pass, no known failures | `make test` |
+| Top-level tests | all pass | 208 runs pass, no known failures (211 with `top_groups_split`) | `make test` |
 | Constrained-random REs per `make test`, ten seeds | 20,000 | 25,517, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression, 200 seeds outside `make test` (1101 to 1300) | bit-exact | 200 of 200 pass | `make regress` |
 | Clock-gate open cycles, every gate and RE, against the gating rule | exact | exact in every top-level test | `make test` |
@@ -226,9 +227,7 @@ register output and the one excepted port has a split budget in
   decision are not gated.
 - A job in groups of one RE runs at 4 cycles per RE once its records are in
   the store, because a record takes four reads of the store. The rate and the
-  conditions for full rate are stated in `doc/interface.rst`. The case of a
-  single one-RE group between larger groups, which the specification says costs
-  no slot, was checked once by hand and has no registered test.
+  conditions for full rate are stated in `doc/interface.rst`.
 - The specification does not say which layer order a fill RE takes, because it
   has no channel group. The gating monitor accepts any order of the job's
   modulations that explains every gate of such an RE.
