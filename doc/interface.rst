@@ -196,6 +196,9 @@ For example, when RX TLAST comes on RE 1 of a 40-RE job in groups of 1 and the
 packet of group 30 has two beats, ERR_STATUS gets both RX_SHORT and CH_SHORT.
 
 A channel packet's start flag, end flag and tag are read from its first beat.
+A beat with the start flag ends a packet in progress, which then counts as a
+short packet (missing beats zero, group flagged, CH_SHORT), and the start is
+handled as a start inside a job.
 Beats dropped after RX_LONG or CH_END_MISSING set no other error bit. A fill RE
 at an even position of an SFBC job is detected alone and flagged, without
 SFBC_LONE.

@@ -136,9 +136,12 @@ def frame_ch(jobs, beats, out):
         for g in range(jobs[j].group_count()):
             out.groups[j].setdefault(g, zero)
 
-    # packets end at TLAST
+    # packets end at TLAST, and a start flag cuts the packet in progress short
     packets, packet = [], []
     for beat in beats:
+        if beat.start and packet:
+            packets.append(packet)
+            packet = []
         packet.append(beat)
         if beat.last:
             packets.append(packet)
