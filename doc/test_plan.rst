@@ -262,7 +262,12 @@ whose name ends in the scenario runs an all-zero channel case.
    * - err_ch_early_stray
      - An early end flag, then a packet without a start flag while the next job
        is queued, which must raise CH_START. A long first job makes sure the
-       last job is committed by then. Listed in ``dv/known_failures.txt``
+       last job is committed by then
+   * - err_ch_cut_stray
+     - A channel packet cut after one beat by the next job's start, that job's
+       end flag on the first of its four groups, then a packet without a start
+       flag. The cut is the only start since reset, so CH_START must be raised,
+       besides CH_SHORT and CH_END_EARLY
    * - err_s1
      - Lost RX start while later jobs are committed (S1)
    * - err_s2
@@ -657,13 +662,10 @@ proof holds constant (``i_watch``), so the proof covers every position and the
 reference models stay a few registers wide. In simulation the testbench moves
 the index to the next group or record as soon as the watched one has left.
 
-Mutant m04, in the channel receiver, has a miter of its own
-(``dv/mutants/lcw_align_ch_miter.sv`` and ``m04.sby``, run by
-``dv/mutants/equiv.sh m04``). It feeds the receiver and the mutant from one
-source that keeps the AXI4-Stream rules and compares every output. The proof
-does not close: PDR stops undecided at its 30-minute limit, and bounded model
-checking does not get past 6 cycles in 15 minutes. eqy cannot take the input
-rules, since it proves each partition on free inputs. The mutant stays open.
+Mutant m04, in the channel receiver, keeps dropping silent after a start flag
+that cuts a channel packet short. ``top_err_ch_cut_stray`` kills it: the cut
+is the only start since reset, so the stray packet behind the next job's early
+end flag must raise CH_START, and with the mutant ERR_STATUS lacks it.
 
 Not covered
 -----------

@@ -233,9 +233,15 @@ def ch_beats(spec, h, nvi_m, nvi_e):
             words = words[:2]
         if faults.get("long") == (g,):
             words.append(words[0])
+        # a cut group sends its first k beats without TLAST, and the next job's start follows
+        cut = faults.get("cut", (None, 0))[0] == g
+        if cut:
+            words = words[:faults["cut"][1]]
         for b, word in enumerate(words):
             beats.append(fr.ChBeat(data=word, start=g == 0 and b == 0 and "no_start" not in faults,
-                                   end=end, tag=j.tag, last=b == len(words) - 1))
+                                   end=end, tag=j.tag, last=b == len(words) - 1 and not cut))
+        if cut:
+            break
     if "stray_after" in faults:
         # the last packet again, without start and end flags, after the job's packets
         beats += [replace(beat, start=False, end=False) for beat in beats[-3:]]
@@ -547,6 +553,14 @@ def tests():
                     " groups of 2, every record in the store, one RE per slot across both",
                     split, {"lat": LAT, "measure": "lat,rate", "rate_tag": "19", "rate_jobs": "2",
                             "rate_limit": "3.0"}))
+
+    # The cut packet's start is the only start that ends quiet dropping before the stray packet
+    errtest("err_ch_cut_stray", "a channel packet cut after one beat by the next job's start, that"
+            " job's end flag on its first of four groups, then a packet without a start flag",
+            [Spec(job(0x4E, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20, ch_fault=(("cut", 1, 1),)),
+             Spec(job(0x4F, 24, 6, rank=3, mods=(1, 0, 2, 0)), snr=20,
+                  ch_fault=(("early", 0), ("stray_after",))),
+             Spec(job(0x50, 12, 6, rank=2, mods=(0, 1, 0, 0)), snr=16)])
     return out
 
 
