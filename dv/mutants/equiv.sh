@@ -29,30 +29,6 @@ fi
 NEW_LINE=$indent$new awk -v number="$line" 'FNR == number { print ENVIRON["NEW_LINE"]; next } 1' \
   "$file" > "$dir/$file"
 
-# A row with its own proof file compares the module and a renamed mutant copy in one miter,
-# whose harness may hold the inputs to the rules of their interface
-if [ -f "dv/mutants/$id.sby" ]; then
-  sed "s/^module $module\b/module ${module}_mutant/" "$dir/$file" > "$dir/${module}_mutant.sv"
-  {
-    sed '/^\[files\]/,$d' "dv/mutants/$id.sby"
-    echo "[files]"
-    while read -r source; do
-      echo "$(basename "$source") $PWD/$source"
-    done < rtl/lcw.f
-    echo "${module}_mutant.sv $PWD/$dir/${module}_mutant.sv"
-    for harness in dv/mutants/*.sv; do
-      echo "$(basename "$harness") $PWD/$harness"
-    done
-  } > "$dir/$id.sby"
-  if sby -f -d "$dir/proof" "$dir/$id.sby" > "$dir/sby.log" 2>&1 && grep -q 'DONE (PASS, rc=0)' "$dir/sby.log"; then
-    echo "$id equivalent: $module proved equal to its mutant under its harness's input rules"
-    exit 0
-  fi
-  tail -20 "$dir/sby.log"
-  echo "$id not proved, see $dir/sby.log"
-  exit 1
-fi
-
 # Both sides read the whole file list and keep the mutated module as the top
 sources() {
   sed "s#^rtl/#$1/rtl/#" rtl/lcw.f | tr '\n' ' '

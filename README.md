@@ -95,7 +95,7 @@ empty HOME in a fresh clone (lint, test, elab, coverage, formal and mutants).
 clones of 5f0c9f3 and 3b2d8dd, whose RTL differs from 955482c only by a
 simulation-only assertion in `rtl/lcw_pack.sv` that synthesis does not read.
 The `make pnr` clone was brought to 955482c before its `lcw_pack` job started.
-Later commits add the test `top_groups_split`, whose row says so, and change documentation.
+Later commits add the tests `top_groups_split` and `top_err_ch_cut_stray`, which kills mutant m04, with a model change that cuts a channel packet at a start flag, and the rows that say so were measured then. Other later commits change only documentation.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -110,7 +110,7 @@ Later commits add the test `top_groups_split`, whose row says so, and change doc
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.12 dB | `make ber` |
 | Mean absolute LLR error, fixed point against float | 2% of clip | 0.47% | `make accuracy` |
-| Top-level tests | all pass | 208 runs pass, no known failures (211 with `top_groups_split`) | `make test` |
+| Top-level tests | all pass | 208 runs pass, no known failures (214 with `top_groups_split` and `top_err_ch_cut_stray`) | `make test` |
 | Constrained-random REs per `make test`, ten seeds | 20,000 | 25,517, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression, 200 seeds outside `make test` (1101 to 1300) | bit-exact | 200 of 200 pass | `make regress` |
 | Clock-gate open cycles, every gate and RE, against the gating rule | exact | exact in every top-level test | `make test` |
@@ -119,7 +119,7 @@ Later commits add the test `top_groups_split`, whose row says so, and change doc
 | Controller ordering proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing and pairing proof at small sizes | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 24 killed, 3 proved equivalent, 2 waived, 1 open (m04) | `make mutants` |
+| Mutants (30 one-line faults) | killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent, 2 waived, measured after the sign-off run | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
 | Synthesized netlist, jobs case at 70% valid and ready | bit-exact | bit-exact, 17 s | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 6 s | `make netlist-reset` |
@@ -237,11 +237,7 @@ register output and the one excepted port has a split budget in
   can be committed until software flushes (stated in `doc/interface.rst`). The
   block keeps answering on every port and raises RX_START or CH_START, so this
   is a stall that the documented recovery ends, not a hang.
-- Mutant m04 (`dv/mutants/table.tsv`, in the channel receiver) survives. It
-  is believed equivalent for any source that keeps the AXI4-Stream rules, which
-  no test can break. eqy cannot assume those rules, and the miter that does
-  (`dv/mutants/equiv.sh m04`) does not close within 30 minutes, so it is
-  neither killed nor proved. The two allowed waivers are used by m05 and m21.
+- The two allowed mutant waivers are used by m05 and m21.
   Mutant m14 left the table because its line (the reset of the controller's
   flush counter) is gone, and the draw script added m31 in its place.
 - The formal proof of the controller runs at reduced tap offsets, credits and
