@@ -247,9 +247,15 @@ def ch_beats(spec, h, nvi_m, nvi_e):
             words = words[:2]
         if faults.get("long") == (g,):
             words.append(words[0])
+        # a cut group sends its first k beats without TLAST, and the next job's start follows
+        cut = faults.get("cut", (None, 0))[0] == g
+        if cut:
+            words = words[:faults["cut"][1]]
         for b, word in enumerate(words):
             beats.append(fr.ChBeat(data=word, start=g == 0 and b == 0 and "no_start" not in faults,
-                                   end=end, tag=j.tag, last=b == len(words) - 1))
+                                   end=end, tag=j.tag, last=b == len(words) - 1 and not cut))
+        if cut:
+            break
     if "stray_after" in faults:
         # the last packet again, without start and end flags, after the job's packets
         beats += [replace(beat, start=False, end=False) for beat in beats[-3:]]
@@ -562,7 +568,27 @@ def tests():
     out.append(Test("groups_one", "a job in groups of 1 RE with every record waiting in the store,"
                     " three REs in four slots",
                     one_re, {"measure": "lat,rate", "rate_tag": "17", "rate_limit": "4.0"}))
-    return out + qam1024_tests()
+    # Appended after the 1024-QAM cases, so that every earlier case keeps its seed
+    late = []
+    split = [Spec(job(0x18, 120, 120, rank=2, mods=(1, 2, 0, 0)), snr=20),
+             Spec(job(0x19, 13, 2, rank=4, mods=(2, 1, 3, 0)), snr=22),
+             Spec(job(0x1A, 12, 2, rank=3, mods=(1, 2, 2, 0)), snr=22)]
+    # The short last group of the middle job is a single group of one RE between groups of two,
+    # with every record in the store behind the long first job, so no slot is lost across it
+    late.append(Test("groups_split", "a 13-RE job in groups of 2 back to back with a 12-RE job in"
+                     " groups of 2, every record in the store, one RE per slot across both",
+                     split, {"measure": "lat,rate", "rate_tag": "19", "rate_jobs": "2",
+                             "rate_limit": "3.0"}))
+    # The cut packet's start is the only start that ends quiet dropping before the stray packet
+    cut = [Spec(job(0x4E, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20, ch_fault=(("cut", 1, 1),)),
+           Spec(job(0x4F, 24, 6, rank=3, mods=(1, 0, 2, 0)), snr=20,
+                ch_fault=(("early", 0), ("stray_after",))),
+           Spec(job(0x50, 12, 6, rank=2, mods=(0, 1, 0, 0)), snr=16)]
+    late.append(Test("err_ch_cut_stray", "a channel packet cut after one beat by the next job's"
+                     " start, that job's end flag on its first of four groups, then a packet"
+                     " without a start flag",
+                     cut + [Spec(replace(good, tag=0x51), snr=20)], busy))
+    return out + qam1024_tests() + late
 
 
 # 1024-QAM

@@ -122,6 +122,7 @@ package tb_top_pkg;
     bit measure_qr;
     bit measure_schedule;
     int rate_tag;
+    int rate_jobs;
     real rate_limit;
     int budget;
     bit check_err;
@@ -346,6 +347,7 @@ package tb_top_pkg;
         measure_qr: 0,
         measure_schedule: 0,
         rate_tag: -1,
+        rate_jobs: 1,
         rate_limit: 3.0,
         budget: 0,
         check_err: 0,
@@ -410,6 +412,13 @@ package tb_top_pkg;
         meta.err_status = 32'(value.atohex());
       end else if (key == "rate_tag" && is_hex(value)) begin
         meta.rate_tag = value.atohex();
+      end else if (key == "rate_jobs" && value.len() > 0) begin
+        meta.rate_jobs = value.atoi();
+        if (meta.rate_jobs < 1) begin
+          error = $sformatf("%s:%0d: rate_jobs needs a value of 1 or more", path, line_number);
+          $fclose(fd);
+          return 0;
+        end
       end else if (key == "rate_limit" && value.len() > 0) begin
         meta.rate_limit = value.atoreal();
         if (!(meta.rate_limit >= 3.0)) begin

@@ -96,8 +96,10 @@ module tb_top_score
   int presented_at;
   int last_beat_cycle;
 
-  // Admission rate of every RE, or of one job's REs against its own limit
+  // Admission rate of every RE, or of the REs of rate_jobs jobs from tag rate_tag on against
+  // their own limit
   int rate_tag;
+  int rate_jobs;
   real rate_limit;
 
   // Channel groups by tag and index
@@ -122,6 +124,7 @@ module tb_top_score
     presented_at = -1;
     last_beat_cycle = -1;
     rate_tag = -1;
+    rate_jobs = 1;
     rate_limit = 3.0;
     restart();
   endfunction
@@ -588,10 +591,11 @@ module tb_top_score
   endfunction
 
   // Handshake cycles of one job's REs, or of every RE
-  function automatic void admissions(int tag, ref int times[$]);
+  function automatic void admissions(int tag, int jobs, ref int times[$]);
     times.delete();
     foreach (rx_handshakes[i]) begin
-      if (tag < 0 || rx_handshake_tags[i] == tag) times.push_back(rx_handshakes[i]);
+      if (tag < 0 || (rx_handshake_tags[i] >= tag && rx_handshake_tags[i] < tag + jobs))
+        times.push_back(rx_handshakes[i]);
     end
   endfunction
 
@@ -611,13 +615,14 @@ module tb_top_score
       int times[$];
       int n;
       real overall;
-      admissions(rate_tag, times);
+      admissions(rate_tag, rate_jobs, times);
       n = times.size();
       if (n < 8) fail($sformatf("too few REs of tag %02h to measure its admission rate", rate_tag));
       else begin
-        // The job's REs against the slots they span, so a full-rate job gives exactly 3.000
+        // The jobs' REs against the slots they span, so full-rate jobs give exactly 3.000
         overall = real'(times[n-1] - times[0] + SLOT_CYCLES) / real'(n);
         $display("MEASURE rate_job=%02h", rate_tag);
+        $display("MEASURE rate_jobs=%0d", rate_jobs);
         $display("MEASURE rate_job_cycles_per_re=%0.3f", overall);
         $display("MEASURE rate_job_res=%0d", n);
         if (overall > rate_limit)
@@ -652,7 +657,7 @@ module tb_top_score
       int n;
       int lost;
       int refused;
-      admissions(rate_tag, times);
+      admissions(rate_tag, rate_jobs, times);
       n = times.size();
       if (n < 8) fail("too few REs to measure the output schedule");
       else begin
