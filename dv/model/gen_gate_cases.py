@@ -35,7 +35,7 @@ def lvec(**entries):
 
 def tests():
     busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
-    lat = {"lat": gtc.LAT, "measure": "lat"}
+    lat = {"measure": "lat"}
     out = []
 
     # Single-user, rank 1 to 4, every modulation on top, then mixed modulations
@@ -124,7 +124,7 @@ def tests():
     share.append(Spec(job(tag, 12, 6, mods=(2,) * 4), snr=22))
     share.append(Spec(job(tag + 1, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)), snr=22))
     out.append(Test("gate_share", "gated share per mode at L totals of 8, 20 and 24", share,
-                    {"lat": gtc.LAT, "measure": "lat,rate"}))
+                    {"measure": "lat,rate"}))
 
     # Back-to-back jobs at full rate whose L vectors and ranks change with every job, so that
     # several contexts are in the pipeline at once. Eight jobs fit the contexts while the flush
