@@ -372,8 +372,8 @@ module tb_regs;
         '{"DESC_L_QAM256", "reset of entries 4 to 7", "LCW_RESET_L_QAM256_1", 32'h0001_0203},
         '{"DESC_L_QAM256", "reset of entries 8 to 11", "LCW_RESET_L_QAM256_2", 32'h0000_0000},
         '{"DESC_L_QAM256", "reset of entries 12 to 15", "LCW_RESET_L_QAM256_3", 32'h0000_0000},
-        '{"DESC_L_QAM1024", "reset of entries 0 to 3", "LCW_RESET_L_QAM1024_0", 32'h0304_0506},
-        '{"DESC_L_QAM1024", "reset of entries 4 to 7", "LCW_RESET_L_QAM1024_1", 32'h0001_0203},
+        '{"DESC_L_QAM1024", "reset of entries 0 to 3", "LCW_RESET_L_QAM1024_0", 32'h0404_0606},
+        '{"DESC_L_QAM1024", "reset of entries 4 to 7", "LCW_RESET_L_QAM1024_1", 32'h0000_0202},
         '{"DESC_L_QAM1024", "reset of entries 8 to 11", "LCW_RESET_L_QAM1024_2", 32'h0000_0000},
         '{"DESC_L_QAM1024", "reset of entries 12 to 15", "LCW_RESET_L_QAM1024_3", 32'h0000_0000},
         '{"DESC_L_QAM1024", "reset of entries 16 to 19", "LCW_RESET_L_QAM1024_4", 32'h0000_0000},
@@ -589,8 +589,8 @@ module tb_regs;
         '{3, 2, 1, 0},
         '{0, 0, 0, 0},
         '{0, 0, 0, 0},
-        '{6, 5, 4, 3},
-        '{3, 2, 1, 0},
+        '{6, 6, 4, 4},
+        '{2, 2, 0, 0},
         '{0, 0, 0, 0},
         '{0, 0, 0, 0},
         '{0, 0, 0, 0},
@@ -1104,8 +1104,8 @@ module tb_regs;
         32'h0001_0203,
         32'h0,
         32'h0,
-        32'h0304_0506,
-        32'h0001_0203,
+        32'h0404_0606,
+        32'h0000_0202,
         32'h0,
         32'h0,
         32'h0,
@@ -1188,8 +1188,8 @@ module tb_regs;
         32'h0001_0203,
         32'h0,
         32'h0,
-        32'h0304_0506,
-        32'h0001_0203,
+        32'h0404_0606,
+        32'h0000_0202,
         32'h0,
         32'h0
     };
@@ -1436,7 +1436,7 @@ module tb_regs;
         '{A_DESC_CFG, 32'h00FF_0000, 1, "MODX clear, 256-QAM everywhere"},
         '{A_DESC_CFG, 32'h0000_0000, 1, "1.0 descriptor again"},
         '{A_L_QAM1024, 32'h0000_0000, 0, "1024-QAM entry 0 zero"},
-        '{A_L_QAM1024, 32'h0000_0018, 0, "1024-QAM entry 0 is 24, sum 30"},
+        '{A_L_QAM1024, 32'h0000_0018, 0, "1024-QAM entry 0 is 24, sum 28"},
         '{12'h084, 32'h0000_0000, 1, "1024-QAM sum 24 in entry 0"},
         '{A_L_QAM1024, 32'h0000_0019, 0, "1024-QAM entry 0 is 25"},
         '{A_L_QAM1024, 32'h0000_001F, 0, "1024-QAM entry 0 is 31"},
@@ -1447,8 +1447,8 @@ module tb_regs;
         '{12'h08C, 32'h0101_0101, 0, "1024-QAM sum 28 in the middle"},
         '{12'h08C, 32'h0000_0000, 1, "1024-QAM middle cleared"},
         '{12'h09C, 32'h0000_0000, 1, "1024-QAM entry 31 cleared"},
-        '{12'h084, 32'h0001_0203, 1, "1024-QAM default 1"},
-        '{A_L_QAM1024, 32'h0304_0506, 1, "1024-QAM default 0"}
+        '{12'h084, 32'h0000_0202, 1, "1024-QAM default 1"},
+        '{A_L_QAM1024, 32'h0404_0606, 1, "1024-QAM default 0"}
     };
     foreach (cases[i]) begin
       expect_write(cases[i].addr, cases[i].data, OKAY, cases[i].what);
