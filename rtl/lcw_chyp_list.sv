@@ -183,7 +183,7 @@ module lcw_chyp_list
 
   // Exactly one lane leads a phase, so its minimum is one lane whole
   a_one_min :
-  assert property (!$isunknown(ahead_r) |-> $onehot(min_first_r));
+  assert property (!$isunknown($past(ahead_r)) |-> $onehot(min_first_r));
 `endif
 
 endmodule
