@@ -1,11 +1,12 @@
 // Output packer
 //
 // We put each RE's sent LLRs back in transmitted layer order, pack them into
-// one 256-bit word and write it, with its own tags, into the 64-entry output
+// one 320-bit word and write it, with its own tags, into the 64-entry output
 // buffer. The reader moves words into a two-group output queue and sends one
-// or two 128-bit beats per group. A one-beat group is written a cycle later
-// than a two-beat one, so that the group's last beat always leaves 6 cycles
-// after the packer input when the stream is not stalled.
+// to three 128-bit beats per group. A group of r beats is written 4 - r cycles
+// after the packer input, so that its first beat can leave no earlier than
+// LAT_PACK - r + 1 cycles after the input and its last beat leaves at LAT_PACK
+// when the stream is not stalled.
 module lcw_pack
   import lcw_pkg::*;
 (
@@ -26,7 +27,8 @@ module lcw_pack
     output logic      [LLR_KEEP_W-1:0] o_llr_tkeep,
     output logic      [LLR_USER_W-1:0] o_llr_tuser,
     output logic                       o_llr_tlast,
-    // Credits and context retirement
+    // Stall report, credits and context retirement
+    output logic                       o_llr_stall,
     output logic                       o_credit_return,
     output logic      [  CREDIT_W-1:0] o_buf_free,
     output logic                       o_grp_written,
@@ -36,7 +38,8 @@ module lcw_pack
 
   localparam int unsigned COUNT_W = $clog2(LLR_N + 1);
   localparam int unsigned QM_W = $clog2(BIT_N + 1);
-  localparam int unsigned GROUP_W = LLR_N * LLR_W;
+  localparam int unsigned BEATS_W = $clog2(LLR_BEAT_N + 1);
+  localparam int unsigned BEAT_W = $clog2(LLR_BEAT_N);
   localparam int unsigned QUEUE_W = 2;
 
   typedef lcw_llr_t [BIT_N-1:0] layer_llrs_t;
@@ -54,24 +57,37 @@ module lcw_pack
 
   // One group in the output queue
   typedef struct packed {
-    logic [GROUP_W-1:0] word;
+    logic [OUTBUF_W-1:0] word;
     entry_tags_t tags;
   } group_t;
 
-  // Stage 1: layer order, sent layers
+  // Beats of a group of COUNT LLRs
+  function automatic logic [BEATS_W-1:0] beats_of(logic [COUNT_W-1:0] count);
+    beats_of = BEATS_W'(1);
+    for (int beat = 1; beat < LLR_BEAT_N; beat++) begin
+      if (int'(count) > beat * int'(LLR_KEEP_W)) begin
+        beats_of = BEATS_W'(beat + 1);
+      end
+    end
+  endfunction
+
+  // Stage 1: layer order, sent layers and their places in the word
   /* verilator lint_off UNUSEDSIGNAL */
   lcw_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LAYER_N-1:0][1:0] layer_pos;
   logic [LAYER_N-1:0] layer_sent;
+  logic [LAYER_N-1:0][QM_W-1:0] layer_qm;
+  logic [LAYER_N-1:0][COUNT_W-1:0] layer_offset;
+  logic [COUNT_W-1:0] count;
+  logic [BEATS_W-1:0] beats;
   logic valid_r1;
   layer_llrs_t [LAYER_N-1:0] layer_llr_r1;
   logic [LAYER_N-1:0][QM_W-1:0] layer_qm_r1;
+  logic [LAYER_N-1:0][COUNT_W-1:0] layer_offset_r1;
   logic [LAYER_N-1:0] layer_sent_r1;
-  logic [TAG_W-1:0] tag_r1;
-  logic [RE_W-1:0] re_index_r1;
-  logic job_last_r1;
-  logic err_r1;
+  entry_tags_t tags_r1;
+  logic [BEATS_W-1:0] beats_r1;
   logic [CTX_W-1:0] ctx_r1;
 
   assign desc = i_ctx[i_tap.ctx];
@@ -90,8 +106,22 @@ module lcw_pack
         MODE_SFBC: layer_sent[layer] = layer == 0;
         default:   layer_sent[layer] = 2'(layer) <= desc.rank_m1;
       endcase
+      layer_qm[layer] = QM_W'(mod_bits(desc.mods[layer]));
     end
   end
+
+  // Sent layers back to back, from the context alone
+  always_comb begin
+    count = '0;
+    for (int layer = 0; layer < int'(LAYER_N); layer++) begin
+      layer_offset[layer] = count;
+      if (layer_sent[layer]) begin
+        count = count + COUNT_W'(layer_qm[layer]);
+      end
+    end
+  end
+
+  assign beats = beats_of(count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -104,39 +134,40 @@ module lcw_pack
   always_ff @(posedge i_clk) begin
     for (int layer = 0; layer < int'(LAYER_N); layer++) begin
       layer_llr_r1[layer] <= i_llrs.llr[layer_pos[layer]];
-      layer_qm_r1[layer]  <= QM_W'(mod_bits(desc.mods[layer]));
     end
+    layer_qm_r1 <= layer_qm;
+    layer_offset_r1 <= layer_offset;
     layer_sent_r1 <= layer_sent;
-    tag_r1 <= desc.tag;
-    re_index_r1 <= i_tap.re_index;
-    job_last_r1 <= i_tap.job_last;
-    err_r1 <= i_tap.err || i_tap.fill;
+    tags_r1.tag <= desc.tag;
+    tags_r1.re_index <= i_tap.re_index;
+    tags_r1.count <= count;
+    tags_r1.job_last <= i_tap.job_last;
+    tags_r1.err <= i_tap.err || i_tap.fill;
+    beats_r1 <= beats;
     ctx_r1 <= i_tap.ctx;
   end
 
-  // Stage 2: pack the sent layers back to back
-  logic [LAYER_N-1:0][COUNT_W-1:0] offset;
-  logic [COUNT_W-1:0] count;
-  logic [GROUP_W-1:0] packed_word;
+  // Stage 2: the packed word. Three-beat groups are written from it in this cycle, and the
+  // other groups go on in their own registers, which need only their beats.
+  localparam int unsigned WORD2_W = (LLR_BEAT_N - 1) * LLR_DATA_W;
+
+  logic [OUTBUF_W-1:0] packed_word;
   logic valid_r2;
-  logic [GROUP_W-1:0] word_r2;
+  logic [WORD2_W-1:0] word_r2;
   entry_tags_t tags_r2;
+  logic [BEATS_W-1:0] beats_r2;
   logic [CTX_W-1:0] ctx_r2;
-  logic two_beats_r2;
 
   always_comb begin
     layer_llrs_t masked;
-    count = '0;
     packed_word = '0;
     for (int layer = 0; layer < int'(LAYER_N); layer++) begin
-      offset[layer] = count;
       for (int bit_index = 0; bit_index < int'(BIT_N); bit_index++) begin
         masked[bit_index] = (bit_index < int'(layer_qm_r1[layer])) ? layer_llr_r1[layer][bit_index] :
             '0;
       end
       if (layer_sent_r1[layer]) begin
-        packed_word = packed_word | (GROUP_W'(masked) << (LLR_W * offset[layer]));
-        count = count + COUNT_W'(layer_qm_r1[layer]);
+        packed_word = packed_word | (OUTBUF_W'(masked) << (LLR_W * layer_offset_r1[layer]));
       end
     end
   end
@@ -145,73 +176,94 @@ module lcw_pack
     if (!i_rst_n || i_flush) begin
       valid_r2 <= 1'b0;
     end else begin
-      valid_r2 <= valid_r1;
+      valid_r2 <= valid_r1 && beats_r1 != BEATS_W'(LLR_BEAT_N);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    word_r2 <= packed_word;
-    tags_r2.tag <= tag_r1;
-    tags_r2.re_index <= re_index_r1;
-    tags_r2.count <= count;
-    tags_r2.job_last <= job_last_r1;
-    tags_r2.err <= err_r1;
-    ctx_r2 <= ctx_r1;
-    two_beats_r2 <= count > COUNT_W'(LLR_KEEP_W);
+    word_r2  <= packed_word[WORD2_W-1:0];
+    tags_r2  <= tags_r1;
+    beats_r2 <= beats_r1;
+    ctx_r2   <= ctx_r1;
   end
 
-  // Stage 3: one-beat groups wait a cycle
+  // Stage 3: one-beat groups wait a cycle more
   logic valid_r3;
-  logic [GROUP_W-1:0] word_r3;
+  logic [LLR_DATA_W-1:0] word_r3;
   entry_tags_t tags_r3;
-  logic [CTX_W-1:0] ctx_r3;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       valid_r3 <= 1'b0;
     end else begin
-      valid_r3 <= valid_r2 && !two_beats_r2;
+      valid_r3 <= valid_r2 && beats_r2 == BEATS_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    word_r3 <= word_r2;
+    word_r3 <= word_r2[LLR_DATA_W-1:0];
     tags_r3 <= tags_r2;
-    ctx_r3  <= ctx_r2;
   end
 
-  // Buffer write
+  // Buffer write. Groups come at least a slot apart, so the three write points never meet.
+  logic wr_three;
+  logic wr_two;
+  logic wr_one;
   logic wr_en;
-  logic wr_late;
   logic [OUTBUF_ADDR_W-1:0] wr_ptr_r;
-  logic [GROUP_W-1:0] wr_word;
+  logic [OUTBUF_W-1:0] wr_word;
   entry_tags_t wr_tags;
 
-  assign wr_late = valid_r3;
-  assign wr_en   = ((valid_r2 && two_beats_r2) || wr_late) && !i_flush && i_rst_n;
-  assign wr_word = wr_late ? word_r3 : word_r2;
-  assign wr_tags = wr_late ? tags_r3 : tags_r2;
+  assign wr_three = valid_r1 && beats_r1 == BEATS_W'(LLR_BEAT_N);
+  assign wr_two = valid_r2 && beats_r2 == BEATS_W'(2);
+  assign wr_one = valid_r3;
+  assign wr_en = (wr_three || wr_two || wr_one) && !i_flush && i_rst_n;
+
+  always_comb begin
+    if (wr_one) begin
+      wr_word = OUTBUF_W'(word_r3);
+      wr_tags = tags_r3;
+    end else if (wr_two) begin
+      wr_word = OUTBUF_W'(word_r2);
+      wr_tags = tags_r2;
+    end else begin
+      wr_word = packed_word;
+      wr_tags = tags_r1;
+    end
+  end
 
   // Write report to the controller, registered a cycle ahead of the write. It is not masked by
   // the first cycle of a flush or by reset, which the controller handles itself.
   logic written_r;
   logic [CTX_W-1:0] written_ctx_r;
   logic written_last_r;
-  logic late_nxt;
+  logic three_nxt;
+  logic two_nxt;
+  logic one_nxt;
 
-  assign late_nxt = valid_r2 && !two_beats_r2;
+  assign three_nxt = i_tap.valid && beats == BEATS_W'(LLR_BEAT_N);
+  assign two_nxt   = valid_r1 && beats_r1 == BEATS_W'(2);
+  assign one_nxt   = valid_r2 && beats_r2 == BEATS_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       written_r <= 1'b0;
     end else begin
-      written_r <= (valid_r1 && count > COUNT_W'(LLR_KEEP_W)) || late_nxt;
+      written_r <= three_nxt || two_nxt || one_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    written_ctx_r  <= late_nxt ? ctx_r2 : ctx_r1;
-    written_last_r <= late_nxt ? tags_r2.job_last : job_last_r1;
+    if (one_nxt) begin
+      written_ctx_r  <= ctx_r2;
+      written_last_r <= tags_r2.job_last;
+    end else if (two_nxt) begin
+      written_ctx_r  <= ctx_r1;
+      written_last_r <= tags_r1.job_last;
+    end else begin
+      written_ctx_r  <= i_tap.ctx;
+      written_last_r <= i_tap.job_last;
+    end
   end
 
   assign o_grp_written = written_r;
@@ -226,12 +278,12 @@ module lcw_pack
   logic [CREDIT_W-1:0] used_nxt;
   logic [CREDIT_W-1:0] free_r;
   logic pend_r;
-  logic [GROUP_W-1:0] rd_word;
+  logic [OUTBUF_W-1:0] rd_word;
   logic [TAGS_W-1:0] rd_tags;
 
   lcw_ram_1r1w #(
       .DEPTH(OUTBUF_N),
-      .WIDTH(GROUP_W)
+      .WIDTH(OUTBUF_W)
   ) u_words (
       .i_clk    (i_clk),
       .i_wr_en  (wr_en),
@@ -258,7 +310,7 @@ module lcw_pack
   // Output queue: the head is on the bus, the second waits behind it
   logic head_valid_r;
   group_t head_r;
-  logic head_beat_r;
+  logic [BEAT_W-1:0] head_beat_r;
   logic head_cut_r;
   logic head_close_r;
   logic next_valid_r;
@@ -267,7 +319,6 @@ module lcw_pack
   logic open_r;
   logic [TAG_W-1:0] open_tag_r;
 
-  logic head_two;
   logic head_eog;
   logic head_last_beat;
   logic transfer;
@@ -275,15 +326,21 @@ module lcw_pack
   logic close_now;
   logic [QUEUE_W:0] queued;
 
-  assign head_two = head_r.tags.count > COUNT_W'(LLR_KEEP_W);
-  assign head_eog = !head_two || head_beat_r;
+  assign head_eog = beats_of(head_r.tags.count) == BEATS_W'(head_beat_r) + 1'b1;
   // A flush ends the head group after the beat on the bus
   assign head_last_beat = head_close_r || head_eog || head_cut_r || i_flush;
-  assign transfer = o_llr_tvalid && i_llr_tready;
+  // No reset term here, to keep the reset input off the credit return's path. Every register
+  // that a transfer feeds is reset, and the controller ignores the return while in reset.
+  assign transfer = head_valid_r && i_llr_tready;
   assign head_done = transfer && head_last_beat;
   assign queued = (QUEUE_W + 1)'(head_valid_r) + (QUEUE_W + 1)'(next_valid_r) +
       (QUEUE_W + 1)'(pend_r);
-  assign rd_en = ready_r != '0 && queued < (QUEUE_W + 1)'(QUEUE_W) && !i_flush && !close_req_r;
+
+  // The read may count the head as gone in the cycle its last beat is taken. Without that, a
+  // backlog of one-beat groups would leave a gap after every second group, and the output would
+  // not catch up on free cycles as the controller's lag count assumes.
+  assign rd_en = ready_r != '0 && queued - (QUEUE_W + 1)'(head_done) < (QUEUE_W + 1)'(QUEUE_W) &&
+      !i_flush && !close_req_r;
   assign close_now = close_req_r && !head_valid_r && !i_flush;
 
   always_ff @(posedge i_clk) begin
@@ -299,7 +356,7 @@ module lcw_pack
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
       next_valid_r <= 1'b0;
-      head_beat_r  <= 1'b0;
+      head_beat_r  <= '0;
       head_cut_r   <= 1'b0;
       head_close_r <= 1'b0;
     end else if (i_flush) begin
@@ -310,9 +367,9 @@ module lcw_pack
       head_valid_r <= open_r;
       head_close_r <= open_r;
       head_cut_r   <= 1'b0;
-      head_beat_r  <= 1'b0;
+      head_beat_r  <= '0;
     end else if (!head_valid_r || head_done) begin
-      head_beat_r  <= 1'b0;
+      head_beat_r  <= '0;
       head_cut_r   <= 1'b0;
       head_close_r <= 1'b0;
       if (next_valid_r) begin
@@ -324,7 +381,7 @@ module lcw_pack
       end
     end else begin
       if (transfer) begin
-        head_beat_r <= 1'b1;
+        head_beat_r <= head_beat_r + 1'b1;
       end
       if (pend_r) begin
         next_valid_r <= 1'b1;
@@ -392,7 +449,7 @@ module lcw_pack
     if (i_flush) begin
       used_nxt = CREDIT_W'(head_valid_r && !head_close_r && !head_done);
     end else begin
-      used_nxt = used_r + CREDIT_W'(wr_en) - CREDIT_W'(o_credit_return);
+      used_nxt = used_r + CREDIT_W'(wr_en) - CREDIT_W'(head_done && !head_close_r);
     end
   end
 
@@ -407,18 +464,24 @@ module lcw_pack
   end
 
   // The return follows the stream's ready in the same cycle, so it cannot come from a register.
-  // The free count does not include it.
-  assign o_credit_return = head_done && !head_close_r;
+  // The free count does not include it. We form it apart from the head's own update, from two
+  // register terms and the two late inputs, to keep its path to the port short.
+  logic return_last;
+  logic return_group;
+
+  assign return_group = head_valid_r && !head_close_r;
+  assign return_last = return_group && (head_eog || head_cut_r);
+  assign o_credit_return = i_llr_tready && (return_last || (return_group && i_flush));
   assign o_buf_free = free_r;
 
   // Stream
   always_comb begin
     // Nothing is presented while the reset is low
     o_llr_tvalid = head_valid_r && i_rst_n;
-    o_llr_tdata  = head_beat_r ? head_r.word[GROUP_W-1:LLR_DATA_W] : head_r.word[LLR_DATA_W-1:0];
-    o_llr_tkeep  = '0;
+    // The third beat runs past the word, and reads zeros there
+    o_llr_tdata  = LLR_DATA_W'(head_r.word >> (LLR_DATA_W * head_beat_r));
     for (int lane = 0; lane < int'(LLR_KEEP_W); lane++) begin
-      o_llr_tkeep[lane] = int'(head_r.tags.count) > (head_beat_r ? lane + int'(LLR_KEEP_W) : lane);
+      o_llr_tkeep[lane] = int'(head_r.tags.count) > int'(head_beat_r) * int'(LLR_KEEP_W) + lane;
     end
     o_llr_tuser = '0;
     o_llr_tuser[LLR_USER_TAG+:TAG_W] = head_r.tags.tag;
@@ -429,6 +492,19 @@ module lcw_pack
     // Qualified by the valid so that TLAST is known from reset, while head_r is not
     o_llr_tlast = head_valid_r && (head_close_r || (head_eog && head_r.tags.job_last));
   end
+
+  // Every cycle in which a presented beat is not taken, for the controller's lag count
+  logic stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_r <= 1'b0;
+    end else begin
+      stall_r <= o_llr_tvalid && !i_llr_tready;
+    end
+  end
+
+  assign o_llr_stall = stall_r;
 
 `ifndef SYNTHESIS
   // A presented beat holds until it is taken
@@ -445,6 +521,10 @@ module lcw_pack
   ));
 
   // Occupancy: never past the buffer, and entries waiting to be read hold credits
+  a_return_is_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_credit_return == (head_done && !head_close_r));
+
   a_used_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= CREDIT_W'(OUTBUF_N));
 
@@ -455,9 +535,15 @@ module lcw_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued <= (QUEUE_W + 1)'(QUEUE_W));
 
   // The write report and free count match the buffer
+  logic [CTX_W-1:0] ctx_r3;
+
+  always_ff @(posedge i_clk) begin
+    ctx_r3 <= ctx_r2;
+  end
+
   a_written_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_grp_written == wr_en &&
-    (!wr_en || (o_grp_written_ctx == (wr_late ? ctx_r3 : ctx_r2) &&
+    (!wr_en || (o_grp_written_ctx == (wr_one ? ctx_r3 : wr_two ? ctx_r2 : ctx_r1) &&
     o_grp_written_last == wr_tags.job_last)));
 
   a_free_count :
@@ -470,9 +556,18 @@ module lcw_pack
   a_return_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_return |-> used_r != '0);
 
-  // Writes come at most one per two cycles, so the two write stages never meet
+  // Groups come at least a slot apart, so the three write points never meet
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r2 && two_beats_r2 && wr_late));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({wr_three, wr_two, wr_one}));
+
+  // The stall report follows the stream a cycle later
+  a_stall_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_tvalid && !i_llr_tready |=> o_llr_stall);
+
+  a_stall_only_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_tvalid && i_llr_tready |=> !o_llr_stall);
 
   // Nothing is presented during reset and in the cycle after it
   a_quiet_in_reset :
@@ -490,7 +585,7 @@ module lcw_pack
 
   a_no_write_from_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_en |-> flush_past_r[2:1] == '0 && !(wr_late && flush_past_r[3]));
+    wr_en |-> !flush_past_r[1] && !(!wr_three && flush_past_r[2]) && !(wr_one && flush_past_r[3]));
 `endif
 
 endmodule

@@ -2,8 +2,9 @@
 // The assumptions describe the LLR unit and the controller around lcw_pack, with at most CREDITS
 // groups held. The assertions follow every group by its position in the input order, so one free
 // index (i_watch) stands for all of them: the group at that position must leave with its own tag,
-// RE index, flags and TKEEP, after the groups before it and before those after it. Every check is
-// a clocked property of one expression, so the proof tool and the simulators read the same text.
+// RE index, flags and TKEEP, after the groups before it and before those after it, never before
+// its first beat is due, and without a gap once it is due and next. Every check is a clocked
+// property of one expression, so the proof tool and the simulators read the same text.
 module lcw_pack_formal
   import lcw_pkg::*;
 #(
@@ -26,6 +27,7 @@ module lcw_pack_formal
 
   localparam int unsigned KEEP_N = LLR_KEEP_W;
   localparam int unsigned N_W = $clog2(LLR_N + 1);
+  localparam int unsigned BEATS_W = $clog2(LLR_BEAT_N + 1);
   localparam int unsigned WAIT_W = 5;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
 
@@ -39,6 +41,7 @@ module lcw_pack_formal
   logic                  grp_written;
   logic [     CTX_W-1:0] grp_written_ctx;
   logic                  grp_written_last;
+  logic                  llr_stall;
 
   lcw_pack u_pack (
       .i_clk             (i_clk),
@@ -53,6 +56,7 @@ module lcw_pack_formal
       .o_llr_tkeep       (llr_tkeep),
       .o_llr_tuser       (llr_tuser),
       .o_llr_tlast       (llr_tlast),
+      .o_llr_stall       (llr_stall),
       .o_credit_return   (credit_return),
       .o_buf_free        (buf_free),
       .o_grp_written     (grp_written),
@@ -62,6 +66,11 @@ module lcw_pack_formal
 
   // Descriptors that pass the commit checks, as far as the packer reads them
   function automatic logic descriptor_ok(lcw_desc_t desc);
+    for (int layer = 0; layer < LAYER_N; layer++) begin
+      if (desc.mods[layer] > MOD_QAM1024) begin
+        return 1'b0;
+      end
+    end
     case (desc.mode)
       MODE_SU:   return 1'b1;
       MODE_MU:   return desc.rank_m1 != '0 && desc.wanted <= desc.rank_m1;
@@ -86,6 +95,17 @@ module lcw_pack_formal
       end
     endcase
     return count;
+  endfunction
+
+  function automatic logic [BEATS_W-1:0] group_beats(logic [N_W-1:0] count);
+    logic [BEATS_W-1:0] beats;
+    beats = BEATS_W'(1);
+    for (int beat = 1; beat < LLR_BEAT_N; beat++) begin
+      if (int'(count) > beat * KEEP_N) begin
+        beats = BEATS_W'(beat + 1);
+      end
+    end
+    return beats;
   endfunction
 
   function automatic logic [LLR_KEEP_W-1:0] keep_mask(logic [N_W-1:0] bytes);
@@ -250,13 +270,13 @@ module lcw_pack_formal
 
   // Group positions: taken in, written to the buffer, and sent. A flush drops every group not
   // yet on the bus, and the beat it finds on the bus leaves outside the count.
-  logic [IDX_W-1:0] in_idx_r;
-  logic [IDX_W-1:0] written_idx_r;
-  logic [IDX_W-1:0] out_idx_r;
-  logic [IDX_W-1:0] out_idx_next;
-  logic             cut_r;
-  logic             group_beat;
-  logic             out_beat_r;
+  logic [  IDX_W-1:0] in_idx_r;
+  logic [  IDX_W-1:0] written_idx_r;
+  logic [  IDX_W-1:0] out_idx_r;
+  logic [  IDX_W-1:0] out_idx_next;
+  logic               cut_r;
+  logic               group_beat;
+  logic [BEATS_W-1:0] out_beat_r;
 
   assign group_beat   = llr_tvalid && !out_closing && !cut_r;
   assign out_idx_next = out_idx_r + IDX_W'(beat_take && group_beat && out_eog);
@@ -267,7 +287,7 @@ module lcw_pack_formal
       written_idx_r <= '0;
       out_idx_r     <= '0;
       cut_r         <= 1'b0;
-      out_beat_r    <= 1'b0;
+      out_beat_r    <= '0;
     end else begin
       out_idx_r <= out_idx_next;
       if (flush_start) begin
@@ -286,10 +306,10 @@ module lcw_pack_formal
           cut_r <= 1'b0;
         end
       end
-      if (flush_start) begin
-        out_beat_r <= 1'b0;
+      if (flush_start || (beat_take && (out_eog || out_closing || cut_r))) begin
+        out_beat_r <= '0;
       end else if (beat_take) begin
-        out_beat_r <= !out_eog && !out_closing && !cut_r;
+        out_beat_r <= out_beat_r + 1'b1;
       end
     end
   end
@@ -306,13 +326,17 @@ module lcw_pack_formal
   logic [     IDX_W-1:0] watch_idx_r;
   logic                  watched;
   logic                  watch_capture;
-  logic                  two_beats;
+  logic                  watch_next;
+  logic [   BEATS_W-1:0] watch_beats;
+  logic [    WAIT_W-1:0] watch_due;
   logic [LLR_KEEP_W-1:0] watch_keep;
 
   assign watch_capture = tap_take && !i_flush && in_idx_r == i_watch;
-  assign watched = group_beat && watch_in_r && out_idx_r == i_watch;
-  assign two_beats = watch_llrs_r > N_W'(KEEP_N);
-  assign watch_keep = out_beat_r ? keep_mask(watch_llrs_r - N_W'(KEEP_N)) : keep_mask(watch_llrs_r);
+  assign watch_next = watch_in_r && out_idx_r == i_watch;
+  assign watched = group_beat && watch_next;
+  assign watch_beats = group_beats(watch_llrs_r);
+  assign watch_due = WAIT_W'(LAT_PACK + 1) - WAIT_W'(watch_beats);
+  assign watch_keep = keep_mask(watch_llrs_r - N_W'(KEEP_N) * N_W'(out_beat_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush_start) begin
@@ -387,6 +411,19 @@ module lcw_pack_formal
 
   logic [WAIT_W-1:0] close_wait_r;
   logic [WAIT_W-1:0] quiet_r;
+
+  // Cycles since the last flush, its held beat and its closing beat are all gone. The closing
+  // beat holds the buffer's reads back, so the first groups after it may wait two cycles more.
+  localparam int unsigned SETTLE = 3;
+  logic [1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || close_due_r || cut_r) begin
+      settle_r <= '0;
+    end else if (settle_r != 2'(SETTLE)) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !close_owed || llr_tvalid) begin
@@ -490,17 +527,32 @@ module lcw_pack_formal
   assert property (@(posedge i_clk) !watched || llr_tkeep == watch_keep);
 
   a_group_beats :
-  assert property (@(posedge i_clk) !watched || out_eog == (out_beat_r || !two_beats));
+  assert property (@(posedge i_clk) !watched || out_eog == (out_beat_r + 1'b1 == watch_beats));
 
-  // With no backpressure and no flush since reset, a group's last beat is on the bus LAT_PACK
-  // cycles after it came in, and a first beat one cycle earlier
+  // With no backpressure and no flush since reset, a group of r beats has beat b on the bus
+  // LAT_PACK - r + 1 + b cycles after it came in, so its last beat at LAT_PACK
   a_group_latency :
   assert property (@(posedge i_clk) !i_rst_n || !smooth_r || !watch_in_r ||
     watch_age_r != WAIT_W'(LAT_PACK) || (watched && out_eog));
 
-  a_group_first_beat :
-  assert property (@(posedge i_clk) !i_rst_n || !smooth_r || !watch_in_r || !two_beats ||
-    watch_age_r != WAIT_W'(LAT_PACK - 1) || (watched && !out_eog));
+  a_group_beat_time :
+  assert property (@(posedge i_clk) !i_rst_n || !smooth_r || !watch_in_r ||
+    watch_age_r < watch_due || watch_age_r > WAIT_W'(LAT_PACK) ||
+    (watched && WAIT_W'(out_beat_r) == watch_age_r - watch_due));
+
+  // A group never starts before its first beat is due. Once it is due and next in order, it is
+  // on the bus however late it is, so a backlog drains without gaps, unless a flush has not yet
+  // settled.
+  a_group_not_early :
+  assert property (@(posedge i_clk) !watched || out_beat_r != '0 || watch_age_r >= watch_due);
+
+  a_group_no_gap :
+  assert property (@(posedge i_clk) !i_rst_n || !watch_next || watch_age_r < watch_due ||
+    settle_r != 2'(SETTLE) || watched);
+
+  // Stall report: a presented beat not taken, a cycle later
+  a_stall_report :
+  assert property (@(posedge i_clk) !i_rst_n || llr_stall == stall_r);
 
   // Packets: one job's tag throughout, TLAST closes, and a flush closes an open packet once
   a_packet_tag :
@@ -552,7 +604,14 @@ module lcw_pack_formal
   cover property (@(posedge i_clk) i_rst_n && beat_take && out_closing);
 
   c_two_beat_group :
-  cover property (@(posedge i_clk) watched && out_beat_r && beat_take);
+  cover property (@(posedge i_clk) watched && out_beat_r == BEATS_W'(1) && out_eog && beat_take);
+
+  c_three_beat_group :
+  cover property (@(posedge i_clk) watched && out_beat_r == BEATS_W'(2) && beat_take);
+
+  c_late_group_no_gap :
+  cover property (@(posedge i_clk)
+    watched && out_beat_r == '0 && watch_age_r > watch_due && !stall_r && settle_r == 2'(SETTLE));
 
   c_cut_group :
   cover property (@(posedge i_clk) i_rst_n && cut_r && beat_take);

@@ -19,6 +19,8 @@ module tb_pack_formal;
   int unsigned             seen_closing;
   int unsigned             seen_flush;
   int unsigned             seen_two_beat;
+  int unsigned             seen_three_beat;
+  int unsigned             seen_late;
   logic        [      1:0] phase;
   int unsigned             job_left;
   logic        [ RE_W-1:0] job_re;
@@ -46,16 +48,27 @@ module tb_pack_formal;
     forever #5 i_clk = ~i_clk;
   end
 
-  // A descriptor that passes the commit checks, random in every field the packer reads
+  // A descriptor that passes the commit checks, random in every field the packer reads, and
+  // often a rank-4 job of three-beat groups
   function automatic lcw_desc_t random_desc();
     lcw_desc_t desc;
     for (int b = 0; b < $bits(lcw_desc_t); b++) begin
       desc[b] = 1'($urandom);
     end
+    for (int layer = 0; layer < LAYER_N; layer++) begin
+      desc.mods[layer] = lcw_mod_e'($urandom_range(MOD_QAM1024));
+    end
     case ($urandom_range(
-        2
+        3
     ))
       0: desc.mode = MODE_SU;
+      1: begin
+        desc.mode = MODE_SU;
+        desc.rank_m1 = 2'd3;
+        for (int layer = 0; layer < LAYER_N; layer++) begin
+          desc.mods[layer] = lcw_mod_e'($urandom_range(MOD_QAM1024, MOD_QAM256));
+        end
+      end
       1: begin
         desc.mode = MODE_MU;
         desc.rank_m1 = 2'($urandom_range(3, 1));
@@ -182,9 +195,16 @@ module tb_pack_formal;
     end
     if (u_harness.beat_take && u_harness.watched && u_harness.out_eog) begin
       seen_groups <= seen_groups + 1;
-      if (u_harness.out_beat_r) begin
+      if (u_harness.out_beat_r != '0) begin
         seen_two_beat <= seen_two_beat + 1;
       end
+      if (u_harness.out_beat_r == 2'd2) begin
+        seen_three_beat <= seen_three_beat + 1;
+      end
+    end
+    if (u_harness.watched && u_harness.out_beat_r == '0 && !u_harness.stall_r &&
+        u_harness.watch_age_r > u_harness.watch_due) begin
+      seen_late <= seen_late + 1;
     end
   end
 
@@ -193,6 +213,8 @@ module tb_pack_formal;
     seen_closing = 0;
     seen_flush = 0;
     seen_two_beat = 0;
+    seen_three_beat = 0;
+    seen_late = 0;
     stall_left = 0;
     seen_timed = 0;
     seen_full = 0;
@@ -212,11 +234,14 @@ module tb_pack_formal;
       @(negedge i_clk);
     end
 
-    $display("%0d watched groups out (%0d of two beats, %0d timed), %0d closing beats, %0d flushes",
-             seen_groups, seen_two_beat, seen_timed, seen_closing, seen_flush);
+    $display("%0d watched groups out (%0d of two or three beats, %0d of three, %0d timed)",
+             seen_groups, seen_two_beat, seen_three_beat, seen_timed);
+    $display("%0d closing beats, %0d flushes, %0d late groups straight after the one before",
+             seen_closing, seen_flush, seen_late);
     $display("%0d cycles with the output buffer full", seen_full);
-    if (seen_groups < CYCLES / 40 || seen_two_beat < 100 || seen_timed < 100 || seen_closing < 10 ||
-        seen_flush < 20 || seen_full < 10) begin
+    if (seen_groups < CYCLES / 40 || seen_two_beat < 100 || seen_three_beat < 100 ||
+        seen_timed < 100 || seen_closing < 10 || seen_flush < 20 || seen_full < 10 ||
+        seen_late < 100) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
