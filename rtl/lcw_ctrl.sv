@@ -4,6 +4,9 @@
 // The slot line is a one-bit valid line per cycle plus, between two taps, a short FIFO of slot
 // records. A tap pops its FIFO when the valid line says an admission is due there and pushes
 // the record into the next tap's FIFO, so every admitted RE shows up once at every tap, in order.
+// A lag count holds admission back while the LLR stream is behind its schedule. Each stalled beat
+// cycle adds one, and each slot without an admission takes three off, since its three free beat
+// cycles reach the output ahead of any RE admitted later.
 module lcw_ctrl
   import lcw_pkg::*;
 #(
@@ -32,11 +35,12 @@ module lcw_ctrl
     output logic      [   CTX_W-1:0] o_alloc_ctx,
     output logic      [     CTX_W:0] o_ctx_used,
     output logic                     o_busy,
-    // Admission and credits
+    // Admission, credits and output stalls
     input  lcw_slot_t                i_adm,
     output logic                     o_credit_ok,
     input  logic                     i_credit_return,
     input  logic      [CREDIT_W-1:0] i_buf_free,
+    input  logic                     i_llr_stall,
     // Taps
     output lcw_slot_t                o_tap_rot,
     output lcw_slot_t                o_tap_top,
@@ -58,6 +62,16 @@ module lcw_ctrl
   // loaded one cycle before its offset.
   localparam int unsigned ADM_OFS = 1;
   localparam int unsigned LINE_N = TAP_LLR - 2;
+
+  // Handshakes fall in phase 0 of the slot grid that both we and the aligner run from reset, so
+  // an admission record can only arrive in phase 1.
+  localparam logic [1:0] ADM_PHASE = 2'(ADM_OFS);
+
+  // The lag count stays below two slots: admission needs it at zero, a slot adds at most three,
+  // and a slot that starts above zero admits nothing and takes three off.
+  localparam int unsigned LAG_MAX = 2 * SLOT_CYCLES - 1;
+  localparam int unsigned LAG_W = $clog2(LAG_MAX + 1);
+  localparam logic [LAG_W:0] SLOT_LAG = (LAG_W + 1)'(SLOT_CYCLES);
 
   function automatic int unsigned tap_ofs(int unsigned tap);
     case (tap)
@@ -103,10 +117,15 @@ module lcw_ctrl
   logic                     busy_r;
   logic                     flush;
 
-  // Credits
+  // Credits and the lag count
   logic      [CREDIT_W-1:0] credit_r;
   logic      [CREDIT_W-1:0] credit_nxt;
   logic                     credit_ok_r;
+  logic      [         1:0] grid_r;
+  logic                     slot_idle;
+  logic      [   LAG_W-1:0] lag_r;
+  logic      [     LAG_W:0] lag_sum;
+  logic      [   LAG_W-1:0] lag_nxt;
 
   // Slot line
   logic                     adm_take;
@@ -218,13 +237,38 @@ module lcw_ctrl
     end
   end
 
+  // Slot grid, phase 0 in the handshake cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_r <= '0;
+    end else begin
+      grid_r <= (grid_r == 2'(SLOT_CYCLES - 1)) ? '0 : grid_r + 1'b1;
+    end
+  end
+
+  // Lag count in beat cycles, never below zero
+  assign slot_idle = grid_r == ADM_PHASE && !i_adm.valid;
+  assign lag_sum   = (LAG_W + 1)'(lag_r) + (LAG_W + 1)'(i_llr_stall);
+
+  always_comb begin
+    lag_nxt = LAG_W'(lag_sum);
+    if (slot_idle) begin
+      lag_nxt = (lag_sum > SLOT_LAG) ? LAG_W'(lag_sum - SLOT_LAG) : '0;
+    end
+    if (flush) begin
+      lag_nxt = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= CREDIT_W'(CREDITS);
       credit_ok_r <= 1'b1;
+      lag_r <= '0;
     end else begin
       credit_r <= credit_nxt;
-      credit_ok_r <= credit_nxt != '0;
+      credit_ok_r <= credit_nxt != '0 && lag_nxt == '0;
+      lag_r <= lag_nxt;
     end
   end
 
@@ -348,25 +392,6 @@ module lcw_ctrl
     else $error("tap offsets closer than the slot line can serve");
   end
 
-  // Admission grid of three cycles from reset, phase taken from the first admission
-  logic [1:0] grid_r;
-  logic [1:0] adm_phase_r;
-  logic       adm_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grid_r <= '0;
-      adm_phase_r <= '0;
-      adm_seen_r <= 1'b0;
-    end else begin
-      grid_r <= (grid_r == 2'(SLOT_CYCLES - 1)) ? '0 : grid_r + 1'b1;
-      if (i_adm.valid && !adm_seen_r) begin
-        adm_phase_r <= grid_r;
-        adm_seen_r  <= 1'b1;
-      end
-    end
-  end
-
   // Length of the last flush
   int unsigned flush_run_r;
 
@@ -390,8 +415,7 @@ module lcw_ctrl
   )));
 
   a_admission_grid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_adm.valid || !adm_seen_r || grid_r == adm_phase_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_adm.valid || grid_r == ADM_PHASE);
 
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(CREDITS));
@@ -417,6 +441,32 @@ module lcw_ctrl
 
   a_flush_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush || flush_run_r == 0 || flush_run_r == FLUSH_LEN);
+
+  // Lag count: within its bound, up by one stalled cycle at most, zero after a flush cycle, and
+  // no admission decided while it was above zero. The aligner decides two cycles before the
+  // record arrives, from the credit-ok register.
+  a_lag_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lag_r <= LAG_W'(LAG_MAX));
+
+  a_lag_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lag_r == '0 || lag_r <= $past(
+      lag_r
+  ) + LAG_W'($past(
+      i_llr_stall
+  )));
+
+  a_lag_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(flush) || lag_r == '0);
+
+  a_lag_holds_admission :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !credit_ok_r || lag_r == '0);
+
+  a_no_admission_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || ($past(
+      lag_r, 2
+  ) == '0 && $past(
+      credit_ok_r, 2
+  )));
 `endif
 
 endmodule

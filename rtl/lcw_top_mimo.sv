@@ -86,6 +86,7 @@ module lcw_top_mimo
   logic                                     credit_ok;
   logic                                     credit_return;
   logic      [    CREDIT_W-1:0]             buf_free;
+  logic                                     llr_stall;
   lcw_slot_t                                tap_rot;
   lcw_slot_t                                tap_top;
   lcw_slot_t [             2:0]             tap_low;
@@ -159,6 +160,7 @@ module lcw_top_mimo
       .o_credit_ok       (credit_ok),
       .i_credit_return   (credit_return),
       .i_buf_free        (buf_free),
+      .i_llr_stall       (llr_stall),
       .o_tap_rot         (tap_rot),
       .o_tap_top         (tap_top),
       .o_tap_low         (tap_low),
@@ -328,6 +330,7 @@ module lcw_top_mimo
       .o_llr_tkeep       (o_llr_tkeep),
       .o_llr_tuser       (o_llr_tuser),
       .o_llr_tlast       (o_llr_tlast),
+      .o_llr_stall       (llr_stall),
       .o_credit_return   (credit_return),
       .o_buf_free        (buf_free),
       .o_grp_written     (grp_written),

@@ -1,9 +1,9 @@
 # Pipeline controller at reduced size: taps at 3, 5, 10, 12, 14, 21 and 23 cycles (two tap FIFOs
-# of two entries), a four-cycle flush, three credits and the package's eight contexts.
-# The prove task is unbounded. k-induction does not close here, because states that no run
-# reaches (tap FIFO pointers out of step with the valid line, the controller's grid phase apart
-# from the harness's) stay consistent for any number of idle cycles. PDR finds the strengthening
-# invariants itself and proves every assertion, the controller's own included, at any depth.
+# of two entries), a four-cycle flush, three credits, the package's eight contexts and the full
+# lag count. The prove task is unbounded. k-induction does not close here, because states that
+# no run reaches (tap FIFO pointers out of step with the valid line) stay consistent for any
+# number of idle cycles. PDR finds the strengthening invariants itself and proves every
+# assertion, the controller's own included, at any depth.
 [tasks]
 prove
 cover

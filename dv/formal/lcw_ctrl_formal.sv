@@ -23,6 +23,7 @@ module lcw_ctrl_formal
     input lcw_slot_t                i_adm,
     input logic                     i_credit_return,
     input logic      [CREDIT_W-1:0] i_buf_free,
+    input logic                     i_llr_stall,
     input logic                     i_grp_written,
     input logic      [   CTX_W-1:0] i_grp_written_ctx,
     input logic                     i_grp_written_last
@@ -32,6 +33,9 @@ module lcw_ctrl_formal
   localparam int unsigned SLOT_CYCLES = PHASE_N;
   localparam int unsigned REF_N = TAP_LLR - 1;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
+  localparam logic [1:0] ADM_PHASE = 2'd1;
+  localparam int unsigned LAG_W = 4;
+  localparam int unsigned LAG_LIMIT = 2 * SLOT_CYCLES - 1;
 
   function automatic int unsigned tap_ofs(int unsigned tap);
     case (tap)
@@ -90,6 +94,7 @@ module lcw_ctrl_formal
       .o_credit_ok       (credit_ok),
       .i_credit_return   (i_credit_return),
       .i_buf_free        (i_buf_free),
+      .i_llr_stall       (i_llr_stall),
       .o_tap_rot         (tap_rot),
       .o_tap_top         (tap_top),
       .o_tap_low         (tap_low),
@@ -115,22 +120,15 @@ module lcw_ctrl_formal
     rst_n_hist_r <= {rst_n_hist_r[0], i_rst_n};
   end
 
-  // Admission grid, phase taken from the first admission after reset
+  // Slot grid from reset, as the aligner runs it: it decides in phase 2 from the credit-ok line,
+  // takes the RE in phase 0, and its admission record arrives in phase 1
   logic [1:0] grid_r;
-  logic [1:0] phase_r;
-  logic       phase_known_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grid_r <= '0;
-      phase_r <= '0;
-      phase_known_r <= 1'b0;
     end else begin
       grid_r <= (grid_r == 2'(SLOT_CYCLES - 1)) ? '0 : grid_r + 1'b1;
-      if (i_adm.valid && !phase_known_r) begin
-        phase_r <= grid_r;
-        phase_known_r <= 1'b1;
-      end
     end
   end
 
@@ -253,6 +251,55 @@ module lcw_ctrl_formal
     end
   end
 
+  // Decision history: credit-ok and the flush line one and two cycles back
+  logic credit_ok_r1;
+  logic credit_ok_r2;
+  logic flush_r1;
+  logic flush_r2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_ok_r1 <= 1'b0;
+      credit_ok_r2 <= 1'b0;
+      flush_r1 <= 1'b0;
+      flush_r2 <= 1'b0;
+    end else begin
+      credit_ok_r1 <= credit_ok;
+      credit_ok_r2 <= credit_ok_r1;
+      flush_r1 <= flush_model;
+      flush_r2 <= flush_r1;
+    end
+  end
+
+  // Lag count: a stalled beat cycle adds one, a slot with no admission takes three off, down to
+  // zero, and reset and every flush cycle clear it
+  logic [LAG_W-1:0] lag_r;
+  logic [LAG_W-1:0] lag_up;
+  logic             slot_idle;
+
+  assign lag_up = lag_r + LAG_W'(i_llr_stall);
+  assign slot_idle = grid_r == ADM_PHASE && !i_adm.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_model) begin
+      lag_r <= '0;
+    end else if (slot_idle) begin
+      lag_r <= (lag_up > LAG_W'(SLOT_CYCLES)) ? lag_up - LAG_W'(SLOT_CYCLES) : '0;
+    end else begin
+      lag_r <= lag_up;
+    end
+  end
+
+  logic lag_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_seen_r <= 1'b0;
+    end else if (lag_r != '0) begin
+      lag_seen_r <= 1'b1;
+    end
+  end
+
   // Environment
   m_start_in_reset :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
@@ -261,10 +308,11 @@ module lcw_ctrl_formal
   assume property (@(posedge i_clk) !(i_rst_n && !rst_n_hist_r[0] && rst_n_hist_r[1]));
 
   m_admission_grid :
-  assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || !phase_known_r || grid_r == phase_r);
+  assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || grid_r == ADM_PHASE);
 
   m_admission_credit :
-  assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || flush_model || credit_ok);
+  assume property (@(posedge i_clk)
+    !i_rst_n || !i_adm.valid || flush_model || (credit_ok_r2 && !flush_r1 && !flush_r2));
 
   m_admission_context :
   assume property (@(posedge i_clk)
@@ -286,6 +334,9 @@ module lcw_ctrl_formal
 
   m_quiet_in_reset :
   assume property (@(posedge i_clk) i_rst_n || !i_adm.valid);
+
+  m_no_stall_in_reset :
+  assume property (@(posedge i_clk) i_rst_n || !i_llr_stall);
 
   // Each admitted RE once at every tap, in order, at the tap's offset, and nothing from before
   // a flush
@@ -317,10 +368,14 @@ module lcw_ctrl_formal
   a_job_done_tag :
   assert property (@(posedge i_clk) !i_rst_n || !job_done || job_done_tag == retire_tag_r);
 
-  // Credits
+  // Credits and the lag count: admission is open only with a credit free and the output on
+  // its schedule
   a_credit_ok :
   assert property (@(posedge i_clk)
-    !i_rst_n || !started_r || credit_ok == (held_r < CREDIT_W'(CREDITS)));
+    !i_rst_n || !started_r || credit_ok == (held_r < CREDIT_W'(CREDITS) && lag_r == '0));
+
+  a_lag_bound :
+  assert property (@(posedge i_clk) !i_rst_n || lag_r <= LAG_W'(LAG_LIMIT));
 
   a_credit_held :
   assert property (@(posedge i_clk) !i_rst_n || held_r <= CREDIT_W'(CREDITS));
@@ -354,5 +409,12 @@ module lcw_ctrl_formal
 
   c_credits_used_up :
   cover property (@(posedge i_clk) i_rst_n && started_r && !credit_ok && tap_top.valid);
+
+  c_lag_holds_admission :
+  cover property (@(posedge i_clk)
+    i_rst_n && !credit_ok && held_r == '0 && lag_r == LAG_W'(LAG_LIMIT));
+
+  c_admission_after_lag :
+  cover property (@(posedge i_clk) i_rst_n && adm_take && lag_seen_r && lag_r == '0);
 
 endmodule

@@ -13,6 +13,7 @@ module tb_ctrl_formal;
   lcw_slot_t                  i_adm;
   logic                       i_credit_return;
   logic        [CREDIT_W-1:0] i_buf_free;
+  logic                       i_llr_stall;
   logic                       i_grp_written;
   logic        [   CTX_W-1:0] i_grp_written_ctx;
   logic                       i_grp_written_last;
@@ -20,7 +21,9 @@ module tb_ctrl_formal;
   int unsigned                seen_llr;
   int unsigned                seen_done;
   int unsigned                seen_flush;
-  logic        [         1:0] phase;
+  int unsigned                seen_lag;
+  int unsigned                stall_pct;
+  int unsigned                stall_left;
 
   lcw_ctrl_formal #(
       .CREDITS(CREDITS)
@@ -33,6 +36,7 @@ module tb_ctrl_formal;
       .i_adm             (i_adm),
       .i_credit_return   (i_credit_return),
       .i_buf_free        (i_buf_free),
+      .i_llr_stall       (i_llr_stall),
       .i_grp_written     (i_grp_written),
       .i_grp_written_ctx (i_grp_written_ctx),
       .i_grp_written_last(i_grp_written_last)
@@ -74,6 +78,7 @@ module tb_ctrl_formal;
     i_adm = '0;
     i_credit_return = 1'b0;
     i_buf_free = CREDIT_W'(CREDITS);
+    i_llr_stall = 1'b0;
     i_grp_written = 1'b0;
     i_grp_written_ctx = '0;
     i_grp_written_last = 1'b0;
@@ -84,7 +89,8 @@ module tb_ctrl_formal;
     i_rst_n = 1'b0;
     repeat (cycles) @(negedge i_clk);
     i_rst_n = 1'b1;
-    phase   = 2'($urandom_range(PHASE_N - 1));
+    stall_pct = $urandom_range(3) * 10;
+    stall_left = 0;
   endtask
 
   // Inputs for one cycle, set at the falling edge from the harness's registered state
@@ -106,7 +112,9 @@ module tb_ctrl_formal;
       i_desc = random_desc();
     end
 
-    if (!flush_now && u_harness.grid_r == phase && u_harness.credit_ok && $urandom_range(
+    // The aligner's decision two cycles back, from the harness's history of credit-ok and flush
+    if (!flush_now && u_harness.grid_r == u_harness.ADM_PHASE && u_harness.credit_ok_r2 &&
+        !u_harness.flush_r1 && !u_harness.flush_r2 && $urandom_range(
             9
         ) < 8 && pick_owned(
             ctx
@@ -120,6 +128,17 @@ module tb_ctrl_formal;
 
     if (!flush_now && u_harness.held_r != '0 && $urandom_range(9) < 3) begin
       i_credit_return = 1'b1;
+    end
+
+    // Stalled beat cycles, single and in runs
+    if (stall_left != 0) begin
+      stall_left--;
+      i_llr_stall = 1'b1;
+    end else if ($urandom_range(99) < stall_pct) begin
+      i_llr_stall = 1'b1;
+      if ($urandom_range(19) == 0) begin
+        stall_left = $urandom_range(40);
+      end
     end
 
     if (flush_now) begin
@@ -146,12 +165,16 @@ module tb_ctrl_formal;
     if (i_rst_n && u_harness.job_done) begin
       seen_done <= seen_done + 1;
     end
+    if (i_rst_n && u_harness.lag_r != '0 && u_harness.held_r == '0 && !u_harness.credit_ok) begin
+      seen_lag <= seen_lag + 1;
+    end
   end
 
   initial begin
     seen_llr   = 0;
     seen_done  = 0;
     seen_flush = 0;
+    seen_lag   = 0;
     reset_for(3);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if ($urandom_range(4999) == 0) begin
@@ -161,9 +184,9 @@ module tb_ctrl_formal;
       @(negedge i_clk);
     end
 
-    $display("%0d records at the LLR tap, %0d jobs done, %0d flushes", seen_llr, seen_done,
-             seen_flush);
-    if (seen_llr < CYCLES / 20 || seen_done < 100 || seen_flush < 10) begin
+    $display("%0d records at the LLR tap, %0d jobs done, %0d flushes, %0d cycles held by the lag",
+             seen_llr, seen_done, seen_flush, seen_lag);
+    if (seen_llr < CYCLES / 20 || seen_done < 100 || seen_flush < 10 || seen_lag < 100) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end

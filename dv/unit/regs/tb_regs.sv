@@ -24,6 +24,7 @@ module tb_regs;
   localparam logic [11:0] A_L_END = 12'h0A0;
   localparam int L_REGS = 16;
   localparam int L_QAM1024 = 8;
+  localparam int LAG_LIMIT = 5;
   localparam int OKAY = 0;
   localparam int SLVERR = 2;
   localparam int FLUSH_LEN = 8;
@@ -104,6 +105,7 @@ module tb_regs;
   logic credit_ok;
   logic credit_return;
   logic [CREDIT_W-1:0] buf_free;
+  logic llr_stall;
   lcw_slot_t [TAPS-1:0] tap;
   logic grp_written;
   logic [CTX_W-1:0] grp_written_ctx;
@@ -164,6 +166,7 @@ module tb_regs;
       .o_credit_ok       (credit_ok),
       .i_credit_return   (credit_return),
       .i_buf_free        (buf_free),
+      .i_llr_stall       (llr_stall),
       .o_tap_rot         (tap[0]),
       .o_tap_top         (tap[1]),
       .o_tap_low         (tap[4:2]),
@@ -517,6 +520,7 @@ module tb_regs;
   bit m_port_en;
   int m_ctx_count;
   int m_credits;
+  int m_lag;
   int m_last_flush;
   lcw_slot_t m_adm_hist[int];
   lcw_desc_t m_taken;
@@ -549,6 +553,10 @@ module tb_regs;
   int return_pct;
   int retire_permille;
   int flush_keep;
+  int stall_pct;
+  int stall_left;
+  int lag_stall_pct[5] = '{5, 30, 70, 100, 0};
+  bit decide_ok;
 
   function automatic reg_e decode(logic [11:0] addr);
     logic [11:0] word;
@@ -626,6 +634,7 @@ module tb_regs;
     m_port_en = 0;
     m_ctx_count = 0;
     m_credits = CREDIT_MAX;
+    m_lag = 0;
     m_alloc_due = 0;
     m_job_due = 0;
   endfunction
@@ -820,7 +829,9 @@ module tb_regs;
       end
       check(irq == ((m_irq & m_irq_en) != 0), "o_irq differs from IRQ_STATUS & IRQ_ENABLE");
       check(flush == flushing, "flush length or start");
-      check(credit_ok == (m_credits != 0), $sformatf("credit_ok with %0d credits", m_credits));
+      check(credit_ok == (m_credits != 0 && m_lag == 0), $sformatf(
+            "credit_ok with %0d credits and a lag of %0d", m_credits, m_lag));
+      check(m_lag <= LAG_LIMIT, $sformatf("lag count %0d", m_lag));
       check(32'(ctx_used) == m_ctx_count, "contexts in use");
       check(m_ctx_count == 0 || busy, "BUSY low with a context active");
 
@@ -940,14 +951,20 @@ module tb_regs;
       m_job_due_tag = ctx_tag[grp_written_ctx];
       m_ctx_count = flushing ? 0 : m_ctx_count + int'(desc_take) - int'(retire);
 
-      // Credits and admissions
+      // Credits, admissions and the output lag: one per stalled beat cycle, three off for each
+      // slot with no admission record, in the slot's second cycle
       adm_taken = adm.valid && !flushing;
       if (adm_taken) m_adm_hist[cycle] = adm;
       if (flushing) begin
         m_credits = int'(buf_free) + int'(credit_return);
         m_last_flush = cycle;
+        m_lag = 0;
       end else begin
         m_credits = m_credits - int'(adm_taken) + int'(credit_return);
+        m_lag = m_lag + int'(llr_stall);
+        if ((cycle - reset_cycle) % 3 == 2 && !adm.valid) begin
+          m_lag = (m_lag > 3) ? m_lag - 3 : 0;
+        end
       end
       if (m_flush_left > 0) m_flush_left--;
       if (flush_start) m_flush_left = FLUSH_LEN;
@@ -967,6 +984,9 @@ module tb_regs;
     grp_written = 1'b0;
     grp_written_ctx = '0;
     grp_written_last = 1'b0;
+    llr_stall = 1'b0;
+    stall_left = 0;
+    decide_ok = 1'b0;
     forever begin
       @(negedge clk);
       if (events_on) begin
@@ -981,8 +1001,18 @@ module tb_regs;
         credit_return = 1'b0;
         grp_written = 1'b0;
         grp_written_last = 1'b0;
+        llr_stall = 1'b0;
+        if (rst_n && stall_left > 0) begin
+          llr_stall = 1'b1;
+          stall_left--;
+        end else if (rst_n && $urandom_range(0, 99) < stall_pct) begin
+          llr_stall = 1'b1;
+          if ($urandom_range(0, 19) == 0) stall_left = $urandom_range(1, 30);
+        end
+        // As the aligner: decide in the slot's last cycle from credit-ok, take the RE in its
+        // first, and present the record in its second
         if (rst_n && !flush) begin
-          if (active_ctx.size() > 0 && credit_ok && (cycle + 1 - reset_cycle) % 3 == 0 && $urandom_range(
+          if (active_ctx.size() > 0 && decide_ok && (cycle - reset_cycle) % 3 == 1 && $urandom_range(
                   0, 99
               ) < adm_pct) begin
             adm.valid = 1'b1;
@@ -1014,6 +1044,11 @@ module tb_regs;
         end
         buf_free = 7'(CREDIT_MAX - outstanding);
       end
+      case ((cycle - reset_cycle) % 3)
+        2: decide_ok = rst_n && !flush && credit_ok;
+        0: decide_ok = decide_ok && rst_n && !flush;
+        default: ;
+      endcase
     end
   end
 
@@ -1828,6 +1863,7 @@ module tb_regs;
     err_set = '0;
     adm = '0;
     credit_return = 1'b0;
+    llr_stall = 1'b0;
     grp_written = 1'b0;
     grp_written_last = 1'b0;
   endtask
@@ -1857,6 +1893,7 @@ module tb_regs;
     @(negedge clk);
     adm = '0;
     credit_return = 1'b0;
+    llr_stall = 1'b0;
     repeat (150) @(negedge clk);
     retire_all();
     adm_pct = 67;
@@ -1865,11 +1902,47 @@ module tb_regs;
     flush_keep = 1;
   endtask
 
+  // Stalled beat cycles under full-rate admissions: single ones, runs, and none
+  task automatic test_output_lag();
+    settle();
+    retire_all();
+    expect_write(A_COMMIT, 32'h1, OKAY, "job for the lag count");
+    repeat (3) @(negedge clk);
+    adm_pct = 100;
+    return_pct = 40;
+    retire_permille = 0;
+    traffic_on = 1'b1;
+    foreach (lag_stall_pct[i]) begin
+      stall_pct = lag_stall_pct[i];
+      repeat (300) @(negedge clk);
+    end
+    stall_pct  = 0;
+    traffic_on = 1'b0;
+    @(negedge clk);
+    adm = '0;
+    credit_return = 1'b0;
+    llr_stall = 1'b0;
+    repeat (150) @(negedge clk);
+    retire_all();
+    adm_pct = 67;
+    return_pct = 25;
+    retire_permille = 20;
+  endtask
+
   // Cases the runs have to reach
+  int cover_lag_hold;
+  int cover_lag_limit;
+  int cover_adm_after_lag;
+  int lag_age;
+
   always @(posedge clk) begin
     if (rst_n && tap[6].valid) cover_taps++;
     if (rst_n && flush && !flush_was) cover_flush++;
     if (rst_n && desc_take) cover_take++;
+    if (rst_n && !credit_ok && m_credits != 0) cover_lag_hold++;
+    if (rst_n && m_lag == LAG_LIMIT) cover_lag_limit++;
+    lag_age = (m_lag != 0) ? 0 : lag_age + 1;
+    if (rst_n && adm.valid && lag_age < 6) cover_adm_after_lag++;
   end
 
   initial begin
@@ -1885,6 +1958,7 @@ module tb_regs;
     return_pct = 25;
     retire_permille = 20;
     flush_keep = 1;
+    stall_pct = 0;
     check_header();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1904,6 +1978,8 @@ module tb_regs;
     test_flush_meets_job_end();
     test_reset_under_traffic();
     test_slot_line();
+    test_output_lag();
+    stall_pct = 10;
     test_random(3000);
     reset_for(2);
     test_random(3000);
@@ -1913,6 +1989,11 @@ module tb_regs;
     check(cover_flush > 3, $sformatf("only %0d flushes", cover_flush));
     check(cover_take > 20, $sformatf("only %0d descriptors copied", cover_take));
     check(cover_take_at_flush > 0, "no copy in a flush write's cycle");
+    check(cover_lag_hold > 100, $sformatf("lag held admission in only %0d cycles", cover_lag_hold));
+    check(cover_lag_limit > 10, $sformatf(
+          "lag count at its limit in only %0d cycles", cover_lag_limit));
+    check(cover_adm_after_lag > 20, $sformatf(
+          "only %0d admissions right after a lag", cover_adm_after_lag));
     $display("%0d checks, %0d errors, %0d REs at the last tap, %0d flushes, %0d copies", checks,
              errors, cover_taps, cover_flush, cover_take);
     if (errors == 0) begin
