@@ -555,7 +555,7 @@ module tb_regs;
   int flush_keep;
   int stall_pct;
   int stall_left;
-  int lag_stall_pct[5] = '{5, 30, 70, 100, 0};
+  int lag_stall_pct[4] = '{5, 30, 70, 0};
   bit decide_ok;
 
   function automatic reg_e decode(logic [11:0] addr);
@@ -1916,7 +1916,13 @@ module tb_regs;
       stall_pct = lag_stall_pct[i];
       repeat (300) @(negedge clk);
     end
-    stall_pct  = 0;
+    // Runs of stalls from a settled count, starting in every phase of the slot
+    for (int run = 0; run < 15; run++) begin
+      stall_pct = 100;
+      repeat (30 + run % 3) @(negedge clk);
+      stall_pct = 0;
+      repeat (30) @(negedge clk);
+    end
     traffic_on = 1'b0;
     @(negedge clk);
     adm = '0;
