@@ -13,16 +13,30 @@ import stimulus as st
 TARGET = 0.02
 COUNT = 4000
 
-# name: receive antennas, mode, bits per symbol of each layer, SNR (dB), wanted layer
+# name: receive antennas, mode, bits per symbol of each layer, SNR (dB), wanted layer, samples
+# The 1024-QAM grids are centred on the SNR of BER 1e-2 (35.8 dB at 2x2, 32.5 dB at 4x4), and
+# saturated cases drive the received samples eight times past full scale.
 CASES = {
-    "16qam-4x4": (4, dp.SU, [4, 4, 4, 4], (11, 13, 15), 0),
-    "256qam-2x2": (2, dp.SU, [8, 8], (28, 30, 32), 0),
-    "qpsk-4x4": (4, dp.SU, [2, 2, 2, 2], (4, 6), 0),
-    "64qam-4x4-mixed": (4, dp.SU, [6, 4, 8, 2], (20, 24), 0),
-    "mu-64qam-4x3": (4, dp.MU, [6, 6, 6], (18, 22), 1),
-    "rank1-256qam": (4, dp.SU, [8], (16, 20), 0),
-    "sfbc-64qam": (2, dp.SFBC, [6, 6], (16, 20), 0),
+    "16qam-4x4": (4, dp.SU, [4, 4, 4, 4], (11, 13, 15), 0, None),
+    "256qam-2x2": (2, dp.SU, [8, 8], (28, 30, 32), 0, None),
+    "qpsk-4x4": (4, dp.SU, [2, 2, 2, 2], (4, 6), 0, None),
+    "64qam-4x4-mixed": (4, dp.SU, [6, 4, 8, 2], (20, 24), 0, None),
+    "mu-64qam-4x3": (4, dp.MU, [6, 6, 6], (18, 22), 1, None),
+    "rank1-256qam": (4, dp.SU, [8], (16, 20), 0, None),
+    "sfbc-64qam": (2, dp.SFBC, [6, 6], (16, 20), 0, None),
+    "qpsk-1024qam-2x2": (2, dp.SU, [2, 10], (30, 36, 42), 0, None),
+    "qpsk-1024qam-4x4": (4, dp.SU, [10, 2, 2, 2], (30, 36), 0, None),
+    "mu-1024qam-qpsk-2x2": (2, dp.MU, [2, 10], (30, 36, 42), 1, None),
+    "mu-1024qam-qpsk-4x4": (4, dp.MU, [10, 2, 2, 2], (30, 36), 0, None),
+    "1024qam-2x2": (2, dp.SU, [10, 10], (34, 36, 38), 0, None),
+    "1024qam-4x4": (4, dp.SU, [10, 10, 10, 10], (30, 32, 34), 0, None),
+    "rank1-1024qam": (4, dp.SU, [10], (24, 30), 0, None),
+    "sfbc-1024qam": (2, dp.SFBC, [10, 10], (30, 36), 0, None),
+    "tiny-noise-1024qam-2x2": (2, dp.SU, [10, 10], (55, 70), 0, None),
+    "saturated-1024qam-2x2": (2, dp.SU, [10, 10], (55,), 0, "saturated"),
+    "saturated-mixed-4x4": (4, dp.SU, [2, 10, 8, 10], (55,), 0, "saturated"),
 }
+SATURATION = 8
 
 
 def make_job(mode, mods, wanted):
@@ -30,6 +44,10 @@ def make_job(mode, mods, wanted):
     rank = len(mods)
     return dp.Job(mode=mode, rank=rank, wanted=wanted,
                   mods=tuple(codes + [codes[0]] * (4 - rank)))
+
+
+def saturate(y):
+    return np.clip(y * SATURATION, -st.SAMPLE_MAX - 1, st.SAMPLE_MAX)
 
 
 def sfbc_stimulus(rng, antennas, q, n0):
@@ -63,7 +81,7 @@ def llrs(job, h, y, nvi_m, nvi_e, ar):
 
 def run_case(name, seed):
     # both runs see the same 16-bit inputs, so only the datapath's own rounding differs
-    antennas, mode, mods, grid, wanted = CASES[name]
+    antennas, mode, mods, grid, wanted, samples = CASES[name]
     job = make_job(mode, mods, wanted)
     rows = []
     for snr in grid:
@@ -75,6 +93,8 @@ def run_case(name, seed):
             batch = st.rayleigh_batch(rng, COUNT, antennas, mods)
             q = st.quantize(batch, n0)
             h, y, m, e = q.h, q.y, q.nvi_m, q.nvi_e
+        if samples == "saturated":
+            y = saturate(y)
         fixed = llrs(job, h, y, m, e, arith.FIXED)
         real = llrs(job, h, y, m, e, arith.REAL)
         error = np.mean(np.abs(fixed - real)) / job.llr_clip
@@ -90,19 +110,22 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     args = parser.parse_args()
 
-    worst = 0.0
+    worst = {}
     print(f"{COUNT} REs per point, LLR scale 1.0, clip 127")
-    print(f"{'case':18} {'SNR dB':>6} {'mean |error|':>12} {'of clip':>8} {'clipped':>8} "
+    print(f"{'case':24} {'SNR dB':>6} {'mean |error|':>12} {'of clip':>8} {'clipped':>8} "
           f"{'sign flips':>10} {'mean |LLR|':>10}")
     for name in args.cases:
         for snr, error, clipped, signs, mean in run_case(name, args.seed):
-            worst = max(worst, error)
-            print(f"{name:18} {snr:6d} {error * 127:12.3f} {100 * error:7.2f}% {100 * clipped:7.1f}% "
+            worst[name] = max(worst.get(name, 0.0), error)
+            print(f"{name:24} {snr:6d} {error * 127:12.3f} {100 * error:7.2f}% {100 * clipped:7.1f}% "
                   f"{100 * signs:9.3f}% {mean:10.1f}")
-    verdict = "meets" if worst <= TARGET else "misses"
-    print(f"largest mean |error| {100 * worst:.2f}% of the clip, {verdict} the "
-          f"{100 * TARGET:.0f}% target")
-    return 0 if worst <= TARGET else 1
+    print(f"Largest mean |error| per case, target {100 * TARGET:.0f}% of the clip")
+    for name, error in worst.items():
+        verdict = "meets" if error <= TARGET else "misses"
+        print(f"  {name:24} {100 * error:5.2f}%  {verdict}")
+    missed = [name for name, error in worst.items() if error > TARGET]
+    print(f"{len(worst) - len(missed)} of {len(worst)} cases meet the target")
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

@@ -26,6 +26,7 @@ CHUNK = 500
 CASES = {
     "16qam-4x4": (4, [4, 4, 4, 4], range(9, 17)),
     "256qam-2x2": (2, [8, 8], range(26, 35)),
+    "1024qam-2x2": (2, [10, 10], range(33, 40)),
 }
 
 
@@ -79,7 +80,8 @@ def main():
     parser.add_argument("--errors", type=int, default=2000,
                         help="bit errors aimed for at BER 1e-2")
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()),
+                        help="worker processes, JOBS from the environment by default")
     args = parser.parse_args()
 
     failed = False

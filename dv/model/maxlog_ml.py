@@ -6,8 +6,9 @@ import numpy as np
 
 import constellation as cst
 
-# Metric block per chunk of REs, in elements
-BLOCK_ELEMENTS = 1 << 23
+# Metric block per chunk of REs, in elements. Blocks that fit in the cache run faster, and
+# 2x2 1024-QAM (2^20 hypotheses per RE) goes one RE at a time.
+BLOCK_ELEMENTS = 1 << 20
 BIT_N = 2 * cst.MAX_DIM_BITS
 
 
@@ -42,11 +43,13 @@ def maxlog_llr(h, y, n0, constellations):
         stop = min(batch, start + step)
         hb = h[start:stop]
 
-        # ||y - H1 x1 - H2 x2||^2 = ||u||^2 + ||v||^2 - 2 u.v
+        # ||y - H1 x1 - H2 x2||^2 = ||u||^2 + ||v||^2 - 2 u.v, built in place
         u = _as_real(y[start:stop, None, :] - np.einsum("bnk,mk->bmn", hb[:, :, :split], first))
         v = _as_real(np.einsum("bnk,mk->bmn", hb[:, :, split:], second))
-        metric = (np.sum(u * u, axis=-1)[:, :, None] + np.sum(v * v, axis=-1)[:, None, :]
-                  - 2.0 * np.matmul(u, np.swapaxes(v, 1, 2)))
+        metric = np.matmul(u, np.swapaxes(v, 1, 2))
+        metric *= -2.0
+        metric += np.sum(u * u, axis=-1)[:, :, None]
+        metric += np.sum(v * v, axis=-1)[:, None, :]
         metric = metric.reshape((stop - start,) + tuple(sizes))
 
         # per-layer symbol minima, then per-bit minima
