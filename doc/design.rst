@@ -91,30 +91,35 @@ Every stage is sized for the 2.5 ns clock at the slow corner. A stage holds at
 most one multiply (a 16x16 multiply takes about 1.5 ns) with no adder behind
 it, or one add of up to 32 bits, or two levels of compare on values of up to 20
 bits. A multiply by a PAM value is a shift-add and may share a stage with one
-add. The 27-bit keys of the counter-hypothesis trees are therefore compared one
-level per cycle, and no add takes a rounding constant as a third input. We
-shift first and then add the last bit shifted out instead, because
-``rnd(x, s) = (x >> s) + x[s-1]``. The QR unit's shared multipliers take their
-operand selects from registers that are set a cycle ahead, so that only a small
-mux stands before each multiply.
+add. The counter-hypothesis unit therefore compares its 27-bit keys at one
+level per cycle. The list and the flip groups compare every pair of members in
+one cycle and select the leader in the next, and the list folds in one phase
+and the decision one group per cycle. No add takes a rounding constant as a
+third input. We shift first and then add the last bit shifted out instead,
+because ``rnd(x, s) = (x >> s) + x[s-1]``. The QR unit's shared multipliers
+take their operand selects from registers that are set a cycle ahead, so that
+only a small mux stands before each multiply.
 
 The lane pipeline (``lcw_lane_pos``) has eight stages. A candidate whose first
 stage works in cycle ``c`` (``i_run`` high in ``c``) is in stage ``s`` in cycle
-``c + s - 1``. The products of ``R(k,k)`` come from outside the lane (see
-Shared level products).
+``c + s - 1``. The lane has no ``R(k,k)`` input. It reads ``R(k,k)`` times
+the levels on ``i_lvl`` and times the odd magnitudes on ``i_odd`` (see Shared
+level products).
 
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
-1     R times each symbol above, as a shift-add by the symbol as given
-2     three partial sums per dimension, the cancellation signs applied here
-3     the cancelled observation
-4     compares against every decision level, with R times 2, 4, ..., 30
-      read from ``i_lvl`` in cycle ``c + 3``
-5     the sliced value from the count of levels passed, and R times its
-      magnitude selected by that count from ``i_odd`` (R times 1, 3, ...,
-      31), read in cycle ``c + 4``
-6     one add or subtract and saturation to the distance
+1     ``R(k,j)`` times each symbol above, a shift-add by the 6-bit symbol
+2     three partial sums per dimension with the cancellation signs, each a
+      three-input add
+3     the cancelled observation, a three-input add
+4     compares against the 31 levels from ``i_lvl``, read in cycle
+      ``c + 3``. Thresholds outside the modulation are forced, those below
+      it to passed and those above to not passed, so the result stays a
+      thermometer code.
+5     the sliced value from the end of the thermometer code, and R times its
+      magnitude from ``i_odd``, read in cycle ``c + 4``
+6     add or subtract, saturated to 18 bits
 7     squares
 8     PED of both dimensions
 ===== =====================================================================
@@ -138,23 +143,45 @@ position and RE, so we form these products once, in ``lcw_rmul``, and every
 lane that slices that position reads them. Some of them take two adds (22R is
 16R + 4R + 2R), and a lane with products of its own would need eleven stages.
 
-``lcw_rmul`` takes ``i_r`` (``R(k,k)``, never negative) and puts its products
-on ``o_lvl`` (R times ``2j``, ``j`` = 1 to 15) and ``o_odd`` (R times
-``2j + 1``, ``j`` = 0 to 15) ``RMUL_LAT`` = 2 cycles later. It uses shifts and
-at most one add per stage, its outputs come straight from registers, and it
-has no clock gate of its own. A unit may place it behind one of its gates.
+``lcw_rmul`` takes ``i_r`` (``R(k,k)``, never negative), and the products of
+``i_r`` in cycle ``c`` appear in cycle ``c + 2`` (``RMUL_LAT``) on ``o_odd``
+(R times ``2j + 1``, ``j`` = 0 to 15) and ``o_lvl`` (R times ``2j``, ``j`` = 1
+to 15). The first register stage holds R and its two-term multiples 3R, 5R,
+7R, 9R, 15R, 17R and 31R. The second forms every odd product from them with at
+most one add, for example 11R as 3R + 8R and 27R as 32R - 5R. Every level
+``2j`` is an odd number times a power of two, so ``o_lvl[j]`` is a wire from
+one ``o_odd`` register shifted left (12R is 3R shifted by two). The module has
+no clock gate of its own, and a unit may place it behind one of its gates.
 
-Each lower stage has one set of products for its eight lanes, and each
-redetection bank one set for its ten pipelines. In any cycle every pipeline of
-a bank slices the same position, and the cycles of a bank's three passes differ
-modulo 3, so a bank's products carry one position of one RE per cycle. The
-lanes read them in these cycles, counted from the RE's handshake (phase ``p``
-runs over 0 to 2):
+Each lower stage has one ``lcw_rmul`` on ``R(k,k)`` of the stage's position,
+shared by its eight lanes and placed behind the gate group ``lower_rprod``. The
+multiplier takes R from ``rmul_in_r``, which loads a cycle after the slot
+registers, and its odd products wait one more cycle in ``odd_r``, so that both
+reach the lanes in the cycles below. These registers can't go behind
+``lower_slot``, which opens for one cycle while the multiplier needs two.
+
+The counter-hypothesis unit has five multipliers, all on the free clock:
+``u_m_rmul`` for M's cancelled observations, ``u_top_rmul`` and ``u_low_rmul``
+for the two flip blocks, and ``u_redetect.u_a_rmul`` and ``u_redetect.u_b_rmul``
+for the redetection banks, one set for each bank's ten pipelines. The flip
+blocks (``lcw_chyp_flip``) take only the odd products, on ``i_odd``, and read
+them in their first stage. In any cycle every pipeline of a bank slices the
+same position, and the cycles of a bank's three passes differ modulo 3, so a
+bank's products carry one position of one RE per cycle.
+
+The top stage's rank unit forms the same products in its own first two stages
+instead of using ``lcw_rmul``, because each of its stages has its own gate.
+
+The products are read in these cycles, counted from the RE's handshake. Phase
+``p`` and pass ``j`` run over 0 to 2.
 
 ==============================  =============  =================  =================
-Pipeline and pass               Position       ``i_lvl``          ``i_odd``
+Reader                          Position       ``i_lvl``          ``i_odd``
 ==============================  =============  =================  =================
 Lower stage ``K``, phase ``p``  ``r - 1 - K``  ``OFS_K + 4 + p``  ``OFS_K + 5 + p``
+``u_m_obs``, pass ``j``         ``2 - j``      ``74 + j``         ``75 + j``
+``u_flip_top``                  3              not read           70
+``u_flip_low``, pass ``j``      ``2 - j``      not read           ``79 + j``
 Bank A, flips of position 3     2, 1, 0        79, 87, 95         80, 88, 96
 Bank B, flips of position 2     1              88                 89
 Bank B, flips of position 1     0              89                 90
@@ -175,9 +202,39 @@ cycles of a slot. The flips of positions 1, 2 and 3 thus take 10, 20 and 30
 lane passes per RE. The decision and the per-bit minima are taken over up to 64
 members, the 24 list slots and the 40 flip paths.
 
+The per-bit minima need no compare tree per bit. The list compares every pair
+of the eight lanes of a phase once (28 pairs), and a flip group every pair of
+its ten paths (45 pairs), by metric and then tie order. Every per-bit set then
+takes the one member that is ahead of all the others in it.
+
+Each redetection pass takes its operands (the observation, R row and
+modulation of its position) from registers loaded in the cycle before the
+pass. Each pipeline selects its input path by its own pass lines
+(``a_pass_r`` and ``b_pass_r`` in ``lcw_chyp``), which are registered and
+reset like the run bits. A select shared by the ten pipelines of a bank would
+be the slowest path into their multipliers.
+
+The unit runs a fixed schedule, counted here from its input. The list minimum
+M is known in cycle 7, and the group reductions take three cycles from cycle 38
+on. The decision merges the first group result in cycle 41, decides in 45 and
+has the per-bit result in 47. A delay line holds the result until cycle 54,
+the unit's latency.
+
 The LLR unit scales and clips up to 40 LLRs per RE. Its rank-1 and SFBC
-combining paths evaluate all 32 PAM values of a 1024-QAM dimension, and their
-minimum trees run over all 32.
+combining paths evaluate all 32 PAM values of a dimension. The x2 decision
+compares neighbouring pairs of values first and then every pair of the 16
+winners. Each compare is a four-input sum of both REs' PEDs, and the decision
+is one-hot at stage 3. The x2 results are ready at stage 5 and the x1 results
+at stage 8.
+
+Each minimum tree (``lcw_llr_min``) is one decision tree over the 32 values.
+The label bits ``c0`` to ``c3`` are constant on aligned blocks of 2, 4, 8 and
+16 values, so the tree's block minima also give their per-bit minima, and only
+``c4`` has leaves of its own. A lower modulation sits on the inner values,
+where its bit ``j > 0`` is 1024-QAM bit ``j + 4 - m`` for modulation code
+``m``, with bit 1 inverted, which does not change a metric difference. The
+lower modulations thus use the 1024-QAM trees as they are, with no leaf mux
+per modulation.
 
 Records and admission
 ---------------------
@@ -252,13 +309,29 @@ are reloaded from the packer's free count in every flush cycle, and the count
 loaded in the last one is kept.
 
 The controller also keeps the lag count of the interface's output schedule.
-The packer flags each cycle in which a beat is presented and not taken, from a
-register, so the controller sees a refused beat one cycle late. It adds 1 for
-each flagged cycle and subtracts 3, never going below 0, for each slot whose
-admission record is empty (a fill RE's is not). Reset and every flush cycle
-clear the count, and ``o_credit_ok`` is low while it is above 0. The flag and
-``o_credit_ok`` are both registers, which is why an RE can still be admitted in
-the first cycles after a refused beat.
+The packer reports refused beats on ``o_llr_stall``, a register that is high
+in cycle ``c + 1`` for every cycle ``c`` with ``o_llr_tvalid`` high and
+``i_llr_tready`` low. Reset clears it and a flush does not. It reaches
+``lcw_ctrl.i_llr_stall`` through the top's net ``llr_stall``. The controller
+adds 1 for each reported cycle and subtracts 3, never going below 0, for each
+slot whose admission record is empty (a fill RE's is not). It finds the slots
+by their phase counted from reset, which assumes that admission records arrive
+in a fixed phase of that grid (``a_admission_grid``). Reset and every flush
+cycle clear the count, and ``o_credit_ok`` is low while it is above 0. The
+count is 3 bits wide and never exceeds 5 (``a_lag_bound``), because admission
+needs it at 0, a slot adds at most 3 and a slot that starts above 0 admits
+nothing and takes 3 off.
+
+The report and ``o_credit_ok`` are both registers. A beat refused in cycle
+``s`` shows on ``o_llr_stall`` in ``s + 1`` and reaches the lag count and
+``o_credit_ok`` in ``s + 2``. The aligner decides a handshake in the last
+cycle of the slot before it, so the refusal counts for handshakes in ``s + 3``
+and later. An RE taken in those cycles leaves at ``LAT`` if ``i_llr_tready``
+stays high, and one taken earlier may leave late.
+
+The packer's ``o_credit_return`` is formed from ``i_llr_tready`` and the
+packer's registers, without the reset. It can be unknown in reset cycles
+before the first clock edge, and the controller ignores it in reset.
 
 The descriptor handoff is a valid/ready pair in which both sides are registers.
 The register unit drives ``o_desc_valid`` (its pending flag) and the
@@ -297,12 +370,20 @@ Output buffer
 
 The packer writes each RE's LLR group, in transmitted layer order, as one
 320-bit word (``OUTBUF_W``) of the 64-entry output buffer, with the entry's own
-tags. The word is held in five 64-bit register-file columns behind
-``lcw_ram_1r1w``. The reader sends it as one, two or three beats, timed so that
-the last beat leaves ``LAT`` cycles after the RE's handshake. With 40-LLR
-groups in every slot the beats of consecutive REs run back to back, and no
-cycle is left to catch up after a stall. The controller's lag count holds
-admission back instead.
+tags. ``lcw_ram_1r1w`` holds the word in five 64-bit register-file columns.
+The reader sends it as one, two or three beats, timed so that the last beat
+leaves ``LAT`` cycles after the RE's handshake.
+
+A group of ``r`` beats is written ``4 - r`` cycles after the packer input, in
+cycle 132 after the RX handshake for three beats, 133 for two and 134 for one,
+and ``o_grp_written`` is high in the write cycle. Its first beat therefore
+appears at ``LAT - r + 1`` and never earlier. Bytes that hold no LLR read
+zero. This includes bytes 8 to 15 of the third beat of a 40-LLR group, which
+lie past the end of the word.
+
+With 40-LLR groups in every slot the beats of consecutive REs run back to
+back, and no cycle is left to catch up after a stall. The controller's lag
+count holds admission back instead.
 
 Unit boundaries
 ---------------
@@ -388,6 +469,12 @@ instead of their own. For example a multi-user rank-3 job with an L total of
 20 would get wrong LLRs while context 0 holds a rank-1 job. Jobs with an L total
 of 8 or less use phase 0 only and are not affected.
 
+A lower stage's shared products (``lower_rprod``) are read in all three phases
+too, but they need no load enable. Every register there is a plain pipeline
+stage behind the slot's R, which holds until the next tap, and a new R reaches
+the products just as the next slot reads them. The outputs are therefore the
+same with the gates held open.
+
 The rule
 ~~~~~~~~
 
@@ -443,7 +530,7 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
    * - top_search
      - ``u_top.g_search[s].u_gate``, ``s`` = 1 to 5
      - 5
-     - stage ``s`` of both rank units and of the slot map
+     - stage ``s`` of the rank unit and of the slot map
      - search line of the slot values
    * - top_lane
      - ``u_top.g_lane[l].u_choose_gate``, ``.u_square_gate``, ``.u_out_gate``
@@ -456,6 +543,13 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
      - 3
      - the slot's observation, R diagonal, R row and modulation
      - tap valid and ``A_K``, formed from the tap in the same cycle
+   * - lower_rprod
+     - ``u_lowerK.u_rmul_gate``, ``u_lowerK.u_odd_gate``
+     - 6
+     - ``u_rmul_gate``: ``rmul_in_r`` (R a cycle after the slot registers)
+       and both stages of ``u_rmul``. ``u_odd_gate``: ``odd_r`` (the odd
+       products a cycle later)
+     - ``rmul_open_r`` for ``u_rmul_gate``, ``act_r[4]`` for ``u_odd_gate``
    * - lower_in
      - ``u_lowerK.g_lane[l].u_in_gate``
      - 24
@@ -519,14 +613,22 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
      - the scaler's run line
    * - Total
      -
-     - 780
+     - 786
      -
      -
 
+The counter-hypothesis unit holds 280 of these gates, the groups ``chyp_obs``
+to ``chyp_redetect_b``.
+
 The sideband stores and lines of every stage, the top stage's slot-value store
 and top position registers, and the counter-hypothesis unit's list minimum,
-delay lines, group reductions and decision are not gated. They load once per
-slot or are shared by every mode.
+delay lines, group reductions and decision are not gated. Neither are the
+counter-hypothesis unit's shared products: the instances ``u_chyp.u_m_rmul``,
+``u_chyp.u_top_rmul``, ``u_chyp.u_low_rmul``, ``u_chyp.u_redetect.u_a_rmul``
+and ``u_chyp.u_redetect.u_b_rmul``, the registers ``m_op``, ``m_r_r``,
+``m_odd_r``, ``low_r_r``, ``a_pass_r`` and ``b_pass_r`` in ``lcw_chyp``, and
+``a_op``, ``b_op``, ``a_r_r``, ``b_r_r``, ``a_odd_r`` and ``b_odd_r`` in
+``lcw_chyp_redetect``. They load once per slot or are shared by every mode.
 
 The lanes of the top stage and of every lower stage leave through an output
 register on the free clock, which loads zeros for a lane without a candidate.
@@ -557,6 +659,12 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
      - ``on(p, l)``
    * - lower_slot of stage ``K``
      - ``OFS_K``
+     - ``A_K``
+   * - lower_rprod of stage ``K``, ``u_rmul_gate``
+     - ``OFS_K + 1`` to ``OFS_K + 3``
+     - ``A_K``
+   * - lower_rprod of stage ``K``, ``u_odd_gate``
+     - ``OFS_K + 4``
      - ``A_K``
    * - lower_in, lane ``l``
      - ``OFS_K + p``
@@ -622,6 +730,8 @@ Group              Cycles per RE
 top_search         ``5 S``
 top_lane           ``3 N``, of which ``n_l`` per gate of lane ``l``
 lower_slot         ``A_K`` per stage
+lower_rprod        ``4 A_K`` per stage, 3 in ``u_rmul_gate`` and 1 in
+                   ``u_odd_gate``
 lower_in           ``N`` per stage
 lower_pos          ``8 N A_K`` per stage
 lower_wait         ``10 N`` per stage
@@ -640,13 +750,14 @@ llr_search_scale   ``6 S``
 For example a 4x4 single-user RE with 64-QAM at every position and the
 default 64-QAM L vector has ``N = 20``. Lanes 0 to 3 are on in all three phases
 and lanes 4 to 7 in phases 0 and 1, so ``top_lane`` opens 60 cycles, every
-lower stage has a position and opens ``lower_pos`` 160 cycles, and with
-``B_k = 6`` bank A opens 144 and bank B 144. A 2x2 RE with 256-QAM on top and
-the default 256-QAM L vector has ``N = 24``, opens ``lower_pos`` 192 cycles
-in lower stage 1 and none in stages 2 and 3, and opens no flip lane at
-position 3 and no bank A cycle. A 4x4 single-user RE with 1024-QAM at every
-position has ``B_k = 10``, so ``chyp_flip_lane`` opens 50 cycles in
-``u_flip_top`` and 150 in ``u_flip_low``, and banks A and B open 240 each.
+lower stage has a position and opens ``lower_pos`` 160 cycles and
+``lower_rprod`` 4, and with ``B_k = 6`` bank A opens 144 and bank B 144. A 2x2
+RE with 256-QAM on top and the default 256-QAM L vector has ``N = 24``, opens
+``lower_pos`` 192 cycles in lower stage 1 and none in stages 2 and 3, and opens
+no flip lane at position 3 and no bank A cycle. A 4x4 single-user RE with
+1024-QAM at every position has ``B_k = 10``, so ``chyp_flip_lane`` opens 50
+cycles in ``u_flip_top`` and 150 in ``u_flip_low``, and banks A and B open 240
+each.
 
 The enable of lower_slot is formed from the tap in the same cycle, because
 those registers load with the tap. Every other enable is a register output. The
