@@ -320,7 +320,9 @@ The count sees the stream through registers, so an RE can still be admitted
 in the first cycles after a refused beat, and it may leave late. Every RE whose
 handshake comes at least 3 cycles after the last refused beat has its last beat
 transferred exactly ``LAT`` cycles after its handshake, unless another beat is
-refused before that.
+refused before that. The figure is 3 because a beat refused in cycle ``s``
+reaches the admission decision in cycle ``s + 2``, which is the decision for a
+handshake in ``s + 3``.
 
 For example, take a stream of 40-LLR groups with ``i_llr_tready`` low in one
 cycle. The lag count becomes 1, the first slot that sees it admits nothing,
