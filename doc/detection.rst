@@ -167,8 +167,9 @@ bits of R.
 The factorization reconstructs the scaled channel: for every active position
 ``p`` and antenna ``a``, each part of
 ``A[a][layer(p)] - sum over k <= p of q_k[a] * R(k,p) / 2^15`` is at most 2 in
-magnitude (in SFBC, for each of the two factorizations). The reference model's
-cases stay below 1.4.
+magnitude (in SFBC, for each of the two factorizations). The QR unit's
+testbench checks 602 records of the reference model's cases, and the largest
+error among them is 1.4.
 
 Inverse square root
 -------------------
