@@ -66,6 +66,7 @@ PARTS = (
     ("top_search", lambda c: 5 * c.searches),
     *((f"top_lane.{l}", lambda c, l=l: 3 * c.lane_phases(l)) for l in range(LANE_N)),
     *_stage_parts("lower_slot", lambda c, k: c.stage_active(k)),
+    *_stage_parts("lower_rprod", lambda c, k: 4 * c.stage_active(k)),
     *_stage_parts("lower_in", lambda c, k: c.searches * c.candidates),
     *_stage_parts("lower_pos", lambda c, k: 8 * c.candidates * c.stage_active(k)),
     *_stage_parts("lower_wait", lambda c, k: 10 * c.searches * c.candidates),

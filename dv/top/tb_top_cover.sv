@@ -170,6 +170,17 @@ module tb_top_cover (
       bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
       bins x2 = {tb_top_gate_pkg::COVER_X2};
     }
+    lower_rprod_open: coverpoint gate_open_mode[tb_top_gate_pkg::LOWER_RPROD] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    lower_rprod_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::LOWER_RPROD] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
     lower_in_open: coverpoint gate_open_mode[tb_top_gate_pkg::LOWER_IN] {
       bins su = {tb_top_gate_pkg::COVER_SU};
       bins mu = {tb_top_gate_pkg::COVER_MU};

@@ -12,6 +12,7 @@ package tb_top_gate_pkg;
     TOP_SEARCH,
     TOP_LANE,
     LOWER_SLOT,
+    LOWER_RPROD,
     LOWER_IN,
     LOWER_POS,
     LOWER_WAIT,
@@ -24,7 +25,7 @@ package tb_top_gate_pkg;
     LLR_COMB_SCALE,
     LLR_SEARCH_SCALE
   } group_e;
-  localparam int GROUP_N = 14;
+  localparam int GROUP_N = 15;
 
   // Modes of the cover points
   typedef enum int {

@@ -174,13 +174,15 @@ module tb_top_gates
   endfunction
 
   // The gate table of the specification, with the flip lanes and redetection pipelines of
-  // ten bits a position
+  // ten bits a position and the lower stages' shared products
   function automatic void build_table();
     // verilog_format: off
     //      group             part    path                                                       units    lanes stages               first       passes    rules
     add_row(TOP_SEARCH,       "",     "u_top.g_search[{s}].u_gate",                              "",      0,    "1:5",               "18",       "0",      "search");
     add_row(TOP_LANE,         ".{l}", "u_top.g_lane[{l}].u_{s}_gate",                            "",      8,    "choose square out", "23",       "0 1 2",  "lane");
     add_row(LOWER_SLOT,       ".{k}", "u_lower{k}.u_slot_gate",                                  "1 2 3", 0,    "",                  "27 39 51", "0",      "stage");
+    add_row(LOWER_RPROD,      ".{k}", "u_lower{k}.u_rmul_gate",                                  "1 2 3", 0,    "",                  "28 40 52", "0 1 2",  "stage");
+    add_row(LOWER_RPROD,      ".{k}", "u_lower{k}.u_odd_gate",                                   "1 2 3", 0,    "",                  "31 43 55", "0",      "stage");
     add_row(LOWER_IN,         ".{k}", "u_lower{k}.g_lane[{l}].u_in_gate",                        "1 2 3", 8,    "",                  "27 39 51", "0 1 2",  "lane");
     add_row(LOWER_POS,        ".{k}", "u_lower{k}.g_lane[{l}].u_lane_pos.g_stage[{s}].u_gate",   "1 2 3", 8,    "1:8",               "28 40 52", "0 1 2",  "lane_stage");
     add_row(LOWER_WAIT,       ".{k}", "u_lower{k}.g_lane[{l}].g_wait[{s}].u_gate",               "1 2 3", 8,    "1:10",              "28 40 52", "0 1 2",  "lane");
