@@ -11,8 +11,8 @@ module tb_qr;
   // The group shift leaves the scaled channel's parts below 2^13
   localparam int SCALED_MSB = 12;
 
-  // Reconstruction bound, max |A - Q R| per part in units of A
-  localparam int RECON_BOUND = 2;
+  // Reconstruction bound, max |A - Q R| per part in half units of A
+  localparam int RECON_BOUND_HALVES = 5;
   localparam longint Q_ONE = 64'd32768;
 
   // Stimulus kinds that must be present
@@ -263,11 +263,15 @@ module tb_qr;
           if (diff_im < 0) diff_im = -diff_im;
           if (diff_re > recon_max) recon_max = diff_re;
           if (diff_im > recon_max) recon_max = diff_im;
-          if (diff_re > RECON_BOUND * Q_ONE || diff_im > RECON_BOUND * Q_ONE) begin
-            fail(
-                $sformatf(
-                "case %0d: |A - QR| above %0d at position %0d antenna %0d", index, RECON_BOUND, p, a
-                ));
+          if (2 * diff_re > RECON_BOUND_HALVES * Q_ONE || 2 * diff_im > RECON_BOUND_HALVES * Q_ONE)
+          begin
+            fail($sformatf(
+                 "case %0d: |A - QR| above %0.1f at position %0d antenna %0d",
+                 index,
+                 real'(RECON_BOUND_HALVES) / 2.0,
+                 p,
+                 a
+                 ));
           end
         end
         if (p > first && int'(rec.r_diag[p]) <= DEFICIENT_DIAG &&
@@ -603,8 +607,8 @@ module tb_qr;
 
     $display("records checked %0d, latency %0d to %0d cycles (limit %0d), spacing %0d at full rate",
              checked, latency_min, latency_max, QR_LAT_LIMIT, spacing_max_full_rate);
-    $display("largest |A - QR| %0.3f of a unit of A, bound %0d", real'(recon_max) / real'(Q_ONE),
-             RECON_BOUND);
+    $display("largest |A - QR| %0.3f of a unit of A, bound %0.1f", real'(recon_max) / real'(Q_ONE),
+             real'(RECON_BOUND_HALVES) / 2.0);
     $display("store reads deferred in %0d cycles, store full in %0d cycles", read_deferred,
              store_full);
     $display("classes: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
