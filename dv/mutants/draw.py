@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Mutant table draw.
 
-Usage: draw.py [TABLE [RTL_FILE...]]   (defaults: dv/mutants/table.tsv, the unit files of rtl/lcw.f)
+Usage: draw.py [--changed REV COUNT] [TABLE [RTL_FILE...]]
+(defaults: dv/mutants/table.tsv, the unit files of rtl/lcw.f). With --changed, COUNT more rows
+of each pool are appended, drawn from the lines added or changed since the git revision REV.
 """
 import os
 import random
@@ -163,9 +165,23 @@ def shuf(items, count, seed):
     return result.stdout.split()
 
 
+def changed_lines(path, rev):
+    """Line numbers of PATH that differ from revision REV."""
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", path], text=True, capture_output=True,
+                          check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
+
+
 def main():
-    table = sys.argv[1] if len(sys.argv) > 1 else "dv/mutants/table.tsv"
-    files = sys.argv[2:] or [f for f in open("rtl/lcw.f").read().split() if f.startswith("rtl/")]
+    args = sys.argv[1:]
+    changed = None
+    if args[:1] == ["--changed"]:
+        changed, extra, args = args[1], int(args[2]), args[3:]
+    table = args[0] if args else "dv/mutants/table.tsv"
+    files = args[1:] or [f for f in open("rtl/lcw.f").read().split() if f.startswith("rtl/")]
     files = sorted(f for f in files if is_unit_file(f))
     tests = re.findall(r"add_test,(\w+),", open("dv/tests.mk").read())
 
@@ -183,20 +199,23 @@ def main():
     for path in files:
         pool = "control" if unit_of(path) in CONTROL_UNITS else "datapath"
         text = open(path).read()
+        fresh = changed_lines(path, changed) if changed else None
         for number, line, code in candidates(path):
+            if fresh is not None and number not in fresh:
+                continue
             if (path, squeeze(line)) not in taken:
                 pools[pool].append(f"{path}:{number}")
                 lines[f"{path}:{number}"] = (line, code, text)
 
-    # Each pool topped up to PER_POOL rows
+    # Each pool topped up to PER_POOL rows, or given COUNT more from the changed lines
     added = []
     for pool, items in pools.items():
-        missing = PER_POOL - sum(row[4] == pool for row in rows)
+        missing = extra if changed else PER_POOL - sum(row[4] == pool for row in rows)
         if missing <= 0:
             continue
         if len(items) < missing:
             sys.exit(f"draw.py: the {pool} pool has {len(items)} candidate lines, {missing} needed")
-        for item in shuf(items, missing, SEED):
+        for item in shuf(items, missing, f"{SEED}-{changed}" if changed else SEED):
             path, number = item.rsplit(":", 1)
             line, code, text = lines[item]
             mutant_id = f"m{next_id:02d}"
