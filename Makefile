@@ -352,7 +352,7 @@ define netlist_run
 endef
 
 netlist-test:
-	$(call netlist_run,netlist-test,dv/top/tb_top.f,tb_top,+lcw_case=jobs +lcw_valid=70 +lcw_ready=70)
+	$(call netlist_run,netlist-test,dv/top/tb_top.f,tb_top,+lcw_case=q1024_jobs +lcw_valid=70 +lcw_ready=70)
 
 netlist-reset:
 	$(call netlist_run,netlist-reset,dv/top/tb_reset_x.f,tb_reset_x,)

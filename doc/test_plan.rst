@@ -514,7 +514,8 @@ Synthesized netlist
 Two targets run outside CI on the whole block as ``make synth`` leaves it, with
 the platform's regular-threshold cell models and the macro models of
 ``rtl/asap7``, with the cells' timing off. ``make netlist-test`` runs ``tb_top``
-on the ``jobs`` case with input TVALID and output TREADY at 70%, checked
+on the ``q1024_jobs`` case (sixteen 12-RE jobs with 1024-QAM in every mode)
+with input TVALID and output TREADY at 70%, checked
 bit-exact against the same ``expected.txt``. ``make netlist-reset`` runs
 ``tb_reset_x``. Both drive ``i_test_en`` low. Both fail if the netlist or a
 cell model is missing, or if an RTL file is newer than the netlist.
