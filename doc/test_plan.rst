@@ -268,6 +268,11 @@ whose name ends in the scenario runs an all-zero channel case.
        end flag on the first of its four groups, then a packet without a start
        flag. The cut is the only start since reset, so CH_START must be raised,
        besides CH_SHORT and CH_END_EARLY
+   * - err_ch_early_stray_first, err_ch_early_stray_alone
+     - The first job after reset ends its channel groups early, then a packet
+       without a start flag follows. The job's start has ended silent
+       dropping, so CH_START must be raised while the next job is queued, and
+       not raised when no job is queued
    * - err_s1
      - Lost RX start while later jobs are committed (S1)
    * - err_s2

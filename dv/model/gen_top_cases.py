@@ -561,6 +561,18 @@ def tests():
              Spec(job(0x4F, 24, 6, rank=3, mods=(1, 0, 2, 0)), snr=20,
                   ch_fault=(("early", 0), ("stray_after",))),
              Spec(job(0x50, 12, 6, rank=2, mods=(0, 1, 0, 0)), snr=16)])
+
+    # The first job after reset has started, so a packet dropped behind its early end flag
+    # raises CH_START while a job is queued, and not when none is. The end flag comes late
+    # enough in the first job for the next job to be committed by then.
+    errtest("err_ch_early_stray_first", "the first job's end flag on the 13th of its 16 groups,"
+            " then a packet without a start flag while the next job is queued",
+            [Spec(job(0x52, 96, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
+                  ch_fault=(("early", 12), ("stray_after",)))])
+    out.append(Test("err_ch_early_stray_alone", "a single job's end flag on its first of four"
+                    " groups, then a packet without a start flag while no job is queued",
+                    [Spec(job(0x54, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
+                          ch_fault=(("early", 0), ("stray_after",)))], busy))
     return out
 
 
