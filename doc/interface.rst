@@ -169,7 +169,9 @@ committed and only a flush recovers.
 
 RX_START and CH_START are raised on the first dropped beat, and dropping is then
 silent up to the next start. Dropping is silent from the start after reset, a
-flush, RX_LONG and CH_END_MISSING. A start with an unknown tag always raises the
+flush, RX_LONG and CH_END_MISSING. Any job start ends the silence, so a packet
+dropped behind the first job's early end flag raises CH_START while another job
+is queued, however soon the RX stream ends the job. A start with an unknown tag always raises the
 error. The error's tag is the oldest queued job's for a missing or unknown
 start, and a skipped job's own for each skipped job.
 

@@ -145,10 +145,12 @@ module lcw_align_ch
 
   assign head_desc = i_ctx[head_ctx];
 
-  // Job of the next group: the current one, or the oldest queued one when idle
+  // Job of the next group: the current one, or the oldest queued one when idle. A job's
+  // start ends silent dropping, so a beat dropped inside the job raises CH_START again.
   always_comb begin
     cur = state_r;
     if (state_r.mode == CH_IDLE) begin
+      cur.quiet      = 1'b0;
       cur.ctx        = head_ctx;
       cur.tag        = head_desc.tag;
       cur.group_size = head_desc.group_size;
@@ -207,7 +209,6 @@ module lcw_align_ch
       act_nxt        = ACT_STEP;
       pend_nxt.mode  = CH_IDLE;
       pend_nxt.job   = state_r.job + 1'b1;
-      pend_nxt.quiet = 1'b1;
       pend_nxt.extra = 1'b0;
       pend_nxt.beat  = '0;
     end else if (state_r.mode == CH_ZERO) begin
