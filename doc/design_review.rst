@@ -232,8 +232,10 @@ covers it. Every test named in this table passes in ``make test``.
 --------
 
 The 1024-QAM extension had the same review, from the requirements, the
-documents and the plan of the extension, and its cases are D1 to D4. The
-accuracy, synthesis and layout runs named here run outside ``make test``.
+documents and the plan of the extension, and its cases are D1 to D4. Every
+test named in this table passes in ``make test``. The accuracy, synthesis and
+layout runs named here run outside ``make test``, and the README gives their
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -272,9 +274,13 @@ accuracy, synthesis and layout runs named here run outside ``make test``.
        ``msb(m) - 12``), and every later width follows from it. The accuracy
        target is checked on every mix: QPSK beside 1024-QAM in single-user and
        multi-user mode with the 1024-QAM layer wanted, uniform 2x2 and 4x4
-       1024-QAM, tiny noise and saturated samples.
-     - ``make accuracy``, reported per mix. ``top_q1024_mix_qpsk``: QPSK
-       beside 1024-QAM, bit-exact against the model
+       1024-QAM, tiny noise and saturated samples. Every mix meets the 2%
+       target except multi-user 4x4 with three QPSK interferers (3.84%, in the
+       README's known issues). Distances saturated at 21 bits with a PED shift
+       of 16 were tried as well and made the multi-user mixes worse.
+     - ``make accuracy``, reported per mix. ``top_q1024_mix_qpsk`` (QPSK
+       beside 1024-QAM) and ``top_q1024_mix_qpsk_mu`` (this case, noiseless,
+       symbol 31+31j), bit-exact against the model
    * - D3
      - With level products in every lane, a PAM-32 slicer held 31 compares,
        15 level products, 16 odd products and a 16-way select per dimension.
