@@ -187,7 +187,7 @@ Test enable
 ``tb_top`` drives ``i_test_en`` low unless the run is given ``+lcw_test_en=1``,
 which raises it at time zero, before the first reset edge, and holds it to the
 end, through any reset of the scenario. With the input high, the gating monitor
-also checks that the gated clock of every one of the 780 gates pulses in every
+also checks that the gated clock of every one of the 786 gates pulses in every
 cycle, in reset and out of it. The probe sees the pulse on the gate's own
 output, so a gate that ignores ``i_test_en`` fails the run on the first cycle.
 The functional enables are still checked against ``gates.txt`` as above,
