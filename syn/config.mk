@@ -62,12 +62,14 @@ endif
 ifeq ($(LCW_UNIT),lcw_llr)
 # 142,000 cells took 14 minutes to lay out on four cores
 LCW_TIMEOUT = 3600
+# The equivalence check of the 225,000-cell unit was still undecided after 20 minutes
+LCW_EQUIV_BUDGET = 3600
 # Hold buffers on the combining inputs took the last 31 ps of setup after routing
 export SETUP_SLACK_MARGIN = 100
 endif
 
 ifeq ($(LCW_UNIT),lcw_chyp)
-# 367,000 cells took 36 minutes to lay out on four cores
+# 446,000 cells took 33 minutes to lay out on four cores
 LCW_TIMEOUT = 7200
 # The equivalence check of this unit was still open after 20 minutes
 LCW_EQUIV_BUDGET = 3600
