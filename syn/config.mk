@@ -69,7 +69,7 @@ export SETUP_SLACK_MARGIN = 100
 endif
 
 ifeq ($(LCW_UNIT),lcw_chyp)
-# 446,000 cells took 33 minutes to lay out on four cores
+# 446,000 cells took 32 minutes to lay out on four cores of a loaded machine
 LCW_TIMEOUT = 7200
 # The equivalence check of this unit was still open after 20 minutes
 LCW_EQUIV_BUDGET = 3600
