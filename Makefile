@@ -311,7 +311,7 @@ boundary:
 	  exit $$status
 
 # Netlist checks, outside the per-landing checks, on the whole block as make synth leaves it:
-# the jobs case at random valid and ready in tb_top, and the start from unknown registers in
+# the 1024-QAM jobs case at random valid and ready in tb_top, and the start from unknown registers in
 # tb_reset_x. Both fail if the netlist or a cell model is missing, or the netlist is older than
 # the RTL. The cells are the platform's regular-threshold models.
 .PHONY: netlist-test netlist-reset
