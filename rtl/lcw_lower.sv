@@ -354,11 +354,22 @@ module lcw_lower
   a_lane_phase :
   assert property (|run_in_r |-> $past(window));
 
+  // Reset history, so that a look back over the product chain never reads the state before reset
+  logic [READ_LVL+1:1] settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else begin
+      settled_r <= {settled_r[READ_LVL:1], 1'b1};
+    end
+  end
+
   // The lanes read the products of their own slot's R(k,k)
   for (genvar j = 0; j < PAM_MAX / 2; j++) begin : g_product_checks
     if (j > 0) begin : g_lvl
       a_lvl_slot :
-      assert property ($past(
+      assert property (settled_r[READ_LVL] && $past(
           |run_in_r, READ_LVL
       ) |-> rmul_lvl[j] == lcw_rprod_t'(2 * j) * lcw_rprod_t'($past(
           r_diag_r, READ_LVL
@@ -366,7 +377,7 @@ module lcw_lower
     end
 
     a_odd_slot :
-    assert property ($past(
+    assert property (settled_r[READ_LVL+1] && $past(
         |run_in_r, READ_LVL + 1
     ) |-> odd_r[j] == lcw_rprod_t'(2 * j + 1) * lcw_rprod_t'($past(
         r_diag_r, READ_LVL + 1
