@@ -258,7 +258,7 @@ case.
    * - r2_mods, r3_mods, r4_mods
      - Every modulation at ranks 2 to 4 and mixed modulations per layer, with
        random valid and ready. r4_mods adds 300-cycle output stalls, so the
-       output buffer fills with 64 groups over several short jobs (R10). Random
+       output buffer holds up to 46 groups over several short jobs (R10). Random
        rank-3 and rank-4 cases (R3)
    * - mu_wanted
      - Multi-user, the wanted layer at every position
@@ -667,8 +667,11 @@ the job at the output.
      - A job's TLAST beat followed at once by the next job
    * - llr_beat_held
      - An LLR beat held by TREADY low, then taken
-   * - outbuf_full
-     - 64 REs admitted and not yet out
+   * - outstanding_most
+     - 46 REs admitted and not yet out, the most the output schedule allows.
+       Admission stops within three cycles of the first refused beat, so only
+       the REs of the slots in flight reach the buffer, and its 64 entries
+       never fill
    * - rx_waits, ch_waits
      - An input beat waiting for TREADY
    * - sfbc_pair_gap
@@ -821,8 +824,9 @@ so those proofs run the full-size units with a small environment.
        return during a flush
      - Anything past the depth: at most about six groups and one flush. More
        than four groups held, a full output buffer and the pointers' wrap,
-       which the simulation harness (with all 64 credits and output stalls of
-       up to 300 cycles) and ``top_r4_mods`` reach
+       which the simulation harness reaches with all 64 credits and output
+       stalls of up to 300 cycles. At the top level the output schedule stops
+       admission first, so no top-level test fills the buffer
    * - ``lcw_align_formal``
      - Jobs of at most 4 REs in groups of at most 2, at most two jobs held,
        three record buffers, flushes of 8 cycles. Bounded: 18 cycles from reset

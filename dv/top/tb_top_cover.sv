@@ -53,7 +53,9 @@ module tb_top_cover (
   localparam int MODE_SU = 0;
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
-  localparam int OUTBUF_ENTRIES = 64;
+  // The output schedule holds admission from the first refused beat, so at most the REs of the
+  // 46 slots in flight wait, and the 64 buffer entries never fill
+  localparam int OUTSTANDING_MOST = 46;
   localparam int QAM1024 = 4;
   localparam int EOG = 24;
   localparam int ERROR = 25;
@@ -500,8 +502,8 @@ module tb_top_cover (
   cover property (@(posedge i_clk) llr_hs && i_llr_tlast ##1 llr_hs);
   llr_beat_held :
   cover property (@(posedge i_clk) i_llr_tvalid && !i_llr_tready ##1 llr_hs);
-  outbuf_full :
-  cover property (@(posedge i_clk) i_rst_n && i_outstanding == OUTBUF_ENTRIES);
+  outstanding_most :
+  cover property (@(posedge i_clk) i_rst_n && i_outstanding == OUTSTANDING_MOST);
   rx_waits :
   cover property (@(posedge i_clk) i_rst_n && i_rx_tvalid && !i_rx_tready);
   ch_waits :
