@@ -222,10 +222,13 @@ the unit's latency.
 
 The LLR unit scales and clips up to 40 LLRs per RE. Its rank-1 and SFBC
 combining paths evaluate all 32 PAM values of a dimension. The x2 decision
-compares neighbouring pairs of values first and then every pair of the 16
-winners. Each compare is a four-input sum of both REs' PEDs, and the decision
-is one-hot at stage 3. The x2 results are ready at stage 5 and the x1 results
-at stage 8.
+compares every pair of the 32 values in a single level, 496 compares per
+dimension, and a value wins when it is strictly below every lower value and
+not above every higher one. Each compare is a four-input sum of both REs'
+PEDs, and the decision is one-hot at stage 3. A pair level followed by a
+compare of its 16 winners would take less area, but two four-input compares
+and the mux between them do not fit one stage. The x2 results are ready at
+stage 5 and the x1 results at stage 8.
 
 Each minimum tree (``lcw_llr_min``) is one decision tree over the 32 values.
 The label bits ``c0`` to ``c3`` are constant on aligned blocks of 2, 4, 8 and

@@ -31,7 +31,6 @@ module lcw_llr_comb
   localparam int unsigned RE = 0;
   localparam int unsigned IM = 1;
   localparam int unsigned MAG_N = VAL_N / 2;
-  localparam int unsigned PAIR_N = VAL_N / 2;
   localparam int unsigned PED_W = 2 * DIST_SAT_W - 1 - PED_SHIFT;
   localparam int unsigned WIDE_W = Z_W + 2;
   localparam int unsigned PROD_W = R_W + SYM_W - 1;
@@ -172,66 +171,58 @@ module lcw_llr_comb
     );
   end
 
-  // Stage 3: x2 decision. Neighbouring slots are compared first, then each of the 16 winners
-  // with every other, so the decision is one-hot a cycle after the PEDs. Each compare is a
-  // four-input sum, and ties go to the lower slot as in the trees.
+  // Stage 3: x2 decision. Every slot is compared with every other in a single level, because a
+  // pair compare followed by a compare of the 16 winners does not fit the cycle. Each compare is a
+  // four-input sum of both REs' PEDs, and ties go to the lower slot as in the trees.
+  localparam int unsigned ORDER_N = VAL_N * (VAL_N - 1) / 2;
+  localparam int unsigned ORDER_W = $clog2(ORDER_N);
+
   function automatic logic not_above(ped_t first_a, ped_t first_b, ped_t second_a, ped_t second_b);
     return sum_t'(first_a) + sum_t'(first_b) - sum_t'(second_a) - sum_t'(second_b) <= 0;
   endfunction
 
+  // Position of the slot pair low < high in the triangle of compares
+  function automatic int order_index(int low, int high);
+    return low * (2 * int'(VAL_N) - low - 1) / 2 + high - low - 1;
+  endfunction
+
   logic [VAL_N-1:0] grid_r2;
-  logic [DIM_N-1:0][PAIR_N-1:0] pair_right;
-  logic [DIM_N-1:0][PAIR_N-1:0] pair_on;
-  ped_t [DIM_N-1:0][PAIR_N-1:0][SIDE_N-1:0] pair_ped;
-  logic [DIM_N-1:0][PAIR_N-1:0] pair_win;
+  logic [DIM_N-1:0][ORDER_N-1:0] low_first;
   logic [DIM_N-1:0][VAL_N-1:0] x2_hot_nxt;
   logic [DIM_N-1:0][VAL_N-1:0] x2_hot_r3;
 
   assign grid_r2 = grid_mask(mod_r2);
 
   always_comb begin
+    logic [ORDER_W-1:0] order;
     for (int dim = 0; dim < int'(DIM_N); dim++) begin
-      for (int pair = 0; pair < int'(PAIR_N); pair++) begin
-        pair_on[dim][pair] = grid_r2[2*pair] || grid_r2[2*pair+1];
-        pair_right[dim][pair] = grid_r2[2*pair+1] && (!grid_r2[2*pair] || !not_above(
-          x2_ped_r2[EVEN][dim][2*pair],
-          x2_ped_r2[ODD][dim][2*pair],
-          x2_ped_r2[EVEN][dim][2*pair+1],
-          x2_ped_r2[ODD][dim][2*pair+1]
-        ));
-        for (int side = 0; side < int'(SIDE_N); side++) begin
-          pair_ped[dim][pair][side] = pair_right[dim][pair] ?
-              x2_ped_r2[side][dim][2*pair+1] : x2_ped_r2[side][dim][2*pair];
+      for (int low = 0; low < int'(VAL_N); low++) begin
+        for (int high = low + 1; high < int'(VAL_N); high++) begin
+          order = ORDER_W'(order_index(low, high));
+          low_first[dim][order] = not_above(
+            x2_ped_r2[EVEN][dim][low],
+            x2_ped_r2[ODD][dim][low],
+            x2_ped_r2[EVEN][dim][high],
+            x2_ped_r2[ODD][dim][high]
+          );
         end
       end
     end
   end
 
-  // A winner is strictly below every lower pair and not above every higher one
+  // A slot wins when it is strictly below every lower slot and not above every higher one
   always_comb begin
     for (int dim = 0; dim < int'(DIM_N); dim++) begin
-      for (int pair = 0; pair < int'(PAIR_N); pair++) begin
-        pair_win[dim][pair] = pair_on[dim][pair];
-        for (int other = 0; other < int'(PAIR_N); other++) begin
-          if (other < pair && pair_on[dim][other] && not_above(
-                  pair_ped[dim][other][EVEN],
-                  pair_ped[dim][other][ODD],
-                  pair_ped[dim][pair][EVEN],
-                  pair_ped[dim][pair][ODD]
-              )) begin
-            pair_win[dim][pair] = 1'b0;
+      for (int slot = 0; slot < int'(VAL_N); slot++) begin
+        x2_hot_nxt[dim][slot] = grid_r2[slot];
+        for (int other = 0; other < int'(VAL_N); other++) begin
+          if (other < slot && grid_r2[other] && low_first[dim][order_index(other, slot)]) begin
+            x2_hot_nxt[dim][slot] = 1'b0;
           end
-          if (other > pair && pair_on[dim][other] && !not_above(
-                  pair_ped[dim][pair][EVEN],
-                  pair_ped[dim][pair][ODD],
-                  pair_ped[dim][other][EVEN],
-                  pair_ped[dim][other][ODD]
-              )) begin
-            pair_win[dim][pair] = 1'b0;
+          if (other > slot && grid_r2[other] && !low_first[dim][order_index(slot, other)]) begin
+            x2_hot_nxt[dim][slot] = 1'b0;
           end
         end
-        x2_hot_nxt[dim][2*pair]   = pair_win[dim][pair] && !pair_right[dim][pair];
-        x2_hot_nxt[dim][2*pair+1] = pair_win[dim][pair] && pair_right[dim][pair];
       end
     end
   end
