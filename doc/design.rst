@@ -100,6 +100,11 @@ because ``rnd(x, s) = (x >> s) + x[s-1]``. The QR unit's shared multipliers
 take their operand selects from registers that are set a cycle ahead, so that
 only a small mux stands before each multiply.
 
+Two stages break these rules, and synthesis and layout decide whether they
+close. The lane pipeline keeps three-input adds (below), and the LLR unit's x2
+decision compares two sums of two PEDs in one stage. The whole-block synthesis
+meets the x2 decision by 12 ps at the layout estimate.
+
 The lane pipeline (``lcw_lane_pos``) has eight stages. A candidate whose first
 stage works in cycle ``c`` (``i_run`` high in ``c``) is in stage ``s`` in cycle
 ``c + s - 1``. The lane has no ``R(k,k)`` input. It reads ``R(k,k)`` times
