@@ -858,9 +858,14 @@ reference models stay a few registers wide. In simulation the testbench moves
 the index to the next group or record as soon as the watched one has left.
 
 Mutant m04, in the channel receiver, keeps dropping silent after a start flag
-that cuts a channel packet short. ``top_err_ch_cut_stray`` kills it: the cut
-is the only start since reset, so the stray packet behind the next job's early
-end flag must raise CH_START, and with the mutant ERR_STATUS lacks it.
+that cuts a channel packet short. ``top_err_ch_cut_stray`` sets up that case:
+the cut is the only start since reset, so the stray packet behind the next
+job's early end flag must raise CH_START. Since every job start clears silent
+dropping, the start beat left on the bus is taken as a start before the value
+is read, so the mutant survives for every source that keeps the AXI4-Stream
+rules and stays open. Neither PDR (30 minutes) nor k-induction without helper
+invariants (depth 20, whose base case reached 5 cycles in a minute) closed an
+equivalence proof with those rules.
 
 Not covered
 -----------
