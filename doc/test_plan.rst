@@ -863,9 +863,10 @@ the cut is the only start since reset, so the stray packet behind the next
 job's early end flag must raise CH_START. Since every job start clears silent
 dropping, the start beat left on the bus is taken as a start before the value
 is read, so the mutant survives for every source that keeps the AXI4-Stream
-rules and stays open. Neither PDR (30 minutes) nor k-induction without helper
-invariants (depth 20, whose base case reached 5 cycles in a minute) closed an
-equivalence proof with those rules.
+rules and stays open. Before that change the test killed it, and neither PDR
+(30 minutes) nor k-induction without helper invariants (depth 20, whose base
+case reached 5 cycles in a minute) had closed a proof with those rules. No
+proof has been tried on the current design.
 
 Not covered
 -----------
