@@ -104,10 +104,10 @@ three cores each.
 
 The figures come from the sign-off runs of release 1.1, whose RTL is that of
 commit 67c22b5. Later commits change only the mutant table and documentation.
-`.ci/run` ran with an empty HOME in a fresh clone of 4af93bf: lint, test, elab,
-coverage and formal passed, and mutants failed because m04 survived. The next
-commit lists m04 as open (known issues), and `make mutants` then ran again in a
-fresh clone of adf869d. `make synth`, `make netlist-test` and
+`.ci/run` passed with an empty HOME in a fresh clone of 5f9d087 (lint, test,
+elab, coverage, formal and mutants, 26 minutes). An earlier run on 4af93bf had
+failed at mutants because m04 survived, which the mutant table now lists as
+open (known issues). `make synth`, `make netlist-test` and
 `make netlist-reset` ran in another clone of 67c22b5. `make ber` and
 `make accuracy` run the model alone. `make gate-share` and `make boundary` ran
 on earlier commits whose RTL differs from 67c22b5 only in simulation-only
