@@ -64,14 +64,16 @@ differs from it in ``c4`` (``b8``) alone.
 Input formats
 -------------
 
-Received samples ``y[a]`` (antenna ``a``) and channel estimates ``H[a][l]``
-(antenna ``a``, layer ``l``) are complex with signed 16-bit parts. The inverse
+Received samples ``y[a]`` (antenna ``a``, 0 to 7) and channel estimates
+``H[a][l]`` (antenna ``a``, layer ``l``) are complex with signed 16-bit parts. The inverse
 noise variance of a group is ``NVI_M * 2^(-NVI_E)`` per unit of ``|y|^2``, with
 ``NVI_M`` unsigned 16 bits and ``NVI_E`` unsigned 6 bits. ``NVI_M`` is expected
 to be normalized (bit 15 set) or zero, for precision, but any value is legal.
 
-When the job uses two receive antennas, ``H[2][l]``, ``H[3][l]``, ``y[2]`` and
-``y[3]`` are replaced by zero before any other step.
+A job uses two, four or eight receive antennas. The antennas it does not use
+(4 to 7 at four antennas, 2 to 7 at two) have ``H[a][l]`` and ``y[a]`` replaced
+by zero before any other step, so every sum over ``a`` below runs over eight
+antennas and gives the same result as one over the job's own.
 
 Channel scaling and the group shift
 -----------------------------------
@@ -88,8 +90,8 @@ modulation of layer 0. The group shift is
 ``|Im A'|`` over the active columns, and ``g = 1`` when ``m = 0``.
 
 The scaled channel is ``A[a][l] = rnd(A'[a][l], g)`` for both parts. Its parts
-are at most ``2^13`` in magnitude (the bound is reached when rounding carries
-``m`` up). R and the rotated vector are both expressed in units of
+are at most ``2^13`` in magnitude at every antenna count (the bound is reached
+when rounding carries ``m`` up). R and the rotated vector are both expressed in units of
 ``2^(16-g)`` times the received sample scale, and ``g`` travels with the group
 to the LLR step.
 
@@ -161,13 +163,17 @@ product of two numbers of the same sign. A column with ``n = 0`` gives
 ``Y = 0``, hence a zero Q column and a zero row of R. The QR keeps Q (positions
 by antennas) and the upper triangle of R, with ``R(k,j)`` for ``k < j``. Every
 R entry is, up to rounding, the projection of a column of A onto a unit vector,
-so its parts stay near or below ``2^14.5`` (the longest column) and fit the 16
-bits of R.
+so its parts stay near or below ``2^14.5`` at four antennas (the longest
+column) and fit the 16 bits of R. At eight antennas the longest column reaches
+``2^15``, and the saturation of step 3 holds such an entry at ``2^15 - 1``.
+This needs a column whose sixteen parts are all near ``2^13``, and the error it
+leaves is one unit in ``2^15``.
 
 The factorization reconstructs the scaled channel: for every active position
 ``p`` and antenna ``a``, each part of
 ``A[a][layer(p)] - sum over k <= p of q_k[a] * R(k,p) / 2^15`` is at most 2.5 in
-magnitude (in SFBC, for each of the two factorizations). The bound is in units
+magnitude (in SFBC, for each of the two factorizations), at every antenna
+count. The bound is in units
 of A, which has four times the range of the 1.0 scaled channel against the same
 Q1.15 columns, so it is tighter relative to A than the 1.0 bound of 2. The QR
 unit's testbench checks 602 records of the reference model's cases, and the
@@ -177,10 +183,13 @@ largest was 2.08, on a weak rank-3 channel.
 Inverse square root
 -------------------
 
-For ``n > 0``: ``e = floor(msb(n) / 2)`` and ``N = n * 2^(28 - 2e)``, which
-lies in ``[2^28, 2^30)``. A column of A has a norm of at most
-``8 * 2^26 = 2^29``, and the projections shorten it apart from a few units of
-rounding, so ``n < 2^30``, ``e <= 14`` and the shift is a left shift.
+For ``n > 0``: ``e = floor(msb(n) / 2)`` and ``N = n * 2^(28 - 2e)`` for
+``e <= 14``, and ``N = floor(n / 4)`` for ``e = 15``, which lies in
+``[2^28, 2^30)``. A column of A has a norm of at most ``16 * 2^26 = 2^30`` at
+eight antennas (``2^29`` at four), and the projections shorten it apart from a
+few units of rounding, so ``n < 2^31`` and ``e <= 15``. The shift is a left
+shift for every norm of a two- or four-antenna group, so those groups give the
+values of release 1.1.
 
 The seed is ``Y0 = SEED[N >> 24]``, with the 48-entry table
 
@@ -217,7 +226,7 @@ Rotation
 
 Each RE's rotated vector at position ``k`` is
 
-``S_k = sum over a of conj(q_k[a]) * y[a]`` (exact), then
+``S_k = sum over a of conj(q_k[a]) * y[a]`` (exact, over eight antennas), then
 ``z_k = sat(rnd(S_k, g - 1), 22)`` for both parts.
 
 Positions at or above the rank give ``z = 0``.

@@ -8,8 +8,8 @@ AXI4-Lite port. Everything runs on one clock, ``i_clk``, with one synchronous
 active-low reset, ``i_rst_n``. The arithmetic behind the LLRs is in
 ``detection.rst``.
 
-A job is a run of REs under one descriptor. An RE is one 4-antenna received
-vector. A channel group is one channel estimate and one inverse noise variance
+A job is a run of REs under one descriptor. An RE is one received vector of
+two, four or eight antennas, as the job's descriptor chooses. A channel group is one channel estimate and one inverse noise variance
 shared by a run of consecutive REs of a job (the group size). Software commits a
 descriptor, then sends the job's channel groups and REs on the two inputs, which
 may run independently of each other.
@@ -68,26 +68,44 @@ only the power differs. The block is not specified for a change of
 Received vectors
 ----------------
 
-One beat is one RE. Antenna ``a`` (0 to 3) sits at ``tdata[32a+15:32a]`` (real)
-and ``tdata[32a+31:32a+16]`` (imaginary), signed 16 bits.
+A beat holds four antennas. Antenna ``a`` (0 to 3) sits at
+``tdata[32a+15:32a]`` (real) and ``tdata[32a+31:32a+16]`` (imaginary), signed 16
+bits. An RE of a two- or four-antenna job is one beat. An RE of an
+eight-antenna job is two beats, antennas 0 to 3 and then antennas 4 to 7 in the
+same layout, and its second beat carries the half flag.
 
 ========  =========  ===================================================
 TUSER     Bits       Meaning
 ========  =========  ===================================================
-start     [0]        First RE of a job
+start     [0]        First beat of a job
 tag       [8:1]      Job tag, checked when start is set
+half      [1]        Second beat of an eight-antenna RE, read when start
+                     is clear
 ========  =========  ===================================================
 
-TLAST marks the job's last RE.
+TLAST marks the last beat of the job's last RE. A start beat is always the
+first beat of an RE, so the half flag and the tag never meet. In two- and
+four-antenna jobs the half flag is not read, and a 1.1 source that leaves the
+tag bits of non-start beats at any value keeps working.
+
+An eight-antenna RE is admitted with its second beat. Its first beat is taken
+earlier, into a register of the aligner, and the RE's handshake, from which
+``LAT`` counts, is that of the second beat.
 
 Channel groups
 --------------
 
-A group is three beats. Beat 0 holds layers 0 and 1 and beat 1 layers 2 and 3,
-with ``H[a][l]`` at ``tdata[128c+32a+15:128c+32a]`` (real) and
-``tdata[128c+32a+31:128c+32a+16]`` (imaginary), where ``c`` is ``l`` for beat 0
-and ``l-2`` for beat 1. Beat 2 holds ``NVI_M`` in ``tdata[15:0]`` and ``NVI_E``
-in ``tdata[21:16]``. Other bits are ignored. TLAST is set on beat 2.
+A group of a two- or four-antenna job is three beats. Beat 0 holds layers 0
+and 1 and beat 1 layers 2 and 3, with ``H[a][l]`` at
+``tdata[128c+32a+15:128c+32a]`` (real) and ``tdata[128c+32a+31:128c+32a+16]``
+(imaginary), where ``c`` is ``l`` for beat 0 and ``l-2`` for beat 1. Beat 2
+holds ``NVI_M`` in ``tdata[15:0]`` and ``NVI_E`` in ``tdata[21:16]``. Other bits
+are ignored. TLAST is set on beat 2.
+
+A group of an eight-antenna job is five beats. Beats 0 and 1 hold antennas 0 to
+3 as above, beats 2 and 3 hold antennas 4 to 7 in the same layout (antenna
+``a`` at the place of antenna ``a-4``), and beat 4 holds the noise weight as
+beat 2 does above. TLAST is set on beat 4.
 
 ========  =========  ===================================================
 TUSER     Bits       Meaning
@@ -99,6 +117,10 @@ tag       [9:2]      Job tag, checked when start is set
 
 Channel entries of layers at or above the rank are ignored, and so are antennas
 2 and 3 of a two-antenna job.
+
+A job's packet length (three or five beats) and its RE length (one or two
+beats) follow from its antenna count. A packet or an RE of another length is
+malformed and takes the error path of the Errors table.
 
 LLR groups
 ----------
@@ -182,14 +204,18 @@ committed and only a flush recovers.
 
 RX_START and CH_START are raised on the first dropped beat, and dropping is then
 silent up to the next start. Dropping is silent from the start after reset, a
-flush, RX_LONG and CH_END_MISSING. Any job start ends the silence, so a packet
+flush, RX_LONG, RX_HALF and CH_END_MISSING. Any job start ends the silence, so a packet
 dropped behind the first job's early end flag raises CH_START while another job
 is queued, however soon the RX stream ends the job. A start with an unknown tag always raises the
 error. The error's tag is the oldest queued job's for a missing or unknown
 start, and a skipped job's own for each skipped job.
 
-The channel input takes at most one beat every two cycles and the RX input at
-most one every three.
+The channel input takes at most one beat every two cycles. The RX input takes
+the one beat of a two- or four-antenna RE, and the second beat of an
+eight-antenna RE, only in an admission cycle, at most one every three cycles.
+It takes the first beat of an eight-antenna RE in a cycle of its own choosing
+while it holds no first beat, so it takes at most two beats every three
+cycles.
 
 A job that ends with an error on the RX stream before all its REs were taken
 gets one fill RE: an RE slot with the next RE index, no received data, the job's
@@ -214,7 +240,7 @@ A channel packet's start flag, end flag and tag are read from its first beat.
 A beat with the start flag ends a packet in progress, which then counts as a
 short packet (missing beats zero, group flagged, CH_SHORT), and the start is
 handled as a start inside a job.
-Beats dropped after RX_LONG or CH_END_MISSING set no other error bit. A fill RE
+Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING set no other error bit. A fill RE
 at an even position of an SFBC job is detected alone and flagged, without
 SFBC_LONE.
 
@@ -240,7 +266,9 @@ RX start missing, or tag of    See the framing table. A job that ended before   
 no queued job                  all its REs gets a fill RE
 RX start inside a job          The job ends, with a fill RE                       JOB_CUT
 Channel packet under 3 beats   Missing beats read as zero, group flagged          CH_SHORT
+(5 at eight antennas)
 Channel packet over 3 beats    Extra beats dropped through TLAST, group flagged   CH_LONG
+(5 at eight antennas)
 Channel start missing, or tag  See the framing table. Jobs skipped get zero       CH_START
 of no queued job               groups, flagged
 End flag before the last       Remaining groups all-zero, flagged                 CH_END_EARLY
@@ -248,7 +276,27 @@ group, or start inside a job
 No end flag on the last group  Later beats dropped up to the next job start,      CH_END_MISSING
                                the group flagged
 SFBC job ends on an even RE    That RE is detected alone, its group flagged       SFBC_LONE
+Eight-antenna RE of the wrong  The job ends with a fill RE at that RE's index.    RX_HALF
+length (see below)             The RE's beats are dropped, and later beats
+                               silently up to the next job start
 =============================  =================================================  ============
+
+In an eight-antenna job the RX input reads the half flag on every beat without
+the start flag. An RE has the wrong length when
+
+* a beat expected to be a first beat has the half flag (a lost first half or
+  an extra second half), or
+* a beat expected to be a second beat has neither the half flag nor the start
+  flag (a lost second half or an extra first half), or
+* a first beat has TLAST.
+
+A start beat where a second beat is expected ends the job with JOB_CUT, as a
+start inside any job does, and the held first beat is dropped. A half flag on
+a beat after the job has ended is a beat without a start flag (framing table).
+For example, when RE 3 of a 12-RE eight-antenna job is sent as one beat, RE 4's
+first beat arrives where RE 3's second beat is expected. The job ends with a
+fill RE at index 3, RX_HALF is set, and the rest of the job's beats are dropped
+without a further error. REs 0 to 2 are detected as usual.
 
 Rank-deficient and all-zero channels, saturated samples and tiny noise variances
 are normal inputs. The arithmetic saturates and the LLRs clip.
@@ -259,7 +307,8 @@ Admission and latency
 The block takes at most one RE per slot of three cycles. It raises
 ``o_rx_tready`` for one cycle when the RE's group is factored and loaded for
 rotation, its job is active, an output buffer entry is free and the output is
-on schedule (see Output schedule). The RX handshake is the admission. Both input
+on schedule (see Output schedule). The RX handshake is the admission, and for
+an eight-antenna RE it is the handshake of the second beat. Both input
 readies are registered inside the block and then gated at the port with the
 reset and the flush, so neither is high in a flush cycle, the first one
 included.
@@ -279,8 +328,8 @@ A channel group is usable at most 200 cycles after its last beat is taken, and
 the QR unit takes a new group every 18 cycles. The factorization store holds 16
 groups, so the channel stream may run up to 16 groups ahead of the REs.
 
-The block runs at one RE per slot, with ``i_llr_tready`` held high, when three
-conditions hold:
+The block runs at one RE per slot, with ``i_llr_tready`` held high, at every
+antenna count when three conditions hold:
 
 * the average group size is at least six REs, so that the QR rate keeps up,
 * the jobs are at least 12 REs long, so that the eight job contexts keep up (a
@@ -290,7 +339,7 @@ conditions hold:
   between longer ones, so that the records load in time.
 
 The last condition comes from the factorization store, whose read port moves
-one word per cycle. A group's record is four words, so the rotation unit loads
+one 512-bit word per cycle. A group's record is three words, so the rotation unit loads
 at most one record every four cycles, and fewer while the QR unit writes. A
 single group of one RE (for example the short last group of a 13-RE job in
 groups of 2) costs no slot, because the three record buffers are loaded ahead.
@@ -302,21 +351,28 @@ cycles.
 Output schedule
 ---------------
 
-A three-beat group fills all three output cycles of its slot, so a beat that
-waits for ``i_llr_tready`` delays every later beat, and no later slot has a
-spare cycle to make it up. Admission therefore waits while the output is
-behind its schedule. The controller keeps a lag count in cycles:
+A group of ``r`` beats uses ``r`` of the three output cycles of its slot and
+leaves ``3 - r`` free. A beat that waits for ``i_llr_tready`` delays every later
+beat until free cycles take the delay up, and a run of three-beat groups has
+none. Admission therefore waits while the output is further behind its
+schedule than the free cycles of the RE to be admitted can absorb. The
+controller keeps a lag count in cycles:
 
 * every cycle with ``o_llr_tvalid`` high and ``i_llr_tready`` low (a refused
   beat) adds 1,
-* every slot in which no RE is admitted subtracts 3, but never takes the count
-  below 0 (a fill RE counts as admitted),
+* every slot subtracts its free cycles, 3 for a slot in which no RE is admitted
+  and ``3 - r`` for one that admits an RE of ``r`` beats (a fill RE counts with
+  the beats of its job), but never takes the count below 0,
 * reset and every flush cycle clear it.
 
-No RE or fill RE is admitted while the lag count is above 0. A refused beat
-therefore costs at most one admission slot, whatever the group sizes. The
-slots left empty reach the output ahead of the REs admitted after them, each
-with three free beat cycles, which take up the delay.
+An RE of ``r`` beats is admitted only while the lag count is at most
+``3 - r``: 2 for one-beat groups, 1 for two-beat groups and 0 for three-beat
+groups. A job's ``r`` is the same for all its REs (LLR groups above), so a fill
+RE follows the same rule. A refused beat therefore costs a three-beat job at
+most one admission slot, and a one- or two-beat job loses a slot only when
+refused beats come faster than its free cycles take them up. The free cycles
+of the slots admitted after a refusal reach the output ahead of the groups
+admitted with them and take up the delay.
 
 The count sees the stream through registers, so an RE can still be admitted
 in the first cycles after a refused beat, and it may leave late. Every RE whose
@@ -329,7 +385,9 @@ handshake in ``s + 3``.
 For example, take a stream of 40-LLR groups with ``i_llr_tready`` low in one
 cycle. The lag count becomes 1, the first slot that sees it admits nothing,
 and the count returns to 0. The REs admitted before that slot leave up to one
-cycle late, and every RE admitted after it leaves at ``LAT`` again.
+cycle late, and every RE admitted after it leaves at ``LAT`` again. A stream
+of 16-LLR groups (one beat) under the same refusal admits in every slot: its
+next slot admits with the count at 1 and takes it to 0.
 
 Registers
 ---------
@@ -342,7 +400,7 @@ reads of it return 0. Fields not in the table read 0 and ignore writes.
 Address    Name             Access  Contents
 =========  ===============  ======  ================================================
 0x000      ID               RO      0x4C435731
-0x004      VERSION          RO      0x00010100
+0x004      VERSION          RO      0x00010200
 0x008      CTRL             RW      [0] FLUSH: write 1 to flush, reads 1 until done
 0x00C      STATUS           RO      [0] SHADOW_PENDING, [1] FLUSHING, [2] BUSY,
                                     [7:4] contexts in use
@@ -378,6 +436,7 @@ DESC_CFG       Bits     Reset         Meaning
 MODE           [1:0]    0             0 single-user, 1 multi-user, 2 SFBC
 RANK           [3:2]    0             Rank minus one
 ANT2           [4]      0             1: two receive antennas
+ANT8           [5]      0             1: eight receive antennas
 WANTED         [7:6]    0             Wanted layer in multi-user mode
 TAG            [15:8]   0             Job tag
 MOD0 to MOD3   [23:16]  0             Bits 1 and 0 of each layer's modulation
@@ -418,6 +477,7 @@ CH_END_EARLY    8
 CH_END_MISSING  9
 SFBC_LONE       10
 JOB_CUT         11
+RX_HALF         12
 ==============  =====
 
 Commit
@@ -429,6 +489,7 @@ the DESC error, when:
 * MODE is 3, or
 * RE_COUNT or GROUP_SIZE is 0, or LLR_CLIP is 0, or
 * ANT2 is set and the rank is above 2, or
+* ANT2 and ANT8 are both set, or
 * the job is multi-user with rank 1 or with WANTED not below the rank, or
 * the job is SFBC with a rank other than 2, an odd GROUP_SIZE or an odd
   RE_COUNT, or
@@ -554,4 +615,6 @@ output buffer entries, counting an entry whose group's last beat leaves in that
 cycle. The value loaded in W+8 is the one admission starts from in W+9, so a
 beat held on the bus through the flush keeps its entry's credit until it is
 taken. After a reset or a flush each input drops beats up to the next job
-start, as in the framing table.
+start, as in the framing table. An eight-antenna RE whose first beat was taken
+before the reset or the flush is dropped whole, and its second beat, which has
+no start flag, is dropped with the rest.

@@ -6,10 +6,11 @@ package lcw_pkg;
 
   // Block identity
   localparam logic [31:0] LCW_ID = 32'h4C43_5731;
-  localparam logic [31:0] LCW_VERSION = 32'h0001_0100;
+  localparam logic [31:0] LCW_VERSION = 32'h0001_0200;
 
   // Array sizes
-  localparam int unsigned ANT_N = 4;
+  localparam int unsigned ANT_N = 8;
+  localparam int unsigned BEAT_ANT_N = 4;
   localparam int unsigned LAYER_N = 4;
   localparam int unsigned POS_N = 4;
   localparam int unsigned DIM_N = 2;
@@ -26,10 +27,11 @@ package lcw_pkg;
   localparam int unsigned CTX_W = $clog2(CTX_N);
   localparam int unsigned REC_N = 16;
   localparam int unsigned REC_PTR_W = $clog2(REC_N) + 1;
-  localparam int unsigned REC_WORDS = 4;
-  localparam int unsigned STORE_DEPTH = REC_N * REC_WORDS;
+  localparam int unsigned REC_WORDS = 3;
+  localparam int unsigned REC_WORD_W = $clog2(REC_WORDS);
+  localparam int unsigned STORE_DEPTH = REC_N * (2 ** REC_WORD_W);
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
-  localparam int unsigned WORD_W = 256;
+  localparam int unsigned WORD_W = 512;
   localparam int unsigned OUTBUF_N = 64;
   localparam int unsigned OUTBUF_ADDR_W = $clog2(OUTBUF_N);
   localparam int unsigned CREDIT_W = $clog2(OUTBUF_N) + 1;
@@ -51,6 +53,7 @@ package lcw_pkg;
   // TUSER bit positions
   localparam int unsigned RX_USER_START = 0;
   localparam int unsigned RX_USER_TAG = 1;
+  localparam int unsigned RX_USER_HALF = 1;
   localparam int unsigned CH_USER_START = 0;
   localparam int unsigned CH_USER_END = 1;
   localparam int unsigned CH_USER_TAG = 2;
@@ -140,7 +143,7 @@ package lcw_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM1024 = 12'h080;
 
   // Error status bits
-  localparam int unsigned ERR_N = 12;
+  localparam int unsigned ERR_N = 13;
   localparam int unsigned ERR_DESC = 0;
   localparam int unsigned ERR_BUSY = 1;
   localparam int unsigned ERR_RX_SHORT = 2;
@@ -153,6 +156,7 @@ package lcw_pkg;
   localparam int unsigned ERR_CH_END_MISSING = 9;
   localparam int unsigned ERR_SFBC_LONE = 10;
   localparam int unsigned ERR_JOB_CUT = 11;
+  localparam int unsigned ERR_RX_HALF = 12;
 
   // Interrupt bits
   localparam int unsigned IRQ_N = 4;
@@ -207,6 +211,7 @@ package lcw_pkg;
     lcw_mode_e mode;
     logic [1:0] rank_m1;
     logic ant2;
+    logic ant8;
     logic [1:0] wanted;
     lcw_mod_e [LAYER_N-1:0] mods;
     logic [TAG_W-1:0] tag;
@@ -239,8 +244,10 @@ package lcw_pkg;
     logic err;
   } lcw_grp_t;
 
-  // Factorization record, four store words
+  // Factorization record, three store words
   typedef struct packed {
+    logic ant2;
+    logic ant8;
     lcw_q_t [POS_N-1:0][ANT_N-1:0][DIM_N-1:0] q;
     lcw_r_t [POS_N-1:0] r_diag;
     lcw_r_t [OFF_N-1:0][DIM_N-1:0] r_off;
@@ -318,6 +325,22 @@ package lcw_pkg;
 
   function automatic int unsigned mod_bits(lcw_mod_e mod);
     mod_bits = 2 * (int'(mod) + 1);
+  endfunction
+
+  // LLR beats of every RE of a job, 1 to 3
+  function automatic logic [1:0] job_beats(lcw_desc_t desc);
+    int unsigned llrs;
+    llrs = 0;
+    case (desc.mode)
+      MODE_SU: begin
+        for (int unsigned l = 0; l < LAYER_N; l++) begin
+          if (l <= 32'(desc.rank_m1)) llrs += mod_bits(desc.mods[l]);
+        end
+      end
+      MODE_MU: llrs = mod_bits(desc.mods[desc.wanted]);
+      default: llrs = mod_bits(desc.mods[0]);
+    endcase
+    job_beats = 2'((llrs + LLR_KEEP_W - 1) / LLR_KEEP_W);
   endfunction
 
   function automatic logic [CSCALE_W-1:0] mod_scale(lcw_mod_e mod);
