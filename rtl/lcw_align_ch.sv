@@ -386,7 +386,7 @@ module lcw_align_ch
     end
 
     grp_build       = '0;
-    grp_build.h     = h_raw;
+    grp_build.h     = $bits(grp_build.h)'(h_raw);
     grp_build.nvi_m = nvi_raw[NVI_M_W-1:0];
     grp_build.nvi_e = nvi_raw[NVI_W-1:NVI_M_W];
     grp_build.ctx   = push_nxt.ctx;

@@ -284,7 +284,7 @@ module lcw_align_rx
 
   // Received vector, zero for a fill and antennas 2 and 3 zero for two antennas
   always_comb begin
-    y_in = i_rx_tdata;
+    y_in = $bits(y_in)'(i_rx_tdata);
     if (act_r == ACT_FILL) begin
       y_in = '0;
     end

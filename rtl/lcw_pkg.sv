@@ -328,6 +328,7 @@ package lcw_pkg;
   endfunction
 
   // LLR beats of every RE of a job, 1 to 3
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] job_beats(lcw_desc_t desc);
     int unsigned llrs;
     llrs = 0;
@@ -342,6 +343,7 @@ package lcw_pkg;
     endcase
     job_beats = 2'((llrs + LLR_KEEP_W - 1) / LLR_KEEP_W);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [CSCALE_W-1:0] mod_scale(lcw_mod_e mod);
     case (mod)

@@ -554,6 +554,7 @@ module lcw_regs
     o_desc.mode = lcw_mode_e'(mode_r);
     o_desc.rank_m1 = rank_m1_r;
     o_desc.ant2 = ant2_r;
+    o_desc.ant8 = 1'b0;
     o_desc.wanted = wanted_r;
     for (int layer = 0; layer < LAYER_N; layer++) begin
       o_desc.mods[layer] = lcw_mod_e'({modx_r[layer], mods_r[2*layer+:2]});

@@ -32,7 +32,8 @@ module lcw_rot
   localparam int unsigned BUF_N = 3;
   localparam int unsigned MUL_N = 22;
   localparam int unsigned TERM_N = 4;
-  localparam int unsigned PROD_N = POS_N * ANT_N * TERM_N;
+  localparam int unsigned ROT_ANT_N = BEAT_ANT_N;
+  localparam int unsigned PROD_N = POS_N * ROT_ANT_N * TERM_N;
   localparam int unsigned PROD_W = Q_W + Y_W;
   localparam int unsigned SUM1_W = PROD_W + 1;
   localparam int unsigned SUM2_W = PROD_W + 2;
@@ -98,7 +99,7 @@ module lcw_rot
   logic signed [     MUL_N-1:0][      Q_W-1:0]                        mul_a_r;
   logic signed [     MUL_N-1:0][      Y_W-1:0]                        mul_b_r;
   logic signed [    PROD_N-1:0][   PROD_W-1:0]                        prod_r;
-  logic signed [     POS_N-1:0][    DIM_N-1:0][ANT_N-1:0][SUM1_W-1:0] sum1_r;
+  logic signed [     POS_N-1:0][    DIM_N-1:0][ROT_ANT_N-1:0][SUM1_W-1:0] sum1_r;
   logic signed [     POS_N-1:0][    DIM_N-1:0][      1:0][SUM2_W-1:0] sum2_r;
   logic signed [     POS_N-1:0][    DIM_N-1:0][SUM_W-1:0]             sum_r;
   logic signed [     POS_N-1:0][    DIM_N-1:0][SUM_W-1:0]             round_r;
@@ -204,8 +205,8 @@ module lcw_rot
         int unsigned a;
         int unsigned t;
         n = p * MUL_N + m;
-        k = n / (ANT_N * TERM_N);
-        a = (n / TERM_N) % ANT_N;
+        k = n / (ROT_ANT_N * TERM_N);
+        a = (n / TERM_N) % ROT_ANT_N;
         t = n % TERM_N;
         if (n < PROD_N && p == 0 && i_tap.valid) begin
           mul_a_nxt[m] = tap_rec.q[k][a][t%2];
@@ -238,9 +239,9 @@ module lcw_rot
   // Adder tree
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < POS_N; k++) begin
-      for (int unsigned a = 0; a < ANT_N; a++) begin
+      for (int unsigned a = 0; a < ROT_ANT_N; a++) begin
         int unsigned n;
-        n = TERM_N * (ANT_N * k + a);
+        n = TERM_N * (ROT_ANT_N * k + a);
         sum1_r[k][0][a] <= SUM1_W'($signed(prod_r[n])) + SUM1_W'($signed(prod_r[n+1]));
         sum1_r[k][1][a] <= SUM1_W'($signed(prod_r[n+2])) - SUM1_W'($signed(prod_r[n+3]));
       end

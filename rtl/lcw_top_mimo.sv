@@ -83,7 +83,7 @@ module lcw_top_mimo
   // Admission, credits and the slot line
   lcw_slot_t                                adm;
   lcw_y_t    [       ANT_N-1:0][ DIM_N-1:0] adm_y;
-  logic                                     credit_ok;
+  logic      [  LLR_BEAT_N-1:0]             credit_ok;
   logic                                     credit_return;
   logic      [    CREDIT_W-1:0]             buf_free;
   logic                                     llr_stall;
@@ -206,6 +206,7 @@ module lcw_top_mimo
   lcw_qr u_qr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
       .i_flush      (flush),
       .i_ctx        (ctx),
       .i_grp_valid  (grp_valid),
@@ -223,6 +224,7 @@ module lcw_top_mimo
   lcw_rot u_rot (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
       .i_flush      (flush),
       .i_ctx        (ctx),
       .i_st_free    (st_free),
