@@ -483,6 +483,16 @@ stage behind the slot's R, which holds until the next tap, and a new R reaches
 the products just as the next slot reads them. The outputs are therefore the
 same with the gates held open.
 
+The rotation unit's antenna gates (``rot_ant_hi`` and ``rot_ant_mid``) stay
+closed for the antennas a group does not use, so their registers keep the
+values of the last RE that used them. The record's ``ant2`` and ``ant8`` bits
+travel with the RE on the unit's valid line, which is not gated, and clear the
+unused antennas' first sums where they enter the second adder level. The
+rotated vector therefore never reads a register behind a closed gate, and it
+is the same with ``i_test_en`` high. The operand copies behind ``*_in_gate``
+also keep their load enable (the tap's valid), because they are read in all
+three multiply phases and must not reload while the gate is held open.
+
 The rule
 ~~~~~~~~
 
@@ -507,6 +517,14 @@ ordering. For an RE of rank ``r`` (``rank_m1 + 1``) let
   ``k = r - 1`` in multi-user mode. Flip lane ``f`` of a position carries bit
   ``f``, and ``b`` and ``f`` run over 0 to 9. ``B_k`` is the number of sent
   bits at position ``k``.
+
+The rotation unit's gates follow the antenna count of the RE's group, which
+it reads from the record at the rotation tap. They apply to every RE that
+reaches the tap, fill REs included, in every mode and at every rank:
+
+* ``E``, the group has eight antennas (``ant8`` of the record).
+* ``M``, the group does not have two antennas (``ant2`` of the record is
+  clear), so antennas 2 and 3 are in use.
 
 A stage or lane without work passes its data on as follows, and the
 assertions of each unit check these values:
@@ -619,9 +637,26 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
      - 2
      - register stage ``s`` of the search path's scaler
      - the scaler's run line
+   * - rot_ant_hi
+     - ``u_rot.u_hi_in_gate``, ``u_rot.u_hi_prod_gate``,
+       ``u_rot.u_hi_sum_gate``
+     - 3
+     - ``u_hi_in_gate``: the copies of Q and y for antennas 4 to 7 taken at
+       the tap and the inputs of their 22 multipliers. ``u_hi_prod_gate``:
+       their products. ``u_hi_sum_gate``: the first sums of antennas 4 to 7
+       (one per antenna, position and part)
+     - the tap's valid and ``E``, formed from the tap in the same cycle, then
+       the valid line with ``E`` in stages 1 and 2 (``u_hi_in_gate``), 1 to
+       3 (``u_hi_prod_gate``) and 4 (``u_hi_sum_gate``)
+   * - rot_ant_mid
+     - ``u_rot.u_mid_in_gate``, ``u_rot.u_mid_prod_gate``,
+       ``u_rot.u_mid_sum_gate``
+     - 3
+     - the same registers for antennas 2 and 3 and their 11 multipliers
+     - as ``rot_ant_hi``, with ``M`` in place of ``E``
    * - Total
      -
-     - 786
+     - 792
      -
      -
 
@@ -637,6 +672,10 @@ and ``u_chyp.u_redetect.u_b_rmul``, the registers ``m_op``, ``m_r_r``,
 ``m_odd_r``, ``low_r_r``, ``a_pass_r`` and ``b_pass_r`` in ``lcw_chyp``, and
 ``a_op``, ``b_op``, ``a_r_r``, ``b_r_r``, ``a_odd_r`` and ``b_odd_r`` in
 ``lcw_chyp_redetect``. They load once per slot or are shared by every mode.
+
+In the rotation unit the record buffers, the valid line and its antenna bits,
+the whole datapath of antennas 0 and 1, the sums from the second level on, the
+rounding, the saturation and the sideband are not gated.
 
 The lanes of the top stage and of every lower stage leave through an output
 register on the free clock, which loads zeros for a lane without a candidate.
@@ -718,6 +757,19 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
    * - llr_search_scale, stage ``s``
      - ``118 + s + p``
      - ``S``
+   * - rot_ant_hi, ``u_hi_in_gate``
+     - 3 to 5 (the rotation tap and the two cycles after it)
+     - ``E``
+   * - rot_ant_hi, ``u_hi_prod_gate``
+     - 4 to 6
+     - ``E``
+   * - rot_ant_hi, ``u_hi_sum_gate``
+     - 7
+     - ``E``
+   * - rot_ant_mid, ``u_mid_in_gate``, ``u_mid_prod_gate``,
+       ``u_mid_sum_gate``
+     - 3 to 5, 4 to 6 and 7
+     - ``M``
 
 Handshakes are a multiple of three cycles apart, and the passes of a shared
 pipeline have offsets that differ modulo 3 (for example 76, 84 and 92 in bank
@@ -753,7 +805,14 @@ llr_comb           8 for a rank-1 RE, an SFBC odd RE and an SFBC even RE
                    that ends its job
 llr_comb_scale     2 for each x2 or x1 result given above
 llr_search_scale   ``6 S``
+rot_ant_hi         ``7 E``, 3 in ``u_hi_in_gate``, 3 in ``u_hi_prod_gate``
+                   and 1 in ``u_hi_sum_gate``
+rot_ant_mid        ``7 M``, split as in ``rot_ant_hi``
 ================== ====================================================
+
+The rotation gates thus open 14 cycles for an eight-antenna RE (7 in each
+group), 7 for a four-antenna RE (``rot_ant_mid`` only) and none for a
+two-antenna RE.
 
 For example a 4x4 single-user RE with 64-QAM at every position and the
 default 64-QAM L vector has ``N = 20``. Lanes 0 to 3 are on in all three phases
