@@ -493,6 +493,15 @@ is the same with ``i_test_en`` high. The operand copies behind ``*_in_gate``
 also keep their load enable (the tap's valid), because they are read in all
 three multiply phases and must not reload while the gate is held open.
 
+The QR unit's row gates (``qr_row_hi`` and ``qr_row_mid``) work the same way
+per channel group. The group's ``ant2`` and ``ant8`` bits are copied from its
+job context when the group is taken and travel in the group state, which every
+block holds on the free clock. Each block clears a gated row's value wherever
+it enters a sum, a rounding or the Q column, so a row left over from an earlier
+group never reaches the norms, R, Q or the group shift, with ``i_test_en`` high
+or low. The rows of a two- or four-antenna group read as zero, as in release
+1.1.
+
 The rule
 ~~~~~~~~
 
@@ -525,6 +534,9 @@ reaches the tap, fill REs included, in every mode and at every rank:
 * ``E``, the group has eight antennas (``ant8`` of the record).
 * ``M``, the group does not have two antennas (``ant2`` of the record is
   clear), so antennas 2 and 3 are in use.
+
+The QR unit's gates read the same two bits, from the context of the group
+when the QR unit takes it, and apply to every group in every mode.
 
 A stage or lane without work passes its data on as follows, and the
 assertions of each unit check these values:
@@ -654,9 +666,26 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
      - 3
      - the same registers for antennas 2 and 3 and their 11 multipliers
      - as ``rot_ant_hi``, with ``M`` in place of ``E``
+   * - qr_row_hi
+     - ``u_qr.u_scale.u_hi_prod_gate``, ``u_qr.u_scale.u_hi_sum_gate``,
+       ``u_qr.g_step[k].u_proj.u_hi_prod_gate`` and
+       ``u_qr.g_step[k].u_proj.u_hi_sum_gate``, ``k`` = 0 to 3
+     - 10
+     - ``u_hi_prod_gate``: the products of antennas 4 to 7 (``prod_r``) and,
+       in ``u_scale``, their scaled parts A' (``aprime_r``).
+       ``u_hi_sum_gate``: the per-antenna first sums of antennas 4 to 7
+       (``level1_r``) and their four-antenna sum (``level2_r`` upper half)
+     - ``E`` and the block's bank schedule, registered a cycle ahead
+       (``hi_prod_open_r``, ``hi_sum_open_r``)
+   * - qr_row_mid
+     - ``u_mid_prod_gate`` and ``u_mid_sum_gate`` at the same places as in
+       ``qr_row_hi``
+     - 10
+     - the products and A' of antennas 2 and 3, and their first sums
+     - ``M`` and the bank schedule (``mid_prod_open_r``, ``mid_sum_open_r``)
    * - Total
      -
-     - 792
+     - 812
      -
      -
 
@@ -676,6 +705,11 @@ and ``u_chyp.u_redetect.u_b_rmul``, the registers ``m_op``, ``m_r_r``,
 In the rotation unit the record buffers, the valid line and its antenna bits,
 the whole datapath of antennas 0 and 1, the sums from the second level on, the
 rounding, the saturation and the sideband are not gated.
+
+In the QR unit the group state of every block (columns, norms, Q and R
+included), the bank's operand and schedule registers, the datapath of
+antennas 0 and 1, the sums of antennas 0 to 3 from the second level on, the
+inverse square root and the store are not gated.
 
 The lanes of the top stage and of every lower stage leave through an output
 register on the free clock, which loads zeros for a lane without a candidate.
@@ -778,6 +812,56 @@ phase or pass, and a monitor finds it by subtracting the offsets of the table.
 The combining scaler is no exception, because the RE one slot before an SFBC
 odd RE is its own even RE, which opens no gate of its own.
 
+The QR gates count from the cycle in which the QR unit takes the group
+(``i_grp_valid`` and ``o_grp_ready`` high, cycle 0). Projection block ``k``
+receives the group in cycle ``T_k = 21 + 25 k``, so ``T_k`` is 21, 46, 71 and
+96. Each ``qr_row_hi`` gate opens in the cycles below when ``E`` holds, and the
+``qr_row_mid`` gate of the same place when ``M`` holds. The schedule does not
+depend on mode, rank or ordering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Gate
+     - Open in cycle
+     - Cycles per group
+   * - ``u_scale``, ``u_hi_prod_gate`` and ``u_mid_prod_gate``
+     - 1 to 3, 6 and 7
+     - 5
+   * - ``u_scale``, ``u_hi_sum_gate``
+     - 7 to 9
+     - 3
+   * - ``u_scale``, ``u_mid_sum_gate``
+     - 7 and 8
+     - 2
+   * - ``u_proj`` of step ``k`` = 0 to 2, ``u_hi_prod_gate`` and
+       ``u_mid_prod_gate``
+     - ``T_k``, ``T_k + 2`` to ``T_k + 5``, ``T_k + 7`` to ``T_k + 12``
+     - 11
+   * - ``u_proj`` of step ``k`` = 0 to 2, ``u_hi_sum_gate``
+     - ``T_k + 3`` to ``T_k + 14``
+     - 12
+   * - ``u_proj`` of step ``k`` = 0 to 2, ``u_mid_sum_gate``
+     - ``T_k + 3`` to ``T_k + 6``, ``T_k + 8`` to ``T_k + 13``
+     - 10
+   * - ``u_proj`` of step 3, ``u_hi_prod_gate`` and ``u_mid_prod_gate``
+     - 96 and 98
+     - 2
+   * - ``u_proj`` of step 3, ``u_hi_sum_gate``
+     - 99 and 100
+     - 2
+   * - ``u_proj`` of step 3, ``u_mid_sum_gate``
+     - 99
+     - 1
+
+Cycle ``T_k`` of a product gate loads the Q column's products, and the later
+product cycles are the projections, updates and norms of the bank. The QR unit
+takes a group at most every 18 cycles, and the open cycles of one group span
+at most 13 cycles of any gate, so every open cycle belongs to exactly one group.
+A flush empties the blocks and clears the enables, so a group in flight then
+opens a subset of its cycles.
+
 Open cycles per RE
 ~~~~~~~~~~~~~~~~~~
 
@@ -808,11 +892,19 @@ llr_search_scale   ``6 S``
 rot_ant_hi         ``7 E``, 3 in ``u_hi_in_gate``, 3 in ``u_hi_prod_gate``
                    and 1 in ``u_hi_sum_gate``
 rot_ant_mid        ``7 M``, split as in ``rot_ant_hi``
+qr_row_hi          ``81 E`` per channel group, 40 in the product gates and
+                   41 in the sum gates
+qr_row_mid         ``73 M`` per channel group, 40 in the product gates and
+                   33 in the sum gates
 ================== ====================================================
 
 The rotation gates thus open 14 cycles for an eight-antenna RE (7 in each
 group), 7 for a four-antenna RE (``rot_ant_mid`` only) and none for a
 two-antenna RE.
+
+An eight-antenna channel group thus opens the QR gates for 154 cycles, a
+four-antenna group for 73 (``qr_row_mid`` only) and a two-antenna group for
+none.
 
 For example a 4x4 single-user RE with 64-QAM at every position and the
 default 64-QAM L vector has ``N = 20``. Lanes 0 to 3 are on in all three phases
