@@ -125,6 +125,8 @@ class FixedArith:
         """Y (14 fraction bits) and exponent e of the inverse square root, n >= 0."""
         n = np.asarray(n, dtype=np.int64)
         e = np.where(n > 0, msb(n) // 2, 0)
+        if np.any(e > 15):
+            raise ValueError("a column norm of 2^32 or more is outside the inverse square root")
         shift = 28 - 2 * e
         big = np.where(shift >= 0, n << np.maximum(shift, 0), n >> np.maximum(-shift, 0))
         index = np.clip(big >> 24, 16, 63)

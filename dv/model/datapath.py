@@ -10,7 +10,8 @@ SU, MU, SFBC = 0, 1, 2
 QPSK, QAM16, QAM64, QAM256, QAM1024 = 0, 1, 2, 3, 4
 MOD_N = 5
 POS_N = 4
-ANT_N = 4
+ANT_N = 8
+BEAT_ANT_N = 4
 SLOT_N = 24
 BIT_N = 10
 Z_BITS = 22
@@ -47,6 +48,7 @@ class Job:
     rank: int = 1
     mods: tuple = (QPSK, QPSK, QPSK, QPSK)
     ant2: bool = False
+    ant8: bool = False
     wanted: int = 0
     tag: int = 0
     re_count: int = 1
@@ -61,6 +63,10 @@ class Job:
 
     def l_vector(self, mod):
         return self.lvec.get(mod, DEFAULT_L[mod])
+
+    @property
+    def antennas(self):
+        return 2 if self.ant2 else 8 if self.ant8 else 4
 
     @property
     def layers(self):
@@ -86,7 +92,8 @@ class Job:
 
 
 # Arrays carry the batch on axis 0 and complex parts (real, imaginary) last.
-# Channels are indexed [layer][antenna] as in lcw_grp_t.
+# Channels are indexed [layer][antenna] as in lcw_grp_t. The antenna axis is as
+# long as the caller's data, four for work written before eight-antenna jobs.
 
 
 @dataclass
@@ -122,8 +129,7 @@ class Sideband:
 def scale_channel(job, h, arith):
     """A = rnd(H C, g) over the active columns and the group shift g."""
     h = np.array(h, dtype=arith.dtype)
-    if job.ant2:
-        h[:, :, 2:] = 0
+    h[:, :, job.antennas:] = 0
     scale = np.array([CSCALE[job.layer_mod(l)] if l < job.layers else 0
                       for l in range(POS_N)], dtype=arith.dtype)
     scaled = h * scale[None, :, None, None]
@@ -154,7 +160,7 @@ def _mgs(arith, cols, count, sort, reserved=None):
     active = np.broadcast_to(index < count, (batch, POS_N))
     placed = np.zeros((batch, POS_N), dtype=bool)
     order = np.zeros((batch, POS_N), dtype=np.int64)
-    q = arith.zeros((batch, POS_N, ANT_N, 2))
+    q = arith.zeros((batch, POS_N, cols.shape[2], 2))
     diag = arith.zeros((batch, POS_N))
     coef = arith.zeros((batch, POS_N, POS_N, 2))
 
@@ -244,8 +250,7 @@ def factorize(job, h, nvi_m, nvi_e, arith):
 def rotate(job, rec, y, arith):
     """Sideband of each RE, y (B, antenna, 2) against the record of its group (B)."""
     y = np.array(y, dtype=arith.dtype)
-    if job.ant2:
-        y[:, 2:] = 0
+    y[:, job.antennas:] = 0
     qr_, qi = rec.q[..., 0], rec.q[..., 1]
     yr, yi = y[:, None, :, 0], y[:, None, :, 1]
     s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2),

@@ -10,6 +10,11 @@ SYM_BITS = 6
 MET_BITS = 26
 LVEC_LEN = {dp.QPSK: 2, dp.QAM16: 4, dp.QAM64: 8, dp.QAM256: 16, dp.QAM1024: 32}
 
+# The 1.1 layout has four antennas and no ant8 bit. Its case files stay as they
+# were written, so it is kept beside the current one.
+LAYOUT_11 = "1.1"
+LAYOUT_12 = "1.2"
+
 
 class Bits:
     """Packed value built field by field from the most significant end."""
@@ -43,9 +48,12 @@ def put_nested(bits, values, width):
     return bits
 
 
-def desc(job):
+def desc(job, layout=LAYOUT_11):
     bits = Bits()
-    bits.put(job.mode, 2).put(job.rank - 1, 2).put(job.ant2, 1).put(job.wanted, 2)
+    bits.put(job.mode, 2).put(job.rank - 1, 2).put(job.ant2, 1)
+    if layout == LAYOUT_12:
+        bits.put(job.ant8, 1)
+    bits.put(job.wanted, 2)
     bits.array(job.mods, MOD_BITS)
     bits.put(job.tag, 8).put(job.re_count, 16).put(job.group_size, 8)
     bits.put(job.llr_scale, 16).put(job.llr_clip, 7)
@@ -55,14 +63,18 @@ def desc(job):
 
 
 def grp(h, nvi_m, nvi_e, ctx, err):
-    """h is [layer][antenna][part]."""
+    """h is [layer][antenna][part], eight antennas in the 1.2 layout."""
     bits = Bits()
     put_nested(bits, h, 16)
     return bits.put(nvi_m, 16).put(nvi_e, 6).put(ctx, 3).put(err, 1)
 
 
-def rec(record, index, ctx, err):
+def rec(record, index, ctx, err, job=None):
+    """The 1.2 layout, with the antenna flags on top, when the job is given."""
     bits = Bits()
+    if job is not None:
+        assert record.q.shape[2] == dp.ANT_N
+        bits.put(job.ant2, 1).put(job.ant8, 1)
     put_nested(bits, record.q[index], 16)
     bits.array(record.r_diag[index], 16)
     put_nested(bits, record.r_off[index], 16)
