@@ -321,14 +321,35 @@ The packer reports refused beats on ``o_llr_stall``, a register that is high
 in cycle ``c + 1`` for every cycle ``c`` with ``o_llr_tvalid`` high and
 ``i_llr_tready`` low. Reset clears it and a flush does not. It reaches
 ``lcw_ctrl.i_llr_stall`` through the top's net ``llr_stall``. The controller
-adds 1 for each reported cycle and subtracts 3, never going below 0, for each
-slot whose admission record is empty (a fill RE's is not). It finds the slots
-by their phase counted from reset, which assumes that admission records arrive
-in a fixed phase of that grid (``a_admission_grid``). Reset and every flush
-cycle clear the count, and ``o_credit_ok`` is low while it is above 0. The
-count is 3 bits wide and never exceeds 5 (``a_lag_bound``), because admission
-needs it at 0, a slot adds at most 3 and a slot that starts above 0 admits
-nothing and takes 3 off.
+adds 1 for each reported cycle. In the cycle in which a slot's admission record
+arrives, it takes off the slot's free beat cycles, never going below 0: 3 for
+an empty record and ``3 - r`` for an RE of ``r`` beats, a fill RE included. It
+finds that cycle by the slot phase counted from reset, which assumes that
+admission records arrive in a fixed phase of that grid (``a_admission_grid``).
+Reset and every flush cycle clear the count.
+
+We take ``r`` from ``lcw_pkg::job_beats()`` once, when the descriptor is
+copied into a context, and keep it in a two-bit register per context
+(``ctx_beats_r``). The slot update then reads two bits picked by the record's
+context instead of a function of the whole descriptor. ``o_credit_ok`` has one
+bit per beat count, and bit ``r - 1`` is high while a credit is free and the
+count is at most ``3 - r``. The aligner reads the bit of its own job's beat
+count. A three-beat job therefore keeps the 1.1 behaviour: it is admitted only
+at a count of 0, and its slots take nothing off.
+
+After each slot's update the count is at most 3 (``a_lag_slot_bound``). An RE
+of ``r`` beats is admitted from a count of at most ``3 - r``, at most three
+refused beats are counted before its slot's update, and that update takes
+``3 - r`` off. An empty slot takes off as much as its three cycles can add.
+Two more refused beats can come before the next update, so the count is 3 bits
+wide and never exceeds 5 (``a_lag_bound``).
+
+For example, take a rank-1 QPSK job (one beat per group) admitted in every
+slot, with one beat refused. The count becomes 1, which leaves bit 0 high, so
+the aligner goes on admitting an RE in every slot. The next slot's update
+takes 2 off and the count is back at 0, because a free cycle of the stream has
+taken up the refused one. A three-beat job under the same refusal loses one
+slot, since bit 2 stays low until an empty slot takes the count back to 0.
 
 The report and ``o_credit_ok`` are both registers. A beat refused in cycle
 ``s`` shows on ``o_llr_stall`` in ``s + 1`` and reaches the lag count and

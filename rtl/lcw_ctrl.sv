@@ -5,8 +5,9 @@
 // records. A tap pops its FIFO when the valid line says an admission is due there and pushes
 // the record into the next tap's FIFO, so every admitted RE shows up once at every tap, in order.
 // A lag count holds admission back while the LLR stream is behind its schedule. Each stalled beat
-// cycle adds one, and each slot without an admission takes three off, since its three free beat
-// cycles reach the output ahead of any RE admitted later.
+// cycle adds one, and each slot takes off the beat cycles its RE leaves free (three when it admits
+// nothing), since those reach the output ahead of any RE admitted later. An RE of r beats may be
+// admitted while the count is at most 3 - r.
 module lcw_ctrl
   import lcw_pkg::*;
 #(
@@ -20,39 +21,39 @@ module lcw_ctrl
     parameter int unsigned FLUSH_LEN = lcw_pkg::FLUSH_CYCLES,
     parameter int unsigned CREDITS   = OUTBUF_N
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Descriptor from the register unit
-    input  logic                     i_desc_valid,
-    input  lcw_desc_t                i_desc,
-    output logic                     o_desc_ready,
+    input  logic                       i_desc_valid,
+    input  lcw_desc_t                  i_desc,
+    output logic                       o_desc_ready,
     // Flush window, from the register unit
-    input  logic                     i_flush,
+    input  logic                       i_flush,
     // Contexts
-    output lcw_desc_t [   CTX_N-1:0] o_ctx,
-    output logic      [   CTX_N-1:0] o_ctx_active,
-    output logic                     o_alloc_valid,
-    output logic      [   CTX_W-1:0] o_alloc_ctx,
-    output logic      [     CTX_W:0] o_ctx_used,
-    output logic                     o_busy,
+    output lcw_desc_t [     CTX_N-1:0] o_ctx,
+    output logic      [     CTX_N-1:0] o_ctx_active,
+    output logic                       o_alloc_valid,
+    output logic      [     CTX_W-1:0] o_alloc_ctx,
+    output logic      [       CTX_W:0] o_ctx_used,
+    output logic                       o_busy,
     // Admission, credits and output stalls
-    input  lcw_slot_t                i_adm,
-    output logic                     o_credit_ok,
-    input  logic                     i_credit_return,
-    input  logic      [CREDIT_W-1:0] i_buf_free,
-    input  logic                     i_llr_stall,
+    input  lcw_slot_t                  i_adm,
+    output logic      [LLR_BEAT_N-1:0] o_credit_ok,
+    input  logic                       i_credit_return,
+    input  logic      [  CREDIT_W-1:0] i_buf_free,
+    input  logic                       i_llr_stall,
     // Taps
-    output lcw_slot_t                o_tap_rot,
-    output lcw_slot_t                o_tap_top,
-    output lcw_slot_t [         2:0] o_tap_low,
-    output lcw_slot_t                o_tap_chyp,
-    output lcw_slot_t                o_tap_llr,
+    output lcw_slot_t                  o_tap_rot,
+    output lcw_slot_t                  o_tap_top,
+    output lcw_slot_t [           2:0] o_tap_low,
+    output lcw_slot_t                  o_tap_chyp,
+    output lcw_slot_t                  o_tap_llr,
     // Groups written to the output buffer
-    input  logic                     i_grp_written,
-    input  logic      [   CTX_W-1:0] i_grp_written_ctx,
-    input  logic                     i_grp_written_last,
-    output logic                     o_job_done,
-    output logic      [   TAG_W-1:0] o_job_done_tag
+    input  logic                       i_grp_written,
+    input  logic      [     CTX_W-1:0] i_grp_written_ctx,
+    input  logic                       i_grp_written_last,
+    output logic                       o_job_done,
+    output logic      [     TAG_W-1:0] o_job_done_tag
 );
 
   localparam int unsigned TAP_N = 7;
@@ -67,11 +68,14 @@ module lcw_ctrl
   // an admission record can only arrive in phase 1.
   localparam logic [1:0] ADM_PHASE = 2'(ADM_OFS);
 
-  // The lag count stays below two slots: admission needs it at zero, a slot adds at most three,
-  // and a slot that starts above zero admits nothing and takes three off.
-  localparam int unsigned LAG_MAX = 2 * SLOT_CYCLES - 1;
+  // After each slot's update the count is at most one slot. An RE of r beats is admitted only
+  // from 3 - r or less, and three stalls later its slot takes 3 - r off again, while a slot with
+  // no admission takes three off. Two more stalls can come before the next update.
+  localparam int unsigned LAG_SLOT_MAX = SLOT_CYCLES;
+  localparam int unsigned LAG_MAX = LAG_SLOT_MAX + SLOT_CYCLES - 1;
   localparam int unsigned LAG_W = $clog2(LAG_MAX + 1);
   localparam logic [LAG_W:0] SLOT_LAG = (LAG_W + 1)'(SLOT_CYCLES);
+  localparam int unsigned BEATS_W = $clog2(LLR_BEAT_N + 1);
 
   function automatic int unsigned tap_ofs(int unsigned tap);
     case (tap)
@@ -100,40 +104,44 @@ module lcw_ctrl
   /* verilator coverage_on */
 
   // Contexts
-  logic                     desc_take;
-  logic                     desc_ready_r;
-  lcw_desc_t [   CTX_N-1:0] ctx_r;
-  logic      [   CTX_N-1:0] ctx_active_r;
-  logic      [   CTX_N-1:0] ctx_active_nxt;
-  logic      [   CTX_W-1:0] free_ctx;
-  logic                     free_any;
-  logic                     alloc_valid_r;
-  logic      [   CTX_W-1:0] alloc_ctx_r;
-  logic      [     CTX_W:0] ctx_used_r;
-  logic      [     CTX_W:0] ctx_used_nxt;
-  logic                     retire;
-  logic                     job_done_r;
-  logic      [   TAG_W-1:0] job_done_tag_r;
-  logic                     busy_r;
-  logic                     flush;
+  logic                       desc_take;
+  logic                       desc_ready_r;
+  lcw_desc_t [     CTX_N-1:0] ctx_r;
+  logic      [     CTX_N-1:0] ctx_active_r;
+  logic      [     CTX_N-1:0] ctx_active_nxt;
+  logic      [     CTX_W-1:0] free_ctx;
+  logic                       free_any;
+  logic                       alloc_valid_r;
+  logic      [     CTX_W-1:0] alloc_ctx_r;
+  logic      [       CTX_W:0] ctx_used_r;
+  logic      [       CTX_W:0] ctx_used_nxt;
+  logic                       retire;
+  logic                       job_done_r;
+  logic      [     TAG_W-1:0] job_done_tag_r;
+  logic                       busy_r;
+  logic                       flush;
 
   // Credits and the lag count
-  logic      [CREDIT_W-1:0] credit_r;
-  logic      [CREDIT_W-1:0] credit_nxt;
-  logic                     credit_ok_r;
-  logic      [         1:0] grid_r;
-  logic                     slot_idle;
-  logic      [   LAG_W-1:0] lag_r;
-  logic      [     LAG_W:0] lag_sum;
-  logic      [   LAG_W-1:0] lag_nxt;
+  logic      [  CREDIT_W-1:0] credit_r;
+  logic      [  CREDIT_W-1:0] credit_nxt;
+  logic      [LLR_BEAT_N-1:0] credit_ok_r;
+  logic      [LLR_BEAT_N-1:0] credit_ok_nxt;
+  logic      [   BEATS_W-1:0] ctx_beats_r    [CTX_N];
+  logic      [   BEATS_W-1:0] adm_beats;
+  logic      [           1:0] grid_r;
+  logic                       slot_end;
+  logic      [       LAG_W:0] slot_free;
+  logic      [     LAG_W-1:0] lag_r;
+  logic      [       LAG_W:0] lag_sum;
+  logic      [     LAG_W-1:0] lag_nxt;
 
   // Slot line
-  logic                     adm_take;
-  logic      [  LINE_N-1:0] line_r;
-  logic      [   TAP_N-1:0] tap_pop;
-  lcw_slot_t [   TAP_N-1:0] tap_head;
-  lcw_slot_t [   TAP_N-1:0] tap_r;
-  lcw_slot_t [   TAP_N-1:0] fifo_in;
+  logic                       adm_take;
+  logic      [    LINE_N-1:0] line_r;
+  logic      [     TAP_N-1:0] tap_pop;
+  lcw_slot_t [     TAP_N-1:0] tap_head;
+  lcw_slot_t [     TAP_N-1:0] tap_r;
+  lcw_slot_t [     TAP_N-1:0] fifo_in;
 
   assign flush = i_flush;
 
@@ -198,11 +206,17 @@ module lcw_ctrl
     end
   end
 
+  // Beats of each context's LLR groups, kept beside the context so that the lag count reads two
+  // bits by the admitted record's context and not the whole descriptor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_r <= '0;
+      for (int c = 0; c < CTX_N; c++) begin
+        ctx_beats_r[c] <= '0;
+      end
     end else if (desc_take) begin
       ctx_r[free_ctx] <= i_desc;
+      ctx_beats_r[free_ctx] <= BEATS_W'(job_beats(i_desc));
     end
   end
 
@@ -246,28 +260,37 @@ module lcw_ctrl
     end
   end
 
-  // Lag count in beat cycles, never below zero
-  assign slot_idle = grid_r == ADM_PHASE && !i_adm.valid;
+  // Lag count in beat cycles, never below zero. A fill RE's record counts with its job's beats.
+  assign slot_end  = grid_r == ADM_PHASE;
+  assign adm_beats = i_adm.valid ? ctx_beats_r[i_adm.ctx] : '0;
+  assign slot_free = SLOT_LAG - (LAG_W + 1)'(adm_beats);
   assign lag_sum   = (LAG_W + 1)'(lag_r) + (LAG_W + 1)'(i_llr_stall);
 
   always_comb begin
     lag_nxt = LAG_W'(lag_sum);
-    if (slot_idle) begin
-      lag_nxt = (lag_sum > SLOT_LAG) ? LAG_W'(lag_sum - SLOT_LAG) : '0;
+    if (slot_end) begin
+      lag_nxt = (lag_sum > slot_free) ? LAG_W'(lag_sum - slot_free) : '0;
     end
     if (flush) begin
       lag_nxt = '0;
     end
   end
 
+  // Bit r - 1 admits an RE of r beats
+  always_comb begin
+    for (int beat = 0; beat < LLR_BEAT_N; beat++) begin
+      credit_ok_nxt[beat] = credit_nxt != '0 && 32'(lag_nxt) <= SLOT_CYCLES - 1 - beat;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= CREDIT_W'(CREDITS);
-      credit_ok_r <= 1'b1;
+      credit_ok_r <= '1;
       lag_r <= '0;
     end else begin
       credit_r <= credit_nxt;
-      credit_ok_r <= credit_nxt != '0 && lag_nxt == '0;
+      credit_ok_r <= credit_ok_nxt;
       lag_r <= lag_nxt;
     end
   end
@@ -442,8 +465,19 @@ module lcw_ctrl
   a_flush_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush || flush_run_r == 0 || flush_run_r == FLUSH_LEN);
 
+  // Lag count and credit-ok one and two cycles back
+  logic [LAG_W-1:0] lag_past_r[2];
+  logic [LLR_BEAT_N-1:0] credit_ok_past_r[2];
+
+  always_ff @(posedge i_clk) begin
+    lag_past_r[0] <= lag_r;
+    lag_past_r[1] <= lag_past_r[0];
+    credit_ok_past_r[0] <= credit_ok_r;
+    credit_ok_past_r[1] <= credit_ok_past_r[0];
+  end
+
   // Lag count: within its bound, up by one stalled cycle at most, zero after a flush cycle, and
-  // no admission decided while it was above zero. The aligner decides two cycles before the
+  // no RE admitted that the count was too high for. The aligner decides two cycles before the
   // record arrives, from the credit-ok register.
   a_lag_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lag_r <= LAG_W'(LAG_MAX));
@@ -458,15 +492,30 @@ module lcw_ctrl
   a_lag_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(flush) || lag_r == '0);
 
-  a_lag_holds_admission :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !credit_ok_r || lag_r == '0);
+  a_lag_slot_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grid_r != 2'(ADM_PHASE + 1) || lag_r <= LAG_W'(LAG_SLOT_MAX));
+
+  for (genvar beat = 0; beat < LLR_BEAT_N; beat++) begin : g_lag_holds
+    a_lag_holds_admission :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !credit_ok_r[beat] || 32'(lag_r) <= SLOT_CYCLES - 1 - beat);
+  end
+
+  // An RE of fewer beats may go wherever one of more beats may
+  a_credit_ok_nested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((credit_ok_r >> 1) & ~credit_ok_r) == '0);
+
+  a_alloc_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !desc_take || job_beats(i_desc) != '0);
+
+  a_admission_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || adm_beats != '0);
 
   a_no_admission_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || ($past(
-      lag_r, 2
-  ) == '0 && $past(
-      credit_ok_r, 2
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !adm_take || (32'(lag_past_r[1]) <= SLOT_CYCLES - 32'(adm_beats) &&
+      credit_ok_past_r[1][adm_beats-1]));
 `endif
 
 endmodule

@@ -246,6 +246,7 @@ module lcw_regs
   logic      [      MODE_W-1:0]                   mode_r;
   logic      [      RANK_W-1:0]                   rank_m1_r;
   logic                                           ant2_r;
+  logic                                           ant8_r;
   logic      [      RANK_W-1:0]                   wanted_r;
   logic      [       TAG_W-1:0]                   tag_r;
   logic      [      MODS_W-1:0]                   mods_r;
@@ -258,6 +259,7 @@ module lcw_regs
   logic      [      MODE_W-1:0]                   mode_nxt;
   logic      [      RANK_W-1:0]                   rank_m1_nxt;
   logic                                           ant2_nxt;
+  logic                                           ant8_nxt;
   logic      [      RANK_W-1:0]                   wanted_nxt;
   logic      [       TAG_W-1:0]                   tag_nxt;
   logic      [      MODS_W-1:0]                   mods_nxt;
@@ -406,6 +408,9 @@ module lcw_regs
     if (ant2_r && rank_m1_r > 2'd1) begin
       desc_bad = 1'b1;
     end
+    if (ant2_r && ant8_r) begin
+      desc_bad = 1'b1;
+    end
     if (mode_r == MODE_MU && (rank_m1_r == '0 || wanted_r > rank_m1_r)) begin
       desc_bad = 1'b1;
     end
@@ -427,6 +432,7 @@ module lcw_regs
     mode_nxt = mode_r;
     rank_m1_nxt = rank_m1_r;
     ant2_nxt = ant2_r;
+    ant8_nxt = ant8_r;
     wanted_nxt = wanted_r;
     tag_nxt = tag_r;
     mods_nxt = mods_r;
@@ -444,6 +450,7 @@ module lcw_regs
             mode_nxt = wr_data[1:0];
             rank_m1_nxt = wr_data[3:2];
             ant2_nxt = wr_data[4];
+            ant8_nxt = wr_data[5];
             wanted_nxt = wr_data[7:6];
           end
           if (wr_strb[1]) begin
@@ -500,6 +507,7 @@ module lcw_regs
       mode_r <= MODE_SU;
       rank_m1_r <= '0;
       ant2_r <= 1'b0;
+      ant8_r <= 1'b0;
       wanted_r <= '0;
       tag_r <= '0;
       mods_r <= '0;
@@ -517,6 +525,7 @@ module lcw_regs
       mode_r <= mode_nxt;
       rank_m1_r <= rank_m1_nxt;
       ant2_r <= ant2_nxt;
+      ant8_r <= ant8_nxt;
       wanted_r <= wanted_nxt;
       tag_r <= tag_nxt;
       mods_r <= mods_nxt;
@@ -554,7 +563,7 @@ module lcw_regs
     o_desc.mode = lcw_mode_e'(mode_r);
     o_desc.rank_m1 = rank_m1_r;
     o_desc.ant2 = ant2_r;
-    o_desc.ant8 = 1'b0;
+    o_desc.ant8 = ant8_r;
     o_desc.wanted = wanted_r;
     for (int layer = 0; layer < LAYER_N; layer++) begin
       o_desc.mods[layer] = lcw_mod_e'({modx_r[layer], mods_r[2*layer+:2]});
@@ -721,6 +730,7 @@ module lcw_regs
         rd_data[1:0] = mode_r;
         rd_data[3:2] = rank_m1_r;
         rd_data[4] = ant2_r;
+        rd_data[5] = ant8_r;
         rd_data[7:6] = wanted_r;
         rd_data[15:8] = tag_r;
         rd_data[23:16] = mods_r;
@@ -778,6 +788,9 @@ module lcw_regs
   ) || o_desc == $past(
       o_desc
   ));
+
+  a_desc_antennas :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_desc_valid || !(o_desc.ant2 && o_desc.ant8));
 
   a_err_job_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_job_valid_r == (err_status_r != '0));

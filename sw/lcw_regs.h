@@ -24,7 +24,7 @@
 
 /* Identity */
 #define LCW_ID_VALUE      0x4C435731u
-#define LCW_VERSION_VALUE 0x00010100u
+#define LCW_VERSION_VALUE 0x00010200u
 
 /* CTRL */
 #define LCW_CTRL_FLUSH (1u << 0)
@@ -55,7 +55,8 @@
 #define LCW_ERR_CH_END_MISSING (1u << 9)
 #define LCW_ERR_SFBC_LONE      (1u << 10)
 #define LCW_ERR_JOB_CUT        (1u << 11)
-#define LCW_ERR_ALL            0xFFFu
+#define LCW_ERR_RX_HALF        (1u << 12)
+#define LCW_ERR_ALL            0x1FFFu
 
 /* ERR_JOB */
 #define LCW_ERR_JOB_TAG_MASK 0xFFu
@@ -72,6 +73,7 @@
 #define LCW_CFG_RANK_SHIFT   2
 #define LCW_CFG_RANK_MASK    (0x3u << LCW_CFG_RANK_SHIFT)
 #define LCW_CFG_ANT2         (1u << 4)
+#define LCW_CFG_ANT8         (1u << 5)
 #define LCW_CFG_WANTED_SHIFT 6
 #define LCW_CFG_WANTED_MASK  (0x3u << LCW_CFG_WANTED_SHIFT)
 #define LCW_CFG_TAG_SHIFT    8
@@ -102,6 +104,11 @@
    (((tag) & 0xFFu) << LCW_CFG_TAG_SHIFT) |                           \
    (((mods) & 0xFFu) << LCW_CFG_MOD_SHIFT(0)) |                       \
    ((((mods) >> 8) & 0xFu) << LCW_CFG_MODX_SHIFT))
+
+/* Antenna bits of a job on 2, 4 or 8 receive antennas. LCW_CFG takes ANT2 alone, so an
+   eight-antenna job ORs this into LCW_CFG(mode, rank, 0, wanted, tag, mods). */
+#define LCW_CFG_ANTENNAS(count) \
+  ((count) == 2u ? LCW_CFG_ANT2 : ((count) == 8u ? LCW_CFG_ANT8 : 0u))
 
 /* Modulations of layers 0 to 3, for LCW_CFG: the two low bits of each code in [7:0], two per
    layer, and bit 2 of each code in [11:8]. Codes 0 to 3 give the 1.0 value. */

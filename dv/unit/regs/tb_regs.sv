@@ -38,7 +38,11 @@ module tb_regs;
   localparam int IRQ_FLUSH = 3;
   localparam int E_DESC = 0;
   localparam int E_BUSY = 1;
-  localparam int ERRORS = 12;
+  localparam int E_RX_HALF = 12;
+  localparam int ERRORS = 13;
+  localparam logic [31:0] ERR_ALL = 32'((1 << ERRORS) - 1);
+  localparam logic [31:0] VERSION = 32'h0001_0200;
+  localparam int BEATS = 3;
   localparam int DROPPED = -1;
 
   typedef enum int {
@@ -102,7 +106,7 @@ module tb_regs;
   logic [TAG_W-1:0] err_tag;
   logic irq;
   lcw_slot_t adm;
-  logic credit_ok;
+  logic [BEATS-1:0] credit_ok;
   logic credit_return;
   logic [CREDIT_W-1:0] buf_free;
   logic llr_stall;
@@ -257,7 +261,7 @@ module tb_regs;
         '{"DESC_L_QAM1024", "entry 31", "LCW_REG_DESC_L_QAM1024_ENTRY(31)", 32'h09C},
 
         '{"ID", "value", "LCW_ID_VALUE", 32'h4C43_5731},
-        '{"VERSION", "value", "LCW_VERSION_VALUE", 32'h0001_0100},
+        '{"VERSION", "value", "LCW_VERSION_VALUE", VERSION},
 
         '{"CTRL", "FLUSH", "LCW_CTRL_FLUSH", 32'h0000_0001},
         '{"STATUS", "SHADOW_PENDING", "LCW_STATUS_SHADOW_PENDING", 32'h0000_0001},
@@ -282,6 +286,7 @@ module tb_regs;
         '{"ERR_STATUS", "CH_END_MISSING", "LCW_ERR_CH_END_MISSING", 32'(1 << 9)},
         '{"ERR_STATUS", "SFBC_LONE", "LCW_ERR_SFBC_LONE", 32'(1 << 10)},
         '{"ERR_STATUS", "JOB_CUT", "LCW_ERR_JOB_CUT", 32'(1 << 11)},
+        '{"ERR_STATUS", "RX_HALF", "LCW_ERR_RX_HALF", 32'(1 << E_RX_HALF)},
         '{"ERR_STATUS", "every error", "LCW_ERR_ALL", 32'((1 << ERRORS) - 1)},
         '{"ERR_JOB", "tag", "LCW_ERR_JOB_TAG_MASK", 32'h0000_00FF},
         '{"ERR_JOB", "valid", "LCW_ERR_JOB_VALID", 32'h8000_0000},
@@ -294,6 +299,10 @@ module tb_regs;
         '{"DESC_CFG", "RANK", "LCW_CFG_RANK_SHIFT", 2},
         '{"DESC_CFG", "RANK", "LCW_CFG_RANK_MASK", 32'h0000_000C},
         '{"DESC_CFG", "ANT2", "LCW_CFG_ANT2", 32'h0000_0010},
+        '{"DESC_CFG", "ANT8", "LCW_CFG_ANT8", 32'h0000_0020},
+        '{"DESC_CFG", "two antennas", "LCW_CFG_ANTENNAS(2)", 32'h0000_0010},
+        '{"DESC_CFG", "four antennas", "LCW_CFG_ANTENNAS(4)", 32'h0000_0000},
+        '{"DESC_CFG", "eight antennas", "LCW_CFG_ANTENNAS(8)", 32'h0000_0020},
         '{"DESC_CFG", "WANTED", "LCW_CFG_WANTED_SHIFT", 6},
         '{"DESC_CFG", "WANTED", "LCW_CFG_WANTED_MASK", 32'h0000_00C0},
         '{"DESC_CFG", "TAG", "LCW_CFG_TAG_SHIFT", 8},
@@ -340,6 +349,12 @@ module tb_regs;
             "every field with MODX",
             "LCW_CFG(LCW_MODE_SU, 4, 0, 0, 0x12, LCW_MODS(4, 3, 4, 2))",
             32'h058C_120C
+        },
+        '{
+            "DESC_CFG",
+            "every field with ANT8",
+            "LCW_CFG(LCW_MODE_MU, 4, 0, 3, 0x81, LCW_MODS(4, 1, 1, 1)) | LCW_CFG_ANTENNAS(8)",
+            32'h0154_81ED
         },
 
         '{"DESC_SIZE", "RE_COUNT", "LCW_SIZE_RE_COUNT_SHIFT", 0},
@@ -499,6 +514,7 @@ module tb_regs;
   logic [1:0] m_mode;
   logic [1:0] m_rank;
   logic m_ant2;
+  logic m_ant8;
   logic [1:0] m_wanted;
   logic [7:0] m_tag;
   logic [7:0] m_mods;
@@ -521,6 +537,7 @@ module tb_regs;
   int m_ctx_count;
   int m_credits;
   int m_lag;
+  int m_lag_past[2];
   int m_last_flush;
   lcw_slot_t m_adm_hist[int];
   lcw_desc_t m_taken;
@@ -556,7 +573,11 @@ module tb_regs;
   int stall_pct;
   int stall_left;
   int lag_stall_pct[4] = '{5, 30, 70, 0};
-  bit decide_ok;
+  logic [BEATS-1:0] decide_ok;
+  int ctx_beats[CTX_N];
+  int cover_adm_beats[BEATS];
+  int cover_adm_limit[BEATS];
+  int cover_ant8_taken;
 
   function automatic reg_e decode(logic [11:0] addr);
     logic [11:0] word;
@@ -609,6 +630,7 @@ module tb_regs;
     m_mode = 0;
     m_rank = 0;
     m_ant2 = 0;
+    m_ant8 = 0;
     m_wanted = 0;
     m_tag = 0;
     m_mods = 0;
@@ -635,6 +657,7 @@ module tb_regs;
     m_ctx_count = 0;
     m_credits = CREDIT_MAX;
     m_lag = 0;
+    m_lag_past = '{0, 0};
     m_alloc_due = 0;
     m_job_due = 0;
   endfunction
@@ -653,7 +676,7 @@ module tb_regs;
         addr
     ))
       R_ID: data = 32'h4C435731;
-      R_VERSION: data = 32'h00010100;
+      R_VERSION: data = VERSION;
       R_CTRL: data[0] = m_flush_left > 0;
       R_STATUS: data = {24'b0, 4'(m_ctx_count), 1'b0, busy, 1'(m_flush_left > 0), m_pending};
       R_IRQ_STATUS: data[3:0] = m_irq;
@@ -661,7 +684,7 @@ module tb_regs;
       R_ERR_STATUS: data[ERRORS-1:0] = m_err;
       R_ERR_JOB: data = {m_err_job_valid, 23'b0, m_err_job_tag};
       R_DONE_JOB: data = {m_done_count, 8'b0, m_done_tag};
-      R_CFG: data = {4'b0, m_modx, m_mods, m_tag, m_wanted, 1'b0, m_ant2, m_rank, m_mode};
+      R_CFG: data = {4'b0, m_modx, m_mods, m_tag, m_wanted, m_ant8, m_ant2, m_rank, m_mode};
       R_SIZE: data = {8'b0, m_group_size, m_re_count};
       R_LLR: data = {9'b0, m_clip, m_scale};
       R_L: data = l_word(l_index(addr));
@@ -686,6 +709,7 @@ module tb_regs;
     end
     if (m_re_count == 0 || m_group_size == 0 || m_clip == 0) return 0;
     if (m_ant2 && rank > 2) return 0;
+    if (m_ant2 && m_ant8) return 0;
     if (m_mode == 1 && (rank == 1 || int'(m_wanted) >= rank)) return 0;
     if (m_mode == 2 && (rank != 2 || m_group_size[0] || m_re_count[0])) return 0;
     for (int v = 0; v < 5; v++) begin
@@ -707,6 +731,7 @@ module tb_regs;
     d.mode = lcw_mode_e'(m_mode);
     d.rank_m1 = m_rank;
     d.ant2 = m_ant2;
+    d.ant8 = m_ant8;
     d.wanted = m_wanted;
     for (int layer = 0; layer < 4; layer++) begin
       d.mods[layer] = lcw_mod_e'(model_mod(layer));
@@ -722,6 +747,21 @@ module tb_regs;
     for (int e = 0; e < 16; e++) d.lvec.qam256[e] = m_l[4+e/4][e%4];
     for (int e = 0; e < 32; e++) d.lvec.qam1024[e] = m_l[L_QAM1024+e/4][e%4];
     return d;
+  endfunction
+
+  // Beats of each LLR group of a job, from the LLR group table of the specification
+  function automatic int model_beats(lcw_desc_t d);
+    int llrs = 0;
+    case (d.mode)
+      MODE_SU: begin
+        for (int layer = 0; layer <= int'(d.rank_m1); layer++) begin
+          llrs += 2 * (int'(d.mods[layer]) + 1);
+        end
+      end
+      MODE_MU: llrs = 2 * (int'(d.mods[d.wanted]) + 1);
+      default: llrs = 2 * (int'(d.mods[0]) + 1);
+    endcase
+    return (llrs + 15) / 16;
   endfunction
 
   // One write, as the specification describes it. Returns the response.
@@ -748,6 +788,7 @@ module tb_regs;
           m_mode   = data[1:0];
           m_rank   = data[3:2];
           m_ant2   = data[4];
+          m_ant8   = data[5];
           m_wanted = data[7:6];
         end
         if (strb[1]) m_tag = data[15:8];
@@ -798,6 +839,7 @@ module tb_regs;
     bit adm_taken;
     logic [1:0] resp;
     int admitted;
+    int free;
     bit due;
 
     cycle++;
@@ -829,8 +871,10 @@ module tb_regs;
       end
       check(irq == ((m_irq & m_irq_en) != 0), "o_irq differs from IRQ_STATUS & IRQ_ENABLE");
       check(flush == flushing, "flush length or start");
-      check(credit_ok == (m_credits != 0 && m_lag == 0), $sformatf(
-            "credit_ok with %0d credits and a lag of %0d", m_credits, m_lag));
+      for (int b = 0; b < BEATS; b++) begin
+        check(credit_ok[b] == (m_credits != 0 && m_lag <= 2 - b), $sformatf(
+              "credit_ok %03b with %0d credits and a lag of %0d", credit_ok, m_credits, m_lag));
+      end
       check(m_lag <= LAG_LIMIT, $sformatf("lag count %0d", m_lag));
       check(32'(ctx_used) == m_ctx_count, "contexts in use");
       check(m_ctx_count == 0 || busy, "BUSY low with a context active");
@@ -840,6 +884,7 @@ module tb_regs;
             "descriptor copy timing");
       if (desc_take) begin
         check(desc == model_desc(), "descriptor handed over differs from the registers");
+        if (desc.ant8) cover_ant8_taken++;
       end
       // Not masked by the flush, whose first cycle can still show a copy from the cycle before
       check(alloc_valid == m_alloc_due, "alloc_valid timing");
@@ -847,7 +892,8 @@ module tb_regs;
         check(ctx[alloc_ctx] == m_taken, "context contents differ from the commit");
         if (!flushing) begin
           active_ctx.push_back(int'(alloc_ctx));
-          ctx_tag[alloc_ctx] = m_taken.tag;
+          ctx_tag[alloc_ctx]   = m_taken.tag;
+          ctx_beats[alloc_ctx] = model_beats(m_taken);
         end
       end
       check(job_done == m_job_due && (!m_job_due || job_done_tag == m_job_due_tag),
@@ -951,10 +997,16 @@ module tb_regs;
       m_job_due_tag = ctx_tag[grp_written_ctx];
       m_ctx_count = flushing ? 0 : m_ctx_count + int'(desc_take) - int'(retire);
 
-      // Credits, admissions and the output lag: one per stalled beat cycle, three off for each
-      // slot with no admission record, in the slot's second cycle
+      // Credits, admissions and the output lag: one per stalled beat cycle, and in the slot's
+      // second cycle three off, less the beats of the RE admitted in the slot
       adm_taken = adm.valid && !flushing;
-      if (adm_taken) m_adm_hist[cycle] = adm;
+      if (adm_taken) begin
+        m_adm_hist[cycle] = adm;
+        cover_adm_beats[ctx_beats[adm.ctx]-1]++;
+        if (m_lag_past[1] == 3 - ctx_beats[adm.ctx]) cover_adm_limit[ctx_beats[adm.ctx]-1]++;
+      end
+      m_lag_past[1] = m_lag_past[0];
+      m_lag_past[0] = m_lag;
       if (flushing) begin
         m_credits = int'(buf_free) + int'(credit_return);
         m_last_flush = cycle;
@@ -962,8 +1014,9 @@ module tb_regs;
       end else begin
         m_credits = m_credits - int'(adm_taken) + int'(credit_return);
         m_lag = m_lag + int'(llr_stall);
-        if ((cycle - reset_cycle) % 3 == 2 && !adm.valid) begin
-          m_lag = (m_lag > 3) ? m_lag - 3 : 0;
+        if ((cycle - reset_cycle) % 3 == 2) begin
+          free  = adm.valid ? 3 - ctx_beats[adm.ctx] : 3;
+          m_lag = (m_lag > free) ? m_lag - free : 0;
         end
       end
       if (m_flush_left > 0) m_flush_left--;
@@ -976,6 +1029,7 @@ module tb_regs;
   // Pipeline stimulus: errors, admissions, credit returns, retired jobs
   initial begin
     int pick;
+    int ready_ctx[$];
     err_set = '0;
     err_tag = '0;
     adm = '0;
@@ -986,13 +1040,13 @@ module tb_regs;
     grp_written_last = 1'b0;
     llr_stall = 1'b0;
     stall_left = 0;
-    decide_ok = 1'b0;
+    decide_ok = '0;
     forever begin
       @(negedge clk);
       if (events_on) begin
         err_set = '0;
         if ($urandom_range(0, 29) == 0) begin
-          err_set = ERRORS'($urandom_range(1, 4095)) & ~ERRORS'(3);
+          err_set = ERRORS'($urandom_range(1, (1 << ERRORS) - 1)) & ~ERRORS'(3);
           err_tag = 8'($urandom());
         end
       end
@@ -1012,11 +1066,16 @@ module tb_regs;
         // As the aligner: decide in the slot's last cycle from credit-ok, take the RE in its
         // first, and present the record in its second
         if (rst_n && !flush) begin
-          if (active_ctx.size() > 0 && decide_ok && (cycle - reset_cycle) % 3 == 1 && $urandom_range(
+          // Only a job whose beat count the lag allows
+          ready_ctx.delete();
+          foreach (active_ctx[i]) begin
+            if (decide_ok[ctx_beats[active_ctx[i]]-1]) ready_ctx.push_back(active_ctx[i]);
+          end
+          if (ready_ctx.size() > 0 && (cycle - reset_cycle) % 3 == 1 && $urandom_range(
                   0, 99
               ) < adm_pct) begin
             adm.valid = 1'b1;
-            adm.ctx = CTX_W'(active_ctx[$urandom_range(0, active_ctx.size()-1)]);
+            adm.ctx = CTX_W'(ready_ctx[$urandom_range(0, ready_ctx.size()-1)]);
             adm.re_index = 16'($urandom());
             adm.job_last = 1'($urandom());
             adm.parity = 1'($urandom());
@@ -1045,8 +1104,8 @@ module tb_regs;
         buf_free = 7'(CREDIT_MAX - outstanding);
       end
       case ((cycle - reset_cycle) % 3)
-        2: decide_ok = rst_n && !flush && credit_ok;
-        0: decide_ok = decide_ok && rst_n && !flush;
+        2: decide_ok = (rst_n && !flush) ? credit_ok : '0;
+        0: decide_ok = (rst_n && !flush) ? decide_ok : '0;
         default: ;
       endcase
     end
@@ -1120,7 +1179,7 @@ module tb_regs;
     };
     logic [31:0] values[29] = '{
         32'h4C435731,
-        32'h00010100,
+        VERSION,
         32'h0,
         32'h0,
         32'h0,
@@ -1352,7 +1411,7 @@ module tb_regs;
     err_set = '0;
     expect_read(A_ERR_JOB, 32'h8000_0033, OKAY, "ERR_JOB after one error");
     settle();
-    id = write_nb(A_ERR_STATUS, 32'h0000_0FFF, 4'hF, 0, 0);
+    id = write_nb(A_ERR_STATUS, ERR_ALL, 4'hF, 0, 0);
     wait (awvalid && wvalid);
     @(negedge clk);
     err_set   = ERRORS'(1 << 5) | ERRORS'(1 << 9);
@@ -1364,7 +1423,7 @@ module tb_regs;
     check(exec_cycle[id] == set_cycle, "W1C was not in the setting cycle");
     expect_read(header_address("ERR_STATUS"), 32'h0000_0220, OKAY, "error bits set while cleared");
     expect_read(header_address("ERR_JOB"), 32'h8000_0044, OKAY, "ERR_JOB takes the new tag");
-    expect_write(A_ERR_STATUS, 32'h0000_0FFF, OKAY, "clear");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear");
     expect_read(A_ERR_JOB, 32'h0000_0000, OKAY, "ERR_JOB cleared with ERR_STATUS");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear");
     expect_read(A_IRQ_STATUS, 32'h0, OKAY, "IRQ_STATUS cleared");
@@ -1379,8 +1438,112 @@ module tb_regs;
     expect_write(A_IRQ_STATUS, 32'h4, OKAY, "clear ERROR");
     @(negedge clk);
     check(!irq, "o_irq after the clear");
-    expect_write(A_ERR_STATUS, 32'h0000_0FFF, OKAY, "clear");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear");
     expect_write(A_IRQ_ENABLE, 32'h0, OKAY, "restore");
+  endtask
+
+  // ANT8 through every byte strobe, and a descriptor with it handed to a context
+  task automatic test_ant8();
+    int id;
+    int resp;
+    settle();
+    retire_all();
+    expect_write(header_address("DESC_CFG"), 32'h0000_0020, OKAY, "ANT8 alone");
+    expect_read(A_DESC_CFG, 32'h0000_0020, OKAY, "ANT8 reads back");
+    id = write_nb(A_DESC_CFG, 32'h0F00_7A00, 4'b1110, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_CFG, 32'h0F00_7A20, OKAY, "ANT8 kept by writes to the upper bytes");
+    id = write_nb(A_DESC_CFG, 32'hFFFF_FF1C, 4'b0001, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_CFG, 32'h0F00_7A1C, OKAY, "ANT8 cleared through byte 0");
+    id = write_nb(A_DESC_CFG, 32'h0000_00EC, 4'b0001, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_CFG, 32'h0F00_7AEC, OKAY, "ANT8 set with the rest of byte 0");
+
+    // Eight-antenna single-user rank 4 with 1024-QAM, taken into a context as written
+    expect_write(A_DESC_CFG, 32'h0F00_7A2C, OKAY, "eight-antenna descriptor");
+    expect_write(A_COMMIT, 32'h1, OKAY, "commit on eight antennas");
+    repeat (4) @(negedge clk);
+    check(active_ctx.size() == 1 && ctx[active_ctx[0]].ant8 && !ctx[active_ctx[0]].ant2,
+          "eight-antenna context");
+    check(ctx_beats[active_ctx[0]] == 3, "eight-antenna rank-4 1024-QAM job is three beats");
+    retire_all();
+
+    // A 1.1 driver never sets bit 5, so its values keep their meaning
+    expect_write(A_DESC_CFG, 32'h058C_120C, OKAY, "1.1 descriptor");
+    expect_read(A_DESC_CFG, 32'h058C_120C, OKAY, "1.1 descriptor reads back");
+    expect_write(A_COMMIT, 32'h1, OKAY, "commit of the 1.1 descriptor");
+    repeat (4) @(negedge clk);
+    check(active_ctx.size() == 1 && !ctx[active_ctx[0]].ant8, "1.1 descriptor on four antennas");
+    retire_all();
+    expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
+  endtask
+
+  // One pipeline error event with its job tag
+  task automatic raise_error(int bit_index, logic [7:0] tag);
+    @(negedge clk);
+    err_set = ERRORS'(1 << bit_index);
+    err_tag = tag;
+    @(negedge clk);
+    err_set = '0;
+  endtask
+
+  // RX_HALF from the aligner: sticky, cleared only through byte 1, and kept in ERR_JOB
+  task automatic test_rx_half();
+    int id;
+    int resp;
+    int set_cycle;
+    settle();
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    raise_error(E_RX_HALF, 8'h5C);
+    expect_read(header_address("ERR_STATUS"), 32'h0000_1000, OKAY, "RX_HALF set");
+    expect_read(A_ERR_JOB, 32'h8000_005C, OKAY, "RX_HALF records its job's tag");
+    expect_read(A_IRQ_STATUS, 32'h0000_0004, OKAY, "ERROR raised by RX_HALF");
+    repeat (20) @(negedge clk);
+    expect_read(A_ERR_STATUS, 32'h0000_1000, OKAY, "RX_HALF sticky");
+    raise_error(E_RX_HALF, 8'h6D);
+    raise_error(2, 8'h11);
+    expect_read(A_ERR_STATUS, 32'h0000_1004, OKAY, "RX_HALF and RX_SHORT");
+    expect_read(A_ERR_JOB, 32'h8000_005C, OKAY, "ERR_JOB keeps the first error's tag");
+
+    id = write_nb(A_ERR_STATUS, 32'h0000_1000, 4'b0001, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_ERR_STATUS, 32'h0000_1004, OKAY, "W1C without byte 1 leaves RX_HALF");
+    id = write_nb(A_ERR_STATUS, 32'h0000_1004, 4'b0010, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_ERR_STATUS, 32'h0000_0004, OKAY, "W1C through byte 1 clears RX_HALF alone");
+    expect_read(A_ERR_JOB, 32'h8000_005C, OKAY, "ERR_JOB kept while an error is left");
+    expect_write(A_ERR_STATUS, 32'h0000_0004, OKAY, "clear RX_SHORT");
+    expect_read(A_ERR_JOB, 32'h0, OKAY, "ERR_JOB cleared with the last error");
+
+    // RX_HALF in the cycle a W1C clears everything takes ERR_JOB
+    raise_error(3, 8'h21);
+    settle();
+    id = write_nb(A_ERR_STATUS, ERR_ALL, 4'hF, 0, 0);
+    wait (awvalid && wvalid);
+    @(negedge clk);
+    err_set   = ERRORS'(1 << E_RX_HALF);
+    err_tag   = 8'hA7;
+    set_cycle = cycle + 1;
+    @(negedge clk);
+    err_set = '0;
+    wait_write(id, resp);
+    check(exec_cycle[id] == set_cycle, "W1C was not in the cycle of RX_HALF");
+    expect_read(A_ERR_STATUS, 32'h0000_1000, OKAY, "RX_HALF set while the rest is cleared");
+    expect_read(A_ERR_JOB, 32'h8000_00A7, OKAY, "ERR_JOB takes RX_HALF's tag");
+
+    // RX_HALF with a lower pipeline error in one cycle shares its tag
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
+    @(negedge clk);
+    err_set = ERRORS'(1 << E_RX_HALF) | ERRORS'(1 << 11);
+    err_tag = 8'h3E;
+    @(negedge clk);
+    err_set = '0;
+    expect_read(A_ERR_STATUS, 32'h0000_1800, OKAY, "RX_HALF and JOB_CUT together");
+    expect_read(A_ERR_JOB, 32'h8000_003E, OKAY, "tag of both");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
   endtask
 
   // Commit checks, each refusal and the accepted boundaries
@@ -1395,7 +1558,7 @@ module tb_regs;
     int resp;
     logic [31:0] status;
     logic [31:0] err;
-    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     write(header_address("COMMIT"), 32'h1, resp);
     check(resp == (ok ? OKAY : SLVERR), $sformatf("commit %s: response %0d", what, resp));
     read(A_ERR_STATUS, err, resp);
@@ -1429,9 +1592,18 @@ module tb_regs;
         '{A_DESC_SIZE, 32'h0003_0004, 0, "SFBC odd group size"},
         '{A_DESC_SIZE, 32'h0002_0005, 0, "SFBC odd RE count"},
         '{A_DESC_SIZE, 32'h0002_0004, 1, "SFBC even again"},
+        '{A_DESC_CFG, 32'h0000_0026, 1, "SFBC on eight antennas"},
+        '{A_DESC_CFG, 32'h0000_0036, 0, "SFBC with ANT2 and ANT8"},
         '{A_DESC_CFG, 32'h0000_0002, 0, "SFBC rank 1"},
         '{A_DESC_CFG, 32'h0000_000A, 0, "SFBC rank 3"},
         '{A_DESC_CFG, 32'h0000_0000, 1, "single-user again"},
+        '{A_DESC_CFG, 32'h0000_0020, 1, "ANT8 with rank 1"},
+        '{A_DESC_CFG, 32'h0000_002C, 1, "ANT8 with rank 4"},
+        '{A_DESC_CFG, 32'h0000_0030, 0, "ANT2 and ANT8 with rank 1"},
+        '{A_DESC_CFG, 32'h0000_0034, 0, "ANT2 and ANT8 with rank 2"},
+        '{A_DESC_CFG, 32'h0000_00ED, 1, "ANT8 multi-user rank 4, wanted 3"},
+        '{A_DESC_CFG, 32'h0000_00F5, 0, "ANT2 and ANT8 multi-user rank 2"},
+        '{A_DESC_CFG, 32'h0000_0000, 1, "four antennas again"},
         '{A_L_QPSK, 32'h0000_0302, 0, "QPSK entry 3"},
         '{A_L_QPSK, 32'h0000_0002, 1, "QPSK entry 1 zero"},
         '{A_L_QPSK, 32'h0000_0200, 0, "QPSK entry 0 zero"},
@@ -1469,6 +1641,8 @@ module tb_regs;
         '{A_DESC_CFG, 32'h0303_0045, 0, "code 7 on the interferer of a multi-user job"},
         '{A_DESC_CFG, 32'h0200_0045, 1, "multi-user with 1024-QAM wanted"},
         '{A_DESC_CFG, 32'h00FF_0000, 1, "MODX clear, 256-QAM everywhere"},
+        '{A_DESC_CFG, 32'h0F00_002C, 1, "ANT8 with 1024-QAM on every layer"},
+        '{A_DESC_CFG, 32'h0F00_003C, 0, "ANT2 and ANT8 with 1024-QAM, rank 4"},
         '{A_DESC_CFG, 32'h0000_0000, 1, "1.0 descriptor again"},
         '{A_L_QAM1024, 32'h0000_0000, 0, "1024-QAM entry 0 zero"},
         '{A_L_QAM1024, 32'h0000_0018, 0, "1024-QAM entry 0 is 24, sum 28"},
@@ -1501,7 +1675,7 @@ module tb_regs;
     logic [31:0] data;
     settle();
     retire_all();
-    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
 
     // A descriptor write right after a commit meets SHADOW_PENDING, one later does not
@@ -1533,7 +1707,7 @@ module tb_regs;
     expect_write(A_DESC_CFG, 32'h0000_2A00, OKAY, "tag");
     expect_write(A_COMMIT, 32'h1, OKAY, "commit with no free context");
     expect_read(A_STATUS, 32'h0000_0085, OKAY, "SHADOW_PENDING");
-    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     expect_write(A_COMMIT, 32'h1, SLVERR, "commit while pending");
     expect_write(A_COMMIT, 32'h0, SLVERR, "COMMIT write of 0 while pending");
     expect_write(A_L_QAM256, 32'h0, SLVERR, "descriptor write while pending");
@@ -1543,7 +1717,7 @@ module tb_regs;
     expect_read(A_DESC_CFG, 32'h0000_2A00, OKAY, "shadow kept");
 
     // The unit's BUSY error and a pipeline error in one cycle: the lower bit's tag wins
-    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     settle();
     ids[0] = write_nb(A_DESC_SIZE, 32'h0001_0001, 4'hF, 0, 0);
     wait (awvalid && wvalid);
@@ -1575,7 +1749,7 @@ module tb_regs;
     check(data[7:0] == 8'h03 && data[31:16] != 0, "DONE_JOB tag and count of the finished job");
     retire_all();
     expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
-    expect_write(A_ERR_STATUS, 32'hFFF, OKAY, "clear errors");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
     u_host.bready_pct = 70;
   endtask
@@ -1826,7 +2000,19 @@ module tb_regs;
         12'h07C,
         12'h200
     };
-    logic [7:0] cfg_low[] = '{8'h00, 8'h04, 8'h08, 8'h0C, 8'h45, 8'h06, 8'h14, 8'h03};
+    logic [7:0] cfg_low[] = '{
+        8'h00,
+        8'h04,
+        8'h08,
+        8'h0C,
+        8'h45,
+        8'h06,
+        8'h14,
+        8'h03,
+        8'h2C,
+        8'h26,
+        8'h34
+    };
     events_on  = 1'b1;
     traffic_on = 1'b1;
     for (int i = 0; i < count; i++) begin
@@ -1886,7 +2072,7 @@ module tb_regs;
     repeat (20) @(negedge clk);
     expect_write(A_COMMIT, 32'h1, OKAY, "job after the flush");
     repeat (300) @(negedge clk);
-    check(!credit_ok, "credits not used up after the flush");
+    check(credit_ok == '0, "credits not used up after the flush");
     return_pct = 100;
     repeat (400) @(negedge clk);
     traffic_on = 1'b0;
@@ -1902,34 +2088,47 @@ module tb_regs;
     flush_keep = 1;
   endtask
 
-  // Stalled beat cycles under full-rate admissions: single ones, runs, and none
+  // Stalled beat cycles under full-rate admissions: single ones, runs, and none, for jobs of one,
+  // two and three beats (rank-1 QPSK, rank-4 256-QAM, rank-4 1024-QAM), then all three at once
   task automatic test_output_lag();
+    logic [31:0] cfg[3] = '{32'h0000_0000, 32'h00FF_000C, 32'h0F00_000C};
     settle();
     retire_all();
-    expect_write(A_COMMIT, 32'h1, OKAY, "job for the lag count");
-    repeat (3) @(negedge clk);
     adm_pct = 100;
     return_pct = 40;
     retire_permille = 0;
-    traffic_on = 1'b1;
-    foreach (lag_stall_pct[i]) begin
-      stall_pct = lag_stall_pct[i];
-      repeat (300) @(negedge clk);
+    for (int job = 0; job <= 3; job++) begin
+      if (job < 3) begin
+        expect_write(A_DESC_CFG, cfg[job], OKAY, "descriptor for the lag count");
+        expect_write(A_COMMIT, 32'h1, OKAY, "job for the lag count");
+      end else begin
+        foreach (cfg[i]) begin
+          expect_write(A_DESC_CFG, cfg[i], OKAY, "descriptor for the lag count");
+          expect_write(A_COMMIT, 32'h1, OKAY, "job for the lag count");
+        end
+      end
+      repeat (3) @(negedge clk);
+      traffic_on = 1'b1;
+      foreach (lag_stall_pct[i]) begin
+        stall_pct = lag_stall_pct[i];
+        repeat (300) @(negedge clk);
+      end
+      // Runs of stalls from a settled count, starting in every phase of the slot
+      for (int run = 0; run < 15; run++) begin
+        stall_pct = 100;
+        repeat (30 + run % 3) @(negedge clk);
+        stall_pct = 0;
+        repeat (30) @(negedge clk);
+      end
+      traffic_on = 1'b0;
+      @(negedge clk);
+      adm = '0;
+      credit_return = 1'b0;
+      llr_stall = 1'b0;
+      repeat (150) @(negedge clk);
+      retire_all();
     end
-    // Runs of stalls from a settled count, starting in every phase of the slot
-    for (int run = 0; run < 15; run++) begin
-      stall_pct = 100;
-      repeat (30 + run % 3) @(negedge clk);
-      stall_pct = 0;
-      repeat (30) @(negedge clk);
-    end
-    traffic_on = 1'b0;
-    @(negedge clk);
-    adm = '0;
-    credit_return = 1'b0;
-    llr_stall = 1'b0;
-    repeat (150) @(negedge clk);
-    retire_all();
+    expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
     adm_pct = 67;
     return_pct = 25;
     retire_permille = 20;
@@ -1945,7 +2144,7 @@ module tb_regs;
     if (rst_n && tap[6].valid) cover_taps++;
     if (rst_n && flush && !flush_was) cover_flush++;
     if (rst_n && desc_take) cover_take++;
-    if (rst_n && !credit_ok && m_credits != 0) cover_lag_hold++;
+    if (rst_n && !credit_ok[BEATS-1] && m_credits != 0) cover_lag_hold++;
     if (rst_n && m_lag == LAG_LIMIT) cover_lag_limit++;
     lag_age = (m_lag != 0) ? 0 : lag_age + 1;
     if (rst_n && adm.valid && lag_age < 6) cover_adm_after_lag++;
@@ -1976,6 +2175,8 @@ module tb_regs;
     test_channel_order();
     test_read_write_same_cycle();
     test_w1c_meets_set();
+    test_rx_half();
+    test_ant8();
     test_commit_checks();
     test_pending();
     test_commit_meets_job_done();
@@ -2000,8 +2201,20 @@ module tb_regs;
           "lag count at its limit in only %0d cycles", cover_lag_limit));
     check(cover_adm_after_lag > 20, $sformatf(
           "only %0d admissions right after a lag", cover_adm_after_lag));
+    for (int b = 0; b < BEATS; b++) begin
+      check(cover_adm_beats[b] > 100, $sformatf(
+            "only %0d admissions of %0d-beat REs", cover_adm_beats[b], b + 1));
+      check(cover_adm_limit[b] > 10, $sformatf(
+            "only %0d admissions of %0d-beat REs at a lag of %0d", cover_adm_limit[b], b + 1, 2 - b
+            ));
+    end
+    check(cover_ant8_taken > 5, $sformatf(
+          "only %0d eight-antenna descriptors copied", cover_ant8_taken));
     $display("%0d checks, %0d errors, %0d REs at the last tap, %0d flushes, %0d copies", checks,
              errors, cover_taps, cover_flush, cover_take);
+    $display("admissions of 1, 2 and 3 beats: %0d, %0d, %0d, at their lag limit: %0d, %0d, %0d",
+             cover_adm_beats[0], cover_adm_beats[1], cover_adm_beats[2], cover_adm_limit[0],
+             cover_adm_limit[1], cover_adm_limit[2]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
