@@ -1,15 +1,18 @@
 // Rotation unit: Q^H y per RE and the per-RE sideband
 //
-// The 64 real products of an RE run on 22 multipliers over the three cycles
-// after its tap, from copies of Q and y taken at the tap, and an adder tree, the
-// rounding and the saturation follow. The rest of the sideband (R, layer order,
-// modulations, shift and noise weight) is copied at the tap too and moves
-// along once per slot, so a record is released at the tap of its last slot.
+// The 128 real products of an RE run on 44 multipliers, in four banks of one
+// antenna pair each, over the three cycles after its tap, from copies of Q and y
+// taken at the tap. A four-level adder tree, the shift with saturation and the
+// rounding bit follow. The banks of antennas 2-3 and 4-7 are clock gated per RE
+// by the record's antenna bits, which also clear their terms at the second
+// level. The rest of the sideband is copied at the tap and moves along once per
+// slot, so a record is released at the tap of its last slot.
 module lcw_rot
   import lcw_pkg::*;
 (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
+    input  logic                                    i_test_en,
     input  logic                                    i_flush,
     input  lcw_desc_t [       CTX_N-1:0]            i_ctx,
     input  logic                                    i_st_free,
@@ -30,26 +33,28 @@ module lcw_rot
 );
 
   localparam int unsigned BUF_N = 3;
-  localparam int unsigned MUL_N = 22;
   localparam int unsigned TERM_N = 4;
-  localparam int unsigned ROT_ANT_N = BEAT_ANT_N;
-  localparam int unsigned PROD_N = POS_N * ROT_ANT_N * TERM_N;
+  localparam int unsigned BANK_N = 4;
+  localparam int unsigned BANK_ANT_N = ANT_N / BANK_N;
+  localparam int unsigned BANK_PROD_N = POS_N * BANK_ANT_N * TERM_N;
+  localparam int unsigned BANK_MUL_N = (BANK_PROD_N + PHASE_N - 1) / PHASE_N;
+  localparam int unsigned BANK_MID = 1;
+  localparam int unsigned BANK_HI = 2;
   localparam int unsigned PROD_W = Q_W + Y_W;
   localparam int unsigned SUM1_W = PROD_W + 1;
   localparam int unsigned SUM2_W = PROD_W + 2;
-  localparam int unsigned SUM_W = PROD_W + 3;
+  localparam int unsigned SUM3_W = PROD_W + 3;
+  localparam int unsigned SUM_W = PROD_W + 4;
   localparam int unsigned SHIFT_W = GSH_W;
-  localparam int unsigned HALF_W = 2 ** SHIFT_W;
   localparam int unsigned HOLD_N = 3;
   localparam logic signed [SUM_W-1:0] Z_MAX = SUM_W'(2 ** (Z_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] Z_MIN = -SUM_W'(2 ** (Z_W - 1));
 
-  // Stages after the tap: multiplies in 1 to 3, adds in 4 to 6, rounding in 7,
-  // shift and saturation in 8, sideband in 9, output register visible at 10
+  // Stages after the tap: multiplies in 1 to 3, adds in 4 to 7, shift and
+  // saturation in 8, rounding bit and sideband in 9, output register visible at 10
   localparam int unsigned STAGE_N = LAT_ROT - 1;
   localparam int unsigned STAGE_ADD = PHASE_N + 1;
-  localparam int unsigned STAGE_ROUND = STAGE_ADD + 3;
-  localparam int unsigned STAGE_SHIFT = STAGE_ROUND + 1;
+  localparam int unsigned STAGE_SHIFT = STAGE_ADD + 4;
   localparam int unsigned STAGE_OUT = STAGE_SHIFT + 1;
 
   // The aligner signals a skip in the cycle it would present an admission, two
@@ -61,6 +66,8 @@ module lcw_rot
     logic               valid;
     logic               fill;
     logic               odd;
+    logic               ant2;
+    logic               ant8;
     logic [1:0]         rank_m1;
     logic [SHIFT_W-1:0] shift;
   } rot_meta_t;
@@ -76,36 +83,60 @@ module lcw_rot
     logic [NVI_E_W-1:0]            nvi_e;
   } rot_hold_t;
 
+  typedef logic signed [POS_N-1:0][DIM_N-1:0][BANK_ANT_N-1:0][SUM1_W-1:0] bank_sum1_t;
+
   // Record buffers
-  logic        [     BUF_N-1:0]                                       buf_valid;
-  logic        [     BUF_N-1:0][REC_PTR_W-1:0]                        buf_seq;
-  lcw_rec_t    [     BUF_N-1:0]                                       buf_rec;
-  logic        [     BUF_N-1:0]                                       buf_hit;
-  lcw_rec_t                                                           tap_rec;
-  logic                                                               release_slot;
-  logic        [SKIP_DELAY-1:0]                                       skip_r;
+  logic        [     BUF_N-1:0]                                        buf_valid;
+  logic        [     BUF_N-1:0][REC_PTR_W-1:0]                         buf_seq;
+  lcw_rec_t    [     BUF_N-1:0]                                        buf_rec;
+  logic        [     BUF_N-1:0]                                        buf_hit;
+  lcw_rec_t                                                            tap_rec;
+  logic                                                                release_slot;
+  logic        [SKIP_DELAY-1:0]                                        skip_r;
 
   // Slot pipeline
-  rot_meta_t                                                          meta_in;
-  rot_meta_t   [     STAGE_N:1]                                       meta_r;
-  rot_hold_t                                                          hold_in;
-  rot_hold_t   [    HOLD_N-1:0]                                       hold_r;
-  lcw_q_t      [     POS_N-1:0][    ANT_N-1:0][DIM_N-1:0]             q_r;
-  lcw_y_t      [     ANT_N-1:0][    DIM_N-1:0]                        y_r;
+  rot_meta_t                                                           meta_in;
+  rot_meta_t   [     STAGE_N:1]                                        meta_r;
+  rot_hold_t                                                           hold_in;
+  rot_hold_t   [    HOLD_N-1:0]                                        hold_r;
 
-  // Products, sums and the rotated vector
-  logic signed [     MUL_N-1:0][      Q_W-1:0]                        mul_a_nxt;
-  logic signed [     MUL_N-1:0][      Y_W-1:0]                        mul_b_nxt;
-  logic signed [     MUL_N-1:0][      Q_W-1:0]                        mul_a_r;
-  logic signed [     MUL_N-1:0][      Y_W-1:0]                        mul_b_r;
-  logic signed [    PROD_N-1:0][   PROD_W-1:0]                        prod_r;
-  logic signed [     POS_N-1:0][    DIM_N-1:0][ROT_ANT_N-1:0][SUM1_W-1:0] sum1_r;
-  logic signed [     POS_N-1:0][    DIM_N-1:0][      1:0][SUM2_W-1:0] sum2_r;
-  logic signed [     POS_N-1:0][    DIM_N-1:0][SUM_W-1:0]             sum_r;
-  logic signed [     POS_N-1:0][    DIM_N-1:0][SUM_W-1:0]             round_r;
-  logic        [    HALF_W-1:0]                                       half_r;
-  lcw_z_t      [     POS_N-1:0][    DIM_N-1:0]                        z_r;
-  lcw_sb_t                                                            sb_nxt;
+  // Antenna gates
+  logic        [   STAGE_ADD:0]                                        mid_line;
+  logic        [   STAGE_ADD:0]                                        hi_line;
+  logic                                                                mid_in_en;
+  logic                                                                mid_prod_en;
+  logic                                                                mid_sum_en;
+  logic                                                                hi_in_en;
+  logic                                                                hi_prod_en;
+  logic                                                                hi_sum_en;
+  logic                                                                mid_in_clk;
+  logic                                                                mid_prod_clk;
+  logic                                                                mid_sum_clk;
+  logic                                                                hi_in_clk;
+  logic                                                                hi_prod_clk;
+  logic                                                                hi_sum_clk;
+
+  // Sums and the rotated vector
+  bank_sum1_t  [    BANK_N-1:0]                                        bank_sum1;
+  logic signed [     POS_N-1:0][    DIM_N-1:0][BANK_N-1:0][SUM2_W-1:0] sum2_r;
+  logic signed [     POS_N-1:0][    DIM_N-1:0][       1:0][SUM3_W-1:0] sum3_r;
+  logic signed [     POS_N-1:0][    DIM_N-1:0][ SUM_W-1:0]             sum_r;
+  lcw_z_t      [     POS_N-1:0][    DIM_N-1:0]                         z_base_r;
+  logic        [     POS_N-1:0][    DIM_N-1:0]                         z_inc_r;
+  lcw_z_t      [     POS_N-1:0][    DIM_N-1:0]                         z_nxt;
+  lcw_sb_t                                                             sb_nxt;
+
+  // Bank 0 is always in use, bank 1 unless the group has two antennas, and
+  // banks 2 and 3 only with eight
+  function automatic logic bank_used(logic ant2, logic ant8, int unsigned bank);
+    if (bank >= BANK_HI) begin
+      return ant8;
+    end
+    if (bank == BANK_MID) begin
+      return !ant2;
+    end
+    return 1'b1;
+  endfunction
 
   lcw_rot_buf #(
       .BUF_N(BUF_N)
@@ -144,6 +175,8 @@ module lcw_rot
     meta_in.valid = i_tap.valid;
     meta_in.fill = i_tap.fill;
     meta_in.odd = i_tap.parity;
+    meta_in.ant2 = tap_rec.ant2;
+    meta_in.ant8 = tap_rec.ant8;
     meta_in.rank_m1 = i_ctx[i_tap.ctx].rank_m1;
     meta_in.shift = (tap_rec.gsh == '0) ? '0 : tap_rec.gsh - 1'b1;
 
@@ -182,103 +215,229 @@ module lcw_rot
     end
   end
 
-  // Operands, held for the three multiply phases
-  always_ff @(posedge i_clk) begin
-    if (i_tap.valid) begin
-      q_r <= tap_rec.q;
-      y_r <= i_y;
+  // Gate enables. Stage 0 is the tap, whose term is formed in its own cycle
+  // because the operand copies load with the tap.
+  always_comb begin
+    mid_line[0] = meta_in.valid && bank_used(meta_in.ant2, meta_in.ant8, BANK_MID);
+    hi_line[0]  = meta_in.valid && bank_used(meta_in.ant2, meta_in.ant8, BANK_HI);
+    for (int unsigned s = 1; s <= STAGE_ADD; s++) begin
+      mid_line[s] = meta_r[s].valid && bank_used(meta_r[s].ant2, meta_r[s].ant8, BANK_MID);
+      hi_line[s]  = meta_r[s].valid && bank_used(meta_r[s].ant2, meta_r[s].ant8, BANK_HI);
     end
   end
 
-  // Multiplies: product n = 16k + 4a + t of position k and antenna a runs on
-  // multiplier n mod 22 in phase n / 22. Terms t are Re q Re y, Im q Im y,
-  // Re q Im y and Im q Re y. The operands of each phase are registered in the
-  // cycle before it, those of phase 0 straight from the tap, so nothing but
-  // the multiply sits in the multiply stage.
-  always_comb begin
-    for (int unsigned m = 0; m < MUL_N; m++) begin
-      mul_a_nxt[m] = '0;
-      mul_b_nxt[m] = '0;
-      for (int unsigned p = 0; p < PHASE_N; p++) begin
-        int unsigned n;
-        int unsigned k;
-        int unsigned a;
-        int unsigned t;
-        n = p * MUL_N + m;
-        k = n / (ROT_ANT_N * TERM_N);
-        a = (n / TERM_N) % ROT_ANT_N;
-        t = n % TERM_N;
-        if (n < PROD_N && p == 0 && i_tap.valid) begin
-          mul_a_nxt[m] = tap_rec.q[k][a][t%2];
-          mul_b_nxt[m] = i_y[a][(t==1||t==2)?1 : 0];
-        end else if (n < PROD_N && p != 0 && meta_r[p].valid) begin
-          mul_a_nxt[m] = q_r[k][a][t%2];
-          mul_b_nxt[m] = y_r[a][(t==1||t==2)?1 : 0];
+  assign mid_in_en   = |mid_line[PHASE_N-1:0];
+  assign mid_prod_en = |mid_line[PHASE_N:1];
+  assign mid_sum_en  = mid_line[STAGE_ADD];
+  assign hi_in_en    = |hi_line[PHASE_N-1:0];
+  assign hi_prod_en  = |hi_line[PHASE_N:1];
+  assign hi_sum_en   = hi_line[STAGE_ADD];
+
+  lcw_clock_gate u_mid_in_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_in_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_in_clk)
+  );
+
+  lcw_clock_gate u_mid_prod_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_prod_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_prod_clk)
+  );
+
+  lcw_clock_gate u_mid_sum_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_sum_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_sum_clk)
+  );
+
+  lcw_clock_gate u_hi_in_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_in_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_in_clk)
+  );
+
+  lcw_clock_gate u_hi_prod_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_prod_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_prod_clk)
+  );
+
+  lcw_clock_gate u_hi_sum_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_sum_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_sum_clk)
+  );
+
+  // Antenna banks: operand copies, multipliers and first sums
+  for (genvar bank = 0; bank < BANK_N; bank++) begin : g_bank
+    logic                                                     in_clk;
+    logic                                                     prod_clk;
+    logic                                                     sum_clk;
+    lcw_q_t      [      POS_N-1:0][BANK_ANT_N-1:0][DIM_N-1:0] q_r;
+    lcw_y_t      [ BANK_ANT_N-1:0][     DIM_N-1:0]            y_r;
+    logic signed [ BANK_MUL_N-1:0][       Q_W-1:0]            mul_a_nxt;
+    logic signed [ BANK_MUL_N-1:0][       Y_W-1:0]            mul_b_nxt;
+    logic signed [ BANK_MUL_N-1:0][       Q_W-1:0]            mul_a_r;
+    logic signed [ BANK_MUL_N-1:0][       Y_W-1:0]            mul_b_r;
+    logic signed [BANK_PROD_N-1:0][    PROD_W-1:0]            prod_r;
+    bank_sum1_t                                               sum1_r;
+
+    if (bank == 0) begin : g_free
+      assign in_clk   = i_clk;
+      assign prod_clk = i_clk;
+      assign sum_clk  = i_clk;
+    end else if (bank == BANK_MID) begin : g_mid
+      assign in_clk   = mid_in_clk;
+      assign prod_clk = mid_prod_clk;
+      assign sum_clk  = mid_sum_clk;
+    end else begin : g_hi
+      assign in_clk   = hi_in_clk;
+      assign prod_clk = hi_prod_clk;
+      assign sum_clk  = hi_sum_clk;
+    end
+
+    // Operand copies for phases 1 and 2. The load enable stays behind the
+    // gate, because a gate held open by the test enable would reload them.
+    always_ff @(posedge in_clk) begin
+      if (i_tap.valid) begin
+        for (int unsigned k = 0; k < POS_N; k++) begin
+          for (int unsigned a = 0; a < BANK_ANT_N; a++) begin
+            q_r[k][a] <= tap_rec.q[k][BANK_ANT_N*bank+a];
+          end
+        end
+        for (int unsigned a = 0; a < BANK_ANT_N; a++) begin
+          y_r[a] <= i_y[BANK_ANT_N*bank+a];
         end
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    mul_a_r <= mul_a_nxt;
-    mul_b_r <= mul_b_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < PHASE_N; p++) begin
-      if (meta_r[p+1].valid) begin
-        for (int unsigned m = 0; m < MUL_N; m++) begin
-          if (p * MUL_N + m < PROD_N) begin
-            prod_r[p*MUL_N+m] <= $signed(mul_a_r[m]) * $signed(mul_b_r[m]);
+    // Product n = 8k + 4a + t of position k and the bank's antenna a runs on
+    // multiplier n mod 11 in phase n / 11. Terms t are Re q Re y, Im q Im y,
+    // Re q Im y and Im q Re y. Phase 0 takes its operands straight from the
+    // tap, so that nothing but the multiply sits in the multiply stage.
+    always_comb begin
+      for (int unsigned m = 0; m < BANK_MUL_N; m++) begin
+        mul_a_nxt[m] = '0;
+        mul_b_nxt[m] = '0;
+        for (int unsigned p = 0; p < PHASE_N; p++) begin
+          int unsigned n;
+          int unsigned k;
+          int unsigned a;
+          int unsigned t;
+          n = p * BANK_MUL_N + m;
+          k = n / (BANK_ANT_N * TERM_N);
+          a = (n / TERM_N) % BANK_ANT_N;
+          t = n % TERM_N;
+          if (n < BANK_PROD_N && p == 0 && i_tap.valid) begin
+            mul_a_nxt[m] = tap_rec.q[k][BANK_ANT_N*bank+a][t%2];
+            mul_b_nxt[m] = i_y[BANK_ANT_N*bank+a][(t==1||t==2)?1 : 0];
+          end else if (n < BANK_PROD_N && p != 0 && meta_r[p].valid) begin
+            mul_a_nxt[m] = q_r[k][a][t%2];
+            mul_b_nxt[m] = y_r[a][(t==1||t==2)?1 : 0];
           end
         end
       end
     end
+
+    always_ff @(posedge in_clk) begin
+      mul_a_r <= mul_a_nxt;
+      mul_b_r <= mul_b_nxt;
+    end
+
+    always_ff @(posedge prod_clk) begin
+      for (int unsigned p = 0; p < PHASE_N; p++) begin
+        if (meta_r[p+1].valid) begin
+          for (int unsigned m = 0; m < BANK_MUL_N; m++) begin
+            if (p * BANK_MUL_N + m < BANK_PROD_N) begin
+              prod_r[p*BANK_MUL_N+m] <= $signed(mul_a_r[m]) * $signed(mul_b_r[m]);
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge sum_clk) begin
+      for (int unsigned k = 0; k < POS_N; k++) begin
+        for (int unsigned a = 0; a < BANK_ANT_N; a++) begin
+          int unsigned n;
+          n = TERM_N * (BANK_ANT_N * k + a);
+          sum1_r[k][0][a] <= SUM1_W'($signed(prod_r[n])) + SUM1_W'($signed(prod_r[n+1]));
+          sum1_r[k][1][a] <= SUM1_W'($signed(prod_r[n+2])) - SUM1_W'($signed(prod_r[n+3]));
+        end
+      end
+    end
+
+    assign bank_sum1[bank] = sum1_r;
   end
 
-  // Adder tree
+  // Second level. A bank the group does not use is cleared here, because its
+  // gated registers still hold the last values of an RE that used it.
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < POS_N; k++) begin
-      for (int unsigned a = 0; a < ROT_ANT_N; a++) begin
-        int unsigned n;
-        n = TERM_N * (ROT_ANT_N * k + a);
-        sum1_r[k][0][a] <= SUM1_W'($signed(prod_r[n])) + SUM1_W'($signed(prod_r[n+1]));
-        sum1_r[k][1][a] <= SUM1_W'($signed(prod_r[n+2])) - SUM1_W'($signed(prod_r[n+3]));
+      for (int unsigned d = 0; d < DIM_N; d++) begin
+        for (int unsigned b = 0; b < BANK_N; b++) begin
+          logic signed [SUM1_W-1:0] first;
+          logic signed [SUM1_W-1:0] second;
+          first  = '0;
+          second = '0;
+          if (bank_used(meta_r[STAGE_ADD+1].ant2, meta_r[STAGE_ADD+1].ant8, b)) begin
+            first  = bank_sum1[b][k][d][0];
+            second = bank_sum1[b][k][d][1];
+          end
+          sum2_r[k][d][b] <= SUM2_W'(first) + SUM2_W'(second);
+        end
       end
+    end
+  end
+
+  // Third and fourth levels
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned d = 0; d < DIM_N; d++) begin
         for (int unsigned h = 0; h < 2; h++) begin
-          sum2_r[k][d][h] <= SUM2_W'($signed(sum1_r[k][d][2*h])) +
-              SUM2_W'($signed(sum1_r[k][d][2*h+1]));
+          sum3_r[k][d][h] <= SUM3_W'($signed(sum2_r[k][d][2*h])) +
+              SUM3_W'($signed(sum2_r[k][d][2*h+1]));
         end
-        sum_r[k][d] <= SUM_W'($signed(sum2_r[k][d][0])) + SUM_W'($signed(sum2_r[k][d][1]));
+        sum_r[k][d] <= SUM_W'($signed(sum3_r[k][d][0])) + SUM_W'($signed(sum3_r[k][d][1]));
       end
     end
   end
 
-  // Rounding to the group shift minus one, then saturation to Z_W bits. The
-  // rounding constant is decoded a stage ahead to keep the add alone.
-  always_ff @(posedge i_clk) begin
-    half_r <= (meta_r[STAGE_ROUND-1].shift == '0) ? '0 :
-        (HALF_W'(1) << (meta_r[STAGE_ROUND-1].shift - 1'b1));
-    for (int unsigned k = 0; k < POS_N; k++) begin
-      for (int unsigned d = 0; d < DIM_N; d++) begin
-        round_r[k][d] <= sum_r[k][d] + SUM_W'(half_r);
-      end
-    end
-  end
-
+  // Shift by the group shift minus one and saturate. The bit shifted out last
+  // is added in the next stage, and a value that would round past Z_MAX is
+  // clamped here already, so the add can't overflow.
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned d = 0; d < DIM_N; d++) begin
+        logic signed [  SUM_W:0] extended;
         logic signed [SUM_W-1:0] shifted;
-        shifted = $signed(round_r[k][d]) >>> meta_r[STAGE_SHIFT].shift;
-        if (shifted > Z_MAX) begin
-          z_r[k][d] <= Z_MAX[Z_W-1:0];
+        extended = $signed({sum_r[k][d], 1'b0}) >>> meta_r[STAGE_SHIFT].shift;
+        shifted  = extended[SUM_W:1];
+        if (shifted >= Z_MAX) begin
+          z_base_r[k][d] <= Z_MAX[Z_W-1:0];
+          z_inc_r[k][d]  <= 1'b0;
         end else if (shifted < Z_MIN) begin
-          z_r[k][d] <= Z_MIN[Z_W-1:0];
+          z_base_r[k][d] <= Z_MIN[Z_W-1:0];
+          z_inc_r[k][d]  <= 1'b0;
         end else begin
-          z_r[k][d] <= shifted[Z_W-1:0];
+          z_base_r[k][d] <= shifted[Z_W-1:0];
+          z_inc_r[k][d]  <= extended[0];
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < POS_N; k++) begin
+      for (int unsigned d = 0; d < DIM_N; d++) begin
+        z_nxt[k][d] = z_base_r[k][d] + Z_W'(z_inc_r[k][d]);
       end
     end
   end
@@ -301,7 +460,7 @@ module lcw_rot
       if (!meta_r[STAGE_OUT].fill) begin
         sb_nxt.r_diag[p] = held.r_diag[2'(p)^swap];
         if (p <= 32'(meta_r[STAGE_OUT].rank_m1)) begin
-          sb_nxt.z[p] = z_r[2'(p)^swap];
+          sb_nxt.z[p] = z_nxt[2'(p)^swap];
         end
       end
     end
@@ -347,6 +506,52 @@ module lcw_rot
   // held fields never meet
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_tap.valid |=> !i_tap.valid ##1 !i_tap.valid);
+
+  // A group has two, four or eight antennas
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_tap.valid |-> !(tap_rec.ant2 && tap_rec.ant8));
+
+  // An unused bank enters the tree as zero, whatever its gated registers hold
+  for (genvar bank = 1; bank < BANK_N; bank++) begin : g_unused_zero
+    logic bank_zero;
+
+    always_comb begin
+      bank_zero = 1'b1;
+      for (int unsigned k = 0; k < POS_N; k++) begin
+        for (int unsigned d = 0; d < DIM_N; d++) begin
+          if (sum2_r[k][d][bank] != '0) begin
+            bank_zero = 1'b0;
+          end
+        end
+      end
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        meta_r[STAGE_ADD+1].valid && !bank_used(
+        meta_r[STAGE_ADD+1].ant2, meta_r[STAGE_ADD+1].ant8, bank
+    ) |=> bank_zero);
+  end
+
+  // The antenna bits stay with their RE along the line
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_tap.valid |=> ##(STAGE_OUT - 1) meta_r[STAGE_OUT].valid &&
+      meta_r[STAGE_OUT].ant8 == $past(
+      tap_rec.ant8, STAGE_OUT
+  ) && meta_r[STAGE_OUT].ant2 == $past(
+      tap_rec.ant2, STAGE_OUT
+  ));
+
+  // The rounding bit never carries a clamped value past the range
+  for (genvar k = 0; k < POS_N; k++) begin : g_round_range
+    for (genvar d = 0; d < DIM_N; d++) begin : g_dim
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          z_inc_r[k][d] |-> z_base_r[k][d] != Z_MAX[Z_W-1:0]);
+    end
+  end
+
+  if (STAGE_OUT != STAGE_N) begin : g_stage_check
+    $error("rotation stages do not add up to LAT_ROT");
+  end
 `endif
 
 endmodule

@@ -1,6 +1,6 @@
 // Record buffers of the rotation unit
 //
-// Records are read from the factorization store in sequence order, four words
+// Records are read from the factorization store in sequence order, three words
 // each, into three buffers used round robin. A read is decided in a cycle in
 // which the QR unit announces the next one free and is sent from a register in
 // that next cycle. A buffer is released in order, by the last slot of its group
@@ -29,14 +29,13 @@ module lcw_rot_buf
     output lcw_rec_t [       BUF_N-1:0]                o_buf
 );
 
-  localparam int unsigned WORD_SEL_W = $clog2(REC_WORDS);
   localparam int unsigned LAST_W = REC_W - (REC_WORDS - 1) * WORD_W;
   localparam int unsigned RD_LAT = 2;
   localparam int unsigned PEND_W = REC_PTR_W + 1;
 
   // Store reads
   logic [   REC_PTR_W-1:0]                req_seq_r;
-  logic [  WORD_SEL_W-1:0]                req_word_r;
+  logic [  REC_WORD_W-1:0]                req_word_r;
   logic [   REC_PTR_W-1:0]                req_ahead;
   logic [   REC_PTR_W-1:0]                req_written;
   logic                                   req_nxt;
@@ -46,7 +45,7 @@ module lcw_rot_buf
   logic                                   take;
 
   // Returned words, and one-hot handles of the buffer loading and the oldest
-  logic [  WORD_SEL_W-1:0]                ret_word_r;
+  logic [  REC_WORD_W-1:0]                ret_word_r;
   logic [       BUF_N-1:0]                load_buf_r;
   logic [   REC_PTR_W-1:0]                loaded_r;
 
@@ -79,9 +78,11 @@ module lcw_rot_buf
       req_r       <= req_nxt;
       in_flight_r <= {in_flight_r[RD_LAT-2:0], req_r};
       if (req_nxt) begin
-        req_word_r <= req_word_r + 1'b1;
-        if (req_word_r == WORD_SEL_W'(REC_WORDS - 1)) begin
-          req_seq_r <= req_seq_r + 1'b1;
+        if (req_word_r == REC_WORD_W'(REC_WORDS - 1)) begin
+          req_word_r <= '0;
+          req_seq_r  <= req_seq_r + 1'b1;
+        end else begin
+          req_word_r <= req_word_r + 1'b1;
         end
       end
     end
@@ -102,7 +103,7 @@ module lcw_rot_buf
   always_ff @(posedge i_clk) begin
     if (take) begin
       for (int unsigned w = 0; w < REC_WORDS - 1; w++) begin
-        if (ret_word_r == WORD_SEL_W'(w)) begin
+        if (ret_word_r == REC_WORD_W'(w)) begin
           for (int unsigned b = 0; b < BUF_N; b++) begin
             if (load_buf_r[b]) begin
               data_r[b][w*WORD_W+:WORD_W] <= i_st_rd_data;
@@ -110,7 +111,7 @@ module lcw_rot_buf
           end
         end
       end
-      if (ret_word_r == WORD_SEL_W'(REC_WORDS - 1)) begin
+      if (ret_word_r == REC_WORD_W'(REC_WORDS - 1)) begin
         for (int unsigned b = 0; b < BUF_N; b++) begin
           if (load_buf_r[b]) begin
             data_r[b][REC_W-1-:LAST_W] <= i_st_rd_data[LAST_W-1:0];
@@ -121,7 +122,7 @@ module lcw_rot_buf
   end
 
   assign release_now = (pend_r != '0) && ((valid_r & rel_buf_r) != '0);
-  assign load_done   = take && (ret_word_r == WORD_SEL_W'(REC_WORDS - 1));
+  assign load_done   = take && (ret_word_r == REC_WORD_W'(REC_WORDS - 1));
 
   always_comb begin
     valid_nxt = valid_r;
@@ -150,6 +151,7 @@ module lcw_rot_buf
       if (take) begin
         ret_word_r <= ret_word_r + 1'b1;
         if (load_done) begin
+          ret_word_r <= '0;
           for (int unsigned b = 0; b < BUF_N; b++) begin
             if (load_buf_r[b]) begin
               seq_r[b] <= loaded_r;
