@@ -248,17 +248,21 @@ Records and admission
 ---------------------
 
 The aligner sends channel groups to the QR unit in order. The QR unit writes
-each group's record (``lcw_rec_t``, four 256-bit words) into the store slot
-given by its sequence number modulo 16, and counts the records written in
-``o_rec_wr``. The rotation unit loads records in order into its three record
-buffers, reading the store through the QR unit's read port described below. It
-counts loaded records in ``o_rec_loaded`` and released ones in ``o_rec_rd``. The
-QR unit takes a new group only when the groups it holds and those written but
+each group's record into the store slot given by its sequence number modulo
+16, and counts the records written in ``o_rec_wr``. The rotation unit loads
+records in order into its three record buffers, reading the store through the
+QR unit's read port described below. It counts loaded records in
+``o_rec_loaded`` and released ones in ``o_rec_rd``. The QR unit takes a new group only when the groups it holds and those written but
 not released are fewer than 16. Its ``o_grp_ready`` may be high in a flush
 cycle, but neither side counts a transfer then, because the flush clears both.
 
+A record is ``lcw_rec_t`` padded with zeros at its top to three 512-bit
+words. Word ``w`` is bits ``[512w +: 512]`` of the padded record, and its store
+address is the record slot in the upper four bits and ``w`` in the lower two,
+so word address 3 of a slot is never used.
+
 The store has a single port, and a record write can't wait, so the reads must
-keep out of the write cycles. A record's four words are written in the four
+keep out of the write cycles. A record's three words are written in the three
 cycles after the last projection block finishes it. That block flags its finish
 a cycle early, which lets the QR unit know every write cycle two cycles ahead
 and raise ``o_st_free`` from a register in each cycle whose next cycle has no
@@ -273,23 +277,30 @@ Signal             From      Meaning
 ``st_free``        QR        No store write in the next cycle
 ``st_rd_en``       rotation  Read in this cycle, allowed only when
                              ``st_free`` was high in the cycle before
-``st_rd_addr``     rotation  Record slot (4 bits) and word (2 bits)
+``st_rd_addr``     rotation  Record slot (4 bits) and word (2 bits, 0 to 2)
 ``st_rd_valid``    QR        Read data valid, two cycles after ``st_rd_en``
-``st_rd_data``     QR        One 256-bit store word
+``st_rd_data``     QR        One 512-bit store word
 =================  ========  ===============================================
 
 For example, when the last block finishes a record in cycle 100, the record is
-written in cycles 101 to 104 and ``st_free`` is low in cycles 100 to 103. A
-read decided in cycle 104 goes out in cycle 105, and its word returns in cycle
-107. A record counts as loaded when the read of its last word is decided. Its
+written in cycles 101 to 103 and ``st_free`` is low in cycles 100 to 102. A
+read decided in cycle 103 goes out in cycle 104, and its word returns in cycle
+106. A record counts as loaded when the read of its last word is decided. Its
 words are in the buffer four cycles later, and an RE admitted on that count
 reaches the rotation tap five cycles later at the earliest.
 
 The port moves one word per cycle, so the rotation unit loads at most one
-record every four cycles. Groups of two or more REs use a record every six
-cycles or more, and the buffers run ahead of them. With groups of one RE the
-loads set the pace, and admission takes three slots out of four (see the
-interface's full-rate conditions).
+record every three cycles. Groups of two or more REs use a record every six
+cycles or more, and the buffers run ahead of them. Groups of one RE use a
+record in every slot, and the loads just keep up with them. The read of the
+record three groups ahead can be decided from the cycle after the release
+(handshake plus 5), its last word two cycles later and the handshake of its RE
+two cycles after that, which is handshake plus 9, exactly three slots on. A run
+of groups of one RE therefore goes at one RE per slot while the QR unit does
+not write, and every record write that falls into the run holds the reads for
+three cycles and costs it one slot. When the two groups before a record's
+group hold three REs or more between them, its load has at least three cycles
+to spare, which covers one write (see the interface's full-rate conditions).
 
 A record is released in the cycle after the rotation tap of its group's last
 RE, which is that RE's handshake plus 4. The buffer is free, and ``o_rec_rd``

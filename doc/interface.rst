@@ -335,17 +335,20 @@ antenna count when three conditions hold:
 * the jobs are at least 12 REs long, so that the eight job contexts keep up (a
   context lives about ``110 + 3N + LAT`` cycles for a job of ``N`` REs, and
   eight contexts cover ``24N`` cycles of back-to-back jobs),
-* every group has at least two REs, apart from a single group of one RE
-  between longer ones, so that the records load in time.
+* no two groups of one RE follow each other, so that the records load in time.
 
 The last condition comes from the factorization store, whose read port moves
-one 512-bit word per cycle. A group's record is three words, so the rotation unit loads
-at most one record every four cycles, and fewer while the QR unit writes. A
-single group of one RE (for example the short last group of a 13-RE job in
-groups of 2) costs no slot, because the three record buffers are loaded ahead.
-A job in groups of one RE is admitted in three of every four
-slots, one RE per 4.0 cycles, even when every one of its records is already in
-the store. Once the store is empty it runs at the QR rate, one RE per 18
+one 512-bit word per cycle. A record is three words, so the rotation unit can
+load one record per slot, which is just what a run of groups of one RE needs,
+and each record that the QR unit writes during such a run costs the run one
+slot. A group of one RE next to a longer group costs no slot, because the three
+record buffers are loaded ahead. The short last group of a 13-RE job in groups
+of 2 is an example.
+
+For example, a job in groups of one RE whose records are all in the store is
+admitted in every slot, one RE per 3.0 cycles, as long as the QR unit writes no
+record. While the QR unit writes a record every 18 cycles it takes five REs per
+18 cycles, and once the store is empty it runs at the QR rate, one RE per 18
 cycles.
 
 Output schedule
