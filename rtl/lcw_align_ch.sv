@@ -1,7 +1,8 @@
 // Channel stream receiver: group assembly, job framing and zero groups
 //
 // Beats are classified in the cycle before o_ch_tready rises, as on the RX
-// side. A job whose channel data ends early or is skipped gets all-zero
+// side. A group is three beats, or five for an eight-antenna job, and leaves
+// in the cycle its last beat is taken. A job whose channel data ends early or is skipped gets all-zero
 // flagged groups until its group count is reached or the RX side has finished
 // it. Once the RX side has finished a job, the rest of its packets are still
 // framed and checked up to its last group or the next job start, but no group
@@ -34,6 +35,12 @@ module lcw_align_ch
     output logic      [    TAG_W-1:0]            o_err_tag
 );
 
+  // Beats of a group: channel beats, then the noise weight
+  localparam int unsigned CHAN_BEATS = 2 * ANT_N / BEAT_ANT_N;
+  localparam int unsigned BEAT_W = $clog2(CHAN_BEATS + 1);
+  localparam logic [BEAT_W-1:0] LAST_BEAT4 = BEAT_W'(CHAN_BEATS / 2);
+  localparam logic [BEAT_W-1:0] LAST_BEAT8 = BEAT_W'(CHAN_BEATS);
+
   typedef enum logic [1:0] {
     CH_IDLE,
     CH_RECV,
@@ -47,85 +54,88 @@ module lcw_align_ch
   } act_e;
 
   typedef struct packed {
-    ch_mode_e         mode;
-    logic             quiet;
-    logic             extra;
-    logic [JOB_W-1:0] job;
-    logic [CTX_W-1:0] ctx;
-    logic [TAG_W-1:0] tag;
-    logic [GS_W-1:0]  group_size;
-    logic [1:0]       rank_m1;
-    logic             ant2;
-    logic [RE_W-1:0]  remain;
-    logic [1:0]       beat;
-    logic             early;
-    logic             missing;
+    ch_mode_e          mode;
+    logic              quiet;
+    logic              extra;
+    logic [JOB_W-1:0]  job;
+    logic [CTX_W-1:0]  ctx;
+    logic [TAG_W-1:0]  tag;
+    logic [GS_W-1:0]   group_size;
+    logic [1:0]        rank_m1;
+    logic              ant2;
+    logic              ant8;
+    logic [RE_W-1:0]   remain;
+    logic [BEAT_W-1:0] beat;
+    logic              early;
+    logic              missing;
   } ch_state_t;
 
   // How a group is built at its decision
   typedef struct packed {
-    logic             push;
-    logic             zero;
-    logic             data;
-    logic [1:0]       beat;
-    logic             err;
-    logic [CTX_W-1:0] ctx;
-    logic [1:0]       rank_m1;
-    logic             ant2;
-    logic [JOB_W-1:0] job;
+    logic              push;
+    logic              zero;
+    logic              data;
+    logic [BEAT_W-1:0] beat;
+    logic              err;
+    logic [CTX_W-1:0]  ctx;
+    logic [1:0]        rank_m1;
+    logic              ant2;
+    logic              ant8;
+    logic [JOB_W-1:0]  job;
   } ch_push_t;
 
-  localparam int unsigned BEAT_LAST = 2;
   localparam int unsigned NVI_W = NVI_M_W + NVI_E_W;
-  localparam int unsigned HALF_W = CH_DATA_W;
+  localparam int unsigned LAYER_PAIR_N = LAYER_N / 2;
+  localparam int unsigned ANT_BITS = DIM_N * H_W;
+  localparam int unsigned LAYER_BITS = BEAT_ANT_N * ANT_BITS;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
 
-  ch_state_t                state_r;
-  ch_state_t                pend_r;
-  ch_state_t                pend_nxt;
-  ch_state_t                cur;
-  ch_push_t                 push_nxt;
-  act_e                     act_r;
-  act_e                     act_nxt;
-  logic      [   ERR_N-1:0] err_pend_r;
-  logic      [   ERR_N-1:0] err_nxt;
-  logic      [   TAG_W-1:0] tag_pend_r;
-  logic                     tready_r;
-  logic                     exec;
-  logic                     decide;
+  ch_state_t                 state_r;
+  ch_state_t                 pend_r;
+  ch_state_t                 pend_nxt;
+  ch_state_t                 cur;
+  ch_push_t                  push_nxt;
+  act_e                      act_r;
+  act_e                      act_nxt;
+  logic      [    ERR_N-1:0] err_pend_r;
+  logic      [    ERR_N-1:0] err_nxt;
+  logic      [    TAG_W-1:0] tag_pend_r;
+  logic                      tready_r;
+  logic                      exec;
+  logic                      decide;
 
   // Queue search
-  logic      [   JOB_W-1:0] queue_head;
-  logic                     queue_empty;
-  logic      [   CTX_W-1:0] head_ctx;
+  logic      [    JOB_W-1:0] queue_head;
+  logic                      queue_empty;
+  logic      [    CTX_W-1:0] head_ctx;
   // Only the framing fields of a queued descriptor are read here
   // verilator lint_off UNUSEDSIGNAL
-  lcw_desc_t                head_desc;
+  lcw_desc_t                 head_desc;
   // verilator lint_on UNUSEDSIGNAL
-  logic                     tag_hit;
-  logic                     tag_hit_head;
+  logic                      tag_hit;
+  logic                      tag_hit_head;
 
   // Beat checks
-  logic                     beat_start;
-  logic                     beat_end;
-  logic                     last_group;
-  logic      [    RE_W-1:0] remain_next;
-  logic      [   JOB_W-1:0] rx_age;
-  logic                     rx_done;
-  logic                     discard;
-  logic                     out_free;
-  logic                     out_room;
+  logic                      beat_start;
+  logic                      beat_end;
+  logic                      last_group;
+  logic      [   BEAT_W-1:0] last_beat;
+  logic      [     RE_W-1:0] remain_next;
+  logic      [    JOB_W-1:0] rx_age;
+  logic                      rx_done;
+  logic                      discard;
+  logic                      out_free;
+  logic                      out_room;
 
   // Group assembly and output
-  logic      [  HALF_W-1:0] beat0_r;
-  logic      [  HALF_W-1:0] beat1_r;
-  logic      [2*HALF_W-1:0] h_raw;
-  logic      [   NVI_W-1:0] nvi_raw;
-  lcw_grp_t                 grp_build;
-  logic                     out_valid_r;
-  logic                     out_valid_nxt;
-  lcw_grp_t                 out_r;
-  logic      [   JOB_W-1:0] out_job_r;
+  logic      [CH_DATA_W-1:0] beat_r        [CHAN_BEATS];
+  logic      [CH_DATA_W-1:0] chan_beat     [CHAN_BEATS];
+  logic      [    NVI_W-1:0] nvi_raw;
+  lcw_grp_t                  grp_build;
+  logic                      out_valid_r;
+  logic                      out_valid_nxt;
+  lcw_grp_t                  out_r;
+  logic      [    JOB_W-1:0] out_job_r;
 
   assign queue_head = (state_r.mode == CH_IDLE) ? state_r.job : state_r.job + 1'b1;
 
@@ -156,6 +166,7 @@ module lcw_align_ch
       cur.group_size = head_desc.group_size;
       cur.rank_m1    = head_desc.rank_m1;
       cur.ant2       = head_desc.ant2;
+      cur.ant8       = head_desc.ant8;
       cur.remain     = head_desc.re_count;
       cur.beat       = '0;
       cur.early      = 1'b0;
@@ -167,6 +178,7 @@ module lcw_align_ch
   assign beat_start  = i_ch_tuser[CH_USER_START];
   assign beat_end    = i_ch_tuser[CH_USER_END];
   assign last_group  = (cur.remain <= RE_W'(cur.group_size));
+  assign last_beat   = cur.ant8 ? LAST_BEAT8 : LAST_BEAT4;
   assign remain_next = cur.remain - RE_W'(cur.group_size);
   assign rx_age      = i_rx_job - state_r.job;
   assign rx_done     = (rx_age != '0) && (rx_age <= JOB_AGE_MAX);
@@ -193,13 +205,14 @@ module lcw_align_ch
     push_nxt.beat    = cur.beat;
     push_nxt.rank_m1 = cur.rank_m1;
     push_nxt.ant2    = cur.ant2;
+    push_nxt.ant8    = cur.ant8;
     err_nxt          = '0;
 
     early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
     missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
-    complete         = i_ch_tlast || (cur.beat == 2'(BEAT_LAST));
-    short_packet     = i_ch_tlast && (cur.beat != 2'(BEAT_LAST));
-    long_packet      = !i_ch_tlast && (cur.beat == 2'(BEAT_LAST));
+    complete         = i_ch_tlast || (cur.beat == last_beat);
+    short_packet     = i_ch_tlast && (cur.beat != last_beat);
+    long_packet      = !i_ch_tlast && (cur.beat == last_beat);
     raise            = 1'b0;
 
     if (!decide) begin
@@ -359,38 +372,50 @@ module lcw_align_ch
   assign o_err_set = exec ? err_pend_r : '0;
   assign o_err_tag = tag_pend_r;
 
-  // Beats 0 and 1 of the group in assembly
+  // Channel beats of the group in assembly
   always_ff @(posedge i_clk) begin
-    if (exec && act_r == ACT_BEAT && pend_r.mode == CH_RECV && pend_r.beat == 2'd1) begin
-      beat0_r <= i_ch_tdata;
-    end
-    if (exec && act_r == ACT_BEAT && pend_r.mode == CH_RECV && pend_r.beat == 2'd2) begin
-      beat1_r <= i_ch_tdata;
+    for (int unsigned b = 0; b < CHAN_BEATS; b++) begin
+      if (exec && act_r == ACT_BEAT && pend_r.mode == CH_RECV && pend_r.beat == BEAT_W'(b + 1)) begin
+        beat_r[b] <= i_ch_tdata;
+      end
     end
   end
 
-  // Group from the held beats, the beat on the input and zeros for missing beats
+  // Group from the held beats, the beat on the input and zeros for missing
+  // beats. Beat b holds layers 2(b mod 2) and 2(b mod 2)+1 of antennas
+  // 4(b/2) to 4(b/2)+3, and beats 2 and 3 exist only at eight antennas.
   always_comb begin
-    h_raw   = '0;
-    nvi_raw = '0;
-    if (!push_nxt.zero) begin
-      h_raw[HALF_W-1:0] = (push_nxt.data && push_nxt.beat == 2'd0) ? i_ch_tdata : beat0_r;
-      if (push_nxt.data && push_nxt.beat == 2'd1) begin
-        h_raw[2*HALF_W-1:HALF_W] = i_ch_tdata;
-      end else if (push_nxt.beat == 2'(BEAT_LAST)) begin
-        h_raw[2*HALF_W-1:HALF_W] = beat1_r;
-      end
-      if (push_nxt.data && push_nxt.beat == 2'(BEAT_LAST)) begin
-        nvi_raw = i_ch_tdata[NVI_W-1:0];
+    for (int unsigned b = 0; b < CHAN_BEATS; b++) begin
+      chan_beat[b] = '0;
+      if (!push_nxt.zero && (b < CHAN_BEATS / 2 || push_nxt.ant8)) begin
+        if (push_nxt.data && push_nxt.beat == BEAT_W'(b)) begin
+          chan_beat[b] = i_ch_tdata;
+        end else if (BEAT_W'(b) < push_nxt.beat) begin
+          chan_beat[b] = beat_r[b];
+        end
       end
     end
 
+    nvi_raw = '0;
+    if (!push_nxt.zero && push_nxt.data &&
+        push_nxt.beat == (push_nxt.ant8 ? LAST_BEAT8 : LAST_BEAT4)) begin
+      nvi_raw = i_ch_tdata[NVI_W-1:0];
+    end
+
     grp_build       = '0;
-    grp_build.h     = $bits(grp_build.h)'(h_raw);
     grp_build.nvi_m = nvi_raw[NVI_M_W-1:0];
     grp_build.nvi_e = nvi_raw[NVI_W-1:NVI_M_W];
     grp_build.ctx   = push_nxt.ctx;
     grp_build.err   = push_nxt.err;
+
+    for (int unsigned b = 0; b < CHAN_BEATS; b++) begin
+      for (int unsigned c = 0; c < LAYER_PAIR_N; c++) begin
+        for (int unsigned a = 0; a < BEAT_ANT_N; a++) begin
+          grp_build.h[LAYER_PAIR_N*(b%2)+c][BEAT_ANT_N*(b/2)+a] =
+              chan_beat[b][LAYER_BITS*c+ANT_BITS*a+:ANT_BITS];
+        end
+      end
+    end
 
     // Layers at or above the rank and antennas 2 and 3 of a two-antenna job
     for (int unsigned l = 0; l < LAYER_N; l++) begin

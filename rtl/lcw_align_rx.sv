@@ -4,46 +4,49 @@
 // holds it, so the ready is a plain register and the handshake is the admission.
 // A slot (a received RE or a fill) falls on the three-cycle grid and needs the
 // record of its group loaded in the rotation unit, an active context and a
-// credit. Records at the head of the record queue that belong to a job this
-// input has finished are released through o_rec_skip, one per cycle.
+// credit. An eight-antenna RE is two beats: the first one is taken unseen into
+// a hold register as soon as one is due, and the pair is judged together when
+// the second beat shows. Records at the head of the record queue that belong to
+// a job this input has finished are released through o_rec_skip, one per cycle.
 module lcw_align_rx
   import lcw_pkg::*;
 #(
     parameter int unsigned JOB_W = 4
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_flush,
-    input  logic                                 i_rx_tvalid,
-    output logic                                 o_rx_tready,
-    input  logic      [RX_DATA_W-1:0]            i_rx_tdata,
-    input  logic      [RX_USER_W-1:0]            i_rx_tuser,
-    input  logic                                 i_rx_tlast,
-    input  lcw_desc_t [    CTX_N-1:0]            i_ctx,
-    input  logic      [    CTX_N-1:0]            i_ctx_active,
-    input  logic      [    CTX_N-1:0][CTX_W-1:0] i_ring,
-    input  logic      [    JOB_W-1:0]            i_job_tail,
-    input  logic                                 i_job_alloc,
-    input  logic                                 i_rec_valid,
-    input  logic      [    JOB_W-1:0]            i_rec_job,
-    input  logic                                 i_rec_err,
-    input  logic      [REC_PTR_W-1:0]            i_rec_seq,
-    input  logic      [REC_PTR_W-1:0]            i_rec_loaded,
-    output logic                                 o_rec_pop,
-    output logic                                 o_rec_skip,
-    input  logic                                 i_credit_ok,
-    output lcw_slot_t                            o_adm,
-    output lcw_y_t    [    ANT_N-1:0][DIM_N-1:0] o_adm_y,
-    output logic      [    JOB_W-1:0]            o_job,
-    output logic      [    ERR_N-1:0]            o_err_set,
-    output logic      [    TAG_W-1:0]            o_err_tag
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_flush,
+    input  logic                                  i_rx_tvalid,
+    output logic                                  o_rx_tready,
+    input  logic      [ RX_DATA_W-1:0]            i_rx_tdata,
+    input  logic      [ RX_USER_W-1:0]            i_rx_tuser,
+    input  logic                                  i_rx_tlast,
+    input  lcw_desc_t [     CTX_N-1:0]            i_ctx,
+    input  logic      [     CTX_N-1:0]            i_ctx_active,
+    input  logic      [     CTX_N-1:0][CTX_W-1:0] i_ring,
+    input  logic      [     JOB_W-1:0]            i_job_tail,
+    input  logic                                  i_job_alloc,
+    input  logic      [     CTX_W-1:0]            i_alloc_ctx,
+    input  logic                                  i_rec_valid,
+    input  logic      [     JOB_W-1:0]            i_rec_job,
+    input  logic                                  i_rec_err,
+    input  logic      [ REC_PTR_W-1:0]            i_rec_seq,
+    input  logic      [ REC_PTR_W-1:0]            i_rec_loaded,
+    output logic                                  o_rec_pop,
+    output logic                                  o_rec_skip,
+    input  logic      [LLR_BEAT_N-1:0]            i_credit_ok,
+    output lcw_slot_t                             o_adm,
+    output lcw_y_t    [     ANT_N-1:0][DIM_N-1:0] o_adm_y,
+    output logic      [     JOB_W-1:0]            o_job,
+    output logic      [     ERR_N-1:0]            o_err_set,
+    output logic      [     TAG_W-1:0]            o_err_tag
 );
 
+  // A take waits for the handshake of the beat on the port, a step does not
   typedef enum logic [1:0] {
     ACT_NONE,
-    ACT_ADMIT,
-    ACT_DROP,
-    ACT_FILL
+    ACT_TAKE,
+    ACT_STEP
   } act_e;
 
   typedef struct packed {
@@ -56,6 +59,8 @@ module lcw_align_rx
     logic [GS_W-1:0]  group_size;
     logic             sfbc;
     logic             ant2;
+    logic             ant8;
+    logic [1:0]       beats;
     logic [RE_W-1:0]  index;
     logic [GS_W-1:0]  group_pos;
   } rx_state_t;
@@ -69,51 +74,81 @@ module lcw_align_rx
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
   localparam int unsigned Y_STAGES = OFS_ROT;
 
-  rx_state_t                                       state_r;
-  rx_state_t                                       pend_r;
-  rx_state_t                                       pend_nxt;
-  rx_state_t                                       cur;
-  act_e                                            act_r;
-  act_e                                            act_nxt;
-  lcw_slot_t                                       slot_pend_r;
-  lcw_slot_t                                       slot_nxt;
-  logic      [    ERR_N-1:0]                       err_pend_r;
-  logic      [    ERR_N-1:0]                       err_nxt;
-  logic      [    TAG_W-1:0]                       tag_pend_r;
-  logic                                            pop_pend_r;
-  logic                                            pop_nxt;
-  logic      [          1:0]                       grid_r;
-  logic                                            tready_r;
-  logic                                            exec;
-  logic                                            decide;
-  logic                                            skip;
+  rx_state_t                                        state_r;
+  rx_state_t                                        pend_r;
+  rx_state_t                                        pend_nxt;
+  rx_state_t                                        cur;
+  act_e                                             act_r;
+  act_e                                             act_nxt;
+  lcw_slot_t                                        slot_pend_r;
+  lcw_slot_t                                        slot_nxt;
+  logic      [     ERR_N-1:0]                       err_pend_r;
+  logic      [     ERR_N-1:0]                       err_nxt;
+  logic      [     TAG_W-1:0]                       tag_pend_r;
+  logic                                             pop_pend_r;
+  logic                                             pop_nxt;
+  logic                                             drop_hold_pend_r;
+  logic                                             drop_hold_nxt;
+  logic                                             y_hold_pend_r;
+  logic                                             y_hold_nxt;
+  logic      [           1:0]                       grid_r;
+  logic                                             tready_r;
+  logic                                             exec;
+  logic                                             decide;
+  logic                                             skip;
+
+  // LLR beats per RE of each context's job, set when the job is committed
+  logic      [     CTX_N-1:0][      1:0]            beats_r;
+
+  // Hold register for the first beat of an eight-antenna RE
+  logic                                             hold_valid_r;
+  logic      [ RX_DATA_W-1:0]                       hold_data_r;
+  logic      [ RX_USER_W-1:0]                       hold_user_r;
+  logic                                             hold_last_r;
+  logic                                             hold_ready_r;
+  logic                                             hold_ready_nxt;
+  logic                                             hold_take;
+  logic                                             hold_valid_next;
+  logic                                             expect_pair;
+  logic                                             expect_pair_next;
 
   // Queue search
-  logic      [    JOB_W-1:0]                       queue_head;
-  logic                                            queue_empty;
-  logic      [    CTX_W-1:0]                       head_ctx;
+  logic      [     JOB_W-1:0]                       queue_head;
+  logic                                             queue_empty;
+  logic      [     CTX_W-1:0]                       head_ctx;
   // Only the framing fields of a queued descriptor are read here
   // verilator lint_off UNUSEDSIGNAL
-  lcw_desc_t                                       head_desc;
+  lcw_desc_t                                        head_desc;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                            tag_hit;
-  logic                                            tag_hit_head;
+  logic                                             tag_hit;
+  logic                                             tag_hit_head;
 
   // Beat and slot checks
-  logic                                            beat_start;
-  logic                                            last_re;
-  logic                                            group_end;
-  logic      [REC_PTR_W-1:0]                       rec_lead;
-  logic                                            rec_ok;
-  logic                                            rec_old;
-  logic      [    JOB_W-1:0]                       rec_age;
-  logic                                            slot_ok;
+  logic                                             beat_valid;
+  logic      [ RX_USER_W-1:0]                       beat_user;
+  logic                                             beat_start;
+  logic                                             beat_half;
+  logic                                             beat_last;
+  logic                                             second_start;
+  logic                                             second_half;
+  logic                                             last_re;
+  logic                                             group_end;
+  logic      [ REC_PTR_W-1:0]                       rec_lead;
+  logic                                             rec_ok;
+  logic                                             rec_old;
+  logic      [     JOB_W-1:0]                       rec_age;
+  logic                                             slot_ok;
 
   // Received vector delay line
-  lcw_y_t    [ Y_STAGES-1:0][ANT_N-1:0][DIM_N-1:0] y_r;
-  lcw_y_t    [    ANT_N-1:0][DIM_N-1:0]            y_in;
+  lcw_y_t    [  Y_STAGES-1:0][ANT_N-1:0][DIM_N-1:0] y_r;
+  lcw_y_t    [     ANT_N-1:0][DIM_N-1:0]            y_in;
+  lcw_y_t    [BEAT_ANT_N-1:0][DIM_N-1:0]            y_first;
+  lcw_y_t    [BEAT_ANT_N-1:0][DIM_N-1:0]            y_second;
 
   assign queue_head = state_r.active ? state_r.job + 1'b1 : state_r.job;
+
+  // A held beat is judged before the port's beat, so its tag goes to the search
+  assign beat_user  = hold_valid_r ? hold_user_r : i_rx_tuser;
 
   lcw_align_match #(
       .JOB_W(JOB_W)
@@ -122,7 +157,7 @@ module lcw_align_rx
       .i_ring    (i_ring),
       .i_head    (queue_head),
       .i_tail    (i_job_tail),
-      .i_tag     (i_rx_tuser[RX_USER_TAG+:TAG_W]),
+      .i_tag     (beat_user[RX_USER_TAG+:TAG_W]),
       .o_empty   (queue_empty),
       .o_head_ctx(head_ctx),
       .o_hit     (tag_hit),
@@ -130,6 +165,12 @@ module lcw_align_rx
   );
 
   assign head_desc = i_ctx[head_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_alloc) begin
+      beats_r[i_alloc_ctx] <= job_beats(i_ctx[i_alloc_ctx]);
+    end
+  end
 
   // Job of the next slot: the current one, or the oldest queued one when idle
   always_comb begin
@@ -141,12 +182,23 @@ module lcw_align_rx
       cur.group_size = head_desc.group_size;
       cur.sfbc       = (head_desc.mode == MODE_SFBC);
       cur.ant2       = head_desc.ant2;
+      cur.ant8       = head_desc.ant8;
+      cur.beats      = beats_r[head_ctx];
       cur.index      = '0;
       cur.group_pos  = '0;
     end
   end
 
-  assign beat_start = i_rx_tuser[RX_USER_START];
+  // While an eight-antenna job expects a first beat, the port's beat goes into
+  // the hold register unseen and is judged from there
+  assign expect_pair = !hold_valid_r &&
+      (state_r.active ? state_r.ant8 : (!queue_empty && head_desc.ant8));
+  assign beat_valid = hold_valid_r || (i_rx_tvalid && !hold_ready_r && !expect_pair);
+  assign beat_start = beat_user[RX_USER_START];
+  assign beat_half = beat_user[RX_USER_HALF];
+  assign beat_last = hold_valid_r ? hold_last_r : i_rx_tlast;
+  assign second_start = i_rx_tuser[RX_USER_START];
+  assign second_half = i_rx_tuser[RX_USER_HALF];
   assign last_re = (cur.index == cur.count - 1'b1);
   assign group_end = (cur.group_pos == cur.group_size - 1'b1);
 
@@ -156,55 +208,78 @@ module lcw_align_rx
   assign rec_ok     = i_rec_valid && (i_rec_job == state_r.job) && (rec_lead != '0) &&
       (rec_lead <= LOAD_LEAD_MAX);
   assign rec_old = i_rec_valid && (rec_age != '0) && (rec_age <= JOB_AGE_MAX);
-  assign slot_ok = (grid_r == GRID_LAST) && i_credit_ok && i_ctx_active[cur.ctx] && rec_ok;
+  assign slot_ok    = (grid_r == GRID_LAST) && i_credit_ok[cur.beats-1'b1] &&
+      i_ctx_active[cur.ctx] && rec_ok;
 
-  assign exec = !i_flush && ((act_r == ACT_FILL) || (tready_r && i_rx_tvalid));
-  assign decide = !i_flush && (act_r == ACT_NONE) && i_rx_tvalid;
+  assign exec = !i_flush && ((act_r == ACT_STEP) || (tready_r && i_rx_tvalid));
+  assign decide = !i_flush && (act_r == ACT_NONE) && beat_valid;
 
-  // Beat classification
+  // Beat classification. With an eight-antenna job the judged beat is the held
+  // first beat and the port shows the second.
   always_comb begin
     logic is_re;
     logic is_fill;
+    logic pair;
+    logic first_bad;
+    logic second_cut;
+    logic second_bad;
+    logic half_bad;
+    logic admit;
+    logic fill;
+    logic re_tlast;
     logic job_last;
     logic short_job;
     logic lone;
     logic raise;
 
-    act_nxt   = ACT_NONE;
-    pend_nxt  = state_r;
-    slot_nxt  = '0;
-    err_nxt   = '0;
-    pop_nxt   = 1'b0;
+    act_nxt = ACT_NONE;
+    pend_nxt = state_r;
+    slot_nxt = '0;
+    err_nxt = '0;
+    pop_nxt = 1'b0;
+    drop_hold_nxt = 1'b0;
+    y_hold_nxt = hold_valid_r;
 
-    is_re     = state_r.active ? !beat_start : (beat_start && tag_hit_head);
-    is_fill   = beat_start && (state_r.active || (tag_hit && !tag_hit_head));
-    job_last  = is_fill || last_re || i_rx_tlast;
-    short_job = is_re && i_rx_tlast && !last_re;
-    lone      = is_re && job_last && cur.sfbc && !cur.index[0];
-    raise     = 1'b0;
+    is_re = state_r.active ? !beat_start : (beat_start && tag_hit_head);
+    is_fill = beat_start && (state_r.active || (tag_hit && !tag_hit_head));
+    pair = is_re && cur.ant8;
+    first_bad = pair && ((!beat_start && beat_half) || beat_last);
+    second_cut = pair && !first_bad && i_rx_tvalid && second_start;
+    second_bad = pair && !first_bad && i_rx_tvalid && !second_start && !second_half;
+    half_bad = first_bad || second_bad;
+    admit = is_re && (!cur.ant8 || (i_rx_tvalid && !first_bad && !second_start && second_half));
+    fill = is_fill || half_bad || second_cut;
+    re_tlast = cur.ant8 ? i_rx_tlast : beat_last;
+    job_last = fill || last_re || re_tlast;
+    short_job = admit && re_tlast && !last_re;
+    lone = admit && job_last && cur.sfbc && !cur.index[0];
+    raise = 1'b0;
 
-    if (decide && (is_re || is_fill) && slot_ok) begin
-      act_nxt                = is_re ? ACT_ADMIT : ACT_FILL;
+    if (decide && (admit || fill) && slot_ok) begin
+      // A one-beat RE found in the hold register is admitted from there
+      act_nxt                = (admit && (cur.ant8 || !hold_valid_r)) ? ACT_TAKE : ACT_STEP;
+      drop_hold_nxt          = hold_valid_r && !is_fill;
       slot_nxt.valid         = 1'b1;
       slot_nxt.ctx           = cur.ctx;
       slot_nxt.re_index      = cur.index;
       slot_nxt.job_last      = job_last;
       slot_nxt.parity        = cur.sfbc && cur.index[0];
-      slot_nxt.err           = is_fill || short_job || lone || i_rec_err;
-      slot_nxt.fill          = is_fill;
+      slot_nxt.err           = fill || short_job || lone || i_rec_err;
+      slot_nxt.fill          = fill;
       slot_nxt.rec           = i_rec_seq;
       slot_nxt.rec_last      = job_last || group_end;
       err_nxt[ERR_RX_SHORT]  = short_job;
-      err_nxt[ERR_RX_LONG]   = is_re && last_re && !i_rx_tlast;
+      err_nxt[ERR_RX_LONG]   = admit && last_re && !re_tlast;
       err_nxt[ERR_SFBC_LONE] = lone;
-      err_nxt[ERR_JOB_CUT]   = is_fill && state_r.active;
+      err_nxt[ERR_JOB_CUT]   = (is_fill && state_r.active) || second_cut;
       err_nxt[ERR_RX_START]  = is_fill && !state_r.active;
+      err_nxt[ERR_RX_HALF]   = half_bad;
       pop_nxt                = slot_nxt.rec_last;
       pend_nxt               = cur;
       if (job_last) begin
         pend_nxt.active = 1'b0;
         pend_nxt.job    = state_r.job + 1'b1;
-        pend_nxt.quiet  = err_nxt[ERR_RX_LONG];
+        pend_nxt.quiet  = err_nxt[ERR_RX_LONG] || half_bad;
       end else begin
         pend_nxt.active    = 1'b1;
         pend_nxt.index     = cur.index + 1'b1;
@@ -213,13 +288,15 @@ module lcw_align_rx
     end else if (decide && !state_r.active && !beat_start) begin
       // Missing start: the first dropped beat raises the error
       raise                 = !state_r.quiet && !queue_empty;
-      act_nxt               = ACT_DROP;
+      act_nxt               = hold_valid_r ? ACT_STEP : ACT_TAKE;
+      drop_hold_nxt         = hold_valid_r;
       err_nxt[ERR_RX_START] = raise;
       pend_nxt.quiet        = state_r.quiet || raise;
     end else if (decide && !state_r.active && !queue_empty && !tag_hit && !i_job_alloc) begin
       // Start of no queued job. A job entering the queue in this cycle is
       // seen in the next, so the start is judged then.
-      act_nxt               = ACT_DROP;
+      act_nxt               = hold_valid_r ? ACT_STEP : ACT_TAKE;
+      drop_hold_nxt         = hold_valid_r;
       err_nxt[ERR_RX_START] = 1'b1;
       pend_nxt.quiet        = 1'b1;
     end
@@ -228,26 +305,30 @@ module lcw_align_rx
   // Execution in the cycle after the decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r       <= '0;
-      state_r.quiet <= 1'b1;
-      pend_r        <= '0;
-      act_r         <= ACT_NONE;
-      tready_r      <= 1'b0;
-      slot_pend_r   <= '0;
-      err_pend_r    <= '0;
-      tag_pend_r    <= '0;
-      pop_pend_r    <= 1'b0;
-      o_adm         <= '0;
-      o_rec_skip    <= 1'b0;
+      state_r          <= '0;
+      state_r.quiet    <= 1'b1;
+      pend_r           <= '0;
+      act_r            <= ACT_NONE;
+      tready_r         <= 1'b0;
+      slot_pend_r      <= '0;
+      err_pend_r       <= '0;
+      tag_pend_r       <= '0;
+      pop_pend_r       <= 1'b0;
+      drop_hold_pend_r <= 1'b0;
+      y_hold_pend_r    <= 1'b0;
+      o_adm            <= '0;
+      o_rec_skip       <= 1'b0;
     end else begin
-      act_r       <= act_nxt;
-      tready_r    <= (act_nxt == ACT_ADMIT) || (act_nxt == ACT_DROP);
-      pend_r      <= pend_nxt;
-      slot_pend_r <= slot_nxt;
-      err_pend_r  <= err_nxt;
-      tag_pend_r  <= cur.tag;
-      pop_pend_r  <= pop_nxt;
-      o_rec_skip  <= skip;
+      act_r            <= act_nxt;
+      tready_r         <= (act_nxt == ACT_TAKE);
+      pend_r           <= pend_nxt;
+      slot_pend_r      <= slot_nxt;
+      err_pend_r       <= err_nxt;
+      tag_pend_r       <= cur.tag;
+      pop_pend_r       <= pop_nxt;
+      drop_hold_pend_r <= drop_hold_nxt;
+      y_hold_pend_r    <= y_hold_nxt;
+      o_rec_skip       <= skip;
 
       if (exec) begin
         state_r <= pend_r;
@@ -255,6 +336,43 @@ module lcw_align_rx
       end else begin
         o_adm.valid <= 1'b0;
       end
+    end
+  end
+
+  // First beats are taken while nothing is held and no decision waits. The
+  // ready rises in the cycle after a second beat's handshake, so a steady
+  // source delivers a pair every slot. Only a job that ends in this cycle and
+  // leaves the queue head in place is looked ahead to.
+  assign hold_take = hold_ready_r && i_rx_tvalid && !i_flush;
+  assign hold_valid_next = (hold_valid_r && !(exec && drop_hold_pend_r)) || hold_take;
+
+  always_comb begin
+    if (exec ? pend_r.active : state_r.active) begin
+      expect_pair_next = exec ? pend_r.ant8 : state_r.ant8;
+    end else if ((exec ? pend_r.job : state_r.job) == queue_head) begin
+      expect_pair_next = !queue_empty && head_desc.ant8;
+    end else begin
+      expect_pair_next = 1'b0;
+    end
+  end
+
+  assign hold_ready_nxt = !i_flush && !hold_valid_next && expect_pair_next && (act_nxt == ACT_NONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hold_valid_r <= 1'b0;
+      hold_ready_r <= 1'b0;
+    end else begin
+      hold_valid_r <= hold_valid_next;
+      hold_ready_r <= hold_ready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_take) begin
+      hold_data_r <= i_rx_tdata;
+      hold_user_r <= i_rx_tuser;
+      hold_last_r <= i_rx_tlast;
     end
   end
 
@@ -270,7 +388,7 @@ module lcw_align_rx
 
   // Nothing is taken in a reset cycle, although the ready is still the register
   // value from before it
-  assign o_rx_tready = tready_r && !i_flush && i_rst_n;
+  assign o_rx_tready = (tready_r || hold_ready_r) && !i_flush && i_rst_n;
 
   // A record of a finished job leaves the queue in a cycle without a slot
   assign skip        = rec_old && !exec && !i_flush;
@@ -282,14 +400,20 @@ module lcw_align_rx
   assign o_err_set   = exec ? err_pend_r : '0;
   assign o_err_tag   = tag_pend_r;
 
-  // Received vector, zero for a fill and antennas 2 and 3 zero for two antennas
+  // Received vector
+  assign y_first     = y_hold_pend_r ? hold_data_r : i_rx_tdata;
+  assign y_second    = i_rx_tdata;
+
   always_comb begin
-    y_in = $bits(y_in)'(i_rx_tdata);
-    if (act_r == ACT_FILL) begin
-      y_in = '0;
-    end
-    if (pend_r.ant2) begin
-      y_in[ANT_N-1:2] = '0;
+    y_in = '0;
+    if (!slot_pend_r.fill) begin
+      y_in[BEAT_ANT_N-1:0] = y_first;
+      if (pend_r.ant8) begin
+        y_in[ANT_N-1:BEAT_ANT_N] = y_second;
+      end
+      if (pend_r.ant2) begin
+        y_in[ANT_N-1:2] = '0;
+      end
     end
   end
 
@@ -303,9 +427,21 @@ module lcw_align_rx
   assign o_adm_y = y_r[Y_STAGES-1];
 
 `ifndef SYNTHESIS
-  // Ready only for a beat classified while held
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tready |-> i_rx_tvalid);
+  // A decided take is for a beat classified while held
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tready_r && !i_flush |-> i_rx_tvalid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_rx_tready);
+
+  // The hold ready never meets a decided take or an execution, and never
+  // opens while a beat is held
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      hold_ready_r |-> !tready_r && act_r == ACT_NONE && !hold_valid_r);
+
+  // Only an eight-antenna job or a start waits in the hold, and a pair is
+  // always judged from it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      hold_valid_r && state_r.active |-> state_r.ant8);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && cur.ant8 && (state_r.active || !queue_empty) |-> hold_valid_r);
 
   // Slots fall on the grid
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -324,6 +460,10 @@ module lcw_align_rx
   // The job queue never holds more jobs than contexts
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_job_tail - queue_head) <= JOB_W'(CTX_N));
+
+  // Every job has one to three LLR beats per RE
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && slot_ok |-> cur.beats != '0);
 `endif
 
 endmodule
