@@ -3,15 +3,17 @@
 // A channel group passes a fixed chain of blocks: scaling, then a pivot block
 // and a projection block for each of the four steps, then the store writer.
 // Every block holds one group for at most QR_II cycles, so a new group can
-// enter every QR_II cycles and all groups take the same number of cycles.
-// Records go to the store in order. The rotation unit reads it through the port
-// here in the cycles that o_st_free announces a cycle ahead as free of writes.
+// enter every QR_II cycles and all groups take the same number of cycles, at
+// every antenna count. Records go to the store in order, three words each. The
+// rotation unit reads it through the port here in the cycles that o_st_free
+// announces a cycle ahead as free of writes.
 module lcw_qr
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic                         i_test_en,
     input  logic                         i_flush,
     input  lcw_desc_t [       CTX_N-1:0] i_ctx,
     input  logic                         i_grp_valid,
@@ -28,7 +30,7 @@ module lcw_qr
 
   localparam int unsigned STEP_N = POS_N;
   localparam int unsigned GAP_W = $clog2(QR_II);
-  localparam int unsigned WORD_IDX_W = $clog2(REC_WORDS);
+  localparam int unsigned WORD_IDX_W = REC_WORD_W;
   localparam int unsigned REC_IDX_W = $clog2(REC_N);
 
   // Admission
@@ -61,6 +63,7 @@ module lcw_qr
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [          STEP_N-1:0]                proj_ahead;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          [          STEP_N-1:0]                pivot_ahead;
 
   // Record assembly and store writes
   lcw_rec_t                                            rec_nxt;
@@ -127,10 +130,14 @@ module lcw_qr
     end
 
     entry = '0;
+    entry.ant2 = desc.ant2;
+    entry.ant8 = desc.ant8;
     entry.sfbc = desc.mode == MODE_SFBC;
     entry.mods = desc.mods;
     active = entry.sfbc ? '1 : COL_N'((1 << (desc.rank_m1 + 1)) - 1);
-    antenna_on = desc.ant2 ? ANT_N'(4'b0011) : '1;
+    for (int a = 0; a < ANT_N; a++) begin
+      antenna_on[a] = row_on(desc.ant2, desc.ant8, a);
+    end
 
     // full expansion: every active layer expands its top symbol completely
     entry.full = desc.mode == MODE_SU;
@@ -163,39 +170,43 @@ module lcw_qr
 
   // Scaling, then pivot and projection per step
   lcw_qr_scale u_scale (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_valid(grp_take),
-      .i_state(entry),
-      .o_valid(stage_valid[0]),
-      .o_state(stage_state[0])
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_flush  (i_flush),
+      .i_valid  (grp_take),
+      .i_state  (entry),
+      .o_valid  (stage_valid[0]),
+      .o_state  (stage_state[0])
   );
 
   for (genvar step = 0; step < STEP_N; step++) begin : g_step
     lcw_qr_pivot #(
         .STEP(step)
     ) u_pivot (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(i_flush),
-        .i_valid(stage_valid[2*step]),
-        .i_state(stage_state[2*step]),
-        .o_valid(stage_valid[2*step+1]),
-        .o_state(stage_state[2*step+1])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_valid      (stage_valid[2*step]),
+        .i_state      (stage_state[2*step]),
+        .o_valid      (stage_valid[2*step+1]),
+        .o_valid_ahead(pivot_ahead[step]),
+        .o_state      (stage_state[2*step+1])
     );
 
     lcw_qr_proj #(
         .LAST(step == STEP_N - 1)
     ) u_proj (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(i_flush),
-        .i_valid(stage_valid[2*step+1]),
-        .i_state(stage_state[2*step+1]),
-        .o_valid(stage_valid[2*step+2]),
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_test_en    (i_test_en),
+        .i_flush      (i_flush),
+        .i_valid_ahead(pivot_ahead[step]),
+        .i_valid      (stage_valid[2*step+1]),
+        .i_state      (stage_state[2*step+1]),
+        .o_valid      (stage_valid[2*step+2]),
         .o_valid_ahead(proj_ahead[step]),
-        .o_state(stage_state[2*step+2])
+        .o_state      (stage_state[2*step+2])
     );
   end
 
@@ -217,6 +228,8 @@ module lcw_qr
     end
 
     rec_nxt = '0;
+    rec_nxt.ant2 = final_state.ant2;
+    rec_nxt.ant8 = final_state.ant8;
     rec_nxt.q = final_state.q;
     rec_nxt.r_diag = final_state.r_diag;
     for (int row = 0; row < POS_N; row++) begin
@@ -241,7 +254,7 @@ module lcw_qr
     end
   end
 
-  // Four store words per record
+  // Three store words per record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       write_r  <= 1'b0;
@@ -261,12 +274,12 @@ module lcw_qr
 
   assign o_rec_wr = rec_wr_r;
 
-  // Read windows. A record's four words are written in the four cycles after
+  // Read windows. A record's words are written in the REC_WORDS cycles after
   // the chain's valid, and the last block raises its early valid a cycle
   // before that, so we know every write cycle two cycles ahead. o_st_free
   // says that the next cycle has no write.
   assign free_nxt = !(proj_ahead[STEP_N-1] || stage_valid[2*STEP_N] ||
-      (write_r && word_r < WORD_IDX_W'(2)));
+      (write_r && word_r < WORD_IDX_W'(REC_WORDS - 2)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -370,6 +383,9 @@ module lcw_qr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_rd_valid |-> !$isunknown(
       o_st_rd_data
   ));
+
+  a_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_r |-> word_r < WORD_IDX_W'(REC_WORDS));
 
   a_chain_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid[2*STEP_N] |-> !write_r);

@@ -17,6 +17,7 @@ module lcw_qr_pivot
     input  logic          i_valid,
     input  lcw_qr_state_t i_state,
     output logic          o_valid,
+    output logic          o_valid_ahead,
     output lcw_qr_state_t o_state
 );
 
@@ -227,6 +228,9 @@ module lcw_qr_pivot
 
   assign o_valid = last_r;
 
+  // The projection block sets its row gates for the Q products from this
+  assign o_valid_ahead = busy_r && phase_r == PHASE_W'(PH_LAST - 1);
+
   // SEED[i] = round(2^14 / sqrt((i + 0.5) / 64)), i = 16 ... 63
   function automatic isq_t seed_lookup(input logic [5:0] index);
     logic [15:0] seed_value;
@@ -349,6 +353,9 @@ module lcw_qr_pivot
   // Newton iterates stay at or below 2^15, which sizes the operands
   a_isqrt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> y_step <= isq_t'(Y_MAX));
+
+  a_valid_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid_ahead |=> o_valid);
 
   a_last_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,10 @@ package lcw_qr_pkg;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned APRIME_W = 32;
 
+  // Antenna rows behind the mid and high row gates
+  localparam int unsigned ROW_MID = 2;
+  localparam int unsigned ROW_HI = 4;
+
   // Group shift limits
   localparam int unsigned GSH_MIN = 1;
   localparam int unsigned GSH_MAX = 20;
@@ -30,6 +34,8 @@ package lcw_qr_pkg;
   // Group state handed from one QR block to the next
   typedef struct packed {
     // job
+    logic ant2;
+    logic ant8;
     logic sfbc;
     logic full;
     lcw_pkg::lcw_mod_e [lcw_pkg::LAYER_N-1:0] mods;
@@ -94,6 +100,17 @@ package lcw_qr_pkg;
       if (wins[i]) begin
         argmin = COL_IDX_W'(i);
       end
+    end
+  endfunction
+
+  // Antenna row in use by a group of the given antenna count
+  function automatic logic row_on(input logic ant2, input logic ant8, input int unsigned row);
+    if (row >= ROW_HI) begin
+      row_on = ant8;
+    end else if (row >= ROW_MID) begin
+      row_on = !ant2;
+    end else begin
+      row_on = 1'b1;
     end
   endfunction
 

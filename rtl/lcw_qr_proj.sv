@@ -1,6 +1,6 @@
 // Sorted QR: Q column, projections, column updates and new norms of one step
 //
-// Sixteen multipliers first scale the pivot column by the inverse square root
+// 32 multipliers first scale the pivot column by the inverse square root
 // to give the Q column. Then they take one column per cycle, first for the
 // projections onto Q, then for the updates and last for the squares of the
 // updated columns. The columns still to be placed go first in a packed order
@@ -9,6 +9,8 @@
 // taken in the cycle the group arrives, from the pivot block's registers, and
 // every later operation of the bank has its column and coefficient registered
 // a cycle ahead, so only the operand select stands before the multipliers.
+// Antenna rows 2 and 3 and rows 4 to 7 have their own clock gates, and a row
+// that the group does not use is read as zero.
 module lcw_qr_proj
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
@@ -17,7 +19,9 @@ module lcw_qr_proj
 ) (
     input  logic          i_clk,
     input  logic          i_rst_n,
+    input  logic          i_test_en,
     input  logic          i_flush,
+    input  logic          i_valid_ahead,
     input  logic          i_valid,
     input  lcw_qr_state_t i_state,
     output logic          o_valid,
@@ -77,17 +81,19 @@ module lcw_qr_proj
   lcw_r_t        [    DIM_N-1:0]                op_coef_r;
   lcw_qr_part_t  [    ANT_N-1:0][   TERM_N-1:0] mul_a;
   mul_b_t        [    ANT_N-1:0][   TERM_N-1:0] mul_b;
-  prod_t         [    ANT_N-1:0][   TERM_N-1:0] prod_r;
+  prod_t         [   TERM_N-1:0]                prod             [ANT_N];
   op_e                                          prod_op_r;
   logic          [COL_IDX_W-1:0]                prod_col_r;
 
   // Pair sums per antenna
-  sum1_t         [    ANT_N-1:0][    DIM_N-1:0] level1_r;
+  sum1_t         [    DIM_N-1:0]                level1           [ANT_N];
   op_e                                          level1_op_r;
   logic          [COL_IDX_W-1:0]                level1_col_r;
 
-  // Antenna sums
-  sum_t          [          1:0][    DIM_N-1:0] level2_r;
+  // Sums of rows 0 to 3 and of rows 4 to 7
+  sum_t          [    DIM_N-1:0]                level2_low_r;
+  sum_t          [    DIM_N-1:0]                level2_hi_r;
+  sum_t          [    DIM_N-1:0]                level2_hi;
   op_e                                          level2_op_r;
   logic          [COL_IDX_W-1:0]                level2_col_r;
 
@@ -102,6 +108,24 @@ module lcw_qr_proj
   lcw_qr_qcol_t                                 qcol_nxt;
   prod_t                                        qshift;
   logic                                         qround_bit;
+
+  // Row gates
+  logic                                         slot_nxt;
+  logic                                         wide_nxt;
+  logic                                         sched_ant2;
+  logic                                         sched_ant8;
+  logic                                         hi_prod_open_r;
+  logic                                         hi_sum_open_r;
+  logic                                         hi_slot_r;
+  logic                                         hi_wide_r;
+  logic                                         hi_wide_late_r;
+  logic                                         mid_prod_open_r;
+  logic                                         mid_sum_open_r;
+  logic                                         mid_slot_r;
+  logic                                         hi_prod_clk;
+  logic                                         hi_sum_clk;
+  logic                                         mid_prod_clk;
+  logic                                         mid_sum_clk;
 
   // Phase counter
   always_ff @(posedge i_clk) begin
@@ -124,6 +148,8 @@ module lcw_qr_proj
     sched_pick_valid = i_valid ? i_state.pick_valid : state_r.pick_valid;
     sched_pick       = i_valid ? i_state.pick : state_r.pick;
     sched_upd        = i_valid ? i_state.upd : state_r.upd;
+    sched_ant2       = i_valid ? i_state.ant2 : state_r.ant2;
+    sched_ant8       = i_valid ? i_state.ant8 : state_r.ant8;
   end
 
   // Packed order of the columns to update
@@ -221,13 +247,120 @@ module lcw_qr_proj
     end
   end
 
-  // Products
-  always_ff @(posedge i_clk) begin
-    for (int a = 0; a < ANT_N; a++) begin
-      for (int t = 0; t < TERM_N; t++) begin
-        prod_r[a][t] <= mul_a[a][t] * mul_b[a][t];
+  // Row gates. The product gates open for every bank cycle of the schedule and
+  // for the Q products, whether or not a column is there to work on, so the
+  // open cycles of a group are the same at every rank.
+  always_comb begin
+    slot_nxt = 1'b0;
+    wide_nxt = 1'b0;
+    if (sched_busy) begin
+      if (sched_phase == PHASE_W'(PH_PIVOT_RHO) || (!LAST && sched_phase >= PHASE_W'(PH_RHO) &&
+                                                    sched_phase < PHASE_W'(PH_PIVOT_RHO))) begin
+        slot_nxt = 1'b1;
+        wide_nxt = 1'b1;
+      end else if (!LAST && sched_phase >= PHASE_W'(PH_UPD) && sched_phase < PHASE_W'(PH_NORM)) begin
+        slot_nxt = 1'b1;
+      end else if (!LAST && sched_phase >= PHASE_W'(PH_NORM) &&
+                   sched_phase < PHASE_W'(PH_NORM + OTHER_N)) begin
+        slot_nxt = 1'b1;
+        wide_nxt = 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hi_prod_open_r  <= 1'b0;
+      hi_sum_open_r   <= 1'b0;
+      hi_slot_r       <= 1'b0;
+      hi_wide_r       <= 1'b0;
+      hi_wide_late_r  <= 1'b0;
+      mid_prod_open_r <= 1'b0;
+      mid_sum_open_r  <= 1'b0;
+      mid_slot_r      <= 1'b0;
+    end else begin
+      hi_prod_open_r  <= (slot_nxt && sched_ant8) || (i_valid_ahead && i_state.ant8);
+      hi_slot_r       <= slot_nxt && sched_ant8;
+      hi_wide_r       <= wide_nxt && sched_ant8;
+      hi_wide_late_r  <= hi_wide_r;
+      hi_sum_open_r   <= hi_slot_r || hi_wide_late_r;
+      mid_prod_open_r <= (slot_nxt && !sched_ant2) || (i_valid_ahead && !i_state.ant2);
+      mid_slot_r      <= slot_nxt && !sched_ant2;
+      mid_sum_open_r  <= mid_slot_r;
+    end
+  end
+
+  lcw_clock_gate u_hi_prod_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_prod_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_prod_clk)
+  );
+
+  lcw_clock_gate u_hi_sum_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_sum_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_sum_clk)
+  );
+
+  lcw_clock_gate u_mid_prod_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_prod_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_prod_clk)
+  );
+
+  lcw_clock_gate u_mid_sum_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_sum_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_sum_clk)
+  );
+
+  // Products and pair sums per row. A row that the group does not use is read
+  // as zero, because its registers may hold an earlier group.
+  for (genvar a = 0; a < ANT_N; a++) begin : g_row
+    logic               row_prod_clk;
+    logic               row_sum_clk;
+    logic               used;
+    prod_t [TERM_N-1:0] prod_r;
+    sum1_t [ DIM_N-1:0] level1_r;
+
+    if (a >= ROW_HI) begin : g_hi
+      assign row_prod_clk = hi_prod_clk;
+      assign row_sum_clk  = hi_sum_clk;
+    end else if (a >= ROW_MID) begin : g_mid
+      assign row_prod_clk = mid_prod_clk;
+      assign row_sum_clk  = mid_sum_clk;
+    end else begin : g_low
+      assign row_prod_clk = i_clk;
+      assign row_sum_clk  = i_clk;
+    end
+
+    assign used = row_on(state_r.ant2, state_r.ant8, a);
+
+    always_ff @(posedge row_prod_clk) begin
+      for (int t = 0; t < TERM_N; t++) begin
+        prod_r[t] <= mul_a[a][t] * mul_b[a][t];
+      end
+    end
+
+    always_ff @(posedge row_sum_clk) begin
+      if (prod_op_r == OP_UPD) begin
+        level1_r[0] <= sum1_t'(prod[a][0]) - sum1_t'(prod[a][1]);
+        level1_r[1] <= sum1_t'(prod[a][2]) + sum1_t'(prod[a][3]);
+      end else begin
+        level1_r[0] <= sum1_t'(prod[a][0]) + sum1_t'(prod[a][1]);
+        level1_r[1] <= sum1_t'(prod[a][2]) - sum1_t'(prod[a][3]);
+      end
+    end
+
+    assign prod[a]   = used ? prod_r : '0;
+    assign level1[a] = used ? level1_r : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
     prod_col_r <= bank_col_r;
   end
 
@@ -246,32 +379,33 @@ module lcw_qr_proj
     end
   end
 
-  // Pair sums
   always_ff @(posedge i_clk) begin
-    for (int a = 0; a < ANT_N; a++) begin
-      if (prod_op_r == OP_UPD) begin
-        level1_r[a][0] <= sum1_t'(prod_r[a][0]) - sum1_t'(prod_r[a][1]);
-        level1_r[a][1] <= sum1_t'(prod_r[a][2]) + sum1_t'(prod_r[a][3]);
-      end else begin
-        level1_r[a][0] <= sum1_t'(prod_r[a][0]) + sum1_t'(prod_r[a][1]);
-        level1_r[a][1] <= sum1_t'(prod_r[a][2]) - sum1_t'(prod_r[a][3]);
-      end
-    end
     level1_col_r <= prod_col_r;
   end
 
-  // Antenna sums
+  // Four-row sums. Each adds four terms in one stage, which synthesis builds
+  // as a carry-save tree and one add, so eight antennas take no more stages
+  // than four.
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < DIM_N; d++) begin
-      level2_r[0][d] <= sum_t'(level1_r[0][d]) + sum_t'(level1_r[1][d]);
-      level2_r[1][d] <= sum_t'(level1_r[2][d]) + sum_t'(level1_r[3][d]);
+      level2_low_r[d] <= sum_t'(level1[0][d]) + sum_t'(level1[1][d]) + sum_t'(level1[2][d]) +
+          sum_t'(level1[3][d]);
     end
     level2_col_r <= level1_col_r;
   end
 
+  always_ff @(posedge hi_sum_clk) begin
+    for (int d = 0; d < DIM_N; d++) begin
+      level2_hi_r[d] <= sum_t'(level1[4][d]) + sum_t'(level1[5][d]) + sum_t'(level1[6][d]) +
+          sum_t'(level1[7][d]);
+    end
+  end
+
+  assign level2_hi = state_r.ant8 ? level2_hi_r : '0;
+
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < DIM_N; d++) begin
-      level3_r[d] <= level2_r[0][d] + level2_r[1][d];
+      level3_r[d] <= level2_low_r[d] + level2_hi[d];
     end
     level3_col_r <= level2_col_r;
   end
@@ -283,8 +417,8 @@ module lcw_qr_proj
   always_comb begin
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
-        qshift = prod_r[a][d] >>> state_r.y_exp;
-        qround_bit = state_r.y_exp != '0 && prod_r[a][d][state_r.y_exp-1'b1];
+        qshift = prod[a][d] >>> state_r.y_exp;
+        qround_bit = state_r.y_exp != '0 && prod[a][d][state_r.y_exp-1'b1];
         qcol_nxt[a][d] = saturate(sum_t'(qshift) + sum_t'({1'b0, qround_bit}));
       end
     end
@@ -294,8 +428,8 @@ module lcw_qr_proj
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
         updated[a][d] = saturate(sum_t'(state_r.col[level1_col_r][a][d]) +
-                                 ~(sum_t'(level1_r[a][d]) >>> 15) +
-                                 sum_t'({1'b0, !level1_r[a][d][14]}));
+                                 ~(sum_t'(level1[a][d]) >>> 15) +
+                                 sum_t'({1'b0, !level1[a][d][14]}));
       end
     end
   end
@@ -329,7 +463,7 @@ module lcw_qr_proj
       end
 
       if (level2_op_r == OP_NORM) begin
-        state_nxt.norm[level2_col_r] = NORM_W'(level2_r[0][0] + level2_r[1][0]);
+        state_nxt.norm[level2_col_r] = NORM_W'(level2_low_r[0] + level2_hi[0]);
       end
     end
   end
@@ -377,6 +511,31 @@ module lcw_qr_proj
   a_bank_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bank_upd_r == (bank_op_r == OP_UPD) && bank_norm_r == (bank_op_r == OP_NORM));
+
+  // Rows that the group does not use add nothing to Q, R or a norm
+  logic unused_rows_zero;
+
+  always_comb begin
+    unused_rows_zero = 1'b1;
+    for (int a = 0; a < ANT_N; a++) begin
+      if (!row_on(
+              state_r.ant2, state_r.ant8, a
+          ) && (prod[a] != '0 || level1[a] != '0 || state_r.qcol[a] != '0)) begin
+        unused_rows_zero = 1'b0;
+      end
+      for (int c = 0; c < COL_N; c++) begin
+        if (!row_on(state_r.ant2, state_r.ant8, a) && state_r.col[c][a] != '0) begin
+          unused_rows_zero = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_unused_rows_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> unused_rows_zero);
+
+  a_hi_sum_masked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !state_r.ant8 |-> level2_hi == '0);
 
   a_pivot_not_updated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !state_r.upd[state_r.pick]);

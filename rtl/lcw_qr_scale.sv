@@ -1,16 +1,19 @@
 // Sorted QR: modulation scaling, group shift and first column norms
 //
-// We scale two columns per cycle on sixteen multipliers and OR the magnitudes
-// of the scaled parts, whose top bit is the top bit of the largest one, to get
-// the group shift. The rounded columns are then squared on the same
-// multipliers. The last cycle reserves the top column when the job expands its
-// top symbol fully and hands the state on, 11 cycles after the group entered.
+// We scale two columns per cycle on 32 multipliers and OR the magnitudes of
+// the scaled parts, whose top bit is the top bit of the largest one, to get the
+// group shift. The rounded columns are then squared on the same multipliers.
+// The last cycle reserves the top column when the job expands its top symbol
+// fully and hands the state on, 11 cycles after the group entered. Antenna rows
+// 2 and 3 and rows 4 to 7 have their own clock gates, and a row that the group
+// does not use is read as zero.
 module lcw_qr_scale
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
 (
     input  logic          i_clk,
     input  logic          i_rst_n,
+    input  logic          i_test_en,
     input  logic          i_flush,
     input  logic          i_valid,
     input  lcw_qr_state_t i_state,
@@ -19,8 +22,6 @@ module lcw_qr_scale
 );
 
   localparam int unsigned PAIR_N = COL_N / 2;
-  localparam int unsigned PART_N = ANT_N * DIM_N;
-  localparam int unsigned MUL_N = 2 * PART_N;
   localparam int unsigned PH_SCALE = 0;
   localparam int unsigned PH_SHIFT = PH_SCALE + PAIR_N + 1;
   localparam int unsigned PH_ROUND = PH_SHIFT + 1;
@@ -32,35 +33,47 @@ module lcw_qr_scale
   typedef logic [APRIME_W-2:0] magnitude_t;
   typedef logic [NORM_W-1:0] sum_t;
 
-  logic                                               busy_r;
-  logic          [ PHASE_W-1:0]                       phase_r;
-  lcw_qr_state_t                                      state_r;
-  lcw_qr_state_t                                      state_nxt;
+  logic                                    busy_r;
+  logic          [ PHASE_W-1:0]            phase_r;
+  lcw_qr_state_t                           state_r;
+  lcw_qr_state_t                           state_nxt;
 
   // Multiplier bank, two columns
-  logic                                               in_scale_r;
-  logic                                               in_square_r;
-  logic          [         0:0]                       bank_pair_r;
-  logic          [CSCALE_W-1:0]                       col_scale_r   [PAIR_N];
-  logic signed   [   COL_W-1:0]                       mul_a         [ MUL_N];
-  logic signed   [   COL_W+1:0]                       mul_b         [ MUL_N];
-  logic signed   [ 2*COL_W+1:0]                       product       [ MUL_N];
-  aprime_t                                            prod_r        [ MUL_N];
-  logic          [         0:0]                       prod_pair_r;
+  logic                                    in_scale_r;
+  logic                                    in_square_r;
+  logic          [         0:0]            bank_pair_r;
+  logic          [CSCALE_W-1:0]            col_scale_r     [PAIR_N];
+  logic signed   [   COL_W-1:0]            mul_a           [PAIR_N] [ANT_N][DIM_N];
+  logic signed   [   COL_W+1:0]            mul_b           [PAIR_N] [ANT_N][DIM_N];
+  logic signed   [ 2*COL_W+1:0]            product         [PAIR_N] [ANT_N][DIM_N];
+  aprime_t       [  PAIR_N-1:0][DIM_N-1:0] prod            [ ANT_N];
+  logic          [         0:0]            prod_pair_r;
 
   // Scaled columns and the group shift
-  aprime_t       [   COL_N-1:0][ANT_N-1:0][DIM_N-1:0] aprime_r;
-  magnitude_t                                         magnitude_r;
-  magnitude_t                                         magnitude_nxt;
-  logic          [   GSH_W-1:0]                       gsh_nxt;
-  logic          [         5:0]                       magnitude_msb;
-  logic          [         0:0]                       round_pair;
+  aprime_t       [   COL_N-1:0][DIM_N-1:0] aprime          [ ANT_N];
+  magnitude_t                              magnitude_r;
+  magnitude_t                              magnitude_nxt;
+  logic          [   GSH_W-1:0]            gsh_nxt;
+  logic          [         5:0]            magnitude_msb;
+  logic          [         0:0]            round_pair;
 
-  // Norm adder tree, per column of the pair
-  sum_t                                               level1_r      [PAIR_N] [PART_N/2];
-  sum_t                                               level2_r      [PAIR_N] [PART_N/4];
-  logic          [         0:0]                       level1_pair_r;
-  logic          [         0:0]                       level2_pair_r;
+  // Norm adder tree, per column of the pair: one sum per antenna, then rows
+  // 0 to 3 and rows 4 to 7
+  sum_t          [  PAIR_N-1:0]            level1          [ ANT_N];
+  sum_t                                    level2_low_r    [PAIR_N];
+  sum_t                                    level2_hi_r     [PAIR_N];
+  logic          [         0:0]            level1_pair_r;
+  logic          [         0:0]            level2_pair_r;
+
+  // Row gates
+  logic                                    hi_prod_open_r;
+  logic                                    hi_sum_open_r;
+  logic                                    mid_prod_open_r;
+  logic                                    mid_sum_open_r;
+  logic                                    hi_prod_clk;
+  logic                                    hi_sum_clk;
+  logic                                    mid_prod_clk;
+  logic                                    mid_sum_clk;
 
   // Phase counter
   always_ff @(posedge i_clk) begin
@@ -86,32 +99,112 @@ module lcw_qr_scale
     for (int c = 0; c < PAIR_N; c++) begin
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
-          mul_a[c*PART_N+a*DIM_N+d] = state_r.col[2*bank_pair_r+c][a][d];
+          mul_a[c][a][d] = state_r.col[2*bank_pair_r+c][a][d];
           if (in_scale_r) begin
-            mul_b[c*PART_N+a*DIM_N+d] = {2'b00, col_scale_r[c]};
+            mul_b[c][a][d] = {2'b00, col_scale_r[c]};
           end else begin
-            mul_b[c*PART_N+a*DIM_N+d] = (COL_W + 2)'(state_r.col[2*bank_pair_r+c][a][d]);
+            mul_b[c][a][d] = (COL_W + 2)'(state_r.col[2*bank_pair_r+c][a][d]);
           end
-          product[c*PART_N+a*DIM_N+d] = mul_a[c*PART_N+a*DIM_N+d] * mul_b[c*PART_N+a*DIM_N+d];
+          product[c][a][d] = mul_a[c][a][d] * mul_b[c][a][d];
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_scale_r || in_square_r) begin
-      for (int m = 0; m < MUL_N; m++) begin
-        prod_r[m] <= APRIME_W'(product[m]);
+    prod_pair_r <= bank_pair_r;
+  end
+
+  // Row gates
+  lcw_clock_gate u_hi_prod_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_prod_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_prod_clk)
+  );
+
+  lcw_clock_gate u_hi_sum_gate (
+      .i_clk    (i_clk),
+      .i_en     (hi_sum_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (hi_sum_clk)
+  );
+
+  lcw_clock_gate u_mid_prod_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_prod_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_prod_clk)
+  );
+
+  lcw_clock_gate u_mid_sum_gate (
+      .i_clk    (i_clk),
+      .i_en     (mid_sum_open_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (mid_sum_clk)
+  );
+
+  // Per-row products, scaled parts and first sums. A row that the group does
+  // not use is read as zero, because its registers may hold an earlier group.
+  for (genvar a = 0; a < ANT_N; a++) begin : g_row
+    logic                            row_prod_clk;
+    logic                            row_sum_clk;
+    logic                            used;
+    aprime_t [PAIR_N-1:0][DIM_N-1:0] prod_r;
+    aprime_t [ COL_N-1:0][DIM_N-1:0] aprime_r;
+    sum_t    [PAIR_N-1:0]            level1_r;
+
+    if (a >= ROW_HI) begin : g_hi
+      assign row_prod_clk = hi_prod_clk;
+      assign row_sum_clk  = hi_sum_clk;
+    end else if (a >= ROW_MID) begin : g_mid
+      assign row_prod_clk = mid_prod_clk;
+      assign row_sum_clk  = mid_sum_clk;
+    end else begin : g_low
+      assign row_prod_clk = i_clk;
+      assign row_sum_clk  = i_clk;
+    end
+
+    assign used = row_on(state_r.ant2, state_r.ant8, a);
+
+    always_ff @(posedge row_prod_clk) begin
+      if (in_scale_r || in_square_r) begin
+        for (int c = 0; c < PAIR_N; c++) begin
+          for (int d = 0; d < DIM_N; d++) begin
+            prod_r[c][d] <= APRIME_W'(product[c][a][d]);
+          end
+        end
+      end
+      if (busy_r && phase_r > PHASE_W'(PH_SCALE) && phase_r <= PHASE_W'(PH_SCALE + PAIR_N)) begin
+        for (int c = 0; c < PAIR_N; c++) begin
+          for (int d = 0; d < DIM_N; d++) begin
+            aprime_r[2*prod_pair_r+c][d] <= prod_r[c][d];
+          end
+        end
       end
     end
-    prod_pair_r <= bank_pair_r;
+
+    assign prod[a]   = used ? prod_r : '0;
+    assign aprime[a] = used ? aprime_r : '0;
+    assign level1[a] = used ? level1_r : '0;
+
+    always_ff @(posedge row_sum_clk) begin
+      for (int c = 0; c < PAIR_N; c++) begin
+        level1_r[c] <= sum_t'(prod[a][c][0]) + sum_t'(prod[a][c][1]);
+      end
+    end
   end
 
   // Largest magnitude, as an OR of all magnitudes, and the group shift
   always_comb begin
     magnitude_nxt = magnitude_r;
-    for (int m = 0; m < MUL_N; m++) begin
-      magnitude_nxt = magnitude_nxt | magnitude_t'(prod_r[m][APRIME_W-1] ? -prod_r[m] : prod_r[m]);
+    for (int c = 0; c < PAIR_N; c++) begin
+      for (int a = 0; a < ANT_N; a++) begin
+        for (int d = 0; d < DIM_N; d++) begin
+          magnitude_nxt = magnitude_nxt |
+              magnitude_t'(prod[a][c][d][APRIME_W-1] ? -prod[a][c][d] : prod[a][c][d]);
+        end
+      end
     end
     magnitude_msb = msb_index(64'(magnitude_r));
     if (magnitude_r == '0 || magnitude_msb <= 6'(GSH_MSB_OFFSET + GSH_MIN)) begin
@@ -128,29 +221,25 @@ module lcw_qr_scale
       magnitude_r <= '0;
     end else if (busy_r && phase_r > PHASE_W'(PH_SCALE) &&
                  phase_r <= PHASE_W'(PH_SCALE + PAIR_N)) begin
-      for (int c = 0; c < PAIR_N; c++) begin
-        for (int a = 0; a < ANT_N; a++) begin
-          for (int d = 0; d < DIM_N; d++) begin
-            aprime_r[2*prod_pair_r+c][a][d] <= prod_r[c*PART_N+a*DIM_N+d];
-          end
-        end
-      end
       magnitude_r <= magnitude_nxt;
     end
   end
 
-  // Norm adder tree
+  // Four-row sums. Each adds four terms in one stage, which synthesis builds
+  // as a carry-save tree and one add, so eight antennas take no more stages
+  // than four.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < PAIR_N; c++) begin
-      for (int i = 0; i < PART_N / 2; i++) begin
-        level1_r[c][i] <= sum_t'(prod_r[c*PART_N+2*i]) + sum_t'(prod_r[c*PART_N+2*i+1]);
-      end
-      for (int i = 0; i < PART_N / 4; i++) begin
-        level2_r[c][i] <= level1_r[c][2*i] + level1_r[c][2*i+1];
-      end
+      level2_low_r[c] <= level1[0][c] + level1[1][c] + level1[2][c] + level1[3][c];
     end
     level1_pair_r <= prod_pair_r;
     level2_pair_r <= level1_pair_r;
+  end
+
+  always_ff @(posedge hi_sum_clk) begin
+    for (int c = 0; c < PAIR_N; c++) begin
+      level2_hi_r[c] <= level1[4][c] + level1[5][c] + level1[6][c] + level1[7][c];
+    end
   end
 
   // Group state
@@ -169,8 +258,8 @@ module lcw_qr_scale
           for (int a = 0; a < ANT_N; a++) begin
             for (int d = 0; d < DIM_N; d++) begin
               state_nxt.col[2*round_pair+c][a][d] =
-                  COL_W'(aprime_r[2*round_pair+c][a][d] >>> state_r.gsh) + COL_W'(
-                  state_r.gsh != '0 && aprime_r[2*round_pair+c][a][d][state_r.gsh-1'b1]);
+                  COL_W'(aprime[a][2*round_pair+c][d] >>> state_r.gsh) + COL_W'(
+                  state_r.gsh != '0 && aprime[a][2*round_pair+c][d][state_r.gsh-1'b1]);
             end
           end
         end
@@ -178,7 +267,8 @@ module lcw_qr_scale
 
       if (phase_r >= PHASE_W'(PH_NORM) && phase_r < PHASE_W'(PH_NORM + PAIR_N)) begin
         for (int c = 0; c < PAIR_N; c++) begin
-          state_nxt.norm[2*level2_pair_r+c] = level2_r[c][0] + level2_r[c][1];
+          state_nxt.norm[2*level2_pair_r+c] = level2_low_r[c] +
+              (state_r.ant8 ? level2_hi_r[c] : '0);
         end
       end
 
@@ -201,30 +291,53 @@ module lcw_qr_scale
   logic                   sched_busy;
   logic     [PHASE_W-1:0] sched_phase;
   logic                   sched_sfbc;
+  logic                   sched_ant2;
+  logic                   sched_ant8;
   lcw_mod_e [LAYER_N-1:0] sched_mods;
   logic                   in_scale_nxt;
   logic                   in_square_nxt;
   logic     [        0:0] bank_pair_nxt;
+  logic                   prod_open_nxt;
+  logic                   mid_sum_open_nxt;
+  logic                   hi_sum_open_nxt;
 
   always_comb begin
     sched_busy = i_valid || (busy_r && phase_r != PHASE_W'(PH_LAST));
     sched_phase = i_valid ? '0 : phase_r + 1'b1;
     sched_sfbc = i_valid ? i_state.sfbc : state_r.sfbc;
+    sched_ant2 = i_valid ? i_state.ant2 : state_r.ant2;
+    sched_ant8 = i_valid ? i_state.ant8 : state_r.ant8;
     sched_mods = i_valid ? i_state.mods : state_r.mods;
     in_scale_nxt = sched_busy && (sched_phase < PHASE_W'(PH_SCALE + PAIR_N));
     in_square_nxt = sched_busy && (sched_phase >= PHASE_W'(PH_SQUARE)) &&
         (sched_phase < PHASE_W'(PH_SQUARE + PAIR_N));
     bank_pair_nxt = in_scale_nxt ? 1'(sched_phase - PHASE_W'(PH_SCALE)) :
         1'(sched_phase - PHASE_W'(PH_SQUARE));
+
+    // products and their copies in A', then first sums and four-row sums
+    prod_open_nxt = in_scale_nxt || in_square_nxt ||
+        (sched_busy && sched_phase == PHASE_W'(PH_SCALE + PAIR_N));
+    mid_sum_open_nxt = sched_busy && sched_phase > PHASE_W'(PH_SQUARE) &&
+        sched_phase <= PHASE_W'(PH_SQUARE + PAIR_N);
+    hi_sum_open_nxt = sched_busy && sched_phase > PHASE_W'(PH_SQUARE) &&
+        sched_phase <= PHASE_W'(PH_SQUARE + PAIR_N + 1);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      in_scale_r  <= 1'b0;
-      in_square_r <= 1'b0;
+      in_scale_r      <= 1'b0;
+      in_square_r     <= 1'b0;
+      hi_prod_open_r  <= 1'b0;
+      hi_sum_open_r   <= 1'b0;
+      mid_prod_open_r <= 1'b0;
+      mid_sum_open_r  <= 1'b0;
     end else begin
-      in_scale_r  <= in_scale_nxt;
-      in_square_r <= in_square_nxt;
+      in_scale_r      <= in_scale_nxt;
+      in_square_r     <= in_square_nxt;
+      hi_prod_open_r  <= prod_open_nxt && sched_ant8;
+      hi_sum_open_r   <= hi_sum_open_nxt && sched_ant8;
+      mid_prod_open_r <= prod_open_nxt && !sched_ant2;
+      mid_sum_open_r  <= mid_sum_open_nxt && !sched_ant2;
     end
     bank_pair_r <= bank_pair_nxt;
     for (int c = 0; c < PAIR_N; c++) begin
@@ -246,15 +359,33 @@ module lcw_qr_scale
   // Rounding may carry a part up to the bound itself
   localparam lcw_qr_part_t SCALED_BOUND = lcw_qr_part_t'(1 << (GSH_MSB_OFFSET + 1));
   logic scaled_in_range;
+  logic unused_rows_zero;
+  logic masked_terms_zero;
 
   always_comb begin
-    scaled_in_range = 1'b1;
+    scaled_in_range   = 1'b1;
+    unused_rows_zero  = 1'b1;
+    masked_terms_zero = 1'b1;
     for (int c = 0; c < COL_N; c++) begin
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
           if (state_r.col[c][a][d] > SCALED_BOUND || state_r.col[c][a][d] < -SCALED_BOUND) begin
             scaled_in_range = 1'b0;
           end
+          if (!row_on(
+                  state_r.ant2, state_r.ant8, a
+              ) && (state_r.col[c][a][d] != '0 || aprime[a][c][d] != '0)) begin
+            unused_rows_zero = 1'b0;
+          end
+        end
+      end
+    end
+    for (int c = 0; c < PAIR_N; c++) begin
+      for (int a = 0; a < ANT_N; a++) begin
+        if (!row_on(
+                state_r.ant2, state_r.ant8, a
+            ) && (level1[a][c] != '0 || prod[a][c][0] != '0 || prod[a][c][1] != '0)) begin
+          masked_terms_zero = 1'b0;
         end
       end
     end
@@ -262,6 +393,16 @@ module lcw_qr_scale
 
   a_scaled_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> scaled_in_range);
+
+  // Rows that the group does not use add nothing to A, the shift or a norm
+  a_unused_rows_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> unused_rows_zero);
+
+  a_masked_terms_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> masked_terms_zero);
+
+  a_antenna_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !(state_r.ant2 && state_r.ant8));
 `endif
 
 endmodule

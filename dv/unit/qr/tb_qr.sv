@@ -4,7 +4,14 @@ module tb_qr;
 
   localparam int CLK_PERIOD = 10;
   localparam string CASE_FILE_DEFAULT = "dv/tests/cases/qr/qr.txt";
+  localparam string CASE8_FILE_DEFAULT = "dv/tests/cases/qr/qr8.txt";
   localparam int CASE_MIN = 40;
+  localparam int CASE8_MIN = 40;
+
+  // Every group takes this long from its take to its record count, at every
+  // antenna count
+  localparam int QR_LATENCY = 106;
+  localparam int TEST_EN_HOLD_MAX = 64;
   localparam int RELEASE_DELAY_MAX = 300;
   localparam int DEFICIENT_DIAG = 2;
 
@@ -22,8 +29,48 @@ module tb_qr;
   localparam int KIND_QAM1024 = 3;
   localparam int KIND_N = 4;
 
+  // Case file layout of release 1.1: four antennas and no eight-antenna bits
+  localparam int ANT4_N = 4;
+  localparam int SLOT_W = $clog2(REC_N);
+
+  typedef struct packed {
+    lcw_mode_e mode;
+    logic [1:0] rank_m1;
+    logic ant2;
+    logic [1:0] wanted;
+    lcw_mod_e [LAYER_N-1:0] mods;
+    logic [TAG_W-1:0] tag;
+    logic [RE_W-1:0] re_count;
+    logic [GS_W-1:0] group_size;
+    logic [SCALE_W-1:0] llr_scale;
+    logic [CLIP_W-1:0] llr_clip;
+    lcw_lvec_t lvec;
+  } desc4_t;
+
+  typedef struct packed {
+    lcw_h_t [LAYER_N-1:0][ANT4_N-1:0][DIM_N-1:0] h;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+    logic [CTX_W-1:0] ctx;
+    logic err;
+  } grp4_t;
+
+  typedef struct packed {
+    lcw_q_t [POS_N-1:0][ANT4_N-1:0][DIM_N-1:0] q;
+    lcw_r_t [POS_N-1:0] r_diag;
+    lcw_r_t [OFF_N-1:0][DIM_N-1:0] r_off;
+    logic [POS_N-1:0][1:0] layer;
+    lcw_mod_e [POS_N-1:0] mods;
+    logic [GSH_W-1:0] gsh;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+    logic [CTX_W-1:0] ctx;
+    logic err;
+  } rec4_t;
+
   logic                         clk;
   logic                         rst_n;
+  logic                         test_en;
   logic                         flush;
   lcw_desc_t [       CTX_N-1:0] ctx;
   logic                         grp_valid;
@@ -40,6 +87,7 @@ module tb_qr;
   lcw_qr u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_test_en    (test_en),
       .i_flush      (flush),
       .i_ctx        (ctx),
       .i_grp_valid  (grp_valid),
@@ -87,6 +135,10 @@ module tb_qr;
   int                        release_delay_max;
   int                        seen_mode_rank        [     3] [4];
   int                        seen_ant2             [     2];
+  int                        seen_ant8             [     2];
+  int                        antenna_changes;
+  int                        last_antennas;
+  int                        test_en_takes         [     2];
   int                        seen_kind             [KIND_N];
   logic      [REC_PTR_W-1:0] rec_wr_last;
 
@@ -127,44 +179,140 @@ module tb_qr;
     end
   endtask
 
-  task automatic load_cases();
-    string     path;
+  task automatic load_file(input string path, input bit four_antennas, input int minimum);
     string     line;
     int        file;
     int        fields;
+    int        count;
+    desc4_t    desc4;
+    grp4_t     group4;
+    rec4_t     rec4;
     lcw_desc_t desc;
     lcw_grp_t  group;
     lcw_rec_t  rec;
 
-    if (!$value$plusargs("CASES=%s", path)) begin
-      path = CASE_FILE_DEFAULT;
-    end
     file = $fopen(path, "r");
     if (file == 0) begin
       fail($sformatf("cannot open %s", path));
       return;
     end
+    count = 0;
     while ($fgets(
         line, file
     ) > 0) begin
       if (line.len() <= 1 || line.getc(0) == "#") begin
         continue;
       end
-      fields = $sscanf(line, "%h %h %h", desc, group, rec);
+      if (four_antennas) begin
+        fields = $sscanf(line, "%h %h %h", desc4, group4, rec4);
+        desc = widen_desc(desc4);
+        group = widen_group(group4);
+        rec = widen_record(rec4, desc4.ant2);
+      end else begin
+        fields = $sscanf(line, "%h %h %h", desc, group, rec);
+      end
       if (fields != 3) begin
-        fail($sformatf("unparsed line %0d of %s", case_desc.size() + 1, path));
+        fail($sformatf("unparsed line %0d of %s", count + 1, path));
         continue;
+      end
+      if (!four_antennas && !desc.ant8) begin
+        fail($sformatf("line %0d of %s is not an eight-antenna group", count + 1, path));
       end
       case_desc.push_back(desc);
       case_grp.push_back(group);
       case_rec.push_back(rec);
+      count++;
     end
     $fclose(file);
-    $display("%0d cases from %s", case_desc.size(), path);
-    if (case_desc.size() < CASE_MIN) begin
-      fail($sformatf("%0d cases, at least %0d needed", case_desc.size(), CASE_MIN));
+    $display("%0d cases from %s", count, path);
+    if (count < minimum) begin
+      fail($sformatf("%0d cases in %s, at least %0d needed", count, path, minimum));
     end
   endtask
+
+  // The two files are mixed in a seeded order, so the antenna count changes
+  // from group to group in both directions
+  task automatic load_cases();
+    string     path;
+    lcw_desc_t desc;
+    lcw_grp_t  group;
+    lcw_rec_t  rec;
+    int        other;
+
+    if (!$value$plusargs("CASES=%s", path)) begin
+      path = CASE_FILE_DEFAULT;
+    end
+    load_file(path, 1'b1, CASE_MIN);
+    if (!$value$plusargs("CASES8=%s", path)) begin
+      path = CASE8_FILE_DEFAULT;
+    end
+    load_file(path, 1'b0, CASE8_MIN);
+    for (int i = case_desc.size() - 1; i > 0; i--) begin
+      other = $urandom_range(i, 0);
+      desc = case_desc[i];
+      group = case_grp[i];
+      rec = case_rec[i];
+      case_desc[i] = case_desc[other];
+      case_grp[i] = case_grp[other];
+      case_rec[i] = case_rec[other];
+      case_desc[other] = desc;
+      case_grp[other] = group;
+      case_rec[other] = rec;
+    end
+  endtask
+
+  function automatic lcw_desc_t widen_desc(input desc4_t desc4);
+    lcw_desc_t desc;
+    desc            = '0;
+    desc.mode       = desc4.mode;
+    desc.rank_m1    = desc4.rank_m1;
+    desc.ant2       = desc4.ant2;
+    desc.wanted     = desc4.wanted;
+    desc.mods       = desc4.mods;
+    desc.tag        = desc4.tag;
+    desc.re_count   = desc4.re_count;
+    desc.group_size = desc4.group_size;
+    desc.llr_scale  = desc4.llr_scale;
+    desc.llr_clip   = desc4.llr_clip;
+    desc.lvec       = desc4.lvec;
+    return desc;
+  endfunction
+
+  function automatic lcw_grp_t widen_group(input grp4_t group4);
+    lcw_grp_t group;
+    group = '0;
+    for (int l = 0; l < LAYER_N; l++) begin
+      for (int a = 0; a < ANT4_N; a++) begin
+        group.h[l][a] = group4.h[l][a];
+      end
+    end
+    group.nvi_m = group4.nvi_m;
+    group.nvi_e = group4.nvi_e;
+    group.ctx   = group4.ctx;
+    group.err   = group4.err;
+    return group;
+  endfunction
+
+  function automatic lcw_rec_t widen_record(input rec4_t rec4, input logic ant2);
+    lcw_rec_t rec;
+    rec = '0;
+    rec.ant2 = ant2;
+    for (int p = 0; p < POS_N; p++) begin
+      for (int a = 0; a < ANT4_N; a++) begin
+        rec.q[p][a] = rec4.q[p][a];
+      end
+    end
+    rec.r_diag = rec4.r_diag;
+    rec.r_off  = rec4.r_off;
+    rec.layer  = rec4.layer;
+    rec.mods   = rec4.mods;
+    rec.gsh    = rec4.gsh;
+    rec.nvi_m  = rec4.nvi_m;
+    rec.nvi_e  = rec4.nvi_e;
+    rec.ctx    = rec4.ctx;
+    rec.err    = rec4.err;
+    return rec;
+  endfunction
 
   // Scaled channel and group shift, for the reconstruction check
   task automatic scaled_channel(input lcw_desc_t desc, input lcw_grp_t group,
@@ -182,7 +330,7 @@ module tb_qr;
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
           scaled[l][a][d] = 0;
-          if (l < layers && !(desc.ant2 && a >= 2)) begin
+          if (l < layers && !(desc.ant2 && a >= 2) && !(!desc.ant8 && a >= 4)) begin
             scaled[l][a][d] = longint'(group.h[l][a][d]) * longint'(mod_scale(mod));
           end
           if (scaled[l][a][d] > largest) largest = scaled[l][a][d];
@@ -293,7 +441,11 @@ module tb_qr;
     desc = case_desc[index];
     seen_mode_rank[desc.mode][desc.rank_m1]++;
     seen_ant2[desc.ant2]++;
-    all_zero  = 1'b1;
+    seen_ant8[desc.ant8]++;
+    test_en_takes[test_en]++;
+    if (last_antennas != 0 && last_antennas != antennas(desc)) antenna_changes++;
+    last_antennas = antennas(desc);
+    all_zero = 1'b1;
     saturated = 1'b0;
     for (int l = 0; l < LAYER_N; l++) begin
       for (int a = 0; a < ANT_N; a++) begin
@@ -314,6 +466,10 @@ module tb_qr;
       end
     end
   endtask
+
+  function automatic int antennas(input lcw_desc_t desc);
+    return desc.ant8 ? 8 : desc.ant2 ? 2 : 4;
+  endfunction
 
   task automatic compare_record(input int index, input lcw_rec_t rec);
     if (rec !== case_rec[index]) begin
@@ -339,7 +495,7 @@ module tb_qr;
   endtask
 
   // Rotation-side reader: loads each record in order, checks it, releases it
-  // Four store words of the oldest unreleased record. A word is read only in a
+  // Store words of the oldest unreleased record. A word is read only in a
   // cycle that the unit announced free in the cycle before.
   task automatic fetch_record(output logic [REC_WORDS*WORD_W-1:0] words);
     read_wanted = 1'b1;
@@ -349,7 +505,7 @@ module tb_qr;
         @(posedge clk);
       end
       st_rd_en   <= 1'b1;
-      st_rd_addr <= STORE_ADDR_W'((released % REC_N) * REC_WORDS + w);
+      st_rd_addr <= {SLOT_W'(released % REC_N), REC_WORD_W'(w)};
       @(posedge clk);
     end
     st_rd_en <= 1'b0;
@@ -383,6 +539,10 @@ module tb_qr;
       fail($sformatf("case %0d: channel-group latency %0d above %0d", index, latency, QR_LAT_LIMIT
            ));
     end
+    if (latency != QR_LATENCY) begin
+      fail($sformatf("case %0d: channel-group latency %0d, %0d expected", index, latency, QR_LATENCY
+           ));
+    end
     compare_record(index, rec);
     check_invariants(index, rec);
     checked++;
@@ -412,6 +572,15 @@ module tb_qr;
       if (reader_on && rst_n && !flush && pending_done.size() > 0 && pending_case.size() > 0) begin
         read_record();
       end
+    end
+  end
+
+  // The test enable opens every gate and must not change a record
+  initial begin
+    test_en = 1'b0;
+    forever begin
+      repeat ($urandom_range(TEST_EN_HOLD_MAX, 1)) @(posedge clk);
+      test_en <= 1'($urandom_range(1, 0));
     end
   end
 
@@ -522,6 +691,10 @@ module tb_qr;
     release_delay_max     = 0;
     foreach (seen_mode_rank[m, r]) seen_mode_rank[m][r] = 0;
     foreach (seen_ant2[i]) seen_ant2[i] = 0;
+    foreach (seen_ant8[i]) seen_ant8[i] = 0;
+    foreach (test_en_takes[i]) test_en_takes[i] = 0;
+    antenna_changes = 0;
+    last_antennas   = 0;
     foreach (seen_kind[i]) seen_kind[i] = 0;
 
     load_cases();
@@ -576,17 +749,28 @@ module tb_qr;
     if (seen_mode_rank[MODE_SFBC][1] == 0 || seen_ant2[0] == 0 || seen_ant2[1] == 0) begin
       coverage_ok = 1'b0;
     end
+    if (seen_ant8[1] == 0 || antenna_changes == 0 || test_en_takes[0] == 0 ||
+        test_en_takes[1] == 0) begin
+      coverage_ok = 1'b0;
+    end
     for (int k = 0; k < KIND_N; k++) begin
       if (seen_kind[k] == 0) coverage_ok = 1'b0;
     end
     if (!coverage_ok) begin
       fail($sformatf(
-           "cases miss a class: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
+           {
+             "cases miss a class: zero %0d saturated %0d deficient %0d 1024-QAM %0d, ",
+             "two antennas %0d, eight %0d, antenna changes %0d, test enable low %0d high %0d"
+           },
            seen_kind[KIND_ZERO],
            seen_kind[KIND_SATURATED],
            seen_kind[KIND_DEFICIENT],
            seen_kind[KIND_QAM1024],
-           seen_ant2[1]
+           seen_ant2[1],
+           seen_ant8[1],
+           antenna_changes,
+           test_en_takes[0],
+           test_en_takes[1]
            ));
     end
 
@@ -614,6 +798,8 @@ module tb_qr;
     $display("classes: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
              seen_kind[KIND_ZERO], seen_kind[KIND_SATURATED], seen_kind[KIND_DEFICIENT],
              seen_kind[KIND_QAM1024], seen_ant2[1]);
+    $display("eight antennas %0d, antenna count changes %0d, taken with test enable high %0d",
+             seen_ant8[1], antenna_changes, test_en_takes[1]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -641,6 +827,8 @@ module tb_qr;
   cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].rank_m1 == 2'd3);
   two_antennas_taken :
   cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].ant2);
+  eight_antennas_taken :
+  cover property (@(posedge clk) rst_n && grp_valid && grp_ready && ctx[grp.ctx].ant8);
   group_waits :
   cover property (@(posedge clk) rst_n && grp_valid && !grp_ready);
   all_records_in_use :
