@@ -110,6 +110,7 @@ module lcw_qr_proj
   logic                                         qround_bit;
 
   // Row gates
+  logic          [    ANT_N-1:0]                row_used_r;
   logic                                         slot_nxt;
   logic                                         wide_nxt;
   logic                                         sched_ant2;
@@ -318,6 +319,18 @@ module lcw_qr_proj
       .o_gclk   (mid_sum_clk)
   );
 
+  // Row use, one register per row loaded with the group state, which keeps
+  // the fan-out of the masks off the sums
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < ANT_N; a++) begin
+      if (i_valid) begin
+        row_used_r[a] <= row_on(i_state.ant2, i_state.ant8, a);
+      end else begin
+        row_used_r[a] <= row_on(state_r.ant2, state_r.ant8, a);
+      end
+    end
+  end
+
   // Products and pair sums per row. A row that the group does not use is read
   // as zero, because its registers may hold an earlier group.
   for (genvar a = 0; a < ANT_N; a++) begin : g_row
@@ -338,7 +351,7 @@ module lcw_qr_proj
       assign row_sum_clk  = i_clk;
     end
 
-    assign used = row_on(state_r.ant2, state_r.ant8, a);
+    assign used = row_used_r[a];
 
     always_ff @(posedge row_prod_clk) begin
       for (int t = 0; t < TERM_N; t++) begin
@@ -401,7 +414,7 @@ module lcw_qr_proj
     end
   end
 
-  assign level2_hi = state_r.ant8 ? level2_hi_r : '0;
+  assign level2_hi = row_used_r[ROW_HI] ? level2_hi_r : '0;
 
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < DIM_N; d++) begin
@@ -530,6 +543,10 @@ module lcw_qr_proj
       end
     end
   end
+
+  a_row_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r |-> row_used_r[ROW_MID] == !state_r.ant2 && row_used_r[ROW_HI] == state_r.ant8);
 
   a_unused_rows_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> unused_rows_zero);

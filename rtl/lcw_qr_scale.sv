@@ -66,6 +66,7 @@ module lcw_qr_scale
   logic          [         0:0]            level2_pair_r;
 
   // Row gates
+  logic          [   ANT_N-1:0]            row_used_r;
   logic                                    hi_prod_open_r;
   logic                                    hi_sum_open_r;
   logic                                    mid_prod_open_r;
@@ -144,6 +145,18 @@ module lcw_qr_scale
       .o_gclk   (mid_sum_clk)
   );
 
+  // Row use, one register per row loaded with the group state, which keeps
+  // the fan-out of the masks off the sums
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < ANT_N; a++) begin
+      if (i_valid) begin
+        row_used_r[a] <= row_on(i_state.ant2, i_state.ant8, a);
+      end else begin
+        row_used_r[a] <= row_on(state_r.ant2, state_r.ant8, a);
+      end
+    end
+  end
+
   // Per-row products, scaled parts and first sums. A row that the group does
   // not use is read as zero, because its registers may hold an earlier group.
   for (genvar a = 0; a < ANT_N; a++) begin : g_row
@@ -165,7 +178,7 @@ module lcw_qr_scale
       assign row_sum_clk  = i_clk;
     end
 
-    assign used = row_on(state_r.ant2, state_r.ant8, a);
+    assign used = row_used_r[a];
 
     always_ff @(posedge row_prod_clk) begin
       if (in_scale_r || in_square_r) begin
@@ -268,7 +281,7 @@ module lcw_qr_scale
       if (phase_r >= PHASE_W'(PH_NORM) && phase_r < PHASE_W'(PH_NORM + PAIR_N)) begin
         for (int c = 0; c < PAIR_N; c++) begin
           state_nxt.norm[2*level2_pair_r+c] = level2_low_r[c] +
-              (state_r.ant8 ? level2_hi_r[c] : '0);
+              (row_used_r[ROW_HI] ? level2_hi_r[c] : '0);
         end
       end
 
@@ -395,6 +408,10 @@ module lcw_qr_scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> scaled_in_range);
 
   // Rows that the group does not use add nothing to A, the shift or a norm
+  a_row_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r |-> row_used_r[ROW_MID] == !state_r.ant2 && row_used_r[ROW_HI] == state_r.ant8);
+
   a_unused_rows_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> unused_rows_zero);
 
