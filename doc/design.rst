@@ -316,6 +316,42 @@ record's sequence number and marks the group's last RE, after which the rotation
 unit releases the record. A record that no RE will use is released by
 ``o_rec_skip``, which reaches the rotation unit in order with the slots.
 
+Rotation unit
+-------------
+
+The rotation unit computes ``S_k = sum of conj(q_k[a]) y[a]`` over eight
+antennas for every RE on 44 multipliers, in four banks of one antenna pair
+each. A bank does the 32 real products of its pair (four positions, four terms
+per antenna) on 11 multipliers over the three cycles after the tap, so a new RE
+can start in every slot. A two- or four-antenna RE runs through the same
+stages, and the banks it does not use enter the tree as zero, so it gets the
+values of release 1.1. Stages count from the rotation tap, which is the RE's
+handshake plus 3.
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+0     record lookup in the buffers, operand copies, phase 0 multiplier inputs
+1-3   multiplies of phases 0, 1 and 2
+4     first sums, one per antenna, position and part (33 bits)
+5     second level, one per bank, with unused banks cleared (34 bits)
+6     third level (35 bits)
+7     fourth level, the exact ``S`` (36 bits)
+8     arithmetic shift by ``g - 1``, saturation to 22 bits, and the last bit
+      shifted out
+9     add of that bit, then the sideband (SFBC swap, zeros for fill REs and
+      positions at or above the rank)
+10    ``o_sb`` valid
+===== =====================================================================
+
+The fourth level took the stage that held the rounding add in 1.1. We now
+round with the last bit shifted out, as Stage timing describes, and add it in
+stage 9 as a 22-bit increment in front of the sideband mux. A value that shifts
+to ``Z_MAX`` or beyond is clamped in stage 8 with no bit to add, so the
+increment can't overflow, and the result is ``sat(rnd(S, g - 1), 22)`` as
+before. For example ``S = 14`` with ``g = 3`` shifts to 3 with a last bit of 1
+and gives 4, which is ``floor((14 + 2) / 4)``.
+
 Contexts and credits
 --------------------
 
