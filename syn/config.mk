@@ -55,8 +55,11 @@ LCW_EQUIV_BUDGET = 1200
 
 # Per-unit settings
 ifeq ($(LCW_UNIT),lcw_qr)
-# 134,000 cells took 25 minutes to lay out on four cores of a loaded machine
-LCW_TIMEOUT = 3600
+# 134,000 cells took 25 minutes to lay out on four cores of a loaded machine. With
+# eight antennas the unit synthesizes to about 250,000 cells, the size of lcw_llr,
+# so it gets twice that time-out and the equivalence budget of lcw_llr.
+LCW_TIMEOUT = 7200
+LCW_EQUIV_BUDGET = 3600
 endif
 
 ifeq ($(LCW_UNIT),lcw_llr)
