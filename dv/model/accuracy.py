@@ -35,14 +35,25 @@ CASES = {
     "tiny-noise-1024qam-2x2": (2, dp.SU, [10, 10], (55, 70), 0, None),
     "saturated-1024qam-2x2": (2, dp.SU, [10, 10], (55,), 0, "saturated"),
     "saturated-mixed-4x4": (4, dp.SU, [2, 10, 8, 10], (55,), 0, "saturated"),
+    "16qam-8x4": (8, dp.SU, [4, 4, 4, 4], (4, 6, 8), 0, None),
+    "1024qam-8x4": (8, dp.SU, [10, 10, 10, 10], (22, 24, 26), 0, None),
+    "64qam-8x4-mixed": (8, dp.SU, [6, 4, 8, 2], (12, 16), 0, None),
+    "qpsk-1024qam-8x4": (8, dp.SU, [10, 2, 2, 2], (20, 26), 0, None),
+    "mu-64qam-qpsk-8x4": (8, dp.MU, [2, 6, 2, 2], (10, 14), 1, None),
+    "mu-1024qam-qpsk-8x4": (8, dp.MU, [10, 2, 2, 2], (20, 26), 0, None),
+    "rank1-1024qam-8x1": (8, dp.SU, [10], (14, 20), 0, None),
+    "sfbc-64qam-8x2": (8, dp.SFBC, [6, 6], (8, 12), 0, None),
+    "sfbc-1024qam-8x2": (8, dp.SFBC, [10, 10], (20, 26), 0, None),
+    "saturated-1024qam-8x2": (8, dp.SU, [10, 10], (55,), 0, "saturated"),
+    "saturated-mixed-8x4": (8, dp.SU, [2, 10, 8, 10], (55,), 0, "saturated"),
 }
 SATURATION = 8
 
 
-def make_job(mode, mods, wanted):
+def make_job(mode, mods, wanted, antennas):
     codes = [q // 2 - 1 for q in mods]
     rank = len(mods)
-    return dp.Job(mode=mode, rank=rank, wanted=wanted,
+    return dp.Job(mode=mode, rank=rank, wanted=wanted, ant8=antennas == dp.ANT_N,
                   mods=tuple(codes + [codes[0]] * (4 - rank)))
 
 
@@ -60,10 +71,11 @@ def sfbc_stimulus(rng, antennas, q, n0):
     even = h0 * x1 - h1 * np.conj(x2) + np.sqrt(n0) * noise[:, 0]
     odd = h0 * x2 + h1 * np.conj(x1) + np.sqrt(n0) * noise[:, 1]
     scale = (st.SAMPLE_MAX + 1) / (st.HEADROOM * np.sqrt(2 + n0))
-    y = np.zeros((COUNT, 4), dtype=complex)
+    width = max(antennas, dp.BEAT_ANT_N)
+    y = np.zeros((COUNT, width), dtype=complex)
     y[0::2, :antennas] = even * scale
     y[1::2, :antennas] = odd * scale
-    h = np.zeros((COUNT, 4, 4), dtype=complex)
+    h = np.zeros((COUNT, 4, width), dtype=complex)
     h[:, :2, :antennas] = np.repeat(np.swapaxes(batch.h, 1, 2), 2, axis=0) * scale
     m, e = st.nvi_fields(np.full(COUNT, 1.0 / (scale * scale * n0)))
     return st.to_int16(st.pairs(h)), st.to_int16(st.pairs(y)), m, e
@@ -82,7 +94,7 @@ def llrs(job, h, y, nvi_m, nvi_e, ar):
 def run_case(name, seed):
     # both runs see the same 16-bit inputs, so only the datapath's own rounding differs
     antennas, mode, mods, grid, wanted, samples = CASES[name]
-    job = make_job(mode, mods, wanted)
+    job = make_job(mode, mods, wanted, antennas)
     rows = []
     for snr in grid:
         rng = np.random.default_rng([seed, snr])
@@ -91,7 +103,7 @@ def run_case(name, seed):
             h, y, m, e = sfbc_stimulus(rng, antennas, mods[0], n0)
         else:
             batch = st.rayleigh_batch(rng, COUNT, antennas, mods)
-            q = st.quantize(batch, n0)
+            q = st.quantize(batch, n0, antennas=max(antennas, dp.BEAT_ANT_N))
             h, y, m, e = q.h, q.y, q.nvi_m, q.nvi_e
         if samples == "saturated":
             y = saturate(y)

@@ -27,12 +27,14 @@ CASES = {
     "16qam-4x4": (4, [4, 4, 4, 4], range(9, 17)),
     "256qam-2x2": (2, [8, 8], range(26, 35)),
     "1024qam-2x2": (2, [10, 10], range(33, 40)),
+    "16qam-8x4": (8, [4, 4, 4, 4], range(2, 11)),
 }
 
 
-def fixed_job(mods):
+def fixed_job(mods, antennas):
     codes = [q // 2 - 1 for q in mods]
-    return dp.Job(mode=dp.SU, rank=len(mods), mods=tuple(codes + [0] * (4 - len(codes))))
+    return dp.Job(mode=dp.SU, rank=len(mods), mods=tuple(codes + [0] * (4 - len(codes))),
+                  ant8=antennas == dp.ANT_N)
 
 
 def fixed_llrs(job, q):
@@ -51,12 +53,12 @@ def run_chunk(task):
     rng = np.random.default_rng([seed, index])
     batch = st.rayleigh_batch(rng, CHUNK, antennas, mods)
     consts = [st.nr_constellation(q) for q in mods]
-    job = fixed_job(mods)
+    job = fixed_job(mods, antennas)
     bits = sent(batch, mods)
     errors = np.zeros((len(grid), 2), dtype=np.int64)
     for i, snr in enumerate(grid):
         n0 = 10.0 ** (-snr / 10.0)
-        quantized = st.quantize(batch, n0)
+        quantized = st.quantize(batch, n0, antennas=max(antennas, dp.BEAT_ANT_N))
         llr, _ = maxlog_ml.maxlog_llr(batch.h, batch.received(n0), np.full(CHUNK, n0), consts)
         ml = np.concatenate([llr[:, l, :q] for l, q in enumerate(mods)], axis=1)
         errors[i, 0] = np.sum((ml < 0) != bits)

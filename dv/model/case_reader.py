@@ -83,7 +83,7 @@ def read_expected(folder):
 def _records(job, taken, groups):
     """Model records of every taken RE, a fill RE on an all-zero channel."""
     n = len(taken)
-    h = np.zeros((n, 4, 4, 2), dtype=np.int64)
+    h = np.zeros((n, 4, dp.ANT_N if job.ant8 else dp.BEAT_ANT_N, 2), dtype=np.int64)
     nvi_m = np.zeros(n, dtype=np.int64)
     nvi_e = np.zeros(n, dtype=np.int64)
     for i, re in enumerate(taken):

@@ -10,6 +10,7 @@ import constellation as cst
 import datapath as dp
 import detector as det
 import framing as fr
+import gen_top_cases as gtc
 import maxlog_ml
 import records
 import regmap
@@ -386,6 +387,139 @@ def framing_fill_and_discard():
                                                              (2, True, True)]
     assert [(r.index, r.err) for r in out.res[1]] == [(0, False), (1, True)]
     assert out.errors == {"JOB_CUT", "RX_SHORT"}
+
+
+# Eight receive antennas
+
+
+def fixed_case8(seed, count, mods, snr_db, mode=dp.SU, wanted=0):
+    rng = np.random.default_rng(seed)
+    batch = st.rayleigh_batch(rng, count, 8, [int(dp.qm(m)) for m in mods])
+    q = st.quantize(batch, 10.0 ** (-snr_db / 10.0), antennas=8)
+    job = dp.Job(mode=mode, rank=len(mods), wanted=wanted, ant8=True,
+                 mods=tuple(mods) + (0,) * (4 - len(mods)))
+    return job, q
+
+
+@check
+def inverse_square_root_at_e15():
+    """Norms from 2^30 to 2^31 - 1 take N = floor(n / 4) and stay within the seed's range."""
+    n = np.concatenate([np.arange(1 << 30, (1 << 30) + 4096),
+                        np.random.default_rng(20).integers(1 << 30, 1 << 31, size=20000)])
+    y, e = arith.FIXED.isqrt(n)
+    assert (e == 15).all() and (y <= 1 << 15).all()
+    exact = np.power(2.0, 30) / np.sqrt(n)
+    assert np.max(np.abs(y - exact) / exact) < 2e-4
+
+
+@check
+def unused_antennas_read_as_zero():
+    """A four- or two-antenna job gives the same record and LLRs whatever antennas 4 to 7 hold."""
+    for ant2, mods in ((False, (2, 3, 0, 1)), (True, (3, 1))):
+        job, q = fixed_case(21, 200, 2 if ant2 else 4, mods, 22)
+        job.ant2 = ant2
+        rng = np.random.default_rng(22)
+        h8 = np.concatenate([q.h, rng.integers(-32768, 32768, size=q.h.shape)], axis=2)
+        y8 = np.concatenate([q.y, rng.integers(-32768, 32768, size=q.y.shape)], axis=1)
+        four = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
+        eight = dp.factorize(job, h8, q.nvi_m, q.nvi_e, arith.FIXED)
+        assert np.array_equal(eight.q[:, :, :4], four.q) and not eight.q[:, :, 4:].any()
+        assert np.array_equal(eight.r_diag, four.r_diag) and np.array_equal(eight.r_off, four.r_off)
+        llr4 = dp.detect_job(job, dp.rotate(job, four, q.y, arith.FIXED), arith.FIXED)
+        llr8 = dp.detect_job(job, dp.rotate(job, eight, y8, arith.FIXED), arith.FIXED)
+        assert np.array_equal(llr4, llr8)
+
+
+@check
+def full_scale_columns_saturate_r():
+    """Sixteen parts of 2^13 give a norm of 2^30, e = 15 and R(0,0) held at 2^15 - 1."""
+    import gen_qr_cases
+    for mod in range(dp.MOD_N):
+        job = dp.Job(mode=dp.SU, rank=1, mods=(mod,) * 4, ant8=True)
+        signs = np.random.default_rng(23 + mod).choice([-1, 1], size=(1, 4, 8, 2))
+        h = signs * gen_qr_cases.full_scale_part(mod)
+        a, _ = dp.scale_channel(job, h, arith.FIXED)
+        assert (np.abs(a[:, 0]) == 1 << 13).all()
+        rec = dp.factorize(job, h, 1 << 15, 20, arith.FIXED)
+        assert rec.r_diag[0, 0] == (1 << 15) - 1
+        assert gen_qr_cases.reconstruction_error(job, h[0], rec) <= 2.5
+
+
+@check
+def eight_antenna_widths_and_signs():
+    """At eight antennas R, z, symbols and metrics fit their fields, and LLR signs agree with the
+    floating-point run."""
+    for mods, snr, mode, wanted in (((1, 1, 1, 1), 6, dp.SU, 0), ((4, 0, 3, 2), 24, dp.SU, 0),
+                                    ((0, 4, 0, 0), 24, dp.MU, 1), ((4,), 16, dp.SU, 0)):
+        job, q = fixed_case8(24, 400, mods, snr, mode, wanted)
+        job.llr_clip = 90
+        llr = {}
+        for name, ar in (("fixed", arith.FIXED), ("real", arith.REAL)):
+            rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, ar)
+            sb = dp.rotate(job, rec, q.y, ar)
+            if name == "fixed":
+                assert (rec.r_diag >= 0).all() and rec.r_diag.max() < 1 << 15
+                assert np.abs(sb.z).max() < 1 << (dp.Z_BITS - 1)
+            llr[name] = dp.detect_job(job, sb, ar)
+        assert (llr["fixed"] != 0).all() and (np.abs(llr["fixed"]) <= 90).all()
+        # QPSK beside a 1024-QAM wanted layer is the loosest of these
+        assert np.mean(np.sign(llr["fixed"]) != np.sign(llr["real"])) < 5e-3
+
+
+@check
+def eight_antenna_framing():
+    """Two beats an RE with the half flag, RX_HALF on a lost or extra half, JOB_CUT on a start
+    where a second beat is expected, and five-beat channel packets."""
+    y = np.zeros((4, 2), dtype=np.int64)
+
+    def beat(start, half, last, tag=2):
+        return fr.RxBeat(y, start, tag if start else (tag & 0xFE) | half, last)
+
+    jobs = [dp.Job(tag=2, re_count=3, ant8=True), dp.Job(tag=4, re_count=2, ant8=True)]
+    good = [beat(True, 0, False), beat(False, 1, False), beat(False, 0, False),
+            beat(False, 1, False), beat(False, 0, False), beat(False, 1, True)]
+    out = fr.frame_rx(jobs[:1], good, fr.Outcome())
+    assert [r.y.shape for r in out.res[0]] == [(8, 2)] * 3 and not out.errors
+    lost = good[:3] + good[4:]
+    out = fr.frame_rx(jobs[:1], lost, fr.Outcome())
+    assert [(r.index, r.fill) for r in out.res[0]] == [(0, False), (1, True)]
+    assert out.errors == {"RX_HALF"}
+    early = good[:2] + [beat(False, 0, True)]
+    assert fr.frame_rx(jobs[:1], early, fr.Outcome()).errors == {"RX_HALF"}
+    cut = good[:3] + [beat(True, 0, False, 4), beat(False, 1, False, 4),
+                      beat(False, 0, False, 4), beat(False, 1, True, 4)]
+    out = fr.frame_rx(jobs, cut, fr.Outcome())
+    assert [(r.index, r.fill) for r in out.res[0]] == [(0, False), (1, True)]
+    assert len(out.res[1]) == 2 and out.errors == {"JOB_CUT"}
+    # a four-antenna job reads TUSER[1] as a tag bit
+    four = [dp.Job(tag=3, re_count=2)]
+    out = fr.frame_rx(four, [fr.RxBeat(y, True, 3, False), fr.RxBeat(y, False, 3, True)],
+                      fr.Outcome())
+    assert len(out.res[0]) == 2 and not out.errors
+
+    ch = [fr.ChBeat(data=b, start=b == 0, end=True, tag=2, last=b == 4) for b in range(5)]
+    out = fr.frame_ch([dp.Job(tag=2, ant8=True)], ch, fr.Outcome())
+    assert out.groups[0][0].words == (0, 1, 2, 3, 4) and not out.errors
+    out = fr.frame_ch([dp.Job(tag=2)], ch, fr.Outcome())
+    assert out.groups[0][0].err and out.errors == {"CH_LONG"}
+    h = np.arange(64).reshape(4, 8, 2) - 32
+    words = gtc.channel_words(h, 0x8001, 9)
+    assert len(words) == 5
+    back, nvi_m, nvi_e = gtc.group_from_words(words)
+    assert np.array_equal(back, h) and (nvi_m, nvi_e) == (0x8001, 9)
+
+
+@check
+def ant8_register_and_record_layout():
+    """ANT8 is DESC_CFG bit 5, and the 1.2 structs carry the antenna bits and eight antennas."""
+    job = dp.Job(mode=dp.MU, rank=3, wanted=2, ant8=True, tag=0x11)
+    words = regmap.register_words(job)
+    assert words[regmap.DESC_CFG] >> 4 & 3 == 2 and regmap.job_from_words(words).ant8
+    assert records.desc(job, records.LAYOUT_12).width == records.desc(job).width + 1
+    rec = dp.factorize(job, np.zeros((1, 4, 8, 2), dtype=np.int64), 0, 0, arith.FIXED)
+    bits = records.rec(rec, 0, 5, 1, job)
+    assert bits.width == 2 + 4 * 8 * 2 * 16 + 4 * 16 + 12 * 16 + 8 + 12 + 5 + 16 + 6 + 3 + 1
+    assert bits.value >> (bits.width - 2) == 1
 
 
 def main():

@@ -7,17 +7,26 @@ import numpy as np
 ERR = {
     "DESC": 0, "BUSY": 1, "RX_SHORT": 2, "RX_LONG": 3, "RX_START": 4, "CH_SHORT": 5,
     "CH_LONG": 6, "CH_START": 7, "CH_END_EARLY": 8, "CH_END_MISSING": 9, "SFBC_LONE": 10,
-    "JOB_CUT": 11,
+    "JOB_CUT": 11, "RX_HALF": 12,
 }
 GROUP_BEATS = 3
+GROUP_BEATS_ANT8 = 5
+
+
+def group_beats(job):
+    return GROUP_BEATS_ANT8 if job.ant8 else GROUP_BEATS
 
 
 @dataclass
 class RxBeat:
-    y: np.ndarray   # (antenna, 2)
+    y: np.ndarray   # (antenna, 2), four antennas a beat
     start: bool
-    tag: int
+    tag: int        # TUSER[8:1], whose low bit is the half flag when start is clear
     last: bool
+
+    @property
+    def half(self):
+        return not self.start and bool(self.tag & 1)
 
 
 @dataclass
@@ -39,7 +48,7 @@ class TakenRe:
 
 @dataclass
 class Group:
-    words: tuple    # three 256-bit words
+    words: tuple    # three 256-bit words, five at eight antennas
     err: bool = False
 
 
@@ -65,7 +74,7 @@ class _Input:
         self.jobs = jobs
         self.queue = list(range(len(jobs)))
         self.start_error = start_error
-        # after RX_LONG or CH_END_MISSING the drops up to the next start belong to that error
+        # after RX_LONG, RX_HALF or CH_END_MISSING the drops up to the next start belong to that error
         self.draining = False
 
     def expect_start(self, start, tag, out, end_job):
@@ -93,36 +102,57 @@ def frame_rx(jobs, beats, out):
     for j in range(len(jobs)):
         out.res[j] = []
     current = None
+    held = None     # first beat of an eight-antenna RE
 
     def end_with_fill(j):
         out.res[j].append(TakenRe(index=len(out.res[j]), err=True, fill=True))
 
-    def take(j, beat):
+    def take(j, y, last):
         taken = out.res[j]
         index = len(taken)
         count = jobs[j].re_count
-        if beat.last and index < count - 1:
+        if last and index < count - 1:
             out.errors.add("RX_SHORT")
-            taken.append(TakenRe(index=index, y=beat.y, err=True))
+            taken.append(TakenRe(index=index, y=y, err=True))
             return None
-        taken.append(TakenRe(index=index, y=beat.y))
+        taken.append(TakenRe(index=index, y=y))
         if index == count - 1:
-            if not beat.last:
+            if not last:
                 out.errors.add("RX_LONG")
                 inp.draining = True
             return None
         return j
 
+    def wrong_length(j):
+        out.errors.add("RX_HALF")
+        end_with_fill(j)
+        inp.draining = True
+
     for beat in beats:
         if current is not None and beat.start:
             out.errors.add("JOB_CUT")
             end_with_fill(current)
-            current = None
+            current = held = None
         if current is None:
             current = inp.expect_start(beat.start, beat.tag, out, end_with_fill)
             if current is None:
                 continue
-        current = take(current, beat)
+        if not jobs[current].ant8:
+            current = take(current, beat.y, beat.last)
+        elif held is None:
+            # a start beat is always a first beat, and its TUSER[1] is a tag bit
+            if beat.half or beat.last:
+                wrong_length(current)
+                current = None
+            else:
+                held = beat
+        else:
+            if beat.half:
+                current = take(current, np.concatenate([held.y, beat.y]), beat.last)
+            else:
+                wrong_length(current)
+                current = None
+            held = None
     return out
 
 
@@ -130,11 +160,9 @@ def frame_ch(jobs, beats, out):
     inp = _Input(jobs, "CH_START")
     for j in range(len(jobs)):
         out.groups[j] = {}
-    zero = Group(words=(0, 0, 0), err=True)
-
     def zero_rest(j):
         for g in range(jobs[j].group_count()):
-            out.groups[j].setdefault(g, zero)
+            out.groups[j].setdefault(g, Group(words=(0,) * group_beats(jobs[j]), err=True))
 
     # packets end at TLAST, and a start flag cuts the packet in progress short
     packets, packet = [], []
@@ -161,14 +189,15 @@ def frame_ch(jobs, beats, out):
             if current is None:
                 continue
         index = len(out.groups[current])
+        beats_due = group_beats(jobs[current])
         err = False
-        if len(packet) < GROUP_BEATS:
+        if len(packet) < beats_due:
             out.errors.add("CH_SHORT")
             err = True
-        elif len(packet) > GROUP_BEATS:
+        elif len(packet) > beats_due:
             out.errors.add("CH_LONG")
             err = True
-        words = tuple(packet[b].data if b < len(packet) else 0 for b in range(GROUP_BEATS))
+        words = tuple(packet[b].data if b < len(packet) else 0 for b in range(beats_due))
         last_group = index == jobs[current].group_count() - 1
         if last_group and not first.end:
             out.errors.add("CH_END_MISSING")

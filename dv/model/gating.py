@@ -51,6 +51,16 @@ class Context:
         return int(dp.qm(self.pos_mods[position]))
 
     @property
+    def eight(self):
+        """Antennas 4 to 7 in use, which opens the rotation unit's rot_ant_hi gates."""
+        return int(self.job.ant8)
+
+    @property
+    def middle(self):
+        """Antennas 2 and 3 in use, every job but a two-antenna one (rot_ant_mid)."""
+        return int(not self.job.ant2)
+
+    @property
     def combines(self):
         rank1 = self.job.mode == dp.SU and self.job.rank == 1
         return int(rank1 or self.role in (ROLE_ODD, ROLE_LONE))
@@ -80,6 +90,8 @@ PARTS = (
     ("llr_comb", lambda c: 8 * c.combines),
     ("llr_comb_scale", lambda c: 2 * (int(c.role == ROLE_ODD) + c.combines)),
     ("llr_search_scale", lambda c: 6 * c.searches),
+    ("rot_ant_hi", lambda c: 7 * c.eight),
+    ("rot_ant_mid", lambda c: 7 * c.middle),
 )
 
 # Gates in the search path's lanes, and the phases or passes in which each may open
@@ -117,7 +129,7 @@ def re_class(context):
         label = ("mu" if job.mode == dp.MU else "su") + f"_r{job.rank}"
         if context.searches:
             label += f"_{MOD_NAMES[context.top_mod]}_l{context.candidates}"
-    return ("x2_" if job.ant2 else "") + label
+    return ("x2_" if job.ant2 else "x8_" if job.ant8 else "") + label
 
 
 def parts_line():

@@ -15,6 +15,7 @@ import datapath as dp
 import framing as fr
 import stimulus as st
 from framing import llr_beats
+from gen_qr_cases import full_scale_part
 
 # The random generator takes the register map from here too
 from regmap import COMMIT, DESC_CFG, DESC_L, DESC_LLR, DESC_SIZE, register_words  # noqa: F401
@@ -111,13 +112,15 @@ def job_stimulus(rng, spec):
     j = spec.job
     n, groups = j.re_count, j.group_count()
     layers = j.layers
-    antennas = 2 if j.ant2 else 4
+    antennas = j.antennas
+    width = max(antennas, dp.BEAT_ANT_N)
     n0 = 10.0 ** (-spec.snr / 10.0)
     gains = np.ones(4)
     gains[:len(spec.gains)] = spec.gains
     scale = scale_for(np.sum(gains[:layers] ** 2) if spec.gains else layers, n0)
 
-    h = (rng.standard_normal((groups, 4, 4)) + 1j * rng.standard_normal((groups, 4, 4))) / np.sqrt(2)
+    h = (rng.standard_normal((groups, 4, width))
+         + 1j * rng.standard_normal((groups, 4, width))) / np.sqrt(2)
     if spec.gains:
         h = h * gains[None, :, None]
     if spec.kind == "d2":
@@ -126,6 +129,11 @@ def job_stimulus(rng, spec):
         h[:, 0, 0] = h[:, 1, 1] = 1000 / scale
     if spec.kind == "deficient":
         h[:, 1] = h[:, 0] * rng.choice([1, -1, 1j], size=(groups, 1))
+    if spec.kind == "fullscale":
+        # every part of a column scales to 2^13, so the first R(k,k) saturates
+        parts = np.array([full_scale_part(j.layer_mod(l)) for l in range(4)], dtype=float)
+        signs = rng.choice([-1.0, 1.0], size=h.shape + (2,))
+        h = (signs[..., 0] + 1j * signs[..., 1]) * parts[None, :, None] / scale
     if spec.kind in ("ties", "r5"):
         h[:] = 0
         for layer in range(layers):
@@ -137,7 +145,7 @@ def job_stimulus(rng, spec):
     group_of = np.arange(n) // j.group_size
     hk = h[group_of]
     if j.mode == dp.SFBC:
-        y = np.zeros((n, 4), dtype=complex)
+        y = np.zeros((n, width), dtype=complex)
         for even in range(0, n, 2):
             x1, x2 = x[even, 0], x[even, 1]
             y[even] = hk[even, 0] * x1 - hk[even, 1] * np.conj(x2)
@@ -153,8 +161,8 @@ def job_stimulus(rng, spec):
             y[even + 1, 0] = -2.5 * unit + 1j * y[even + 1, 0].imag
     if spec.kind == "ties":
         # half the layers exactly between two levels, so metrics tie
-        y = np.where(rng.random((n, 4)) < 0.5, 0, y)
-    noise = (rng.standard_normal((n, 4)) + 1j * rng.standard_normal((n, 4))) / np.sqrt(2)
+        y = np.where(rng.random((n, width)) < 0.5, 0, y)
+    noise = (rng.standard_normal((n, width)) + 1j * rng.standard_normal((n, width))) / np.sqrt(2)
     if spec.kind not in NOISELESS:
         y = y + np.sqrt(n0) * noise
     if spec.kind == "zero":
@@ -186,25 +194,86 @@ def word16(values):
 
 
 def channel_words(h, nvi_m, nvi_e):
-    """Three 256-bit words of one group, h (layer, antenna, 2)."""
-    beat0 = word16(h[0]) | word16(h[1]) << 128
-    beat1 = word16(h[2]) | word16(h[3]) << 128
-    return beat0, beat1, int(nvi_m) | int(nvi_e) << 16
+    """256-bit words of one group, h (layer, antenna, 2): two beats per four antennas, then
+    the noise weight."""
+    words = []
+    for first in range(0, h.shape[1], dp.BEAT_ANT_N):
+        part = h[:, first:first + dp.BEAT_ANT_N]
+        words += [word16(part[0]) | word16(part[1]) << 128, word16(part[2]) | word16(part[3]) << 128]
+    return tuple(words) + (int(nvi_m) | int(nvi_e) << 16,)
 
 
 def group_from_words(words):
-    h = np.zeros((4, 4, 2), dtype=np.int64)
+    """Channel (layer, antenna, 2) and noise weight of a group's three or five words."""
+    antennas = dp.BEAT_ANT_N * (len(words) - 1) // 2
+    h = np.zeros((4, antennas, 2), dtype=np.int64)
     for layer in range(4):
-        word = words[layer // 2] >> (128 * (layer % 2))
-        for a in range(4):
+        for a in range(antennas):
+            word = words[2 * (a // dp.BEAT_ANT_N) + layer // 2] >> (128 * (layer % 2))
             for d in range(2):
-                v = (word >> (32 * a + 16 * d)) & 0xFFFF
+                v = (word >> (32 * (a % dp.BEAT_ANT_N) + 16 * d)) & 0xFFFF
                 h[layer, a, d] = v - 0x10000 if v & 0x8000 else v
-    return h, words[2] & 0xFFFF, (words[2] >> 16) & 0x3F
+    return h, words[-1] & 0xFFFF, (words[-1] >> 16) & 0x3F
+
+
+def half_beats(j, y, i):
+    """The two beats of RE i of an eight-antenna job. TUSER[1] is the half flag on non-start
+    beats, and the other tag bits carry the job's tag, which the block does not read there."""
+    count = j.re_count
+    first = fr.RxBeat(y=y[i, :dp.BEAT_ANT_N], start=i == 0,
+                      tag=j.tag if i == 0 else j.tag & 0xFE, last=False)
+    second = fr.RxBeat(y=y[i, dp.BEAT_ANT_N:], start=False, tag=j.tag | 1, last=i == count - 1)
+    return [first, second]
+
+
+def rx_beats_ant8(spec, y):
+    j = spec.job
+    res = [half_beats(j, y, i) for i in range(j.re_count)]
+    for fault in spec.rx_fault:
+        name, k = fault[0], fault[1] if len(fault) > 1 else None
+        if name == "short":
+            res = res[:k + 1]
+            res[-1][-1].last = True
+        elif name == "cut":
+            res = res[:k]
+        elif name == "long":
+            extra = [half_beats(j, y, i % j.re_count) for i in range(1, k + 1)]
+            for beat in [b for re_beats in res[-1:] + extra for b in re_beats]:
+                beat.last = False
+            res += extra
+            res[-1][-1].last = True
+        elif name == "no_tlast":
+            res[-1][-1].last = False
+        elif name == "no_start":
+            res[0][0].start = False
+            res[0][0].tag = j.tag & 0xFE
+        elif name == "tag":
+            res[0][0].tag = k
+        elif name == "half_drop":
+            # RE k sent as one beat. The start flag and TLAST may move to the beat that is left.
+            part, keep_flags = fault[2], fault[3]
+            gone = res[k].pop(part)
+            if keep_flags and gone.start:
+                res[k][0].start, res[k][0].tag = True, j.tag
+            if keep_flags and gone.last:
+                res[k][0].last = True
+        elif name == "half_extra":
+            # RE k sent as three beats, the copy right behind the beat it repeats
+            part, move_last = fault[2], fault[3]
+            copy = replace(res[k][part], start=False, tag=res[k][part].tag & 0xFE | part)
+            copy.last = move_last and res[k][part].last
+            if copy.last:
+                res[k][part].last = False
+            res[k].insert(part + 1, copy)
+        else:
+            raise ValueError(f"RX fault {name} at eight antennas")
+    return [beat for re_beats in res for beat in re_beats]
 
 
 def rx_beats(spec, y):
     j = spec.job
+    if j.ant8:
+        return rx_beats_ant8(spec, y)
     beats = [fr.RxBeat(y=y[i], start=i == 0, tag=j.tag, last=i == j.re_count - 1)
              for i in range(j.re_count)]
     for fault in spec.rx_fault:
@@ -247,6 +316,11 @@ def ch_beats(spec, h, nvi_m, nvi_e):
             words = words[:2]
         if faults.get("long") == (g,):
             words.append(words[0])
+        if faults.get("beats", (None,))[0] == g:
+            # a source that counts antennas wrongly, the noise beat still last
+            count_sent = faults["beats"][1]
+            body = (words[:-1] * 2)[:count_sent - 1]
+            words = body + [words[-1]]
         # a cut group sends its first k beats without TLAST, and the next job's start follows
         cut = faults.get("cut", (None, 0))[0] == g
         if cut:
@@ -287,8 +361,9 @@ def zero_sideband(template):
 def job_inputs(j, taken, groups):
     """Channel, received vector, noise weight and error flag of every RE the job sends."""
     n = len(taken)
-    h = np.zeros((n, 4, 4, 2), dtype=np.int64)
-    y = np.zeros((n, 4, 2), dtype=np.int64)
+    width = dp.ANT_N if j.ant8 else dp.BEAT_ANT_N
+    h = np.zeros((n, 4, width, 2), dtype=np.int64)
+    y = np.zeros((n, width, 2), dtype=np.int64)
     nvi_m = np.zeros(n, dtype=np.int64)
     nvi_e = np.zeros(n, dtype=np.int64)
     flags = np.zeros(n, dtype=bool)
@@ -600,7 +675,7 @@ def tests():
                      " groups, then a packet without a start flag while no job is queued",
                      [Spec(job(0x54, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
                            ch_fault=(("early", 0), ("stray_after",)))], busy))
-    return out + qam1024_tests() + late
+    return out + qam1024_tests() + late + ant8_tests()
 
 
 # 1024-QAM
@@ -816,6 +891,212 @@ def qam1024_tests():
         + [Spec(qjob(0xA5, 12, 6, rank=3, mods=(M, 1, 3, 0), lvec=L16_PARTIAL), kind="ties"),
            Spec(qjob(0xA6, 12, 6, dp.MU, 4, (M,) * 4, wanted=2), kind="ties"),
            Spec(qjob(0xA7, 12, 6, dp.SFBC, 2, (M, 0, 0, 0)), kind="ties")], busy)
+    return out
+
+
+# Eight receive antennas
+
+def job8(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), **kw):
+    return job(tag, res, group, mode, rank, mods, ant8=True, **kw)
+
+
+def qjob8(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), **kw):
+    return qjob(tag, res, group, mode, rank, mods, ant8=True, **kw)
+
+
+def ant8_tests():
+    lat = {"measure": "lat"}
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
+    stall = {"rx_valid": 90, "ch_valid": 90, "llr_ready": 80, "llr_stall": 300}
+    out = []
+
+    def add(name, note, specs, meta, **kw):
+        out.append(Test("a8_" + name, note, specs, meta, **kw))
+
+    # Modes
+    add("r1", "rank-1 maximal-ratio combining over eight antennas, every modulation",
+        [Spec(job8(0x10 + mod, 12, 6, mods=(mod, 0, 0, 0)), snr=2 + 5 * mod) for mod in range(4)]
+        + [Spec(qjob8(0x14, 12, 4, mods=(M, 0, 0, 0)), snr=22)], lat)
+    su = []
+    for rank, snr in ((2, 10), (3, 12), (4, 14)):
+        su += [Spec(job8(0x20 + 0x10 * rank + mod, 12, 6, rank=rank, mods=(mod,) * 4),
+                    snr=snr - 6 + 4 * mod) for mod in range(4)]
+        su += [Spec(job8(0x24 + 0x10 * rank, 12, 4, rank=rank, mods=(3, 0, 2, 1)), snr=snr + 4),
+               Spec(job8(0x25 + 0x10 * rank, 12, 3, rank=rank, mods=(1, 0, 1, 0), lvec=L_FULL),
+                    snr=snr - 4),
+               Spec(job8(0x26 + 0x10 * rank, 12, 6, rank=rank, mods=(2, 2, 2, 2), lvec=L64_24,
+                         llr_scale=0x180, llr_clip=40), snr=snr),
+               Spec(qjob8(0x27 + 0x10 * rank, 12, 6, rank=rank, mods=(M, 3, M, 1)), snr=22 + rank)]
+    add("su", "single-user ranks 2 to 4 at eight antennas, every modulation, mixed modulations"
+        " with 1024-QAM, full and partial expansion", su, stall)
+    mu = []
+    for rank in (2, 3, 4):
+        for wanted in range(rank):
+            mods = tuple(int(m) for m in np.roll((1, 2, 0, 3), wanted + rank))
+            mu.append(Spec(job8(0x60 + 4 * rank + wanted, 12, 6, dp.MU, rank, mods,
+                                wanted=wanted), snr=12))
+    mu.append(Spec(qjob8(0x5C, 12, 6, dp.MU, 4, (0, 0, M, 0), wanted=2), snr=24))
+    add("mu", "multi-user at eight antennas, the wanted layer at every position", mu, busy)
+    add("sfbc", "SFBC pairs of every modulation at eight antennas",
+        [Spec(job8(0x70 + mod, 24, 2 * (mod + 1), dp.SFBC, 2, (mod, 3, 3, 3)), snr=2 + 5 * mod)
+         for mod in range(4)]
+        + [Spec(qjob8(0x74, 12, 4, dp.SFBC, 2, (M, 0, 0, 0)), snr=24),
+           Spec(job8(0x75, 12, 12, dp.SFBC, 2), kind="r5")], lat)
+
+    # Corner cases
+    deficient = [Spec(job8(0xB0 + r, 12, 6, rank=r, mods=(1,) * 4), kind="deficient", snr=14)
+                 for r in (2, 3, 4)]
+    deficient += [Spec(job8(0xB4 + r, 12, 4, rank=r, mods=(2,) * 4), kind="zero", snr=14)
+                  for r in (1, 2, 4)]
+    deficient += [Spec(job8(0xB8, 12, 4, dp.SFBC, 2, (1, 0, 0, 0)), kind="zero"),
+                  Spec(job8(0xB9, 12, 4, dp.MU, 3, (1, 2, 3, 0), wanted=1), kind="deficient"),
+                  Spec(qjob8(0xBA, 12, 6, rank=4, mods=(M, M, M, M)), kind="deficient", snr=30)]
+    add("deficient", "rank-deficient and all-zero channels at eight antennas", deficient, busy)
+    add("zero", "all-zero channels at eight antennas, every LLR -1",
+        [Spec(job8(0xC0, 12, 4, mods=(3, 0, 0, 0)), kind="zero"),
+         Spec(job8(0xC1, 12, 4, rank=4, mods=(1, 2, 3, 0)), kind="zero"),
+         Spec(job8(0xC2, 12, 4, dp.MU, 3, (1, 0, 2, 0), wanted=2), kind="zero"),
+         Spec(job8(0xC3, 12, 4, dp.SFBC, 2, (2, 0, 0, 0)), kind="zero"),
+         Spec(qjob8(0xC4, 12, 4, rank=3, mods=(M, M, M, 0)), kind="zero")],
+        {"rx_valid": 80, "ch_valid": 80, "llr_ready": 60, "llr_stall": 500}, all_minus_one=True)
+    saturated = [Spec(job8(0xC8 + r, 12, 6, rank=r, mods=(r - 1,) * 4), kind="saturated", snr=55)
+                 for r in (1, 2, 3, 4)]
+    saturated += [Spec(job8(0xCD, 12, 6, dp.SFBC, 2, (3, 0, 0, 0)), kind="saturated", snr=55),
+                  Spec(job8(0xCE, 12, 6, dp.MU, 3, (0, 3, 1, 0), wanted=1), kind="saturated",
+                       snr=55),
+                  Spec(qjob8(0xCF, 12, 6, rank=2, mods=(M, M, 0, 0)), kind="saturated", snr=60)]
+    add("saturated", "saturated samples with a tiny noise variance at eight antennas", saturated,
+        lat)
+    add("fullscale", "every channel part of the active columns at the largest scaled value, so"
+        " R saturates at 2^15-1, with saturated samples",
+        [Spec(job8(0xD0, 12, 6, mods=(0, 0, 0, 0)), kind="fullscale", snr=40),
+         Spec(job8(0xD1, 12, 6, rank=2, mods=(1, 1, 0, 0)), kind="fullscale", snr=40),
+         Spec(job8(0xD2, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)), kind="fullscale", snr=40),
+         Spec(job8(0xD3, 12, 6, rank=4, mods=(3, 3, 3, 3)), kind="fullscale", snr=40),
+         Spec(qjob8(0xD4, 12, 6, dp.MU, 2, (M, M, 0, 0), wanted=1), kind="fullscale", snr=40)],
+        busy)
+    add("ties", "exact metric ties at eight antennas",
+        [Spec(job8(0xD8 + r, 12, 6, rank=r, mods=(1,) * 4), kind="ties") for r in (1, 2, 3, 4)]
+        + [Spec(job8(0xDD, 12, 6, dp.MU, 4, (1, 1, 1, 1), wanted=2), kind="ties"),
+           Spec(job8(0xDE, 12, 6, dp.SFBC, 2, (1, 0, 0, 0)), kind="ties")], busy)
+
+    # Job changes between antenna counts with the previous job in flight, at full rate
+    changes = [job8(0xE0, 12, 6, rank=4, mods=(2, 2, 2, 2)),
+               job(0xE1, 12, 6, rank=4, mods=(2, 2, 2, 2)),
+               job(0xE2, 12, 6, rank=2, mods=(3, 1, 0, 0), ant2=True),
+               job8(0xE3, 12, 6, rank=3, mods=(1, 2, 3, 0)),
+               job(0xE4, 12, 6, dp.SFBC, 2, (2, 0, 0, 0), ant2=True),
+               job8(0xE5, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)),
+               job(0xE6, 12, 6, dp.MU, 3, (0, 2, 1, 0), wanted=0),
+               job8(0xE7, 12, 6, dp.MU, 3, (0, 2, 1, 0), wanted=0),
+               job(0xE8, 12, 6, mods=(3, 0, 0, 0), ant2=True),
+               job8(0xE9, 12, 6, mods=(3, 0, 0, 0)),
+               job(0xEA, 12, 6, rank=4, mods=(3, 1, 2, 0)),
+               job8(0xEB, 12, 6, rank=2, mods=(3, 3, 0, 0))]
+    add("changes", "jobs of eight, four and two antennas in turn, each in the slot after the"
+        " last, at full rate", [Spec(j, snr=22) for j in changes], {"measure": "lat,rate"})
+    jobs8 = [job8(0xF0, 12, 6), job8(0xF1, 12, 6, rank=2, mods=(1, 2, 0, 0)),
+             job8(0xF2, 12, 6, dp.MU, 3, (0, 1, 2, 0), wanted=2),
+             job8(0xF3, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)),
+             job8(0xF4, 12, 12, rank=4, mods=(3, 3, 3, 3)),
+             job8(0xF5, 12, 6, rank=3, mods=(1, 1, 1, 0), lvec=L_FULL),
+             job8(0xF6, 12, 12, rank=4, mods=(0, 1, 2, 3), llr_clip=9),
+             job8(0xF7, 12, 6, dp.MU, 4, (3, 2, 1, 0), wanted=0),
+             job8(0xF8, 12, 6, rank=2, mods=(2, 2, 0, 0), lvec=L64_24),
+             job8(0xF9, 12, 6, rank=4, mods=(2, 2, 2, 2), lvec=L64_24),
+             job8(0xFA, 12, 6, dp.MU, 2, (1, 3, 0, 0), wanted=1),
+             job8(0xFB, 12, 6, rank=4, mods=(1, 1, 1, 1), lvec=L_FULL)]
+    add("jobs", "twelve back-to-back eight-antenna jobs of 12 REs in every mode at full rate",
+        [Spec(j, snr=14) for j in jobs8], {"measure": "lat,rate"})
+    add("rate", "full rate at eight antennas, rank 4, groups of 6, both streams together,"
+        " L total 24",
+        [Spec(job8(0x11, 240, 6, rank=4, mods=(2,) * 4, lvec=L64_24), snr=14)],
+        {"measure": "lat,rate,chlat"})
+
+    # 1024-QAM with the antenna count changing
+    add("q1024", "1024-QAM jobs of two, four and eight antennas in every mode, back to back",
+        [Spec(qjob8(0x30, 12, 6, rank=4, mods=(M, M, M, M)), snr=26),
+         Spec(qjob(0x31, 12, 6, rank=4, mods=(M, M, M, M)), snr=40),
+         Spec(qjob8(0x32, 12, 6, rank=2, mods=(M, 0, 0, 0)), snr=22),
+         Spec(qjob(0x33, 12, 6, rank=2, mods=(M, M, 0, 0), ant2=True), snr=42),
+         Spec(qjob8(0x34, 12, 6, dp.MU, 4, (M, 3, 2, 1), wanted=0), snr=24),
+         Spec(qjob8(0x35, 12, 4, dp.SFBC, 2, (M, 0, 0, 0)), snr=24),
+         Spec(qjob(0x36, 12, 4, dp.SFBC, 2, (M, 0, 0, 0), ant2=True), snr=40),
+         Spec(qjob8(0x37, 12, 6, mods=(M, 0, 0, 0)), snr=20),
+         Spec(qjob8(0x38, 12, 6, rank=4, mods=(3, M, M, 3)), snr=26),
+         Spec(qjob(0x39, 12, 6, dp.MU, 3, (1, M, 0, 0), wanted=1), snr=36)],
+        {"measure": "lat,rate"})
+
+    # Half REs lost or repeated, each faulty job with a queued job behind it
+    good = job8(0x9F, 12, 6, rank=2, mods=(1, 2, 0, 0))
+    add("half_missing", "one half of an RE lost at the start, in the middle and at the end of"
+        " eight-antenna jobs, each with the next job queued, then a good job",
+        [Spec(job8(0x90, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=12,
+              rx_fault=(("half_drop", 0, 1, True),)),
+         Spec(job8(0x91, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=12,
+              rx_fault=(("half_drop", 0, 0, True),)),
+         Spec(job8(0x92, 12, 6, rank=3, mods=(2, 1, 0, 0)), snr=14,
+              rx_fault=(("half_drop", 5, 1, True),)),
+         Spec(job8(0x93, 12, 6, rank=3, mods=(2, 1, 0, 0)), snr=14,
+              rx_fault=(("half_drop", 6, 0, True),)),
+         Spec(job8(0x94, 12, 6, dp.SFBC, 2, (1, 0, 0, 0)), snr=10,
+              rx_fault=(("half_drop", 11, 1, True),)),
+         Spec(job8(0x95, 12, 6, rank=4, mods=(1, 1, 1, 1)), snr=14,
+              rx_fault=(("half_drop", 11, 1, False),)),
+         Spec(replace(good, tag=0x96), snr=12)], busy)
+    add("half_extra", "one half of an RE repeated at the start, in the middle and at the end of"
+        " eight-antenna jobs, each with the next job queued, then a good job",
+        [Spec(job8(0x98, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=12,
+              rx_fault=(("half_extra", 0, 0, False),)),
+         Spec(job8(0x99, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=12,
+              rx_fault=(("half_extra", 0, 1, False),)),
+         Spec(job8(0x9A, 12, 6, dp.MU, 3, (1, 2, 0, 0), wanted=1), snr=14,
+              rx_fault=(("half_extra", 5, 1, False),)),
+         Spec(job8(0x9B, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)), snr=14,
+              rx_fault=(("half_extra", 7, 0, False),)),
+         Spec(job8(0x9C, 12, 6, rank=3, mods=(2, 1, 0, 0)), snr=14,
+              rx_fault=(("half_extra", 11, 0, False),)),
+         Spec(job8(0x9D, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=12,
+              rx_fault=(("half_extra", 11, 1, True),)),
+         Spec(job8(0x9E, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=12,
+              rx_fault=(("half_extra", 11, 1, False),)),
+         Spec(good, snr=12)], busy)
+
+    # The same faults in a job with nothing queued behind it
+    alone = (("missing_start", ("half_drop", 0, 1, True)),
+             ("missing_middle", ("half_drop", 5, 0, True)),
+             ("missing_end", ("half_drop", 11, 1, True)),
+             ("extra_start", ("half_extra", 0, 0, False)),
+             ("extra_middle", ("half_extra", 5, 1, False)),
+             ("extra_end", ("half_extra", 11, 0, False)))
+    for index, (name, fault) in enumerate(alone):
+        add(f"half_{name}_alone", f"{name.replace('_', ' half at the ')} of an eight-antenna"
+            " job with no job queued behind it",
+            [Spec(job8(0x80 + index, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=12, rx_fault=(fault,))],
+            busy)
+
+    # Other input errors at eight antennas
+    add("err_rx", "RX TLAST early, a start where a first and where a second beat is expected,"
+        " and RX beats past the count at eight antennas, then a good job",
+        [Spec(job8(0xA0, 24, 6, rank=3, mods=(1, 1, 1, 0)), snr=12, rx_fault=(("short", 9),)),
+         Spec(job8(0xA1, 24, 6, rank=2, mods=(1, 2, 0, 0)), snr=12, rx_fault=(("cut", 10),)),
+         Spec(job8(0xA2, 24, 6, rank=2, mods=(1, 2, 0, 0)), snr=12,
+              rx_fault=(("cut", 8), ("half_drop", 7, 1, False))),
+         Spec(job8(0xA3, 12, 6, rank=2, mods=(2, 2, 0, 0)), snr=14, rx_fault=(("long", 3),)),
+         Spec(job8(0xA4, 12, 4, mods=(1, 0, 0, 0)), snr=8, rx_fault=(("no_tlast",),)),
+         Spec(job8(0xA5, 24, 6, dp.SFBC, 2, (1, 0, 0, 0)), snr=8, rx_fault=(("cut", 7),)),
+         Spec(replace(good, tag=0xA6), snr=12)], busy)
+    add("err_ch", "channel packets of the wrong length for the job's antenna count (five beats"
+        " at four antennas, three at eight), short and long eight-antenna packets and an early"
+        " end flag, then a good job",
+        [Spec(job(0xA8, 12, 4, rank=2, mods=(1, 1, 0, 0)), snr=16, ch_fault=(("beats", 1, 5),)),
+         Spec(job8(0xA9, 12, 4, rank=2, mods=(1, 1, 0, 0)), snr=12, ch_fault=(("beats", 1, 3),)),
+         Spec(job8(0xAA, 12, 4, rank=3, mods=(1, 2, 0, 0)), snr=14, ch_fault=(("short", 0),)),
+         Spec(job8(0xAB, 12, 4, rank=2, mods=(2, 1, 0, 0)), snr=14, ch_fault=(("long", 2),)),
+         Spec(job8(0xAC, 24, 6, rank=3, mods=(1, 0, 2, 0)), snr=14, ch_fault=(("early", 1),)),
+         Spec(job(0xAD, 12, 6, rank=2, mods=(1, 1, 0, 0), ant2=True), snr=16,
+              ch_fault=(("beats", 0, 5),)),
+         Spec(replace(good, tag=0xAE), snr=12)], busy)
     return out
 
 
