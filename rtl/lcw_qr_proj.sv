@@ -111,6 +111,8 @@ module lcw_qr_proj
 
   // Row gates
   logic          [    ANT_N-1:0]                row_used_r;
+  logic          [    ANT_N-1:0]                row_q_r;
+  logic          [    ANT_N-1:0]                row_upd_r;
   logic                                         slot_nxt;
   logic                                         wide_nxt;
   logic                                         sched_ant2;
@@ -239,7 +241,7 @@ module lcw_qr_proj
       end
 
       // Q products of the arriving group, whose terms 2 and 3 are not read
-      if (i_valid) begin
+      if (row_q_r[a]) begin
         for (int d = 0; d < DIM_N; d++) begin
           mul_a[a][d] = i_state.col[i_state.pick][a][d];
           mul_b[a][d] = {1'b0, i_state.y};
@@ -319,6 +321,19 @@ module lcw_qr_proj
       .o_gclk   (mid_sum_clk)
   );
 
+  // Per-row copies of the Q select, set by the pivot block's early valid, and
+  // of the update select a stage on. A shared select would drive every
+  // operand and adder of the bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      row_q_r   <= '0;
+      row_upd_r <= '0;
+    end else begin
+      row_q_r   <= {ANT_N{i_valid_ahead}};
+      row_upd_r <= {ANT_N{bank_upd_r}};
+    end
+  end
+
   // Row use, one register per row loaded with the group state, which keeps
   // the fan-out of the masks off the sums
   always_ff @(posedge i_clk) begin
@@ -360,7 +375,7 @@ module lcw_qr_proj
     end
 
     always_ff @(posedge row_sum_clk) begin
-      if (prod_op_r == OP_UPD) begin
+      if (row_upd_r[a]) begin
         level1_r[0] <= sum1_t'(prod[a][0]) - sum1_t'(prod[a][1]);
         level1_r[1] <= sum1_t'(prod[a][2]) + sum1_t'(prod[a][3]);
       end else begin
@@ -543,6 +558,10 @@ module lcw_qr_proj
       end
     end
   end
+
+  a_row_selects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      row_q_r == {ANT_N{i_valid}} && row_upd_r == {ANT_N{prod_op_r == OP_UPD}});
 
   a_row_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
