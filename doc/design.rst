@@ -100,9 +100,12 @@ because ``rnd(x, s) = (x >> s) + x[s-1]``. The QR unit's shared multipliers
 take their operand selects from registers that are set a cycle ahead, so that
 only a small mux stands before each multiply.
 
-Two stages break these rules, and synthesis and layout decide whether they
-close. The lane pipeline keeps three-input adds (below), and the LLR unit's x2
-decision compares two sums of two PEDs in one stage. The whole-block synthesis
+Three stages break these rules, and synthesis and layout decide whether they
+close. The lane pipeline keeps three-input adds (below), the LLR unit's x2
+decision compares two sums of two PEDs in one stage, and the QR unit adds the
+per-antenna sums of four antennas in one stage (up to 36 bits, a carry-save
+tree and one add). That last one keeps the QR unit at the same number of stages
+for eight antennas as for four. The whole-block synthesis
 meets the x2 decision by 12 ps at the layout estimate.
 
 The lane pipeline (``lcw_lane_pos``) has eight stages. A candidate whose first
@@ -281,6 +284,10 @@ Signal             From      Meaning
 ``st_rd_valid``    QR        Read data valid, two cycles after ``st_rd_en``
 ``st_rd_data``     QR        One 512-bit store word
 =================  ========  ===============================================
+
+The QR unit counts a record in ``o_rec_wr`` 106 cycles after it took the
+group, at every antenna count. The last projection block finishes the record in
+cycle 102 after the take and its words are written in cycles 103 to 105.
 
 For example, when the last block finishes a record in cycle 100, the record is
 written in cycles 101 to 103 and ``st_free`` is low in cycles 100 to 102. A
