@@ -1,6 +1,7 @@
 // Proof harness of the input aligner's framing
 // The assumptions describe the sources, the controller, the QR unit and the rotation unit around
-// lcw_align, with jobs of at most MAX_RES REs in groups of at most MAX_GROUP. Jobs are numbered in
+// lcw_align, with jobs of at most MAX_RES REs in groups of at most MAX_GROUP, at two, four or eight
+// antennas. Jobs are numbered in
 // commit order, and one free record position (i_watch) stands for every record: the REs paired
 // with it must belong to the job and group it was sent for. Every check is a clocked property of
 // one expression, so the proof tool and the simulators read the same text.
@@ -14,26 +15,26 @@ module lcw_align_formal
     parameter int unsigned RX_WAIT   = 12,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic                      i_flush,
-    input logic                      i_rx_tvalid,
-    input logic      [RX_DATA_W-1:0] i_rx_tdata,
-    input logic      [RX_USER_W-1:0] i_rx_tuser,
-    input logic                      i_rx_tlast,
-    input logic                      i_ch_tvalid,
-    input logic      [CH_DATA_W-1:0] i_ch_tdata,
-    input logic      [CH_USER_W-1:0] i_ch_tuser,
-    input logic                      i_ch_tlast,
-    input lcw_desc_t [    CTX_N-1:0] i_ctx,
-    input logic                      i_alloc_valid,
-    input logic      [    CTX_W-1:0] i_alloc_ctx,
-    input logic                      i_retire,
-    input logic      [    CTX_W-1:0] i_retire_ctx,
-    input logic                      i_grp_ready,
-    input logic      [REC_PTR_W-1:0] i_rec_loaded,
-    input logic                      i_credit_ok,
-    input logic      [REC_PTR_W-1:0] i_watch
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_flush,
+    input logic                       i_rx_tvalid,
+    input logic      [ RX_DATA_W-1:0] i_rx_tdata,
+    input logic      [ RX_USER_W-1:0] i_rx_tuser,
+    input logic                       i_rx_tlast,
+    input logic                       i_ch_tvalid,
+    input logic      [ CH_DATA_W-1:0] i_ch_tdata,
+    input logic      [ CH_USER_W-1:0] i_ch_tuser,
+    input logic                       i_ch_tlast,
+    input lcw_desc_t [     CTX_N-1:0] i_ctx,
+    input logic                       i_alloc_valid,
+    input logic      [     CTX_W-1:0] i_alloc_ctx,
+    input logic                       i_retire,
+    input logic      [     CTX_W-1:0] i_retire_ctx,
+    input logic                       i_grp_ready,
+    input logic      [ REC_PTR_W-1:0] i_rec_loaded,
+    input logic      [LLR_BEAT_N-1:0] i_credit_ok,
+    input logic      [ REC_PTR_W-1:0] i_watch
 );
 
   localparam int unsigned JOB_ID_W = 4;
@@ -41,6 +42,7 @@ module lcw_align_formal
   localparam int unsigned WAIT_W = 10;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
   localparam int unsigned REC_BUFFERS = 3;
+  localparam int unsigned Y_DELAY = OFS_ROT - 1;
 
   logic                             rx_tready;
   logic                             ch_tready;
@@ -88,7 +90,9 @@ module lcw_align_formal
     lcw_mode_e mode;
     logic [1:0] rank_m1;
     logic ant2;
+    logic ant8;
     logic [1:0] wanted;
+    lcw_mod_e [LAYER_N-1:0] mods;
     logic [TAG_W-1:0] tag;
     logic [RE_W-1:0] re_count;
     logic [GS_W-1:0] group_size;
@@ -97,7 +101,11 @@ module lcw_align_formal
   function automatic logic descriptor_ok(ctx_view_t desc);
     logic ok;
     ok = desc.re_count != '0 && desc.re_count <= RE_W'(MAX_RES) && desc.group_size != '0 &&
-        desc.group_size <= GS_W'(MAX_GROUP) && !(desc.ant2 && desc.rank_m1 > 2'd1);
+        desc.group_size <= GS_W'(MAX_GROUP) && !(desc.ant2 && desc.rank_m1 > 2'd1) &&
+        !(desc.ant2 && desc.ant8);
+    for (int l = 0; l < LAYER_N; l++) begin
+      ok = ok && desc.mods[l] <= MOD_QAM1024;
+    end
     case (desc.mode)
       MODE_SU:   return ok;
       MODE_MU:   return ok && desc.rank_m1 != '0 && desc.wanted <= desc.rank_m1;
@@ -126,7 +134,9 @@ module lcw_align_formal
           mode: i_ctx[c].mode,
           rank_m1: i_ctx[c].rank_m1,
           ant2: i_ctx[c].ant2,
+          ant8: i_ctx[c].ant8,
           wanted: i_ctx[c].wanted,
+          mods: i_ctx[c].mods,
           tag: i_ctx[c].tag,
           re_count: i_ctx[c].re_count,
           group_size: i_ctx[c].group_size
@@ -404,7 +414,7 @@ module lcw_align_formal
   // The head job's first record is loaded, and credits and the context are there
   assign rx_ready_to_start = (rx_hits & rx_head) != '0 && groups_r[rx_head_ctx] != '0 &&
       REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) != '0 &&
-      REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) <= REC_PTR_W'(REC_N) && i_credit_ok;
+      REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) <= REC_PTR_W'(REC_N) && i_credit_ok == '1;
 
   always_ff @(posedge i_clk) begin
     if (clear || !i_ch_tvalid || !ch_start || ch_hits == '0 || ch_take) begin
@@ -446,6 +456,57 @@ module lcw_align_formal
     ch_tdata_r <= i_ch_tdata;
     ch_tuser_r <= i_ch_tuser;
     ch_tlast_r <= i_ch_tlast;
+  end
+
+  // The last two RX beats taken, and the admission record and expected vector
+  // followed to the cycle the vector leaves
+  typedef struct packed {
+    logic [RX_DATA_W-1:0] data;
+    logic [RX_USER_W-1:0] user;
+    logic                 last;
+  } rx_beat_t;
+
+  rx_beat_t [1:0] taken_r;
+  logic [2:0] take_hist_r;
+  lcw_slot_t [Y_DELAY-1:0] adm_hist_r;
+  lcw_y_t [Y_DELAY-1:0][ANT_N-1:0][DIM_N-1:0] y_expect_r;
+  lcw_y_t [ANT_N-1:0][DIM_N-1:0] y_expect;
+  logic pair_re;
+  logic first_ok;
+  logic second_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      take_hist_r <= '0;
+    end else begin
+      take_hist_r <= {take_hist_r[1:0], rx_take};
+    end
+    if (rx_take) begin
+      taken_r <= {taken_r[0], rx_beat_t'({i_rx_tdata, i_rx_tuser, i_rx_tlast})};
+    end
+  end
+
+  assign pair_re = adm.valid && !adm.fill && ctx_view[adm.ctx].ant8;
+  assign first_ok = (taken_r[1].user[RX_USER_START] || !taken_r[1].user[RX_USER_HALF]) &&
+      !taken_r[1].last;
+  assign second_ok = !taken_r[0].user[RX_USER_START] && taken_r[0].user[RX_USER_HALF];
+
+  always_comb begin
+    y_expect = '0;
+    if (adm.valid && !adm.fill) begin
+      y_expect[BEAT_ANT_N-1:0] = ctx_view[adm.ctx].ant8 ? taken_r[1].data : taken_r[0].data;
+      if (ctx_view[adm.ctx].ant8) begin
+        y_expect[ANT_N-1:BEAT_ANT_N] = taken_r[0].data;
+      end
+      if (ctx_view[adm.ctx].ant2) begin
+        y_expect[ANT_N-1:2] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    adm_hist_r <= {adm_hist_r[Y_DELAY-2:0], clear ? '0 : adm};
+    y_expect_r <= {y_expect_r[Y_DELAY-2:0], y_expect};
   end
 
   // Environment
@@ -515,6 +576,9 @@ module lcw_align_formal
   m_loaded_clear :
   assume property (@(posedge i_clk) !clear || i_rec_loaded == '0);
 
+  m_credit_nested :
+  assume property (@(posedge i_clk) ((i_credit_ok >> 1) & ~i_credit_ok) == '0);
+
   m_watch_held :
   assume property (@(posedge i_clk) !i_rst_n || !watch_valid_r || i_watch == watch_r);
 
@@ -562,6 +626,28 @@ module lcw_align_formal
   assert property (@(posedge i_clk) clear || !adm.valid || adm.fill ||
     (REC_PTR_W'(loaded_r - adm.rec) != '0 && REC_PTR_W'(loaded_r - adm.rec) <= REC_PTR_W'(REC_BUFFERS)));
 
+  // An eight-antenna RE is a first beat and a second beat with the half flag, and the second
+  // beat's handshake is the admission
+  a_pair_taken :
+  assert property (@(posedge i_clk) clear || !pair_re || take_hist_r[0]);
+
+  a_pair_flags :
+  assert property (@(posedge i_clk) clear || !pair_re || (first_ok && second_ok));
+
+  // Every admitted vector is the beats it was taken from, zero in unused antennas and for fills
+  a_pair_data :
+  assert property (@(posedge i_clk) clear || !adm_hist_r[Y_DELAY-1].valid ||
+    adm_y == y_expect_r[Y_DELAY-1]);
+
+  // RX_HALF comes only with the fill that ends an eight-antenna job
+  a_half_fill :
+  assert property (@(posedge i_clk) clear || !err_set[ERR_RX_HALF] ||
+    (adm.valid && adm.fill && adm.job_last && ctx_view[adm.ctx].ant8));
+
+  // At most two beats every three cycles
+  a_rx_rate :
+  assert property (@(posedge i_clk) clear || !(rx_take && take_hist_r[0] && take_hist_r[1]));
+
   // A start beat of a queued job is taken within its bound. On the channel input that is two
   // ready cycles for every group the jobs held may still be owed, plus 16.
   a_ch_start_taken :
@@ -576,6 +662,15 @@ module lcw_align_formal
 
   c_second_group :
   cover property (@(posedge i_clk) i_rst_n && watch_re && watch_group_r != '0);
+
+  c_pair :
+  cover property (@(posedge i_clk) i_rst_n && pair_re && adm.job_last);
+
+  c_pair_second_job :
+  cover property (@(posedge i_clk) i_rst_n && pair_re && job_r[adm.ctx] != '0);
+
+  c_half_error :
+  cover property (@(posedge i_clk) i_rst_n && err_set[ERR_RX_HALF]);
 
   c_later_job_start :
   cover property (@(posedge i_clk) ch_take && ch_start && (ch_hits & oldest(

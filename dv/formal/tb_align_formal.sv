@@ -11,42 +11,46 @@ module tb_align_formal;
     logic [TAG_W-1:0] tag;
     int unsigned      res;
     int unsigned      groups;
+    int unsigned      re_beats;
+    int unsigned      grp_beats;
   } job_t;
 
-  logic                        i_clk;
-  logic                        i_rst_n;
-  logic                        i_flush;
-  logic                        i_rx_tvalid;
-  logic        [RX_DATA_W-1:0] i_rx_tdata;
-  logic        [RX_USER_W-1:0] i_rx_tuser;
-  logic                        i_rx_tlast;
-  logic                        i_ch_tvalid;
-  logic        [CH_DATA_W-1:0] i_ch_tdata;
-  logic        [CH_USER_W-1:0] i_ch_tuser;
-  logic                        i_ch_tlast;
-  lcw_desc_t   [    CTX_N-1:0] i_ctx;
-  logic                        i_alloc_valid;
-  logic        [    CTX_W-1:0] i_alloc_ctx;
-  logic                        i_retire;
-  logic        [    CTX_W-1:0] i_retire_ctx;
-  logic                        i_grp_ready;
-  logic        [REC_PTR_W-1:0] i_rec_loaded;
-  logic                        i_credit_ok;
-  logic        [REC_PTR_W-1:0] i_watch;
+  logic                         i_clk;
+  logic                         i_rst_n;
+  logic                         i_flush;
+  logic                         i_rx_tvalid;
+  logic        [ RX_DATA_W-1:0] i_rx_tdata;
+  logic        [ RX_USER_W-1:0] i_rx_tuser;
+  logic                         i_rx_tlast;
+  logic                         i_ch_tvalid;
+  logic        [ CH_DATA_W-1:0] i_ch_tdata;
+  logic        [ CH_USER_W-1:0] i_ch_tuser;
+  logic                         i_ch_tlast;
+  lcw_desc_t   [     CTX_N-1:0] i_ctx;
+  logic                         i_alloc_valid;
+  logic        [     CTX_W-1:0] i_alloc_ctx;
+  logic                         i_retire;
+  logic        [     CTX_W-1:0] i_retire_ctx;
+  logic                         i_grp_ready;
+  logic        [ REC_PTR_W-1:0] i_rec_loaded;
+  logic        [LLR_BEAT_N-1:0] i_credit_ok;
+  logic        [ REC_PTR_W-1:0] i_watch;
 
-  job_t                        rx_jobs         [    $];
-  job_t                        ch_jobs         [    $];
-  int unsigned                 rx_pos;
-  int unsigned                 ch_pos;
-  int unsigned                 seen_pairs;
-  int unsigned                 seen_jobs;
-  int unsigned                 seen_flush;
-  int unsigned                 seen_starts;
-  int unsigned                 seen_reused;
-  int unsigned                 longest_ch_wait;
-  int unsigned                 longest_rx_wait;
-  int unsigned                 allocs          [CTX_N];
-  logic                        in_flush;
+  job_t                         rx_jobs         [    $];
+  job_t                         ch_jobs         [    $];
+  int unsigned                  rx_pos;
+  int unsigned                  ch_pos;
+  int unsigned                  seen_pairs;
+  int unsigned                  seen_jobs;
+  int unsigned                  seen_flush;
+  int unsigned                  seen_starts;
+  int unsigned                  seen_reused;
+  int unsigned                  seen_pair_res;
+  int unsigned                  seen_half;
+  int unsigned                  longest_ch_wait;
+  int unsigned                  longest_rx_wait;
+  int unsigned                  allocs          [CTX_N];
+  logic                         in_flush;
 
   lcw_align_formal #(
       .MAX_RES  (MAX_RES),
@@ -96,7 +100,11 @@ module tb_align_formal;
       desc[b] = 1'($urandom);
     end
     desc.ant2 = 1'b0;
-    desc.re_count = RE_W'($urandom_range(MAX_RES, 1));
+    desc.ant8 = 1'($urandom_range(1));
+    for (int l = 0; l < LAYER_N; l++) begin
+      desc.mods[l] = lcw_mod_e'($urandom_range(4));
+    end
+    desc.re_count   = RE_W'($urandom_range(MAX_RES, 1));
     desc.group_size = GS_W'($urandom_range(MAX_GROUP, 1));
     case ($urandom_range(
         2
@@ -138,15 +146,25 @@ module tb_align_formal;
     i_rst_n = 1'b1;
   endtask
 
-  // Next RX beat of the job at the head of the RX queue, now and then with a framing error
+  // Next RX beat of the job at the head of the RX queue, now and then with a framing error or a
+  // lost or repeated half of an eight-antenna RE
   task automatic next_rx_beat();
     job_t job;
-    job = rx_jobs[0];
+    int unsigned beats;
+    job   = rx_jobs[0];
+    beats = job.res * job.re_beats;
     for (int b = 0; b < RX_DATA_W; b++) begin
       i_rx_tdata[b] = 1'($urandom);
     end
-    i_rx_tuser = {job.tag, 1'(rx_pos == 0)};
-    i_rx_tlast = rx_pos == job.res - 1;
+    if (rx_pos == 0) begin
+      i_rx_tuser = {job.tag, 1'b1};
+    end else begin
+      i_rx_tuser = {TAG_W'($urandom), 1'b0};
+      if (job.re_beats == 2) begin
+        i_rx_tuser[RX_USER_HALF] = 1'(rx_pos % 2);
+      end
+    end
+    i_rx_tlast = rx_pos == beats - 1;
     case ($urandom_range(
         99
     ))
@@ -154,27 +172,30 @@ module tb_align_formal;
       1: i_rx_tlast = 1'b0;
       2: i_rx_tuser[RX_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
       3: i_rx_tuser[RX_USER_START] = 1'b1;
+      4: if (rx_pos != 0) i_rx_tuser[RX_USER_HALF] = !i_rx_tuser[RX_USER_HALF];
+      5: if (job.re_beats == 2) rx_pos--;
+      6: if (job.re_beats == 2 && rx_pos + 1 < beats) rx_pos++;
       default: ;
     endcase
     rx_pos++;
-    if (rx_pos == job.res) begin
+    if (rx_pos == beats) begin
       void'(rx_jobs.pop_front());
       rx_pos = 0;
     end
   endtask
 
-  // Next channel beat: three per group, the start flag on the job's first beat, the end flag on
-  // its last group, TLAST on each group's third beat
+  // Next channel beat: three per group, or five at eight antennas, the start flag on the job's
+  // first beat, the end flag on its last group, TLAST on each group's last beat
   task automatic next_ch_beat();
     job_t job;
     int unsigned group;
     job   = ch_jobs[0];
-    group = ch_pos / 3;
+    group = ch_pos / job.grp_beats;
     for (int b = 0; b < CH_DATA_W; b++) begin
       i_ch_tdata[b] = 1'($urandom);
     end
     i_ch_tuser = {job.tag, 1'(group == job.groups - 1), 1'(ch_pos == 0)};
-    i_ch_tlast = ch_pos % 3 == 2;
+    i_ch_tlast = ch_pos % job.grp_beats == job.grp_beats - 1;
     case ($urandom_range(
         99
     ))
@@ -186,7 +207,7 @@ module tb_align_formal;
       default: ;
     endcase
     ch_pos++;
-    if (ch_pos == 3 * job.groups) begin
+    if (ch_pos == job.grp_beats * job.groups) begin
       void'(ch_jobs.pop_front());
       ch_pos = 0;
     end
@@ -224,6 +245,8 @@ module tb_align_formal;
           job.tag = i_ctx[c].tag;
           job.res = int'(i_ctx[c].re_count);
           job.groups = (job.res + int'(i_ctx[c].group_size) - 1) / int'(i_ctx[c].group_size);
+          job.re_beats = i_ctx[c].ant8 ? 2 : 1;
+          job.grp_beats = i_ctx[c].ant8 ? 5 : 3;
           rx_jobs.push_back(job);
           ch_jobs.push_back(job);
           break;
@@ -265,7 +288,14 @@ module tb_align_formal;
 
     // QR unit, rotation unit and credits
     i_grp_ready = $urandom_range(9) < 6;
-    i_credit_ok = $urandom_range(9) < 9;
+    case ($urandom_range(
+        19
+    ))
+      0: i_credit_ok = '0;
+      1: i_credit_ok = 3'b001;
+      2: i_credit_ok = 3'b011;
+      default: i_credit_ok = '1;
+    endcase
     if (clear) begin
       i_rec_loaded = '0;
     end else begin
@@ -290,6 +320,12 @@ module tb_align_formal;
     end
     if (int'(u_harness.rx_wait_r) > longest_rx_wait) begin
       longest_rx_wait <= int'(u_harness.rx_wait_r);
+    end
+    if (u_harness.pair_re) begin
+      seen_pair_res <= seen_pair_res + 1;
+    end
+    if (i_rst_n && u_harness.err_set[ERR_RX_HALF]) begin
+      seen_half <= seen_half + 1;
     end
     if (u_harness.watch_re) begin
       seen_pairs <= seen_pairs + 1;
@@ -316,6 +352,8 @@ module tb_align_formal;
     seen_flush = 0;
     seen_starts = 0;
     seen_reused = 0;
+    seen_pair_res = 0;
+    seen_half = 0;
     longest_ch_wait = 0;
     longest_rx_wait = 0;
     i_watch = '0;
@@ -344,10 +382,12 @@ module tb_align_formal;
     $display(
         "%0d watched pairs (%0d in a reused context), %0d jobs ended, %0d RX starts, %0d flushes",
         seen_pairs, seen_reused, seen_jobs, seen_starts, seen_flush);
+    $display("%0d eight-antenna REs admitted, %0d RX_HALF errors", seen_pair_res, seen_half);
     $display("longest start waits: %0d cycles on the channel input, %0d on the RX input",
              longest_ch_wait, longest_rx_wait);
     if (seen_pairs < 100 || seen_reused < 50 || seen_jobs < 500 || seen_starts < 500 ||
-        seen_flush < 5 || longest_ch_wait < 8 || longest_rx_wait < 3) begin
+        seen_flush < 5 || longest_ch_wait < 8 || longest_rx_wait < 3 || seen_pair_res < 1000 ||
+        seen_half < 50) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
