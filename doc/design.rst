@@ -247,6 +247,82 @@ where its bit ``j > 0`` is 1024-QAM bit ``j + 4 - m`` for modulation code
 lower modulations thus use the 1024-QAM trees as they are, with no leaf mux
 per modulation.
 
+Input aligner
+-------------
+
+Each input judges a beat in the cycle before its ready rises, while the source
+holds it, so the readies are registers and the RX handshake is the admission.
+A decision is carried out in the cycle after it is made, and the next beat is
+seen only after the handshake, so a beat judged this way costs two cycles at
+least. A slot is decided in the last cycle of the grid and taken in its first.
+
+An eight-antenna RE has two beats, and judging both before taking them would
+need four cycles per RE. We therefore take the first beat without looking at
+it. Whenever the first beat of an eight-antenna RE is due (an eight-antenna job
+is in progress, or one is the oldest queued job on the RX side) and nothing is
+held, the RX receiver sets a second ready register, ``hold_ready_r``, and takes
+whatever beat comes into the hold register. The held beat is then judged as a
+beat on the port would have been, and when it is a good first beat the beat on
+the port is judged as its second beat in the same decision. At full rate the
+stream runs as follows, with cycles counted on the slot grid.
+
+=====  ================================  ===============================================
+Cycle  RX stream                         Aligner
+=====  ================================  ===============================================
+0      Second beat of RE ``n`` taken     RE ``n`` admitted, ``hold_ready_r`` rises
+1      First beat of RE ``n+1`` taken    Beat in the hold register
+2      Second beat of RE ``n+1`` shown   Pair judged, slot decided
+0      Second beat of RE ``n+1`` taken   RE ``n+1`` admitted, antennas 0 to 3 from the
+                                         hold register and 4 to 7 from the port
+=====  ================================  ===============================================
+
+The same look-ahead covers the end of a job: when the slot that ends a job
+leaves an eight-antenna job at the head of the queue, ``hold_ready_r`` rises in
+cycle 1 and takes the next job's start beat, so back-to-back eight-antenna jobs
+lose no slot. The pair decision has these outcomes. Every fill takes a slot, as
+in 1.1.
+
+==============================  ========================  ===========================================
+Held beat                       Beat on the port          Action
+==============================  ========================  ===========================================
+First beat                      Half flag, no start       RE admitted with the port's handshake
+First beat                      Start                     Fill RE, JOB_CUT, held beat dropped. The
+                                                          start is judged next
+First beat                      Neither                   Fill RE, RX_HALF, held beat dropped. The
+                                                          port's beat is dropped silently later
+Half flag without start, or     Not read                  Fill RE, RX_HALF, held beat dropped
+TLAST
+Start that cuts or skips a job  Not read                  Fill RE as for a start on the port. The
+                                                          held beat stays and is judged again
+Start of a two- or              Not read                  RE admitted from the hold register in its
+four-antenna job                                          slot, with no handshake
+==============================  ========================  ===========================================
+
+The last two rows only happen when a start beat comes where an eight-antenna RE
+was due, which is a framing error of the source or a skipped job. For example,
+with an eight-antenna job cut after its RE 5 by the start of a four-antenna job,
+the start beat goes into the hold register, the eight-antenna job gets its fill
+RE 6 with JOB_CUT, and RE 0 of the four-antenna job is admitted from the
+register in the next slot. Its latency counts from that slot, as the interface
+states. A flush or reset empties the hold register.
+
+The received vector goes to the rotation unit on ``o_adm_y`` with all eight
+antennas. Antennas 4 to 7 are zero for a four-antenna RE, antennas 2 to 7 for a
+two-antenna RE, and every antenna for a fill RE.
+
+The channel receiver counts the beats of a group up to three, or five for an
+eight-antenna job, and keeps the channel beats in four 256-bit registers. As in
+1.1, the group is built from those registers and the beat on the port in the
+decision cycle of its last beat, so the QR unit sees it in the cycle that beat
+is taken. The columns are complete two cycles earlier at full rate, but
+``lcw_grp_t`` carries the noise weight as well, so the whole group is handed
+over at once.
+
+Credits depend on the job. The RX receiver computes ``job_beats()`` of each
+descriptor as it is announced on ``o_alloc_valid`` and keeps it per context in
+``beats_r``. A slot of a job of ``r`` LLR beats needs bit ``r - 1`` of
+``i_credit_ok``, also for a fill RE.
+
 Records and admission
 ---------------------
 
@@ -318,7 +394,7 @@ rotation tap is in 203, the record is released in 204, and ``o_rec_rd`` shows
 it in 205.
 
 The aligner admits an RE only when its group's record is loaded, the job's
-context is active and ``i_credit_ok`` is set. The slot record carries the
+context is active and the job's bit of ``i_credit_ok`` is set. The slot record carries the
 record's sequence number and marks the group's last RE, after which the rotation
 unit releases the record. A record that no RE will use is released by
 ``o_rec_skip``, which reaches the rotation unit in order with the slots.
@@ -476,7 +552,8 @@ them. For those layouts to fit together, an output of a unit that feeds
 another unit must come straight from a register, with only buffers after it.
 Outputs to the block's own ports may keep logic. The aligner's ``o_rx_tready``
 and ``o_ch_tready`` are such outputs. Each is a register gated with the flush
-and the reset, because the register can still be set in the first flush cycle
+and the reset (``o_rx_tready`` the OR of two, the decided take and
+``hold_ready_r``), because a register can still be set in the first flush cycle
 and no input may take a beat then. One output breaks the rule.
 
 .. list-table::

@@ -90,7 +90,8 @@ tag bits of non-start beats at any value keeps working.
 
 An eight-antenna RE is admitted with its second beat. Its first beat is taken
 earlier, into a register of the aligner, and the RE's handshake, from which
-``LAT`` counts, is that of the second beat.
+``LAT`` counts, is that of the second beat. The first beat is taken before the
+aligner has seen it (see Jobs and framing), and then judged from the register.
 
 Channel groups
 --------------
@@ -187,7 +188,8 @@ Start flag, tag of a later queued job          Every job ahead of it ends with a
                                                error, then this job starts
 Start flag, tag of no queued job, queue        Dropped, error flag
 not empty
-Start flag and the queue is empty              Not taken until a job is committed
+Start flag and the queue is empty              Not taken until a job is committed,
+                                               unless taken into the hold register
 No start flag                                  Dropped. Error flag while the queue
                                                is not empty
 =============================================  =======================================
@@ -216,6 +218,18 @@ eight-antenna RE, only in an admission cycle, at most one every three cycles.
 It takes the first beat of an eight-antenna RE in a cycle of its own choosing
 while it holds no first beat, so it takes at most two beats every three
 cycles.
+
+The RX input raises its ready for such a first beat before it can see the beat,
+whenever no first beat is held and an eight-antenna job is in progress or is
+the oldest job queued on the RX input. At full rate that is the cycle after the
+previous RE's handshake. Whatever beat is presented then is taken into the hold
+register and judged from there by the rules of this section, as if it were
+still on the port. A start beat can be taken this way when it cuts an
+eight-antenna job or names a job behind an eight-antenna one. It then stays in
+the register until it is judged, also while the queue is empty. When it starts
+a two- or four-antenna job, that job's RE 0 is admitted from the register
+without a handshake of its own, and its latency counts from its slot (see
+Admission and latency).
 
 A job that ends with an error on the RX stream before all its REs were taken
 gets one fill RE: an RE slot with the next RE index, no received data, the job's
@@ -322,7 +336,10 @@ never earlier, and its beats follow in consecutive cycles. A rank-4 job of
 cycles, with TVALID high throughout. The one exception is an SFBC pair whose
 odd RE is taken later than the slot after the even RE. The even RE's group then
 leaves ``LAT - 3`` cycles after the odd RE's handshake, because its LLRs depend
-on the odd RE, and the odd RE keeps ``LAT``.
+on the odd RE, and the odd RE keeps ``LAT``. The other exception is an RE 0
+admitted from the hold register (Jobs and framing). It has no handshake in its
+slot, and its last beat is transferred ``LAT`` cycles after the first cycle of
+that slot, which comes at least two cycles after the start beat's handshake.
 
 A channel group is usable at most 200 cycles after its last beat is taken, and
 the QR unit takes a new group every 18 cycles. The factorization store holds 16
@@ -620,4 +637,5 @@ beat held on the bus through the flush keeps its entry's credit until it is
 taken. After a reset or a flush each input drops beats up to the next job
 start, as in the framing table. An eight-antenna RE whose first beat was taken
 before the reset or the flush is dropped whole, and its second beat, which has
-no start flag, is dropped with the rest.
+no start flag, is dropped with the rest. A start beat held in the register is
+dropped as well.
