@@ -195,6 +195,7 @@ module tb_top;
 
   tb_top_sink u_sink (
       .i_clk   (clk),
+      .i_tvalid(llr_tvalid),
       .o_tready(llr_tready)
   );
 
@@ -337,69 +338,111 @@ module tb_top;
   int cover_rank;
   int cover_mod;
   bit cover_ant2;
+  bit cover_ant8;
+  int cover_antennas;
   int cover_beat_index;
   int cover_outstanding;
   int cover_pending;
   int cover_sfbc_gaps;
+  bit cover_half_held;
+  logic [2:0] cover_half_form;
+  logic cover_ch_short5;
+  logic cover_ch_long5;
+  int cover_antenna_change;
+  int half_forms_seen[3];
+  int ch_short5_seen;
+  int ch_long5_seen;
+  int antenna_changes_seen;
+
+  initial begin
+    foreach (half_forms_seen[i]) half_forms_seen[i] = 0;
+    ch_short5_seen = 0;
+    ch_long5_seen = 0;
+    antenna_changes_seen = 0;
+  end
 
   always @(negedge clk) begin
     cover_mode = -1;
     cover_rank = 0;
-    cover_mod  = -1;
+    cover_mod = -1;
     cover_ant2 = 0;
+    cover_ant8 = 0;
+    cover_antennas = 0;
     if (u_score.jobs.size() > 0) begin
       cover_mode = u_score.jobs[0].mode;
       cover_rank = u_score.jobs[0].rank;
-      cover_mod  = u_score.jobs[0].first_mod;
+      cover_mod = u_score.jobs[0].first_mod;
       cover_ant2 = u_score.jobs[0].ant2;
+      cover_ant8 = u_score.jobs[0].ant8;
+      cover_antennas = cover_ant8 ? 8 : cover_ant2 ? 2 : 4;
     end
     cover_beat_index = u_score.beat_index;
     cover_outstanding = u_score.rx_handshakes.size() - u_score.groups_seen;
     cover_pending = u_score.expected.size();
     cover_sfbc_gaps = u_score.lat_gap_count;
+    cover_half_held = u_score.rx_half_held;
+
+    // Input events of the last edge
+    foreach (half_forms_seen[i]) begin
+      cover_half_form[i] = u_score.half_forms[i] != half_forms_seen[i];
+      half_forms_seen[i] = u_score.half_forms[i];
+    end
+    cover_ch_short5 = u_score.ch_short5 != ch_short5_seen;
+    cover_ch_long5 = u_score.ch_long5 != ch_long5_seen;
+    cover_antenna_change = u_score.antenna_changes != antenna_changes_seen ?
+        u_score.antenna_change : 0;
+    ch_short5_seen = u_score.ch_short5;
+    ch_long5_seen = u_score.ch_long5;
+    antenna_changes_seen = u_score.antenna_changes;
   end
 
   tb_top_cover u_cover (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_awvalid    (awvalid),
-      .i_awready    (awready),
-      .i_awaddr     (awaddr),
-      .i_wvalid     (wvalid),
-      .i_wready     (wready),
-      .i_wdata      (wdata),
-      .i_wstrb      (wstrb),
-      .i_bvalid     (bvalid),
-      .i_bready     (bready),
-      .i_bresp      (bresp),
-      .i_arvalid    (arvalid),
-      .i_arready    (arready),
-      .i_araddr     (araddr),
-      .i_rvalid     (rvalid),
-      .i_rready     (rready),
-      .i_rdata      (rdata),
-      .i_rx_tvalid  (rx_tvalid),
-      .i_rx_tready  (rx_tready),
-      .i_ch_tvalid  (ch_tvalid),
-      .i_ch_tready  (ch_tready),
-      .i_ch_tlast   (ch_tlast),
-      .i_llr_tvalid (llr_tvalid),
-      .i_llr_tready (llr_tready),
-      .i_llr_tkeep  (llr_tkeep),
-      .i_llr_tuser  (llr_tuser),
-      .i_llr_tlast  (llr_tlast),
-      .i_irq        (irq),
-      .i_job_mode   (cover_mode),
-      .i_job_rank   (cover_rank),
-      .i_job_mod    (cover_mod),
-      .i_job_ant2   (cover_ant2),
-      .i_beat_index (cover_beat_index),
-      .i_outstanding(cover_outstanding),
-      .i_pending    (cover_pending),
-      .i_sfbc_gaps  (cover_sfbc_gaps),
-      .i_gate_mode  (gate_cover_mode),
-      .i_gate_open  (gate_cover_open),
-      .i_gate_closed(gate_cover_closed)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_awvalid       (awvalid),
+      .i_awready       (awready),
+      .i_awaddr        (awaddr),
+      .i_wvalid        (wvalid),
+      .i_wready        (wready),
+      .i_wdata         (wdata),
+      .i_wstrb         (wstrb),
+      .i_bvalid        (bvalid),
+      .i_bready        (bready),
+      .i_bresp         (bresp),
+      .i_arvalid       (arvalid),
+      .i_arready       (arready),
+      .i_araddr        (araddr),
+      .i_rvalid        (rvalid),
+      .i_rready        (rready),
+      .i_rdata         (rdata),
+      .i_rx_tvalid     (rx_tvalid),
+      .i_rx_tready     (rx_tready),
+      .i_ch_tvalid     (ch_tvalid),
+      .i_ch_tready     (ch_tready),
+      .i_ch_tlast      (ch_tlast),
+      .i_llr_tvalid    (llr_tvalid),
+      .i_llr_tready    (llr_tready),
+      .i_llr_tkeep     (llr_tkeep),
+      .i_llr_tuser     (llr_tuser),
+      .i_llr_tlast     (llr_tlast),
+      .i_irq           (irq),
+      .i_job_mode      (cover_mode),
+      .i_job_rank      (cover_rank),
+      .i_job_mod       (cover_mod),
+      .i_job_ant2      (cover_ant2),
+      .i_job_antennas  (cover_antennas),
+      .i_beat_index    (cover_beat_index),
+      .i_outstanding   (cover_outstanding),
+      .i_pending       (cover_pending),
+      .i_sfbc_gaps     (cover_sfbc_gaps),
+      .i_half_held     (cover_half_held),
+      .i_half_form     (cover_half_form),
+      .i_ch_short5     (cover_ch_short5),
+      .i_ch_long5      (cover_ch_long5),
+      .i_antenna_change(cover_antenna_change),
+      .i_gate_mode     (gate_cover_mode),
+      .i_gate_open     (gate_cover_open),
+      .i_gate_closed   (gate_cover_closed)
   );
 
   // Job at the output for the random regression's cover points
@@ -435,6 +478,7 @@ module tb_top;
       .i_job_rank      (cover_rank),
       .i_job_mod       (cover_mod),
       .i_job_ant2      (cover_ant2),
+      .i_job_ant8      (cover_ant8),
       .i_job_clip      (random_clip),
       .i_job_group_size(random_group_size),
       .i_job_re_count  (random_re_count),
@@ -499,6 +543,7 @@ module tb_top;
       meta.llr_ready = percent;
       meta.llr_stall = 0;
       meta.llr_sparse = 0;
+      meta.llr_pattern = 0;
       changed = 1;
     end
     if (!changed) return;
@@ -539,6 +584,9 @@ module tb_top;
     if (meta.budget == 0 && (meta.llr_stall > 0 || meta.llr_ready < 50)) budget = 4 * budget;
     if (meta.llr_sparse > 0 && (meta.llr_ready != 100 || meta.llr_stall != 0))
       fail("meta.txt combines llr_sparse with llr_ready or llr_stall");
+    if (meta.llr_pattern != 0 && (meta.llr_ready != 100 || meta.llr_stall != 0 ||
+                                  meta.llr_sparse != 0))
+      fail("meta.txt combines llr_pattern with another LLR ready setting");
     $display("case %s: %0d register actions, %0d RX beats, %0d channel beats, %0d LLR beats",
              case_dir, ops.size(), rx_beats.size(), ch_beats.size(), expected.size());
   endfunction
@@ -564,6 +612,7 @@ module tb_top;
     job.clip = int'(shadow[ADDR_DESC_LLR][22:16]);
     job.rank = rank;
     job.ant2 = cfg[4];
+    job.ant8 = cfg[5];
     job.first_mod = layer_mod(cfg, job.mode == MODE_MU ? int'(cfg[7:6]) : 0);
     if (job.mode == MODE_SU) begin
       job.n_llr = 0;
@@ -571,6 +620,7 @@ module tb_top;
     end else begin
       job.n_llr = mod_bits(job.first_mod);
     end
+    job.beats = llr_beats(job.n_llr);
     return job;
   endfunction
 
@@ -585,6 +635,9 @@ module tb_top;
     job_t job;
     job = committed_job();
     u_score.add_job(job);
+`ifndef LCW_NETLIST
+    u_gates.add_job(int'(job.tag), job.ant8);
+`endif
     if (meta.gate_shadow) shadow_tags.push_back(int'(job.tag));
     else begin
       u_rx.allow_start(int'(job.tag));
@@ -676,12 +729,15 @@ module tb_top;
     host_busy = 0;
   endtask
 
-  // Stimulus and expectations of one pass over the case, set between clock edges
-  task automatic load_traffic();
+  // Stimulus and expectations of one pass over the case, set between clock edges. The RX
+  // beats lead_first to lead_first + lead_count - 1 go ahead of the case, for the rest of an
+  // RE cut by a reset.
+  task automatic load_traffic(int lead_first = 0, int lead_count = 0);
     @(negedge clk);
     u_rx.clear();
     u_ch.clear();
     shadow_tags.delete();
+    for (int i = lead_first; i < lead_first + lead_count; i++) u_rx.push(rx_beats[i]);
     foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
     foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
     foreach (expected[i]) u_score.add_expected(expected[i]);
@@ -693,11 +749,12 @@ module tb_top;
     u_sink.ready_pct = meta.llr_ready;
     u_sink.stall_len = meta.llr_stall;
     u_sink.sparse_quiet = meta.llr_sparse;
+    u_sink.pattern_restart(meta.llr_pattern);
     u_sink.hold = 0;
-    u_score.lat_expected = meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 ?
-        LAT : -1;
+    u_score.lat_expected = meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 &&
+        meta.llr_pattern == 0 ? LAT : -1;
     if (meta.measure_lat && meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 &&
-        LAT < 0)
+        meta.llr_pattern == 0 && LAT < 0)
       fail("meta.txt asks for a latency measurement, and this build has no LAT");
     else if (meta.measure_lat && u_score.lat_expected < 0)
       fail("meta.txt asks for a latency measurement under backpressure");
@@ -717,6 +774,7 @@ module tb_top;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
+    u_sink.pattern_restart(0);
     wait_cycles(DRAIN_CYCLES);
   endtask
 
@@ -792,12 +850,25 @@ module tb_top;
     end
   endtask
 
-  // Reset under traffic, then requests on every port in the first cycle after it
-  task automatic scenario_reset();
+  // Reset under traffic, then requests on every port in the first cycle after it. With half
+  // set the reset comes while the block holds the first beat of an eight-antenna RE, and the
+  // rest of that job's beats go first after the reset, to be dropped.
+  task automatic scenario_reset(bit half = 0);
     logic [31:0] id;
     logic [1:0] resp;
     int consumed;
-    start_pass();
+    int stop;
+    int job_end;
+    stop = 0;
+    job_end = 0;
+    if (half) begin
+      start_first_job();
+      job_end = u_rx.limit;
+      stop = half_stop();
+      u_rx.limit = stop;
+    end else begin
+      start_pass();
+    end
 
     // STATUS reads keep the register port busy when the reset comes
     fork
@@ -809,10 +880,12 @@ module tb_top;
         poll_busy = 0;
       end
     join_none
-    wait (u_score.beats_seen >= expected.size() / 4);
+    if (half) wait (u_rx.taken >= stop);
+    else wait (u_score.beats_seen >= expected.size() / 4);
     wait_cycles($urandom_range(30));
-    $display("reset at cycle %0d after %0d RX beats and %0d LLR beats", cycle, u_rx.taken,
-             u_score.beats_seen);
+    $display("reset at cycle %0d after %0d RX beats and %0d LLR beats%s", cycle, u_rx.taken,
+             u_score.beats_seen, u_score.rx_half_held ? ", the first half of an RE held" : "");
+    if (half && !u_score.rx_half_held) fail("no half RE held when the reset came");
 
     // Inputs keep the beats they present through the reset
     @(negedge clk);
@@ -830,7 +903,7 @@ module tb_top;
     u_score.restart();
     u_score.grid_phase = -1;
     reset_shadow();
-    load_traffic();
+    load_traffic(stop, job_end - stop);
     u_rx.present_now();
     u_ch.present_now();
     u_sink.ready_pct = 100;
@@ -874,7 +947,9 @@ module tb_top;
 
   // Flush with the output stalled, then the case again from its start. The FLUSH write goes
   // out after a random gap, or is taken in cycle flush_write when that is given.
-  task automatic flush_and_rerun(int ch_rest, int flush_write = -1);
+  // With rx_rest given, the RX input sends its beats up to that count after the flush in place
+  // of dropping them, so that they meet the input as it drops up to the next start.
+  task automatic flush_and_rerun(int ch_rest, int flush_write = -1, int rx_rest = -1);
     logic [1:0] resp;
     logic [31:0] ctrl;
     int polls;
@@ -914,12 +989,14 @@ module tb_top;
 
     // Held input beats and the rest of a cut channel packet are dropped
     @(negedge clk);
-    u_rx.keep_presented();
+    if (rx_rest < 0) u_rx.keep_presented();
+    else u_rx.truncate(rx_rest);
     u_ch.limit = ch_rest;
     u_sink.hold = 0;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
+    u_sink.pattern_restart(0);
     while (u_rx.pending() > 0 || u_ch.taken < ch_rest) @(posedge clk);
     wait_cycles(DRAIN_CYCLES);
     u_score.flush_end();
@@ -985,6 +1062,34 @@ module tb_top;
     @(negedge clk);
     u_ch.keep_presented();
     flush_and_rerun(u_ch.limit);
+  endtask
+
+  // An odd beat count inside the first job, which must be an eight-antenna job, so that the
+  // last beat taken is the first half of an RE
+  function automatic int half_stop();
+    int job_beats;
+    job_beats = first_job_beats(rx_beats);
+    if (job_beats < 4 || !rx_beats[1].user[1] || rx_beats[1].user[0])
+      fail("the case's first job is not an eight-antenna job of two REs or more");
+    return job_beats / 4 * 2 + 1;
+  endfunction
+
+  // RX stops after the first beat of an RE, and the output drains. After the flush the
+  // second beat and the rest of the job come, and are dropped without an error.
+  task automatic scenario_flush_half();
+    int stop;
+    int job_end;
+    start_first_job();
+    job_end = u_rx.limit;
+    stop = half_stop();
+    u_rx.limit = stop;
+    wait (u_rx.taken >= stop);
+    wait (!host_busy);
+    wait_cycles(2 * WAIT_LAT + 200);
+    if (!u_score.rx_half_held) fail("no half RE held before the flush");
+    @(negedge clk);
+    u_ch.keep_presented();
+    flush_and_rerun(u_ch.limit, -1, job_end);
   endtask
 
   // Channel stops after the first beat of a packet
@@ -1094,6 +1199,8 @@ module tb_top;
     case (scenario)
       "plain": run_case();
       "reset": scenario_reset();
+      "reset_half": scenario_reset(1);
+      "flush_half": scenario_flush_half();
       "flush_output": scenario_flush_output();
       "flush_gap": scenario_flush_gap();
       "flush_channel": scenario_flush_channel();

@@ -36,10 +36,20 @@ module tb_top_cover (
     input int                                  i_job_rank,
     input int                                  i_job_mod,
     input bit                                  i_job_ant2,
+    input int                                  i_job_antennas,
     input int                                  i_beat_index,
     input int                                  i_outstanding,
     input int                                  i_pending,
     input int                                  i_sfbc_gaps,
+    // Eight-antenna input events of the last edge: a first beat held, a wrong-length RE by
+    // form (half flag on a first beat, second beat without it, first beat with TLAST), a
+    // five-beat packet cut short or too long, and a job change between antenna counts with
+    // the previous job in flight (10 times the old count plus the new one, 0 for none)
+    input bit                                  i_half_held,
+    input logic [                         2:0] i_half_form,
+    input logic                                i_ch_short5,
+    input logic                                i_ch_long5,
+    input int                                  i_antenna_change,
     // Gate groups opened and left closed by the RE the gating monitor checked, and its mode
     input int                                  i_gate_mode,
     input logic [tb_top_gate_pkg::GROUP_N-1:0] i_gate_open,
@@ -426,6 +436,58 @@ module tb_top_cover (
   two_antennas :
   cover property (@(posedge i_clk) llr_hs && i_job_ant2);
 
+  // Antenna count per mode
+  su_antennas2 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_antennas == 2);
+  su_antennas4 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_antennas == 4);
+  su_antennas8 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_antennas == 8);
+  su_rank1_antennas8 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 1 &&
+                  i_job_antennas == 8);
+  su_rank4_antennas8 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_rank == 4 &&
+                  i_job_antennas == 8);
+  mu_antennas2 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_MU && i_job_antennas == 2);
+  mu_antennas4 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_MU && i_job_antennas == 4);
+  mu_antennas8 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_MU && i_job_antennas == 8);
+  sfbc_antennas2 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SFBC && i_job_antennas == 2);
+  sfbc_antennas4 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SFBC && i_job_antennas == 4);
+  sfbc_antennas8 :
+  cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SFBC && i_job_antennas == 8);
+
+  // Job changes between antenna counts, the previous job still in flight
+  change_antennas2_to4 :
+  cover property (@(posedge i_clk) i_rst_n && i_antenna_change == 24);
+  change_antennas2_to8 :
+  cover property (@(posedge i_clk) i_rst_n && i_antenna_change == 28);
+  change_antennas4_to2 :
+  cover property (@(posedge i_clk) i_rst_n && i_antenna_change == 42);
+  change_antennas4_to8 :
+  cover property (@(posedge i_clk) i_rst_n && i_antenna_change == 48);
+  change_antennas8_to2 :
+  cover property (@(posedge i_clk) i_rst_n && i_antenna_change == 82);
+  change_antennas8_to4 :
+  cover property (@(posedge i_clk) i_rst_n && i_antenna_change == 84);
+
+  // Eight-antenna REs and channel packets of the wrong length
+  rx_half_on_first :
+  cover property (@(posedge i_clk) i_rst_n && i_half_form[0]);
+  rx_half_missing :
+  cover property (@(posedge i_clk) i_rst_n && i_half_form[1]);
+  rx_half_first_last :
+  cover property (@(posedge i_clk) i_rst_n && i_half_form[2]);
+  ch_short_five_beats :
+  cover property (@(posedge i_clk) i_rst_n && i_ch_short5);
+  ch_long_five_beats :
+  cover property (@(posedge i_clk) i_rst_n && i_ch_long5);
+
   // Modulation of the first layer sent
   mod_qpsk :
   cover property (@(posedge i_clk) llr_hs && i_job_mod == 0);
@@ -541,6 +603,8 @@ module tb_top_cover (
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[10]);
   err_job_cut :
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[11]);
+  err_rx_half :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[12]);
 
   // Register port
   aw_before_w :
@@ -564,12 +628,16 @@ module tb_top_cover (
   cover property (@(posedge i_clk) flush_write && !i_llr_tvalid && llr_open_r);
   flush_channel_cut :
   cover property (@(posedge i_clk) flush_write && ch_open_r);
+  flush_half_held :
+  cover property (@(posedge i_clk) flush_write && i_half_held);
   flush_closing_beat :
   cover property (@(posedge i_clk) llr_hs && i_llr_tuser[FLUSH] && i_llr_tlast);
 
   // Reset under traffic, then every port asked in the first cycle after it
   reset_in_traffic :
   cover property (@(posedge i_clk) i_rst_n && i_pending > 0 ##1 !i_rst_n);
+  reset_half_held :
+  cover property (@(posedge i_clk) i_rst_n && i_half_held ##1 !i_rst_n);
   reset_first_cycle :
   cover property (@(posedge i_clk) !i_rst_n ##1 i_rst_n && i_awvalid && i_wvalid && i_arvalid &&
                   i_rx_tvalid && i_ch_tvalid && i_llr_tready);

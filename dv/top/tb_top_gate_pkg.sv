@@ -78,6 +78,7 @@ package tb_top_gate_pkg;
     int sfbc_role;
     string label;
     int counts[PART_MAX];
+    int order;
   } re_ctx_t;
 
   // SFBC roles: an even RE held for its pair, an odd RE, an even RE that ends its job

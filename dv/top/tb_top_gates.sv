@@ -84,6 +84,9 @@ module tb_top_gates
   int rx_tag;
   int rx_re;
   bit rx_in_job;
+  bit rx_half_held;
+  bit eight_antennas[int];
+  int rx_queue[$];
 
   // Gated share per class of RE
   longint share_total[string];
@@ -340,6 +343,7 @@ module tb_top_gates
         fail($sformatf("%s:%0d: unparsed line", case_file, line_number));
         continue;
       end
+      re.order = line_number;
       re.tag = words[1].atohex();
       re.re = words[2].atoi();
       re.fill = words[3].atoi() != 0;
@@ -387,20 +391,38 @@ module tb_top_gates
     sampled_test_en = i_test_en;
     if (!i_rst_n) begin
       rx_in_job = 0;
-      aw_done   = 0;
-      w_done    = 0;
+      rx_half_held = 0;
+      rx_queue.delete();
+      aw_done = 0;
+      w_done  = 0;
     end else begin
       if (i_rx_tvalid && i_rx_tready) begin
         admitted = 0;
-        // A start of no committed job ends the job in progress and is dropped
+        // A start of no committed job ends the job in progress and is dropped. An
+        // eight-antenna RE is admitted with its second beat, which carries the half flag.
         if (i_rx_tuser[0]) begin
+          bit held;
+          held = hold_due();
+          while (rx_queue.size() > 0 && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
+            if (rx_queue.pop_front() == int'(i_rx_tuser[8:1])) break;
+          end
           rx_in_job = re_count_of.exists(int'(i_rx_tuser[8:1]));
           rx_tag = int'(i_rx_tuser[8:1]);
           rx_re = 0;
-          admitted = rx_in_job;
-        end else if (rx_in_job) begin
+          rx_half_held = 0;
+          if (rx_in_job && eight_antennas.exists(rx_tag)) first_half();
+          else if (rx_in_job && held) admit_held_start();
+          else admitted = rx_in_job;
+        end else if (rx_in_job && !eight_antennas.exists(rx_tag)) begin
           rx_re++;
           admitted = rx_re < re_count_of[rx_tag];
+        end else if (rx_in_job && !rx_half_held) begin
+          rx_re++;
+          first_half();
+        end else if (rx_in_job) begin
+          rx_half_held = 0;
+          admitted = i_rx_tuser[1];
+          rx_in_job = i_rx_tuser[1];
         end
         if (admitted) begin
           admit(i_cycle, rx_tag, rx_re);
@@ -421,13 +443,55 @@ module tb_top_gates
       if (aw_done && w_done) begin
         if (aw_addr[11:2] == ADDR_CTRL[11:2] && w_strb[0] && w_data[0]) begin
           flush_cycle = i_cycle + 1;
-          rx_in_job   = 0;
+          rx_in_job = 0;
+          rx_half_held = 0;
+          rx_queue.delete();
         end
         aw_done = 0;
         w_done  = 0;
       end
     end
   end
+
+  // A first beat with the half flag or TLAST gives the RE the wrong length, and the job ends
+  function automatic void first_half();
+    if (i_rx_tlast || (i_rx_tuser[1] && !i_rx_tuser[0])) rx_in_job = 0;
+    else rx_half_held = 1;
+  endfunction
+
+  // Jobs in commit order, and those whose REs are two beats, told by the testbench at each
+  // accepted commit
+  function automatic void add_job(int tag, bit ant8);
+    if (ant8) eight_antennas[tag] = 1;
+    else eight_antennas.delete(tag);
+    rx_queue.push_back(tag);
+  endfunction
+
+  // The RX input takes a beat into its hold register whenever the first beat of an
+  // eight-antenna RE is due and none is held
+  function automatic bit hold_due();
+    if (rx_half_held) return 0;
+    if (rx_in_job) return eight_antennas.exists(rx_tag);
+    return rx_queue.size() > 0 && eight_antennas.exists(rx_queue[0]);
+  endfunction
+
+  // RE 0 of a two- or four-antenna job admitted from the hold register has no handshake, so
+  // it is placed like a fill RE, in the model's output order
+  function automatic void admit_held_start();
+    re_ctx_t re;
+    int place;
+    if (!expect_ctx.exists(key(rx_tag, 0)) || expect_ctx[key(rx_tag, 0)].size() == 0) begin
+      fail($sformatf("tag %0d RE 0: no gating context in %s", rx_tag, case_file));
+      return;
+    end
+    re = expect_ctx[key(rx_tag, 0)].pop_front();
+    place = fills.size();
+    foreach (fills[i]) begin
+      if (fills[i].order > re.order && place == fills.size()) place = i;
+    end
+    fills.insert(place, re);
+    if (i_rx_tlast || re_count_of[rx_tag] == 1) rx_in_job = 0;
+  endfunction
 
   function automatic void admit(int cycle, int tag, int index);
     re_ctx_t re;
@@ -803,6 +867,7 @@ module tb_top_gates
     aw_done = 0;
     w_done = 0;
     rx_in_job = 0;
+    rx_half_held = 0;
     checked_res = 0;
     cut_res = 0;
     test_cycles = 0;

@@ -20,7 +20,9 @@
 //                 gate_shadow (1: job starts wait until the descriptor has left the shadow),
 //                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
 //                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
-//                 (1: STATUS reads 0 after the run). Other keys are reported and skipped.
+//                 (1: STATUS reads 0 after the run), llr_pattern (seed of a fixed pattern of
+//                 single refused LLR beats from the first LLR beat on, 0 for none).
+//                 Other keys are reported and skipped.
 package tb_top_pkg;
 
   localparam int BEAT_W = 256;
@@ -103,6 +105,8 @@ package tb_top_pkg;
     int rank;
     int first_mod;
     bit ant2;
+    bit ant8;
+    int beats;
     int re_count;
     int group_size;
     int clip;
@@ -136,6 +140,7 @@ package tb_top_pkg;
     bit check_done;
     logic [31:0] done_job;
     bit idle;
+    int llr_pattern;
   } meta_t;
 
   // A line holds nothing but white space and an optional comment
@@ -360,7 +365,8 @@ package tb_top_pkg;
         flush_delay: 0,
         check_done: 0,
         done_job: '0,
-        idle: 0
+        idle: 0,
+        llr_pattern: 0
     };
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -434,7 +440,8 @@ package tb_top_pkg;
       end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
                    key == "llr_stall" || key == "llr_sparse" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
-                   key == "flush_ch" || key == "flush_delay" || key == "idle") begin
+                   key == "flush_ch" || key == "flush_delay" || key == "idle" ||
+                   key == "llr_pattern") begin
         if (!is_dec(value)) begin
           error = $sformatf("%s:%0d: %s needs a decimal value", path, line_number, key);
           $fclose(fd);
@@ -453,6 +460,7 @@ package tb_top_pkg;
           "flush_ch": meta.flush_ch = value.atoi();
           "flush_delay": meta.flush_delay = value.atoi();
           "idle": meta.idle = value.atoi() != 0;
+          "llr_pattern": meta.llr_pattern = value.atoi();
           default: meta.budget = value.atoi();
         endcase
       end else begin

@@ -173,6 +173,17 @@ module tb_top_protocol (
   ))
   else fail("read data changed or dropped before it was taken");
 
+  // Input rates: the channel input takes at most one beat every two cycles, and the RX input,
+  // which takes an eight-antenna RE's first beat outside the admission cycle, at most two
+  // beats in any three cycles
+  ch_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ch_hs |=> !ch_hs)
+  else fail("channel beats taken in two cycles in a row");
+
+  rx_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_hs ##1 rx_hs |=> !rx_hs)
+  else fail("RX beats taken in three cycles in a row");
+
   // Known values on every output
   outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

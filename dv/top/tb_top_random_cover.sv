@@ -12,6 +12,7 @@ module tb_top_random_cover (
     input int          i_job_rank,
     input int          i_job_mod,
     input bit          i_job_ant2,
+    input bit          i_job_ant8,
     input int          i_job_clip,
     input int          i_job_group_size,
     input int          i_job_re_count,
@@ -120,7 +121,7 @@ module tb_top_random_cover (
   mu_rank4_qam1024 :
   cover property (@(posedge i_clk) group_end && mu && i_job_rank == 4 && i_job_mod == QAM1024);
 
-  // SFBC modulation, and two antennas in every mode
+  // SFBC modulation, and two and eight antennas in every mode
   sfbc_qpsk :
   cover property (@(posedge i_clk) group_end && sfbc && i_job_mod == QPSK);
   sfbc_qam16 :
@@ -137,6 +138,14 @@ module tb_top_random_cover (
   cover property (@(posedge i_clk) group_end && mu && i_job_ant2);
   sfbc_two_antennas :
   cover property (@(posedge i_clk) group_end && sfbc && i_job_ant2);
+  su_eight_antennas :
+  cover property (@(posedge i_clk) group_end && su && i_job_ant8);
+  mu_eight_antennas :
+  cover property (@(posedge i_clk) group_end && mu && i_job_ant8);
+  sfbc_eight_antennas :
+  cover property (@(posedge i_clk) group_end && sfbc && i_job_ant8);
+  su_eight_antennas_flagged :
+  cover property (@(posedge i_clk) group_end && su && i_job_ant8 && i_llr_tuser[ERROR]);
 
   // Descriptor extremes
   clip_one :

@@ -60,8 +60,17 @@ module tb_top_score
   bit held_allowed;
   bit fill_group;
 
+  // Ways an eight-antenna RE can have the wrong length
+  typedef enum int {
+    HALF_ON_FIRST,
+    HALF_MISSING,
+    HALF_FIRST_LAST
+  } half_form_e;
+
   // Latency bookkeeping by tag and RE index
   int rx_time[int][$];
+  int held_start[int];
+  int rx_queue[$];
   int rx_handshakes[$];
   int rx_handshake_tags[$];
   int rx_tag;
@@ -70,7 +79,10 @@ module tb_top_score
   int rx_last_handshake;
   int tag_group_size[int];
   int tag_re_count[int];
+  int tag_antennas[int];
+  int tag_beats[int];
   bit rx_in_job;
+  bit rx_half_held;
   int grid_phase;
   int lat_expected;
   int lat_min;
@@ -110,6 +122,16 @@ module tb_top_score
   int chlat_min;
   int chlat_max;
   int chlat_count;
+  int ch_beat;
+
+  // Events for the cover points: wrong-length REs by form, five-beat packets cut short or
+  // too long, and job changes between antenna counts with the previous job in flight
+  int half_forms[3];
+  int ch_short5;
+  int ch_long5;
+  int antennas_last;
+  int antenna_change;
+  int antenna_changes;
 
   initial clear();
 
@@ -126,6 +148,11 @@ module tb_top_score
     rate_tag = -1;
     rate_jobs = 1;
     rate_limit = 3.0;
+    foreach (half_forms[i]) half_forms[i] = 0;
+    ch_short5 = 0;
+    ch_long5 = 0;
+    antenna_change = 0;
+    antenna_changes = 0;
     restart();
   endfunction
 
@@ -143,6 +170,8 @@ module tb_top_score
     held_allowed = 0;
     fill_group = 0;
     rx_time.delete();
+    held_start.delete();
+    rx_queue.delete();
     rx_handshakes.delete();
     rx_handshake_tags.delete();
     rx_tag = -1;
@@ -151,7 +180,11 @@ module tb_top_score
     rx_last_handshake = -1;
     tag_group_size.delete();
     tag_re_count.delete();
+    tag_antennas.delete();
+    tag_beats.delete();
     rx_in_job = 0;
+    rx_half_held = 0;
+    antennas_last = 0;
     lat_expected = -1;
     lat_min = 0;
     lat_max = 0;
@@ -172,6 +205,7 @@ module tb_top_score
     chlat_min = 0;
     chlat_max = 0;
     chlat_count = 0;
+    ch_beat = 0;
   endfunction
 
   function automatic void fail(string message);
@@ -191,6 +225,9 @@ module tb_top_score
     jobs.push_back(job);
     tag_group_size[int'(job.tag)] = job.group_size;
     tag_re_count[int'(job.tag)]   = job.re_count;
+    tag_antennas[int'(job.tag)]   = job.ant8 ? 8 : job.ant2 ? 2 : 4;
+    tag_beats[int'(job.tag)]      = job.beats;
+    rx_queue.push_back(int'(job.tag));
   endfunction
 
   // Flush: a beat held on the bus may still leave, then the open packet is closed once
@@ -198,6 +235,8 @@ module tb_top_score
     flush_state  = FLUSH_WAIT;
     held_allowed = held;
     rx_in_job    = 0;
+    rx_half_held = 0;
+    rx_queue.delete();
     lat_expected = -1;
     // The block clears its lag count in every flush cycle while a held beat may still be
     // refused, so the schedule is followed again from the next pass
@@ -292,6 +331,10 @@ module tb_top_score
              ));
       fill_partner = -1;
     end
+    if (held_start.exists(key(tag, re))) begin
+      check_held_start(tag, re, error);
+      return;
+    end
     if (!rx_time.exists(key(tag, re)) || rx_time[key(tag, re)].size() == 0) begin
       if (!error) fail($sformatf("group of tag %0d RE %0d has no RX handshake", tag, re));
       return;
@@ -343,6 +386,25 @@ module tb_top_score
     end
   endfunction
 
+  // RE 0 admitted from the hold register has no handshake of its own. It leaves LAT after the
+  // first cycle of a slot on the grid, at least two cycles after its start beat was taken.
+  function automatic void check_held_start(int tag, int re, bit error);
+    int slot;
+    int taken;
+    taken = held_start[key(tag, re)];
+    held_start.delete(key(tag, re));
+    if (error || LAT < 0 || lat_expected < 0) return;
+    slot = i_cycle - LAT;
+    if (slot < taken + 2 || (grid_phase >= 0 && slot % SLOT_CYCLES != grid_phase))
+      fail($sformatf(
+           "tag %0d RE %0d, admitted from the hold register after its start beat in cycle %0d, left in cycle %0d",
+           tag,
+           re,
+           taken,
+           i_cycle
+           ));
+  endfunction
+
   // Framing, clip and sign checks of one beat
   function automatic void frame(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
                                 logic last);
@@ -383,7 +445,9 @@ module tb_top_score
     // A fill RE has no received vector and no channel, so every LLR is -1. An odd fill RE of
     // an SFBC job sends x2 as detected from its even partner, so it is left out.
     if (beat_index == 0)
-      fill_group = error && !(job.mode == MODE_SFBC && re % 2 == 1) && !(rx_time.exists(
+      fill_group = error && !(job.mode == MODE_SFBC && re % 2 == 1) && !held_start.exists(
+          key(tag, re)
+      ) && !(rx_time.exists(
           key(tag, re)
       ) && rx_time[key(
           tag, re
@@ -498,13 +562,39 @@ module tb_top_score
     if (i_rx_tvalid && i_rx_tready) begin
       admitted = 0;
       if (i_rx_tuser[0] && tag_re_count.exists(int'(i_rx_tuser[8:1]))) begin
+        bit held;
+        held = hold_due();
+        while (rx_queue.size() > 0 && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
+          if (rx_queue.pop_front() == int'(i_rx_tuser[8:1])) break;
+        end
+        if (tag_antennas[int'(i_rx_tuser[8:1])] != antennas_last && antennas_last != 0 &&
+            rx_handshakes.size() > groups_seen) begin
+          antenna_change = 10 * antennas_last + tag_antennas[int'(i_rx_tuser[8:1])];
+          antenna_changes++;
+        end
+        antennas_last = tag_antennas[int'(i_rx_tuser[8:1])];
         rx_tag = int'(i_rx_tuser[8:1]);
         rx_re = 0;
         rx_in_job = 1;
-        admitted = 1;
-      end else if (!i_rx_tuser[0] && rx_in_job) begin
+        rx_half_held = 0;
+        if (tag_antennas[rx_tag] == 8) rx_first_half();
+        else if (held) admit_held_start();
+        else admitted = 1;
+      end else if (i_rx_tuser[0]) begin
+        // A start of no committed job ends the job in progress and is dropped
+        rx_in_job = 0;
+        rx_half_held = 0;
+      end else if (rx_in_job && tag_antennas[rx_tag] != 8) begin
         rx_re++;
         admitted = rx_re < tag_re_count[rx_tag];
+      end else if (rx_in_job && !rx_half_held) begin
+        rx_re++;
+        rx_first_half();
+      end else if (rx_in_job) begin
+        // The second beat carries the half flag, and its handshake admits the RE
+        rx_half_held = 0;
+        if (i_rx_tuser[1]) admitted = 1;
+        else wrong_length(HALF_MISSING);
       end
       if (admitted) begin
         if (grid_phase >= 0 && i_cycle % 3 != grid_phase)
@@ -546,14 +636,27 @@ module tb_top_score
       rx_valid_since = -1;
     end
 
-    // A slot without an admission takes the lag count down by 3
-    if (grid_phase >= 0 && i_cycle % SLOT_CYCLES == grid_phase && !admitted)
-      lag = lag > SLOT_CYCLES ? lag - SLOT_CYCLES : 0;
+    // Every slot takes the lag count down by its free beat cycles: 3 when empty, 3 - r when
+    // it admits an RE of r beats. A fill RE's slot looks empty here, which only leaves our
+    // count below the block's.
+    if (grid_phase >= 0 && i_cycle % SLOT_CYCLES == grid_phase) begin
+      int free_cycles;
+      free_cycles = admitted ? SLOT_CYCLES - tag_beats[rx_tag] : SLOT_CYCLES;
+      lag = lag > free_cycles ? lag - free_cycles : 0;
+    end
     if (i_ch_tvalid && i_ch_tready) begin
       if (i_ch_tuser[0]) begin
+        if (ch_beat > 0 && tag_antennas.exists(ch_tag) && tag_antennas[ch_tag] == 8) ch_short5++;
         ch_tag   = int'(i_ch_tuser[9:2]);
         ch_group = 0;
+        ch_beat  = 0;
       end
+      ch_beat++;
+      if (i_ch_tlast && tag_antennas.exists(ch_tag) && tag_antennas[ch_tag] == 8) begin
+        if (ch_beat < 5) ch_short5++;
+        if (ch_beat > 5) ch_long5++;
+      end
+      if (i_ch_tlast) ch_beat = 0;
       if (i_ch_tlast) begin
         ch_last_time[key(ch_tag, ch_group)] = i_cycle;
         ch_groups.push_back(i_cycle);
@@ -562,23 +665,57 @@ module tb_top_score
     end
   end
 
-  // An admission long enough after the last refused beat must find the lag count at 0, since the
-  // block admits nothing while its own count, which sees the same beats later, is above 0
+  // The RX input takes a beat into its hold register, unseen, whenever the first beat of an
+  // eight-antenna RE is due and none is held
+  function automatic bit hold_due();
+    if (rx_half_held) return 0;
+    if (rx_in_job) return tag_antennas[rx_tag] == 8;
+    return rx_queue.size() > 0 && tag_antennas[rx_queue[0]] == 8;
+  endfunction
+
+  // A start of a two- or four-antenna job taken into the hold register admits its RE 0 in a
+  // later slot, so its latency and grid phase are checked when its group leaves
+  function automatic void admit_held_start();
+    held_start[key(rx_tag, 0)] = i_cycle;
+    rx_handshakes.push_back(i_cycle);
+    rx_handshake_tags.push_back(rx_tag);
+    if (i_rx_tlast || tag_re_count[rx_tag] == 1) rx_in_job = 0;
+  endfunction
+
+  // First beat of an eight-antenna RE, held by the block until the second comes
+  function automatic void rx_first_half();
+    if (i_rx_tuser[1] && !i_rx_tuser[0]) wrong_length(HALF_ON_FIRST);
+    else if (i_rx_tlast) wrong_length(HALF_FIRST_LAST);
+    else rx_half_held = 1;
+  endfunction
+
+  // The job ends with a fill RE, and its later beats are dropped up to the next start
+  function automatic void wrong_length(half_form_e form);
+    half_forms[form]++;
+    rx_in_job = 0;
+    rx_half_held = 0;
+  endfunction
+
+  // An admission long enough after the last refused beat must find the lag count at most 3 - r
+  // for an RE of r beats, since the block's own count sees the same beats later
   function automatic void admit_on_schedule(int tag, int re);
     bit settled;
+    int allowed;
     settled = last_refused < 0 || i_cycle - last_refused >= CATCH_UP_CYCLES;
-    if (schedule_known && settled && lag > 0)
+    allowed = SLOT_CYCLES - tag_beats[tag];
+    if (schedule_known && settled && lag > allowed)
       fail($sformatf(
-           "tag %0d RE %0d admitted with the lag count at %0d, %0d cycles after the last refused beat",
+           "tag %0d RE %0d of %0d beats admitted with the lag count at %0d, %0d cycles after the last refused beat",
            tag,
            re,
+           tag_beats[tag],
            lag,
            i_cycle - last_refused
            ));
-    if (!settled || lag > 0) on_schedule[key(tag, re)].push_back(SCHEDULE_OFF);
+    if (!settled || lag > allowed) on_schedule[key(tag, re)].push_back(SCHEDULE_OFF);
     else if (last_refused < 0) on_schedule[key(tag, re)].push_back(SCHEDULE_FIRST);
     else on_schedule[key(tag, re)].push_back(SCHEDULE_AGAIN);
-    if (schedule_known && settled && lag == 0 && last_refused >= 0) schedule_admitted++;
+    if (schedule_known && settled && lag <= allowed && last_refused >= 0) schedule_admitted++;
   endfunction
 
   // End of a run: nothing missing, every job closed
@@ -663,8 +800,15 @@ module tb_top_score
       else begin
         lost = (times[n-1] - times[0]) / SLOT_CYCLES + 1 - n;
         refused = refused_between(times[0], times[n-1]);
+        $display("MEASURE schedule_group_beats=%0d", rate_tag >= 0 ? tag_beats[rate_tag] : 0);
+        $display("MEASURE schedule_res=%0d", n);
         $display("MEASURE schedule_refused_beats=%0d", refused);
         $display("MEASURE schedule_lost_slots=%0d", lost);
+        if (refused > 0) begin
+          $display("MEASURE schedule_res_per_refused_beat=%0.3f", real'(n) / real'(refused));
+          $display("MEASURE schedule_lost_slots_per_refused_beat=%0.3f",
+                   real'(lost) / real'(refused));
+        end
         $display("MEASURE schedule_lag_max=%0d", lag_max);
         $display("MEASURE schedule_res_after_refusal=%0d", schedule_admitted);
         $display("MEASURE schedule_res_checked=%0d", schedule_res);

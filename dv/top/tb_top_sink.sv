@@ -1,21 +1,32 @@
 // LLR stream sink with random TREADY, long stalls and sparse single-cycle refusals
 module tb_top_sink (
     input  logic i_clk,
+    input  logic i_tvalid,
     output logic o_tready
 );
 
   localparam int BURST_MAX = 6;
   localparam int BURST_GAP_MAX = 40;
+  localparam int PATTERN_QUIET_MIN = 30;
+  localparam int PATTERN_QUIET_MAX = 300;
+  localparam int PATTERN_GAP_MAX = 4;
 
-  int   ready_pct;
-  int   stall_len;
-  int   stall_left;
-  int   run_left;
-  int   sparse_quiet;
-  int   burst_left;
-  int   gap_left;
-  bit   hold;
-  bit   sparse_low;
+  int ready_pct;
+  int stall_len;
+  int stall_left;
+  int run_left;
+  int sparse_quiet;
+  int burst_left;
+  int gap_left;
+  bit hold;
+  bit sparse_low;
+  int pattern_seed;
+  bit pattern_run;
+  bit pattern_low;
+  int pattern_gap;
+  int pattern_burst;
+  int pattern_low_cycles;
+  int unsigned pattern_state;
   logic ready_q;
 
   initial begin
@@ -27,7 +38,26 @@ module tb_top_sink (
     burst_left = 0;
     gap_left = 0;
     hold = 0;
+    pattern_seed = 0;
+    pattern_run = 0;
+    pattern_low_cycles = 0;
   end
+
+  // The fixed pattern draws from its own generator, so that it is the same in every run with
+  // the same seed whatever the block does and whatever the simulator's random order
+  function automatic int pattern_draw(int low, int high);
+    pattern_state ^= pattern_state << 13;
+    pattern_state ^= pattern_state >> 17;
+    pattern_state ^= pattern_state << 5;
+    return low + int'(pattern_state % unsigned'(high - low + 1));
+  endfunction
+
+  // Start the pattern again at the next presented beat
+  function automatic void pattern_restart(int seed);
+    pattern_seed = seed;
+    pattern_run = 0;
+    pattern_low_cycles = 0;
+  endfunction
 
   // Hold takes effect at once, so the sequencer sets it between clock edges
   assign o_tready = ready_q && !hold;
@@ -63,7 +93,29 @@ module tb_top_sink (
         burst_left = 1 + $urandom_range(BURST_MAX - 1);
       end
     end
-    ready_q <= stall_left == 0 && !sparse_low && $urandom_range(99) < ready_pct;
+
+    // Fixed pattern from the first presented beat: bursts of one to BURST_MAX single low
+    // cycles, 0 to PATTERN_GAP_MAX apart, between quiet runs
+    pattern_low = 0;
+    if (pattern_seed != 0 && !pattern_run && i_tvalid === 1'b1) begin
+      pattern_run   = 1;
+      pattern_state = unsigned'(pattern_seed);
+      pattern_gap   = pattern_draw(PATTERN_QUIET_MIN, PATTERN_QUIET_MAX);
+      pattern_burst = 0;
+    end
+    if (pattern_seed != 0 && pattern_run) begin
+      if (pattern_gap > 0) begin
+        pattern_gap--;
+      end else begin
+        if (pattern_burst == 0) pattern_burst = pattern_draw(1, BURST_MAX);
+        pattern_low = 1;
+        pattern_low_cycles++;
+        pattern_burst--;
+        pattern_gap = pattern_burst > 0 ? pattern_draw(0, PATTERN_GAP_MAX) :
+            pattern_draw(PATTERN_QUIET_MIN, PATTERN_QUIET_MAX);
+      end
+    end
+    ready_q <= stall_left == 0 && !sparse_low && !pattern_low && $urandom_range(99) < ready_pct;
   end
 
 endmodule

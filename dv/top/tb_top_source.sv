@@ -78,6 +78,12 @@ module tb_top_source
     limit = taken + keep;
   endfunction
 
+  // Keep the beats up to count in all, taken ones included, and forget the rest
+  function automatic void truncate(int count);
+    while (beats.size() > 0 && taken + beats.size() > count) void'(beats.pop_back());
+    limit = count;
+  endfunction
+
   // Present the next beat at the coming edge, whatever the probability
   function automatic void present_now();
     force_next = 1;

@@ -20,7 +20,7 @@ ID, VERSION, STATUS = 0x000, 0x004, 0x00C
 DESC_CFG, DESC_SIZE, DESC_LLR, COMMIT = 0x040, 0x044, 0x048, 0x070
 DESC_L = {QPSK: [0x050], QAM16: [0x054], QAM64: [0x058, 0x05C],
           QAM256: [0x060, 0x064, 0x068, 0x06C], QAM1024: list(range(0x080, 0x0A0, 4))}
-ID_VALUE, VERSION_VALUE = 0x4C435731, 0x00010100
+ID_VALUE, VERSION_VALUE = 0x4C435731, 0x00010200
 
 # DESC_CFG: bits 1 and 0 of each layer's modulation code from bit 16, bit 2 from bit 24
 CFG_MOD, CFG_MODX = 16, 24
@@ -41,10 +41,11 @@ def bits(mod):
 
 class Job:
     def __init__(self, tag, res, group, mode=MODE_SU, rank=1, mods=(QPSK,) * 4,
-                 wanted=0, ant2=False, clip=127, scale=0x100, lvec=None):
+                 wanted=0, ant2=False, ant8=False, clip=127, scale=0x100, lvec=None):
         self.tag, self.res, self.group = tag, res, group
         self.mode, self.rank, self.mods = mode, rank, list(mods)
-        self.wanted, self.ant2, self.clip, self.scale = wanted, ant2, clip, scale
+        self.wanted, self.ant2, self.ant8 = wanted, ant2, ant8
+        self.clip, self.scale = clip, scale
         self.lvec = lvec or {}
 
     def llrs(self):
@@ -55,8 +56,8 @@ class Job:
         return sum(bits(m) for m in self.mods[:self.rank])
 
     def regs(self):
-        cfg = (self.mode | (self.rank - 1) << 2 | int(self.ant2) << 4 | self.wanted << 6
-               | self.tag << 8)
+        cfg = (self.mode | (self.rank - 1) << 2 | int(self.ant2) << 4 | int(self.ant8) << 5
+               | self.wanted << 6 | self.tag << 8)
         for layer, mod in enumerate(self.mods):
             cfg |= (mod & 3) << (CFG_MOD + 2 * layer) | (mod >> 2) << (CFG_MODX + layer)
         lines = [(DESC_CFG, cfg), (DESC_SIZE, self.res | self.group << 16),
@@ -71,11 +72,15 @@ class Job:
         return [f"{addr:03x} {data:08x} 0" for addr, data in lines]
 
     def rx(self, rng):
+        """One beat per RE, or two at eight antennas with the half flag on the second."""
+        halves = 2 if self.ant8 else 1
         out = []
         for re in range(self.res):
-            data = rng.getrandbits(128)
-            user = (self.tag << 1 | 1) if re == 0 else 0
-            out.append(f"{data:032x} {user:03x} {int(re == self.res - 1)}")
+            for half in range(halves):
+                data = rng.getrandbits(128)
+                user = (self.tag << 1 | 1) if re == 0 and half == 0 else half << 1
+                last = re == self.res - 1 and half == halves - 1
+                out.append(f"{data:032x} {user:03x} {int(last)}")
         return out
 
     def ch(self, rng):
@@ -84,9 +89,10 @@ class Job:
         for g in range(groups):
             end = int(g == groups - 1) << 1
             nvi = (0x8000 | rng.getrandbits(15)) | rng.randrange(4, 30) << 16
-            for beat, data in enumerate((0, 0, nvi)):
+            words = (0, 0, 0, 0, nvi) if self.ant8 else (0, 0, nvi)
+            for beat, data in enumerate(words):
                 user = end | ((self.tag << 2 | 1) if g == 0 and beat == 0 else 0)
-                out.append(f"{data:064x} {user:03x} {int(beat == 2)}")
+                out.append(f"{data:064x} {user:03x} {int(beat == len(words) - 1)}")
         return out
 
     def expected(self):
@@ -226,6 +232,45 @@ def main():
     write("q1024_desc_error", [Job(0x51, 12, 6, rank=2, mods=(QAM1024, QPSK, QPSK, QPSK))],
           {"rx_valid": 80, "ch_valid": 80, "llr_ready": 80, "err_status": "001"}, 10,
           refused_qam1024_commits())
+
+    # Eight antennas: full rate in one long job and in back-to-back 12-RE jobs, and jobs that
+    # change their antenna count under random flow
+    write("zero_a8_rate", [Job(0x38, 240, 6, rank=4, mods=(QAM64,) * 4, ant8=True,
+                               lvec=full_rate_l64)],
+          {"measure": "lat,rate,chlat"}, 11)
+    a8_full_rate = [
+        Job(0x80, 12, 6, ant8=True),
+        Job(0x81, 12, 6, rank=2, ant8=True, mods=(QAM16, QAM64, QPSK, QPSK)),
+        Job(0x82, 12, 6, rank=3, ant8=True, mods=(QAM64, QAM16, QAM256, QPSK)),
+        Job(0x83, 12, 6, rank=4, ant8=True, mods=(QAM256,) * 4),
+        Job(0x84, 12, 6, mode=MODE_MU, rank=4, wanted=1, ant8=True,
+            mods=(QPSK, QAM16, QAM64, QPSK)),
+        Job(0x85, 12, 6, mode=MODE_SFBC, rank=2, ant8=True, mods=(QAM64,) * 4),
+        Job(0x86, 12, 6, rank=4, ant8=True, mods=(QAM1024,) * 4),
+        Job(0x87, 12, 6, rank=4, ant8=True, mods=(QPSK, QAM16, QAM64, QAM256)),
+    ]
+    write("zero_a8_jobs_rate", a8_full_rate, {"measure": "lat,rate"}, 12)
+    changes = [
+        Job(0x90, 12, 6, rank=4, ant8=True, mods=(QAM16,) * 4),
+        Job(0x91, 12, 4, rank=4, mods=(QAM16,) * 4),
+        Job(0x92, 12, 6, rank=2, ant2=True, mods=(QAM64, QAM64, QPSK, QPSK)),
+        Job(0x93, 12, 4, mode=MODE_SFBC, rank=2, ant8=True, mods=(QAM256,) * 4),
+        Job(0x94, 13, 2, mode=MODE_MU, rank=2, wanted=1, ant2=True,
+            mods=(QAM16, QAM1024, QPSK, QPSK)),
+        Job(0x95, 7, 7, rank=1, ant8=True, mods=(QAM1024,) * 4),
+        Job(0x96, 12, 6, mode=MODE_SFBC, rank=2, mods=(QAM16,) * 4),
+        Job(0x97, 12, 1, mode=MODE_MU, rank=3, wanted=0, ant8=True,
+            mods=(QAM64, QPSK, QAM16, QPSK)),
+    ]
+    write("zero_a8_changes", changes,
+          {"rx_valid": 80, "ch_valid": 80, "llr_ready": 70, "llr_stall": 300}, 13)
+
+    # The output lag count: one long job of one-, two- and three-beat groups each, under the
+    # same fixed pattern of refused beats
+    for beats, tag, rank, mod in ((1, 0xb1, 2, QAM256), (2, 0xb2, 4, QAM64),
+                                  (3, 0xb3, 4, QAM1024)):
+        write(f"zero_lag_b{beats}", [Job(tag, 600, 6, rank=rank, mods=(mod,) * 4)],
+              {"llr_pattern": 7, "measure": "schedule", "rate_tag": f"{tag:02x}"}, 14)
 
 
 if __name__ == "__main__":
