@@ -311,9 +311,9 @@ boundary:
 	  exit $$status
 
 # Netlist checks, outside the per-landing checks, on the whole block as make synth leaves it:
-# the 1024-QAM jobs case at random valid and ready in tb_top, and the start from unknown registers in
-# tb_reset_x. Both fail if the netlist or a cell model is missing, or the netlist is older than
-# the RTL. The cells are the platform's regular-threshold models.
+# the eight-antenna jobs case at random valid and ready in tb_top, and the start from unknown
+# registers in tb_reset_x. Both fail if the netlist or a cell model is missing, or the netlist is
+# older than the RTL. The cells are the platform's regular-threshold models.
 .PHONY: netlist-test netlist-reset
 NETLIST := $(SYN_DIR)/$(TOP)/netlist.v
 NETLIST_DIR := build/netlist
@@ -352,7 +352,7 @@ define netlist_run
 endef
 
 netlist-test:
-	$(call netlist_run,netlist-test,dv/top/tb_top.f,tb_top,+lcw_case=q1024_jobs +lcw_valid=70 +lcw_ready=70)
+	$(call netlist_run,netlist-test,dv/top/tb_top.f,tb_top,+lcw_case=a8_jobs +lcw_valid=70 +lcw_ready=70)
 
 netlist-reset:
 	$(call netlist_run,netlist-reset,dv/top/tb_reset_x.f,tb_reset_x,)
