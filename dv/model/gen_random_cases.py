@@ -28,6 +28,11 @@ CH_NEEDS_NEXT = ("no_start",)
 # Share of layers that carry 1024-QAM, the others spread evenly over QPSK to 256-QAM
 QAM1024_SHARE = 0.2
 
+# Share of the jobs drawn with four antennas that take eight instead, and share of an
+# eight-antenna job's RX faults that lose or repeat half an RE
+ANT8_SHARE = 0.4
+HALF_SHARE = 0.4
+
 # Modes, kinds and flow profiles with their weights
 MODES = ((dp.SU, 5), (dp.MU, 2), (dp.SFBC, 2))
 KINDS = (("rayleigh", 70), ("deficient", 8), ("zero", 5), ("saturated", 7), ("ties", 4),
@@ -124,11 +129,13 @@ def draw_clip(rng):
     return int(rng.integers(1, CLIP_MAX + 1))
 
 
-def draw_job(rng, extra, tag):
-    """A job from rng, with its 1024-QAM layers and L vector from extra, so that a seed's
-    jobs, faults, flow and scenario stay those it drew before 1024-QAM was added."""
+def draw_job(rng, extra, antennas, tag):
+    """A job from rng, with its 1024-QAM layers and L vector from extra and its eight antennas
+    from antennas, so that a seed's jobs, faults, flow and scenario stay those it drew before
+    1024-QAM and eight antennas were added."""
     mode = pick(rng, MODES)
     ant2 = rng.random() < 0.2
+    ant8 = not ant2 and antennas.random() < ANT8_SHARE
     wanted = 0
     if mode == dp.SU:
         rank = int(rng.integers(1, 3 if ant2 else 5))
@@ -142,7 +149,7 @@ def draw_job(rng, extra, tag):
     count = draw_count(rng, mode == dp.SFBC)
     lvec = {mod: draw_lvec(rng, mod) for mod in range(dp.QAM1024)}
     lvec[dp.QAM1024] = draw_lvec(extra, dp.QAM1024)
-    return dp.Job(mode=mode, rank=rank, mods=mods, ant2=ant2, wanted=wanted, tag=tag,
+    return dp.Job(mode=mode, rank=rank, mods=mods, ant2=ant2, ant8=ant8, wanted=wanted, tag=tag,
                   re_count=count, group_size=draw_group(rng, count, mode == dp.SFBC),
                   llr_scale=draw_scale(rng), llr_clip=draw_clip(rng), lvec=lvec)
 
@@ -183,6 +190,26 @@ def draw_faults(rng, j, first, last, rate):
     return ((fault,), ()) if side == "rx" else ((), (fault,))
 
 
+def half_faults(antennas, j, rx_fault):
+    """Eight-antenna jobs take no stray beats, and some of their RX faults become a lost or a
+    repeated half RE. A lost half keeps the start flag and TLAST on the beat that is left, and
+    a repeat is never behind the job's last beat, so that the job ends with RX_HALF alone."""
+    out = []
+    for fault in rx_fault:
+        if fault[0] != "stray" and antennas.random() >= HALF_SHARE:
+            out.append(fault)
+            continue
+        k = int(antennas.integers(j.re_count))
+        part = int(antennas.integers(2))
+        if antennas.random() < 0.5:
+            out.append(("half_drop", k, part, True))
+        else:
+            if k == j.re_count - 1:
+                part = 0
+            out.append(("half_extra", k, part, False))
+    return tuple(out)
+
+
 def needs_next(spec):
     return any(f[0] in RX_NEEDS_NEXT for f in spec.rx_fault) or \
         any(f[0] in CH_NEEDS_NEXT for f in spec.ch_fault)
@@ -195,7 +222,7 @@ def bad_words(rng, j, words):
     bad = dict(words)
     options = ["clip", "count", "group", "mode3", "mod_code", "l_zero", "l_over", "l_sum",
                "l_sum_1024"]
-    if j.rank > 2:
+    if j.rank > 2 or j.ant8:
         options.append("ant2")
     if j.mode == dp.SFBC:
         options += ["sfbc_rank", "sfbc_group", "sfbc_count"]
@@ -231,6 +258,7 @@ def bad_words(rng, j, words):
         bad[gt.DESC_L[mod][0]] = 0x08080808
         bad[gt.DESC_L[mod][1]] = 0x00000001
     elif choice == "ant2":
+        # above rank 2, or beside the eight-antenna bit
         bad[gt.DESC_CFG] = cfg | 1 << 4
     elif choice == "sfbc_rank":
         bad[gt.DESC_CFG] = (cfg & ~(3 << 2)) | (2 << 2)
@@ -283,6 +311,7 @@ def noise_weight(rng, groups):
 def draw_case(seed, res_target):
     rng = np.random.default_rng(seed)
     extra = np.random.default_rng([seed, dp.QAM1024])
+    antennas = np.random.default_rng([seed, dp.ANT_N])
     flow = pick(rng, FLOWS)
     scenario = pick(rng, SCENARIOS)
     fault_rate = float(rng.choice([0.0, 0.1, 0.25]))
@@ -291,7 +320,7 @@ def draw_case(seed, res_target):
 
     specs, total = [], 0
     while total < res_target:
-        j = draw_job(rng, extra, tags[len(specs)])
+        j = draw_job(rng, extra, antennas, tags[len(specs)])
         specs.append(gt.Spec(j, kind=pick(rng, KINDS), snr=0.0))
         total += j.re_count
         if len(specs) == 200:
@@ -301,6 +330,8 @@ def draw_case(seed, res_target):
         spec.snr = 55.0 if spec.kind == "saturated" else draw_snr(rng, spec.job)
         first, last = index == 0, index == len(specs) - 1
         rx_fault, ch_fault = draw_faults(rng, spec.job, first, last, fault_rate)
+        if spec.job.ant8:
+            rx_fault = half_faults(antennas, spec.job, rx_fault)
         # No two jobs in a row wait for their successor, so contexts never fill with them.
         # Stray beats after such a job would join it when it was cut.
         if index > 0 and needs_next(specs[index - 1]):
@@ -400,7 +431,7 @@ def write(folder, seed, res_target):
     header = f"# generated by {COMMAND} --seed {seed} --res {res_target}"
     notes = [f"# {len(specs)} random jobs, {res} REs sent"]
     notes += [f"# job {s.job.tag:02x}: mode {s.job.mode} rank {s.job.rank} mods {s.job.mods}"
-              f" ant2 {int(s.job.ant2)} res {s.job.re_count} group {s.job.group_size}"
+              f" antennas {s.job.antennas} res {s.job.re_count} group {s.job.group_size}"
               f" scale {s.job.llr_scale:04x} clip {s.job.llr_clip} {s.kind}"
               f" rx {s.rx_fault} ch {s.ch_fault}" for s in specs]
     files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,

@@ -309,6 +309,25 @@ module tb_top_cover (
       bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
       bins x2 = {tb_top_gate_pkg::COVER_X2};
     }
+    rot_ant_hi_open: coverpoint gate_open_mode[tb_top_gate_pkg::ROT_ANT_HI] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+    }
+    rot_ant_hi_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::ROT_ANT_HI] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
+    rot_ant_mid_open: coverpoint gate_open_mode[tb_top_gate_pkg::ROT_ANT_MID] {
+      bins su = {tb_top_gate_pkg::COVER_SU};
+      bins mu = {tb_top_gate_pkg::COVER_MU};
+      bins sfbc = {tb_top_gate_pkg::COVER_SFBC};
+    }
+    rot_ant_mid_closed: coverpoint gate_closed_mode[tb_top_gate_pkg::ROT_ANT_MID] {
+      bins x2 = {tb_top_gate_pkg::COVER_X2};
+    }
   endgroup
 
   gate_cover gate_cover_inst = new;

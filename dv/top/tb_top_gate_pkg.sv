@@ -23,9 +23,13 @@ package tb_top_gate_pkg;
     CHYP_REDETECT_B,
     LLR_COMB,
     LLR_COMB_SCALE,
-    LLR_SEARCH_SCALE
+    LLR_SEARCH_SCALE,
+    ROT_ANT_HI,
+    ROT_ANT_MID,
+    QR_ROW_HI,
+    QR_ROW_MID
   } group_e;
-  localparam int GROUP_N = 15;
+  localparam int GROUP_N = 19;
 
   // Modes of the cover points
   typedef enum int {
@@ -37,7 +41,8 @@ package tb_top_gate_pkg;
 
   // What opens a gate in one pass: the RE searches, its lane carries a candidate in that
   // phase (and the lower stage has a position), the lower stage has a position, a bit of a
-  // position is sent, the RE combines, or it is an SFBC odd RE
+  // position is sent, the RE combines, it is an SFBC odd RE, or its group has eight antennas
+  // (E) or more than two (M)
   typedef enum int {
     RULE_SEARCH,
     RULE_LANE,
@@ -45,7 +50,9 @@ package tb_top_gate_pkg;
     RULE_STAGE,
     RULE_SENT,
     RULE_COMB,
-    RULE_COMB_X2
+    RULE_COMB_X2,
+    RULE_E,
+    RULE_M
   } rule_e;
 
   // One gate instance and the cycles after the RX handshake in which it may open for an RE
@@ -71,6 +78,7 @@ package tb_top_gate_pkg;
     int mode;
     int rank;
     bit ant2;
+    bit ant8;
     int wanted;
     int mods[POS_N];
     int candidates;

@@ -11,6 +11,8 @@ module tb_top_gates
     input  logic               i_rx_tready,
     input  logic [        8:0] i_rx_tuser,
     input  logic               i_rx_tlast,
+    // Channel groups taken by the QR unit
+    input  logic               i_qr_take,
     // AXI4-Lite writes, for the flush
     input  logic               i_awvalid,
     input  logic               i_awready,
@@ -87,6 +89,34 @@ module tb_top_gates
   bit rx_half_held;
   bit eight_antennas[int];
   int rx_queue[$];
+
+  // QR row gates, per channel group: the group's open cycles counted from the cycle in which
+  // the QR unit takes it, and whether E or M opens them
+  typedef struct {
+    string path;
+    bit hi;
+    int offsets[$];
+    int probe;
+  } qr_gate_t;
+
+  // A channel group's job, in the order the QR unit takes the groups
+  typedef struct {
+    int tag;
+    int groups;
+    bit ant2;
+    bit ant8;
+  } qr_job_t;
+
+  localparam int QR_SPAN = 101;
+  qr_gate_t qr_gates[$];
+  qr_job_t qr_jobs[$];
+  int qr_takes[$];
+  int qr_expect[int];
+  int qr_seen[int][$];
+  int qr_tag[int];
+  bit qr_strict;
+  int qr_checked;
+  int qr_cut;
 
   // Gated share per class of RE
   longint share_total[string];
@@ -165,6 +195,8 @@ module tb_top_gates
             else if (rule == "stage") gate.rules[i] = RULE_STAGE;
             else if (rule == "comb") gate.rules[i] = RULE_COMB;
             else if (rule == "comb_x2") gate.rules[i] = RULE_COMB_X2;
+            else if (rule == "e") gate.rules[i] = RULE_E;
+            else if (rule == "m") gate.rules[i] = RULE_M;
             else if (rule.len() == 5 && rule.substr(0, 3) == "sent") begin
               gate.rules[i] = RULE_SENT;
               gate.positions[i] = rule.substr(4, 4).atoi();
@@ -199,7 +231,53 @@ module tb_top_gates
     add_row(LLR_COMB,         "",     "u_llr.g_comb[{s}].u_gate",                                "",      0,    "1:8",               "117",      "0",      "comb");
     add_row(LLR_COMB_SCALE,   "",     "u_llr.g_comb_scale[{s}].u_gate",                          "",      0,    "1:2",               "122",      "0 3",    "comb_x2 comb");
     add_row(LLR_SEARCH_SCALE, "",     "u_llr.g_search_scale[{s}].u_gate",                        "",      0,    "1:2",               "119",      "0 1 2",  "search");
+    add_row(ROT_ANT_HI,       "",     "u_rot.u_hi_in_gate",                                      "",      0,    "",                  "3",        "0 1 2",  "e");
+    add_row(ROT_ANT_HI,       "",     "u_rot.u_hi_prod_gate",                                    "",      0,    "",                  "4",        "0 1 2",  "e");
+    add_row(ROT_ANT_HI,       "",     "u_rot.u_hi_sum_gate",                                     "",      0,    "",                  "7",        "0",      "e");
+    add_row(ROT_ANT_MID,      "",     "u_rot.u_mid_in_gate",                                     "",      0,    "",                  "3",        "0 1 2",  "m");
+    add_row(ROT_ANT_MID,      "",     "u_rot.u_mid_prod_gate",                                   "",      0,    "",                  "4",        "0 1 2",  "m");
+    add_row(ROT_ANT_MID,      "",     "u_rot.u_mid_sum_gate",                                    "",      0,    "",                  "7",        "0",      "m");
     // verilog_format: on
+  endfunction
+
+  // The QR unit's gate table. Projection block k takes the group in cycle 21 + 25 k.
+  function automatic void add_qr(string path, bit hi, int cycles[$]);
+    qr_gate_t gate;
+    gate.path = path;
+    gate.hi = hi;
+    gate.offsets = cycles;
+    gate.probe = -1;
+    qr_gates.push_back(gate);
+  endfunction
+
+  function automatic void build_qr_table();
+    for (int hi = 1; hi >= 0; hi--) begin
+      string row;
+      row = hi ? "hi" : "mid";
+      add_qr({"u_qr.u_scale.u_", row, "_prod_gate"}, hi, '{1, 2, 3, 6, 7});
+      add_qr({"u_qr.u_scale.u_", row, "_sum_gate"}, hi, hi ? '{7, 8, 9} : '{7, 8});
+      for (int k = 0; k < 4; k++) begin
+        int start;
+        int prod[$];
+        int sum[$];
+        string place;
+        start = 21 + 25 * k;
+        place = $sformatf("u_qr.g_step[%0d].u_proj.u_%s", k, row);
+        prod.delete();
+        sum.delete();
+        if (k < 3) begin
+          prod = '{start, start + 2, start + 3, start + 4, start + 5};
+          for (int c = start + 7; c <= start + 12; c++) prod.push_back(c);
+          for (int c = start + 3; c <= start + 14; c++)
+          if (hi || (c <= start + 6 || (c >= start + 8 && c <= start + 13))) sum.push_back(c);
+        end else begin
+          prod = '{start, start + 2};
+          sum  = hi ? '{start + 3, start + 4} : '{start + 3};
+        end
+        add_qr({place, "_prod_gate"}, hi, prod);
+        add_qr({place, "_sum_gate"}, hi, sum);
+      end
+    end
   endfunction
 
   // Probes to gates by path, and the offsets that each cycle phase of a gate picks
@@ -210,6 +288,7 @@ module tb_top_gates
     string missing[$];
     scope_length = DUT_SCOPE.len();
     foreach (gates[g]) by_path[gates[g].path] = g;
+    foreach (qr_gates[g]) by_path[qr_gates[g].path] = -1 - g;
     foreach (names[p]) begin
       name = names[p];
       if (name.substr(0, TWIN_SCOPE.len() - 1) == TWIN_SCOPE) continue;
@@ -223,11 +302,13 @@ module tb_top_gates
         fail($sformatf("clock gate %s is not in the specification's table", name));
         continue;
       end
-      gates[by_path[name]].probe = p;
+      if (by_path[name] < 0) qr_gates[-1-by_path[name]].probe = p;
+      else gates[by_path[name]].probe = p;
     end
     last_offset = 0;
     resolve_lag = -1;
     missing.delete();
+    foreach (qr_gates[g]) if (qr_gates[g].probe < 0) missing.push_back(qr_gates[g].path);
     foreach (gates[g]) begin
       if (gates[g].probe < 0) missing.push_back(gates[g].path);
       for (int r = 0; r < 3; r++) begin
@@ -297,6 +378,8 @@ module tb_top_gates
         RULE_STAGE: open = searches(re) && re.rank - 1 >= gate.unit;
         RULE_SENT: open = sent(re, gate.positions[i], gate.lane);
         RULE_COMB: open = combines(re);
+        RULE_E: open = re.ant8;
+        RULE_M: open = !re.ant2;
         default: open = re.sfbc_role == ROLE_ODD;
       endcase
       if (open) mask |= 1 << i;
@@ -357,6 +440,7 @@ module tb_top_gates
       foreach (re.l_totals[m]) re.l_totals[m] = words[field++].atoi();
       re.sfbc_role = words[field++].atoi();
       re.label = words[field++];
+      re.ant8 = re.label.len() > 3 && re.label.substr(0, 2) == "x8_";
       foreach (re.counts[p]) re.counts[p] = 0;
       for (int p = 0; p < count_n; p++) re.counts[p] = words[field++].atoi();
       if (re.fill) fills.push_back(re);
@@ -374,7 +458,16 @@ module tb_top_gates
       int column;
       column = -1;
       foreach (columns[c]) if (columns[c] == part_names[p]) column = c;
-      if (column < 0) fail($sformatf("%s gives no open cycles of %s", case_file, part_names[p]));
+      // Cases written before eight antennas count no rotation gates. Their gates are still
+      // checked RE by RE against the rule, only not against the model's sum.
+      if (column < 0 && part_names[p].substr(0, 7) == "rot_ant_")
+        $display(
+            "gating: %s gives no open cycles of %s, checked by the rule alone",
+            case_file,
+            part_names[p]
+        );
+      else if (column < 0)
+        fail($sformatf("%s gives no open cycles of %s", case_file, part_names[p]));
       count_column.push_back(column);
     end
     foreach (columns[c])
@@ -389,10 +482,12 @@ module tb_top_gates
     sampled_cycle   = i_cycle;
     sampled_rst_n   = i_rst_n;
     sampled_test_en = i_test_en;
+    if (i_rst_n && i_qr_take === 1'b1) qr_take(i_cycle);
     if (!i_rst_n) begin
       rx_in_job = 0;
       rx_half_held = 0;
       rx_queue.delete();
+      qr_jobs.delete();
       aw_done = 0;
       w_done  = 0;
     end else begin
@@ -446,6 +541,7 @@ module tb_top_gates
           rx_in_job = 0;
           rx_half_held = 0;
           rx_queue.delete();
+          qr_jobs.delete();
         end
         aw_done = 0;
         w_done  = 0;
@@ -461,10 +557,112 @@ module tb_top_gates
 
   // Jobs in commit order, and those whose REs are two beats, told by the testbench at each
   // accepted commit
-  function automatic void add_job(int tag, bit ant8);
+  function automatic void add_job(int tag, bit ant2, bit ant8, int groups);
     if (ant8) eight_antennas[tag] = 1;
     else eight_antennas.delete(tag);
     rx_queue.push_back(tag);
+    qr_jobs.push_back('{tag: tag, groups: groups, ant2: ant2, ant8: ant8});
+  endfunction
+
+  // A group taken by the QR unit belongs to the oldest job with groups left. Where the case
+  // has input errors, groups may be dropped or filled in, so only the shape of each group's
+  // open cycles is checked then (bit 0: E, bit 1: M, -1: not known).
+  function automatic void qr_take(int cycle);
+    int rows;
+    rows = -1;
+    if (qr_strict && qr_jobs.size() > 0) begin
+      rows = (qr_jobs[0].ant8 ? 1 : 0) | (qr_jobs[0].ant2 ? 0 : 2);
+      qr_tag[cycle] = qr_jobs[0].tag;
+      qr_jobs[0].groups--;
+      if (qr_jobs[0].groups <= 0) void'(qr_jobs.pop_front());
+    end else if (qr_strict) begin
+      fail("the QR unit took a group that no committed job has left");
+    end
+    qr_takes.push_back(cycle);
+    qr_expect[cycle] = rows;
+    qr_seen[cycle]   = {};
+    foreach (qr_gates[g]) qr_seen[cycle].push_back(0);
+  endfunction
+
+  // One open cycle of a QR gate, to the group whose schedule reaches it
+  function automatic void qr_attribute(int g, int cycle);
+    foreach (qr_takes[t]) begin
+      foreach (qr_gates[g].offsets[i]) begin
+        if (cycle - qr_takes[t] == qr_gates[g].offsets[i]) begin
+          qr_seen[qr_takes[t]][g] |= 1 << i;
+          return;
+        end
+      end
+    end
+    fail($sformatf(
+         "%s open in cycle %0d, which no channel group's schedule reaches", qr_gates[g].path, cycle
+         ));
+  endfunction
+
+  // Each gate opens its whole schedule or nothing. A group cut by a flush may open less.
+  function automatic void qr_close(int take);
+    int rows;
+    bit cut;
+    bit hi_open;
+    bit mid_open;
+    bit hi_closed;
+    bit mid_closed;
+    int mismatches;
+    rows = qr_expect[take];
+    cut = flush_cycle > take && flush_cycle <= take + QR_SPAN;
+    hi_open = 1;
+    mid_open = 1;
+    hi_closed = 1;
+    mid_closed = 1;
+    foreach (qr_gates[g]) begin
+      int full;
+      full = (1 << qr_gates[g].offsets.size()) - 1;
+      if (qr_gates[g].probe < 0) continue;
+      if (qr_seen[take][g] != full) begin
+        if (qr_gates[g].hi) hi_open = 0;
+        else mid_open = 0;
+      end
+      if (qr_seen[take][g] != 0) begin
+        if (qr_gates[g].hi) hi_closed = 0;
+        else mid_closed = 0;
+      end
+    end
+    if (rows < 0) rows = (hi_open ? 1 : 0) | (mid_open ? 2 : 0);
+    mismatches = 0;
+    foreach (qr_gates[g]) begin
+      int full;
+      int want;
+      full = (1 << qr_gates[g].offsets.size()) - 1;
+      want = ((rows >> (qr_gates[g].hi ? 0 : 1)) & 1) != 0 ? full : 0;
+      if (qr_gates[g].probe < 0) continue;
+      if (cut ? (qr_seen[take][g] & ~want) != 0 : qr_seen[take][g] != want) begin
+        mismatches++;
+        if (mismatches <= 3)
+          fail($sformatf(
+               "channel group taken by the QR unit in cycle %0d%s: %s open cycles %b, expected %b",
+               take,
+               qr_tag.exists(
+                   take
+               ) ? $sformatf(
+                   " (tag %0d)", qr_tag[take]
+               ) : "",
+               qr_gates[g].path,
+               qr_seen[take][g],
+               want
+               ));
+      end
+    end
+    if (!cut && (rows & 1) != 0 && (rows & 2) == 0)
+      fail($sformatf("channel group taken in cycle %0d opens its eight-antenna rows alone", take));
+    if (!cut && (!(hi_open || hi_closed) || !(mid_open || mid_closed))) begin
+      if (mismatches == 0)
+        fail($sformatf("channel group taken in cycle %0d opens part of a row's gates", take));
+    end
+    if (cut) qr_cut++;
+    else qr_checked++;
+    qr_expect.delete(take);
+    qr_seen.delete(take);
+    qr_tag.delete(take);
   endfunction
 
   // The RX input takes a beat into its hold register whenever the first beat of an
@@ -567,7 +765,7 @@ module tb_top_gates
     end
     if (expects[0] && expects[1]) begin
       fail($sformatf(
-           "%s open in cycle %0d, which both %s and %s expect",
+           "%s open in cycle %0d, which both %s and %s rows",
            gates[g].path,
            cycle,
            describe(
@@ -789,6 +987,14 @@ module tb_top_gates
       end
       tb_top_gate_pkg::pulses[gates[g].probe] = 1'b0;
     end
+    foreach (qr_gates[g]) begin
+      if (qr_gates[g].probe < 0) continue;
+      if (tb_top_gate_pkg::pulses[qr_gates[g].probe] !== 1'b1) begin
+        if (closed == 0) first = qr_gates[g].path;
+        closed++;
+      end
+      tb_top_gate_pkg::pulses[qr_gates[g].probe] = 1'b0;
+    end
     test_cycles++;
     if (closed > 0)
       fail($sformatf(
@@ -812,9 +1018,21 @@ module tb_top_gates
     if (sampled_rst_n !== 1'b1) begin
       // Reset clears every RE in flight, and the grid starts afresh after it
       drop_all();
+      qr_takes.delete();
+      qr_expect.delete();
+      qr_seen.delete();
+      qr_tag.delete();
       phase = -1;
       quiet_until = cycle + 1;
     end else if (cycle > quiet_until) begin
+      foreach (qr_gates[g]) begin
+        logic enable;
+        if (qr_gates[g].probe < 0) continue;
+        enable = tb_top_gate_pkg::enables[qr_gates[g].probe];
+        if ($isunknown(enable)) fail($sformatf("%s enable is %b", qr_gates[g].path, enable));
+        else if (enable) qr_attribute(g, cycle);
+      end
+      while (qr_takes.size() > 0 && qr_takes[0] + QR_SPAN < cycle) qr_close(qr_takes.pop_front());
       foreach (gates[g]) begin
         logic enable;
         if (gates[g].probe < 0) continue;
@@ -846,6 +1064,9 @@ module tb_top_gates
       $display("MEASURE gate_test_open_cycles=%0d", test_cycles);
       if (test_cycles == 0) fail("no cycle checked with the test enable high");
     end
+    while (qr_takes.size() > 0) qr_close(qr_takes.pop_front());
+    $display("MEASURE gate_qr_groups_checked=%0d", qr_checked);
+    $display("MEASURE gate_qr_groups_in_flush=%0d", qr_cut);
     $display("MEASURE gate_res_checked=%0d", checked_res);
     $display("MEASURE gate_res_in_flush=%0d", cut_res);
     foreach (share_total[label])
@@ -871,7 +1092,11 @@ module tb_top_gates
     checked_res = 0;
     cut_res = 0;
     test_cycles = 0;
+    qr_strict = 1;
+    qr_checked = 0;
+    qr_cut = 0;
     build_table();
+    build_qr_table();
     // Every probe has registered by the first edge
     @(posedge i_clk);
     match_probes();
