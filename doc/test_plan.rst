@@ -29,9 +29,23 @@ a case that states a latency must agree with it.
 In sparse mode (``llr_sparse=Q``) the sink holds TREADY high except for bursts
 of one to six single low cycles, half of them within two cycles of the one
 before, each burst after a quiet run of ``Q`` to ``2Q`` cycles. This is the
-stall pattern of the output schedule checks below.
+stall pattern of the output schedule checks below. With ``llr_pattern=S`` the
+sink draws a fixed pattern of the same shape from its own generator, seeded
+with ``S`` and started at the first presented LLR beat, so that every case with
+the same seed meets the same refusals whatever the block does.
 A job's first beat on each input waits for the commit of its tag, as the
 interface requires.
+
+The monitors frame the RX stream by the job's antenna count. An RE of an
+eight-antenna job is two beats, and its handshake, from which latency and the
+slot grid count, is that of the second beat. The scoreboard follows the
+interface's rules for an RE of the wrong length (a first beat with the half
+flag or with TLAST, a second beat without the half flag) and ends the job
+there, so the fill RE at that index has no handshake. It also follows the hold
+register: when the start of a two- or four-antenna job is taken while the
+first beat of an eight-antenna RE is due, that job's RE 0 is admitted later
+without a handshake, and its last beat must leave ``LAT`` cycles after a slot
+of the grid that begins at least two cycles after the start beat was taken.
 
 A test is one case under one scenario.
 
@@ -53,6 +67,14 @@ flush_channel  Channel stream stopped after the first beat of a packet, flush,
 flush_edge     Output held, the FLUSH write taken ``+lcw_flush_edge`` cycles
                after the cycle in which the first LLR beat appears, then the
                whole case again
+flush_half     RX stopped inside the first job, which must have eight
+               antennas, after the first beat of an RE, the output drained,
+               flush, then the rest of that job's beats (the second beat
+               first), which must be dropped without an error, then the whole
+               case again
+reset_half     As reset, with the reset coming while the block holds the first
+               beat of an eight-antenna RE. The rest of that job's beats go
+               first after the reset, the second beat in the first cycle
 =============  ==================================================================
 
 Every run checks the following.
@@ -74,10 +96,13 @@ Every run checks the following.
   ``LAT - r + 1`` cycles after its RE's handshake.
 * The output schedule. The scoreboard keeps the lag count of the interface
   from what it sees at the ports. A refused beat (TVALID high, TREADY low) adds
-  1, and a slot of the admission grid without an RX admission subtracts 3, not
-  below 0. An RE admitted at least ``CATCH_UP_CYCLES`` (3) cycles after the last
-  refused beat must find this count at 0, because the block's own count sees
-  the same beats later and admits nothing while it is above 0. Such an RE must
+  1, and every slot of the admission grid subtracts its free beat cycles, not
+  below 0: 3 without an RX admission and ``3 - r`` with an RE of ``r`` beats.
+  A fill RE's slot has no handshake and subtracts 3 here, which only leaves
+  this count below the block's. An RE of ``r`` beats admitted at least
+  ``CATCH_UP_CYCLES`` (3) cycles after the last refused beat must find this
+  count at ``3 - r`` or less, because the block's own count sees the same
+  beats later and holds such an RE back above it. Such an RE must
   also leave exactly ``LAT`` cycles after its handshake, in consecutive beats,
   when no beat is refused from its handshake to that cycle. A flush stops
   these checks until the next pass, because the block clears its count in
@@ -86,7 +111,9 @@ Every run checks the following.
   admitted and not yet out.
 * Protocol assertions: presented beats and requests hold until taken, outputs
   are known, no port takes a transfer in reset, in the cycle after it or in any
-  of the 8 flush cycles, the first included, and responses match requests.
+  of the 8 flush cycles, the first included, and responses match requests. The
+  channel input takes no beats in two cycles in a row, and the RX input none in
+  three.
 * Flush assertions on the packer and the controller: no output buffer write
   and no retired job from a flush cycle, a retired job after every last-group
   write outside a flush, and in every flush cycle the credits reload from the
@@ -108,7 +135,8 @@ to one slot past its last divided by its RE count, and checked against
 
 The schedule measurement counts the refused beats and the slots without an
 admission from the first to the last admission of the job named by
-``rate_tag`` (or of every RE). It fails when the slots lost outnumber the
+``rate_tag`` (or of every RE), and prints the REs admitted and the slots lost
+per refused beat with the job's group size in beats. It fails when the slots lost outnumber the
 refused beats, so each refused beat costs at most one admission slot. It also
 fails when no beat was refused or when no RE admitted after a refused beat was
 held to ``LAT``, since the test then showed nothing.
@@ -150,7 +178,10 @@ modulation and the RE's SFBC role. It also gives the open cycles of every part,
 which ``dv/model/gating.py`` computes from the specification's table of open
 cycles per RE, and the monitor's expected cycles, summed over the gates of each
 part, must equal them. This checks the gate table itself. A part that the table
-has and the file lacks, or the reverse, fails the run.
+has and the file lacks, or the reverse, fails the run. The one allowance is
+for the rotation unit's parts in cases written before eight antennas, which
+count none. Their gates are still checked RE by RE against the rule, and the
+run says that the model's sum was not there.
 ``dv/model/gen_gate_cases.py`` writes ``gates.txt`` by replaying the case's own
 register, RX and channel files through the model, which must reproduce
 ``expected.txt`` first. A case folder without ``gates.txt`` fails every run on
@@ -169,6 +200,28 @@ not compared, since they hold for the model's order. REs in flight at a flush
 are checked only for opening no cycle outside the rule, and REs in flight at a
 reset are not checked. Open cycles during reset and in the cycle after it are
 ignored.
+
+The rotation unit's antenna gates are rows of the same table. ``rot_ant_hi``
+opens for every RE of an eight-antenna group (``E``) and ``rot_ant_mid`` for
+every RE of a group of four or eight (``M``), fill REs included, in cycles 3 to
+5 (``*_in_gate``), 4 to 6 (``*_prod_gate``) and 7 (``*_sum_gate``) after the
+handshake. The monitor takes the antenna count from the RE's class in
+``gates.txt``, so a gate that opens for an RE of another count fails the run.
+
+The QR unit's row gates open per channel group, so they have a monitor of
+their own beside the RE table. It counts from the cycle in which the QR unit
+takes a group (``u_qr.i_grp_valid`` and ``u_qr.o_grp_ready``) and holds the
+20 gates of ``qr_row_hi`` and ``qr_row_mid`` with the open cycles of the
+specification. Every open cycle must fall into the schedule of a group taken
+in the 101 cycles before it. When the group's schedule has passed, each of its
+gates must have opened exactly its cycles when the group uses the row and never
+otherwise. The group's antenna count is that of the oldest committed job with
+groups left, each job having ``ceil(RE_COUNT / GROUP_SIZE)`` groups. A case
+that expects an input error (ERR_STATUS other than DESC and BUSY) may drop or
+fill in groups, so there the monitor checks only that each row opens all its
+cycles or none, and ``qr_row_hi`` never without ``qr_row_mid``. A group in
+flight at a flush may open a subset of its cycles. An eight-antenna group opens
+154 cycles in all, a four-antenna group 73 and a two-antenna group none.
 
 The monitor prints the share of lane cycles gated per class of RE as
 ``MEASURE gate_lane_share`` lines. A class is the mode, the rank, and for a
@@ -488,6 +541,73 @@ single-user cases.
    * - q1024_test_en, q1024_test_en_su_r4
      - q1024_jobs and q1024_su_r4 with ``+lcw_test_en=1`` beside the twin block
 
+Eight receive antennas have the tests below. The a8 cases come from the model,
+the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - a8_su, a8_mu, a8_sfbc, a8_r1, a8_q1024
+     - Every mode at eight antennas: single-user ranks 2 to 4 with every
+       modulation and mixes with 1024-QAM (random valid and ready, 300-cycle
+       stalls), multi-user with the wanted layer at every position, SFBC pairs
+       and rank-1 combining with latency checked, and 1024-QAM jobs of two,
+       four and eight antennas back to back
+   * - a8_deficient, a8_zero, a8_ties, a8_saturated, a8_fullscale
+     - Rank-deficient and all-zero channels, exact ties, saturated samples
+       with a tiny noise variance, and every channel part at the largest
+       scaled value so that R saturates, all at eight antennas
+   * - a8_rate, zero_a8_rate
+     - Rank 4, groups of 6, TREADY high at eight antennas: exactly 3.000 cycles
+       per RE, latency and channel-group latency
+   * - a8_jobs, a8_jobs_random, zero_a8_jobs_rate
+     - Back-to-back eight-antenna jobs of 12 REs in every mode at 3.000 cycles
+       per RE with latency checked (D6), and the model's case at 70% valid and
+       ready. The four-antenna figure is q1024_jobs and zero_jobs_rate
+   * - a8_changes, a8_changes_random, zero_a8_changes
+     - Jobs of eight, four and two antennas in turn, each admitted in the slot
+       after the last with the previous job in flight, at full rate with
+       latency and rate checked, at 70% valid and ready, and on all-zero
+       channels with stalls (D5)
+   * - test_en_a8_changes, test_en_a8_changes_random, test_en_a8_jobs,
+       test_en_a8_reset_half
+     - The same with ``+lcw_test_en=1`` beside the twin block, which runs with
+       the test enable low: both blocks are checked against the model and
+       against each other cycle by cycle, so a gated row that kept an earlier
+       group's values shows with either setting (D5)
+   * - a8_half_missing, a8_half_extra and their ``_start_alone``,
+       ``_middle_alone`` and ``_end_alone`` forms
+     - One half of an RE lost or repeated at the start, in the middle and at the
+       end of an eight-antenna job, with the next job queued and with none
+       behind it: RX_HALF, a fill RE at that index, the rest of the job dropped
+       silently, and the next job bit-exact (D7)
+   * - a8_err_rx, a8_err_ch
+     - Early TLAST, a start where a first or a second beat is due, beats past
+       the count, and channel packets of the wrong length for the antenna count
+       (five beats at four antennas, three at eight, short and long five-beat
+       packets), each followed by a good job
+   * - a8_flush_half, zero_a8_flush_half
+     - The flush_half scenario: a flush with the first beat of an RE held, the
+       second beat and the rest of the job dropped after it, then the case
+       bit-exact
+   * - a8_reset_half, zero_a8_reset_half
+     - The reset_half scenario: a reset with the first beat of an RE held and
+       the second beat presented in the first cycle after it, with a request on
+       every other port in that cycle too, then the case bit-exact
+   * - a8_reset, a8_flush_output, a8_flush_channel
+     - The reset scenario on a8_changes, and the flush_output and
+       flush_channel scenarios at eight antennas
+   * - lag_b1, lag_b2, lag_b3
+     - The output lag count: one 600-RE job of one-, two- and three-beat
+       groups each under the same fixed pattern of refused beats
+       (``llr_pattern=7``). Each prints the REs admitted and the slots lost per
+       refused beat, and keeps the D1 checks: each refused beat costs at most
+       one slot, and every RE admitted 3 cycles or more after the last refused
+       beat leaves at ``LAT`` unless a beat is refused before it does
+
 The 1.0 tests keep their cases, whose expected files the model writes again
 for the 1.1 widths, so every 1.0 mode's latency is measured again against the
 package's ``LAT``.
@@ -551,16 +671,22 @@ regress SEEDS="..."`` runs any other list outside CI (64 seeds from 1001 by
 default, ``RANDOM_RES`` sets the REs drawn per seed). The generator
 ``dv/model/gen_random_cases.py`` writes each case into ``build/random`` when a
 run needs it, so no random case is committed. It keeps drawing jobs until the
-case holds 2,500 REs. Faults drop some of them. The ten seeds of CI send 24,617
-REs in all, and 1024-QAM is on 226 of the 1,258 layers that their jobs use.
+case holds 2,500 REs. Faults drop some of them. The ten seeds of CI send 24,615
+REs in all, 191 of their 597 jobs have eight antennas, and nine of those lose
+or repeat half an RE.
 
 Each seed draws the following.
 
 * Jobs: mode (single-user rank 1 to 4, multi-user rank 2 to 4 with any wanted
-  layer, SFBC), two receive antennas for one job in five, a modulation per
+  layer, SFBC), two receive antennas for one job in five and eight for 40% of
+  the others, a modulation per
   layer, RE counts from 1 to 2,000 with most below 50, group sizes from 1 to 255
   (both even for SFBC), and LLR scale and clip at their extremes (scale 0, 1,
   0xFFFF, clip 1, 2, 127) or at random. Tags are distinct within a case.
+* Eight antennas come from a third random stream of the seed, like 1024-QAM
+  below. An eight-antenna job takes no stray RX beats, and 40% of its RX faults
+  become a lost half RE (the start flag and TLAST moving to the beat that is
+  left) or a repeated half RE that is never behind the job's last beat.
 * Modulations: 1024-QAM on one layer in five in every mode, and QPSK to 256-QAM
   evenly on the others. The 1024-QAM layers and L vector come from a second
   random stream of the seed, so the jobs, faults, flow and scenario of a seed
@@ -649,6 +775,20 @@ the job at the output.
      - An LLR beat of an SFBC job
    * - two_antennas
      - An LLR beat of a two-antenna job
+   * - su_antennasA, mu_antennasA, sfbc_antennasA
+     - An LLR beat of a job of each mode with two, four and eight antennas
+   * - su_rank1_antennas8, su_rank4_antennas8
+     - An LLR beat of an eight-antenna single-user job of rank 1 and of rank 4
+   * - change_antennasA_toB
+     - A job start of ``B`` antennas taken while REs of a job of ``A``
+       antennas are still in flight, for every pair of two, four and eight
+   * - rx_half_on_first, rx_half_missing, rx_half_first_last
+     - An eight-antenna RE of the wrong length in each of its three forms: the
+       half flag on a first beat, a second beat without it, a first beat with
+       TLAST
+   * - ch_short_five_beats, ch_long_five_beats
+     - An eight-antenna channel packet cut short of five beats and one longer
+       than five
    * - mod_qpsk ... mod_qam1024
      - An LLR beat whose first layer sent has each modulation
    * - keep_first_N
@@ -680,7 +820,7 @@ the job at the output.
      - A group with the error flag that is not the job's last
    * - fill_group
      - A group with the error flag and TLAST
-   * - err_desc ... err_job_cut
+   * - err_desc ... err_rx_half
      - Each ERR_STATUS bit but BUSY read back set
    * - aw_before_w, w_before_aw, aw_with_w
      - Write address before, after and with the write data
@@ -702,10 +842,15 @@ the job at the output.
      - Reset while LLR beats are still expected
    * - reset_first_cycle
      - Requests on every port in the first cycle after reset
+   * - flush_half_held, reset_half_held
+     - A FLUSH write and a reset while the first beat of an eight-antenna RE is
+       taken and its second is not
    * - gate_cover: GROUP_open, GROUP_closed
      - An RE of each mode (single-user, multi-user, SFBC, 2x2) that opens at
        least one gate of the group, and one that leaves at least one gate of
-       the group closed throughout, for each of the 14 gate groups
+       the group closed throughout, for each of the gate groups of the RE
+       table. ``rot_ant_hi`` and ``rot_ant_mid`` have no 2x2 open bin and
+       ``rot_ant_mid`` closes only for 2x2
    * - qam1024_cover: su_positionK, x2_su_positionK
      - A single-user RE of each rank above K with 1024-QAM at tree position K,
        with four and with two antennas
@@ -740,6 +885,10 @@ are counted on the last beat of a group.
      - An SFBC job of modulation M
    * - su_two_antennas, mu_two_antennas, sfbc_two_antennas
      - A two-antenna job of each mode
+   * - su_eight_antennas, mu_eight_antennas, sfbc_eight_antennas,
+       su_eight_antennas_flagged
+     - An eight-antenna job of each mode, and a flagged group of an
+       eight-antenna single-user job
    * - clip_one, clip_max
      - A job with LLR_CLIP 1 and 127
    * - group_one, group_max
