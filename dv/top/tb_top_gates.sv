@@ -89,6 +89,8 @@ module tb_top_gates
   bit rx_half_held;
   bit eight_antennas[int];
   int rx_queue[$];
+  int early_gate[$];
+  int early_cycle[$];
 
   // QR row gates, per channel group: the group's open cycles counted from the cycle in which
   // the QR unit takes it, and whether E or M opens them
@@ -734,8 +736,10 @@ module tb_top_gates
   function automatic void attribute(int g, int cycle);
     int index;
     int slot;
+    // A fill RE may come before any handshake, so its cycles wait for the grid
     if (phase < 0) begin
-      fail($sformatf("%s open before any RE was admitted", gates[g].path));
+      early_gate.push_back(g);
+      early_cycle.push_back(cycle);
       return;
     end
     index = pick_offset[g][((cycle-phase)%3+3)%3];
@@ -782,6 +786,17 @@ module tb_top_gates
     if (!slot_claimed.exists(cycle - gates[g].offsets[first])) return first;
     if (!slot_claimed.exists(cycle - gates[g].offsets[second])) return second;
     return first;
+  endfunction
+
+  // Open cycles seen before the grid was known, and the fill REs of their slots
+  function automatic void replay_early(int cycle);
+    int slots[$];
+    foreach (early_gate[i]) attribute(early_gate[i], early_cycle[i]);
+    early_gate.delete();
+    early_cycle.delete();
+    foreach (slot_active[slot]) if (slot < cycle - resolve_lag) slots.push_back(slot);
+    slots.sort();
+    foreach (slots[i]) resolve(slots[i]);
   endfunction
 
   // A slot with open gates and no handshake is the next fill RE
@@ -1018,6 +1033,8 @@ module tb_top_gates
     if (sampled_rst_n !== 1'b1) begin
       // Reset clears every RE in flight, and the grid starts afresh after it
       drop_all();
+      early_gate.delete();
+      early_cycle.delete();
       qr_takes.delete();
       qr_expect.delete();
       qr_seen.delete();
@@ -1040,6 +1057,7 @@ module tb_top_gates
         if ($isunknown(enable)) fail($sformatf("%s enable is %b", gates[g].path, enable));
         else if (enable) attribute(g, cycle);
       end
+      if (phase >= 0 && early_gate.size() > 0) replay_early(cycle);
       if (phase >= 0) begin
         resolve(cycle - resolve_lag);
         close_slot(cycle - last_offset - 1);
@@ -1050,6 +1068,8 @@ module tb_top_gates
   // Slots still open at the end, then the gated share per class
   function automatic void report();
     int slots[$];
+    if (early_gate.size() > 0)
+      fail($sformatf("%s open before any RE was admitted", gates[early_gate[0]].path));
     foreach (slot_active[slot]) slots.push_back(slot);
     foreach (slot_claimed[slot]) if (!slot_active.exists(slot)) slots.push_back(slot);
     foreach (slots[i]) close_slot(slots[i]);

@@ -99,7 +99,7 @@ class Job:
         n = self.llrs()
         out = []
         for re in range(self.res):
-            sizes = [min(n, 16)] + ([n - 16] if n > 16 else [])
+            sizes = [min(16, n - start) for start in range(0, n, 16)]
             for index, size in enumerate(sizes):
                 data = int("ff" * size, 16)
                 keep = (1 << size) - 1
