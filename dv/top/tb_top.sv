@@ -1081,12 +1081,29 @@ module tb_top;
     return job_beats / 4 * 2 + 1;
   endfunction
 
+  // Register actions up to the first accepted commit and the wait after it. Later jobs would
+  // hold every context with no data to end them.
+  function automatic int first_commit_ops();
+    foreach (ops[i]) begin
+      if (ops[i].kind == OP_WRITE && ops[i].resp == OKAY && ops[i].addr == ADDR_COMMIT &&
+          ops[i].data[0])
+        return i + 1 < ops.size() && ops[i+1].kind == OP_WAIT_SHADOW ? i + 2 : i + 1;
+    end
+    return ops.size();
+  endfunction
+
   // RX stops after the first beat of an RE, and the output drains. After the flush the
   // second beat and the rest of the job come, and are dropped without an error.
   task automatic scenario_flush_half();
     int stop;
     int job_end;
-    start_first_job();
+    deadline = cycle + budget;
+    load_traffic();
+    u_rx.limit = first_job_beats(rx_beats);
+    u_ch.limit = first_job_beats(ch_beats);
+    fork
+      run_ops(0, first_commit_ops());
+    join_none
     job_end = u_rx.limit;
     stop = half_stop();
     u_rx.limit = stop;
