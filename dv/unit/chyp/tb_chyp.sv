@@ -4,6 +4,11 @@ module tb_chyp;
   import lcw_pkg::*;
 
   localparam int LANES_W = $bits(lcw_lane_t) * SLOT_N;
+
+  // The case files keep the descriptor of release 1.1, which has no ANT8 bit. The bit sits below
+  // mode, rank and ANT2, and the unit does not read it.
+  localparam int DESC_FILE_W = $bits(lcw_desc_t) - 1;
+  localparam int DESC_LOW_W = $bits(lcw_desc_t) - 6;
   localparam int CASE_FILES = 3;
   localparam string CASE_NAME[CASE_FILES] = '{"r3", "ties", "random"};
 
@@ -63,6 +68,7 @@ module tb_chyp;
     int count;
     int line;
     string text;
+    logic [DESC_FILE_W-1:0] desc_file;
     re_case_t re;
     for (int file = 0; file < CASE_FILES; file++) begin
       fd = $fopen($sformatf("%s/%s.txt", dir, CASE_NAME[file]), "r");
@@ -77,7 +83,8 @@ module tb_chyp;
         if (text.len() <= 1 || text.getc(0) == "#") begin
           continue;
         end
-        count = $sscanf(text, "%h %h %h %h", re.desc, re.sb, re.lanes, re.result);
+        count = $sscanf(text, "%h %h %h %h", desc_file, re.sb, re.lanes, re.result);
+        re.desc = {desc_file[DESC_FILE_W-1:DESC_LOW_W], 1'b0, desc_file[DESC_LOW_W-1:0]};
         if (count != 4) begin
           $display("TEST FAILED: %s line %0d does not parse", CASE_NAME[file], line + 1);
           $fatal(1);
