@@ -14,7 +14,8 @@ TARGET = 0.02
 COUNT = 4000
 
 # name: receive antennas, mode, bits per symbol of each layer, SNR (dB), wanted layer, samples
-# The 1024-QAM grids are centred on the SNR of BER 1e-2 (35.8 dB at 2x2, 32.5 dB at 4x4), and
+# The 1024-QAM grids are centred on the SNR of BER 1e-2 (35.8 dB at 2x2, 32.5 dB at 4x4), the
+# rank-1 grid at eight antennas lies 4 dB below the four-antenna one for the combining gain, and
 # saturated cases drive the received samples eight times past full scale.
 CASES = {
     "16qam-4x4": (4, dp.SU, [4, 4, 4, 4], (11, 13, 15), 0, None),
@@ -41,7 +42,7 @@ CASES = {
     "qpsk-1024qam-8x4": (8, dp.SU, [10, 2, 2, 2], (20, 26), 0, None),
     "mu-64qam-qpsk-8x4": (8, dp.MU, [2, 6, 2, 2], (10, 14), 1, None),
     "mu-1024qam-qpsk-8x4": (8, dp.MU, [10, 2, 2, 2], (20, 26), 0, None),
-    "rank1-1024qam-8x1": (8, dp.SU, [10], (14, 20), 0, None),
+    "rank1-1024qam-8x1": (8, dp.SU, [10], (20, 26), 0, None),
     "sfbc-64qam-8x2": (8, dp.SFBC, [6, 6], (8, 12), 0, None),
     "sfbc-1024qam-8x2": (8, dp.SFBC, [10, 10], (20, 26), 0, None),
     "saturated-1024qam-8x2": (8, dp.SU, [10, 10], (55,), 0, "saturated"),
