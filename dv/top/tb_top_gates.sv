@@ -1057,6 +1057,13 @@ module tb_top_gates
         if ($isunknown(enable)) fail($sformatf("%s enable is %b", gates[g].path, enable));
         else if (enable) attribute(g, cycle);
       end
+      // With no handshake yet, a gate of one pass gives the grid of the fill RE it opened for
+      if (phase < 0) begin
+        foreach (early_gate[i]) begin
+          if (phase < 0 && gates[early_gate[i]].offset_n == 1)
+            phase = ((early_cycle[i] - gates[early_gate[i]].offsets[0]) % 3 + 3) % 3;
+        end
+      end
       if (phase >= 0 && early_gate.size() > 0) replay_early(cycle);
       if (phase >= 0) begin
         resolve(cycle - resolve_lag);
