@@ -126,7 +126,6 @@ module lcw_ctrl
   logic      [  CREDIT_W-1:0] credit_nxt;
   logic      [LLR_BEAT_N-1:0] credit_ok_r;
   logic      [LLR_BEAT_N-1:0] credit_ok_nxt;
-  logic      [   BEATS_W-1:0] ctx_beats_r    [CTX_N];
   logic      [   BEATS_W-1:0] adm_beats;
   logic      [           1:0] grid_r;
   logic                       slot_end;
@@ -208,12 +207,12 @@ module lcw_ctrl
 
   // Beats of each context's LLR groups, kept beside the context so that the lag count reads two
   // bits by the admitted record's context and not the whole descriptor
+  logic [CTX_N-1:0][BEATS_W-1:0] ctx_beats_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_r <= '0;
-      for (int c = 0; c < CTX_N; c++) begin
-        ctx_beats_r[c] <= '0;
-      end
+      ctx_beats_r <= '0;
     end else if (desc_take) begin
       ctx_r[free_ctx] <= i_desc;
       ctx_beats_r[free_ctx] <= BEATS_W'(job_beats(i_desc));
@@ -465,15 +464,17 @@ module lcw_ctrl
   a_flush_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush || flush_run_r == 0 || flush_run_r == FLUSH_LEN);
 
-  // Lag count and credit-ok one and two cycles back
-  logic [LAG_W-1:0] lag_past_r[2];
-  logic [LLR_BEAT_N-1:0] credit_ok_past_r[2];
+  // Lag count and credit-ok two cycles back
+  logic [     LAG_W-1:0] lag_past1_r;
+  logic [     LAG_W-1:0] lag_past2_r;
+  logic [LLR_BEAT_N-1:0] credit_ok_past1_r;
+  logic [LLR_BEAT_N-1:0] credit_ok_past2_r;
 
   always_ff @(posedge i_clk) begin
-    lag_past_r[0] <= lag_r;
-    lag_past_r[1] <= lag_past_r[0];
-    credit_ok_past_r[0] <= credit_ok_r;
-    credit_ok_past_r[1] <= credit_ok_past_r[0];
+    lag_past1_r <= lag_r;
+    lag_past2_r <= lag_past1_r;
+    credit_ok_past1_r <= credit_ok_r;
+    credit_ok_past2_r <= credit_ok_past1_r;
   end
 
   // Lag count: within its bound, up by one stalled cycle at most, zero after a flush cycle, and
@@ -514,8 +515,8 @@ module lcw_ctrl
 
   a_no_admission_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !adm_take || (32'(lag_past_r[1]) <= SLOT_CYCLES - 32'(adm_beats) &&
-      credit_ok_past_r[1][adm_beats-1]));
+    !adm_take || (32'(lag_past2_r) <= SLOT_CYCLES - 32'(adm_beats) &&
+      credit_ok_past2_r[adm_beats-1]));
 `endif
 
 endmodule

@@ -35,7 +35,9 @@ module lcw_ctrl_formal
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
   localparam logic [1:0] ADM_PHASE = 2'd1;
   localparam int unsigned LAG_W = 4;
+  localparam int unsigned LAG_SLOT_LIMIT = SLOT_CYCLES;
   localparam int unsigned LAG_LIMIT = 2 * SLOT_CYCLES - 1;
+  localparam int unsigned BEATS_W = 2;
 
   function automatic int unsigned tap_ofs(int unsigned tap);
     case (tap)
@@ -49,23 +51,59 @@ module lcw_ctrl_formal
     endcase
   endfunction
 
-  logic                  flush_model;
-  logic                  desc_ready;
-  logic                  desc_take;
-  lcw_desc_t [CTX_N-1:0] ctx;
-  logic      [CTX_N-1:0] ctx_active;
-  logic                  alloc_valid;
-  logic      [CTX_W-1:0] alloc_ctx;
-  logic      [  CTX_W:0] ctx_used;
-  logic                  busy;
-  logic                  credit_ok;
-  lcw_slot_t             tap_rot;
-  lcw_slot_t             tap_top;
-  lcw_slot_t [      2:0] tap_low;
-  lcw_slot_t             tap_chyp;
-  lcw_slot_t             tap_llr;
-  logic                  job_done;
-  logic      [TAG_W-1:0] job_done_tag;
+  // Beats of a job's LLR groups, from the LLR counts per mode. Both functions read a few fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BEATS_W-1:0] desc_beats(lcw_desc_t desc);
+    int unsigned llrs;
+    llrs = 0;
+    if (desc.mode == MODE_SU) begin
+      for (int unsigned layer = 0; layer < LAYER_N; layer++) begin
+        if (layer <= 32'(desc.rank_m1)) begin
+          llrs += 2 * (32'(desc.mods[layer]) + 1);
+        end
+      end
+    end else if (desc.mode == MODE_MU) begin
+      llrs = 2 * (32'(desc.mods[desc.wanted]) + 1);
+    end else begin
+      llrs = 2 * (32'(desc.mods[0]) + 1);
+    end
+    if (llrs > 2 * LLR_KEEP_W) begin
+      desc_beats = 2'd3;
+    end else if (llrs > LLR_KEEP_W) begin
+      desc_beats = 2'd2;
+    end else begin
+      desc_beats = 2'd1;
+    end
+  endfunction
+
+  // Modulation codes the register unit lets through
+  function automatic logic desc_codes_ok(lcw_desc_t desc);
+    desc_codes_ok = 1'b1;
+    for (int layer = 0; layer < LAYER_N; layer++) begin
+      if (desc.mods[layer] > MOD_QAM1024) begin
+        desc_codes_ok = 1'b0;
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                       flush_model;
+  logic                       desc_ready;
+  logic                       desc_take;
+  lcw_desc_t [     CTX_N-1:0] ctx;
+  logic      [     CTX_N-1:0] ctx_active;
+  logic                       alloc_valid;
+  logic      [     CTX_W-1:0] alloc_ctx;
+  logic      [       CTX_W:0] ctx_used;
+  logic                       busy;
+  logic      [LLR_BEAT_N-1:0] credit_ok;
+  lcw_slot_t                  tap_rot;
+  lcw_slot_t                  tap_top;
+  lcw_slot_t [           2:0] tap_low;
+  lcw_slot_t                  tap_chyp;
+  lcw_slot_t                  tap_llr;
+  logic                       job_done;
+  logic      [     TAG_W-1:0] job_done_tag;
 
   lcw_ctrl #(
       .TAP_ROT  (TAP_ROT),
@@ -183,15 +221,18 @@ module lcw_ctrl_formal
   end
 
   // Contexts, as announced by allocations and ended by retirements
-  logic             retire;
-  logic [CTX_N-1:0] alloc_onehot;
-  logic [CTX_N-1:0] owned_r;
-  logic [CTX_N-1:0] owned_now;
-  logic [  CTX_W:0] owned_count;
-  logic [TAG_W-1:0] desc_tag_r;
-  logic [TAG_W-1:0] tag_r        [CTX_N];
-  logic             retire_r;
-  logic [TAG_W-1:0] retire_tag_r;
+  logic                            retire;
+  logic [  CTX_N-1:0]              alloc_onehot;
+  logic [  CTX_N-1:0]              owned_r;
+  logic [  CTX_N-1:0]              owned_now;
+  logic [    CTX_W:0]              owned_count;
+  logic [  TAG_W-1:0]              desc_tag_r;
+  logic [  TAG_W-1:0]              tag_r        [CTX_N];
+  logic [BEATS_W-1:0]              desc_beats_r;
+  logic [  CTX_N-1:0][BEATS_W-1:0] beats_r;
+  logic [BEATS_W-1:0]              adm_beats;
+  logic                            retire_r;
+  logic [  TAG_W-1:0]              retire_tag_r;
 
   assign desc_take = i_desc_valid && desc_ready && !flush_model;
   assign retire = i_grp_written && i_grp_written_last && !flush_model;
@@ -218,6 +259,23 @@ module lcw_ctrl_formal
       retire_r <= 1'b0;
     end else begin
       retire_r <= retire;
+    end
+  end
+
+  // Beats of each context's job, from the descriptor taken for it
+  assign adm_beats = (alloc_valid && alloc_ctx == i_adm.ctx) ? desc_beats_r : beats_r[i_adm.ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_beats_r <= '0;
+      beats_r <= '0;
+    end else begin
+      if (desc_take) begin
+        desc_beats_r <= desc_beats(i_desc);
+      end
+      if (alloc_valid) begin
+        beats_r[alloc_ctx] <= desc_beats_r;
+      end
     end
   end
 
@@ -251,16 +309,19 @@ module lcw_ctrl_formal
     end
   end
 
-  // Decision history: credit-ok and the flush line one and two cycles back
-  logic credit_ok_r1;
-  logic credit_ok_r2;
-  logic flush_r1;
-  logic flush_r2;
+  // Decision history: credit-ok, the flush line and the lag count one and two cycles back
+  logic [LLR_BEAT_N-1:0] credit_ok_r1;
+  logic [LLR_BEAT_N-1:0] credit_ok_r2;
+  logic                  flush_r1;
+  logic                  flush_r2;
+  logic [     LAG_W-1:0] lag_r1;
+  logic [     LAG_W-1:0] lag_r2;
+  logic                  admit_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_ok_r1 <= 1'b0;
-      credit_ok_r2 <= 1'b0;
+      credit_ok_r1 <= '0;
+      credit_ok_r2 <= '0;
       flush_r1 <= 1'b0;
       flush_r2 <= 1'b0;
     end else begin
@@ -271,23 +332,31 @@ module lcw_ctrl_formal
     end
   end
 
-  // Lag count: a stalled beat cycle adds one, a slot with no admission takes three off, down to
-  // zero, and reset and every flush cycle clear it
+  // The aligner admits an RE of r beats on bit r - 1, decided two cycles before its record
+  assign admit_ok = adm_beats != '0 && credit_ok_r2[adm_beats-1] && !flush_r1 && !flush_r2;
+
+  // Lag count: a stalled beat cycle adds one, a slot takes off three less the beats of the RE
+  // it admits, down to zero, and reset and every flush cycle clear it
   logic [LAG_W-1:0] lag_r;
   logic [LAG_W-1:0] lag_up;
-  logic             slot_idle;
+  logic [LAG_W-1:0] slot_free;
 
   assign lag_up = lag_r + LAG_W'(i_llr_stall);
-  assign slot_idle = grid_r == ADM_PHASE && !i_adm.valid;
+  assign slot_free = LAG_W'(SLOT_CYCLES) - (i_adm.valid ? LAG_W'(adm_beats) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush_model) begin
       lag_r <= '0;
-    end else if (slot_idle) begin
-      lag_r <= (lag_up > LAG_W'(SLOT_CYCLES)) ? lag_up - LAG_W'(SLOT_CYCLES) : '0;
+    end else if (grid_r == ADM_PHASE) begin
+      lag_r <= (lag_up > slot_free) ? lag_up - slot_free : '0;
     end else begin
       lag_r <= lag_up;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lag_r1 <= lag_r;
+    lag_r2 <= lag_r1;
   end
 
   logic lag_seen_r;
@@ -311,8 +380,10 @@ module lcw_ctrl_formal
   assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || grid_r == ADM_PHASE);
 
   m_admission_credit :
-  assume property (@(posedge i_clk)
-    !i_rst_n || !i_adm.valid || flush_model || (credit_ok_r2 && !flush_r1 && !flush_r2));
+  assume property (@(posedge i_clk) !i_rst_n || !i_adm.valid || flush_model || admit_ok);
+
+  m_desc_codes :
+  assume property (@(posedge i_clk) !i_desc_valid || desc_codes_ok(i_desc));
 
   m_admission_context :
   assume property (@(posedge i_clk)
@@ -370,12 +441,18 @@ module lcw_ctrl_formal
 
   // Credits and the lag count: admission is open only with a credit free and the output on
   // its schedule
-  a_credit_ok :
-  assert property (@(posedge i_clk)
-    !i_rst_n || !started_r || credit_ok == (held_r < CREDIT_W'(CREDITS) && lag_r == '0));
+  for (genvar beat = 0; beat < LLR_BEAT_N; beat++) begin : g_credit_check
+    a_credit_ok :
+    assert property (@(posedge i_clk) !i_rst_n || !started_r ||
+      credit_ok[beat] == (held_r < CREDIT_W'(CREDITS) && lag_r <= LAG_W'(SLOT_CYCLES - 1 - beat)));
+  end
 
   a_lag_bound :
   assert property (@(posedge i_clk) !i_rst_n || lag_r <= LAG_W'(LAG_LIMIT));
+
+  a_lag_slot_bound :
+  assert property (@(posedge i_clk)
+    !i_rst_n || grid_r != 2'(ADM_PHASE + 1) || lag_r <= LAG_W'(LAG_SLOT_LIMIT));
 
   a_credit_held :
   assert property (@(posedge i_clk) !i_rst_n || held_r <= CREDIT_W'(CREDITS));
@@ -408,11 +485,28 @@ module lcw_ctrl_formal
   cover property (@(posedge i_clk) i_rst_n && ctx_used == (CTX_W + 1)'(CTX_N));
 
   c_credits_used_up :
-  cover property (@(posedge i_clk) i_rst_n && started_r && !credit_ok && tap_top.valid);
+  cover property (@(posedge i_clk) i_rst_n && started_r && credit_ok == '0 && tap_top.valid);
 
   c_lag_holds_admission :
   cover property (@(posedge i_clk)
-    i_rst_n && !credit_ok && held_r == '0 && lag_r == LAG_W'(LAG_LIMIT));
+    i_rst_n && credit_ok == '0 && held_r == '0 && lag_r == LAG_W'(LAG_LIMIT));
+
+  c_lag_holds_one_beat :
+  cover property (@(posedge i_clk)
+    i_rst_n && credit_ok == '0 && held_r == '0 && lag_r == LAG_W'(LAG_SLOT_LIMIT));
+
+  c_one_beat_behind :
+  cover property (@(posedge i_clk) i_rst_n && adm_take && adm_beats == 2'd1 && lag_r2 == 4'd2);
+
+  c_two_beats_behind :
+  cover property (@(posedge i_clk) i_rst_n && adm_take && adm_beats == 2'd2 && lag_r2 == 4'd1);
+
+  c_one_beat_takes_lag :
+  cover property (@(posedge i_clk)
+    i_rst_n && adm_take && adm_beats == 2'd1 && grid_r == ADM_PHASE && lag_up == 4'd3);
+
+  c_three_beats_keep_lag :
+  cover property (@(posedge i_clk) i_rst_n && adm_take && adm_beats == 2'd3 && lag_up == 4'd3);
 
   c_admission_after_lag :
   cover property (@(posedge i_clk) i_rst_n && adm_take && lag_seen_r && lag_r == '0);

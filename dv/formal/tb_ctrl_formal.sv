@@ -22,6 +22,8 @@ module tb_ctrl_formal;
   int unsigned                seen_done;
   int unsigned                seen_flush;
   int unsigned                seen_lag;
+  int unsigned                seen_beats         [LLR_BEAT_N];
+  int unsigned                seen_behind        [LLR_BEAT_N];
   int unsigned                stall_pct;
   int unsigned                stall_left;
 
@@ -47,24 +49,48 @@ module tb_ctrl_formal;
     forever #5 i_clk = ~i_clk;
   end
 
+  // Any descriptor the register unit lets through, so every modulation code is 0 to 4
   function automatic lcw_desc_t random_desc();
     lcw_desc_t desc;
     for (int b = 0; b < $bits(lcw_desc_t); b++) begin
       desc[b] = 1'($urandom);
     end
+    for (int layer = 0; layer < LAYER_N; layer++) begin
+      desc.mods[layer] = lcw_mod_e'($urandom_range(32'(MOD_QAM1024)));
+    end
+
+    // Most random jobs are one beat, so a third are made rank-4 jobs of two or three beats
+    if ($urandom_range(2) == 0) begin
+      desc.mode = MODE_SU;
+      desc.rank_m1 = 2'd3;
+      desc.mods = {LAYER_N{$urandom_range(1) == 0 ? MOD_QAM256 : MOD_QAM1024}};
+    end
     return desc;
   endfunction
 
-  // A random context among those held, or none
-  function automatic logic pick_owned(output logic [CTX_W-1:0] ctx);
+  // Beats of a held context's job, counting one allocated in this cycle
+  function automatic int unsigned owned_beats(logic [CTX_W-1:0] ctx);
+    if (u_harness.alloc_valid && u_harness.alloc_ctx == ctx) begin
+      return int'(u_harness.desc_beats_r);
+    end
+    return int'(u_harness.beats_r[ctx]);
+  endfunction
+
+  // A random context among those held, or none. For an admission, only a context whose beat
+  // count the credit-ok bits allowed two cycles back.
+  function automatic logic pick_owned(output logic [CTX_W-1:0] ctx, input logic for_admission);
     logic [CTX_N-1:0] owned;
+    logic [CTX_W-1:0] pick;
     int unsigned start;
+    int unsigned beats;
     owned = u_harness.owned_now;
     start = $urandom_range(CTX_N - 1);
     ctx   = '0;
     for (int step = 0; step < CTX_N; step++) begin
-      if (owned[(start+step)%CTX_N]) begin
-        ctx = CTX_W'((start + step) % CTX_N);
+      pick  = CTX_W'((start + step) % CTX_N);
+      beats = owned_beats(pick);
+      if (owned[pick] && (!for_admission || (beats != 0 && u_harness.credit_ok_r2[beats-1]))) begin
+        ctx = pick;
         return 1'b1;
       end
     end
@@ -113,11 +139,11 @@ module tb_ctrl_formal;
     end
 
     // The aligner's decision two cycles back, from the harness's history of credit-ok and flush
-    if (!flush_now && u_harness.grid_r == u_harness.ADM_PHASE && u_harness.credit_ok_r2 &&
+    if (!flush_now && u_harness.grid_r == u_harness.ADM_PHASE &&
         !u_harness.flush_r1 && !u_harness.flush_r2 && $urandom_range(
             9
         ) < 8 && pick_owned(
-            ctx
+            ctx, 1'b1
         )) begin
       for (int b = 0; b < $bits(lcw_slot_t); b++) begin
         i_adm[b] = 1'($urandom);
@@ -148,7 +174,7 @@ module tb_ctrl_formal;
       i_buf_free = CREDIT_W'($urandom);
     end
 
-    if ($urandom_range(9) < 2 && pick_owned(ctx)) begin
+    if ($urandom_range(9) < 2 && pick_owned(ctx, 1'b0)) begin
       i_grp_written = 1'b1;
       i_grp_written_ctx = ctx;
       i_grp_written_last = $urandom_range(3) == 0;
@@ -165,16 +191,26 @@ module tb_ctrl_formal;
     if (i_rst_n && u_harness.job_done) begin
       seen_done <= seen_done + 1;
     end
-    if (i_rst_n && u_harness.lag_r != '0 && u_harness.held_r == '0 && !u_harness.credit_ok) begin
+    if (i_rst_n && u_harness.lag_r != '0 && u_harness.held_r == '0 && !u_harness.credit_ok[2]) begin
       seen_lag <= seen_lag + 1;
+    end
+    if (i_rst_n && u_harness.adm_take) begin
+      seen_beats[u_harness.adm_beats-1] <= seen_beats[u_harness.adm_beats-1] + 1;
+      if (32'(u_harness.lag_r2) == LLR_BEAT_N - 32'(u_harness.adm_beats)) begin
+        seen_behind[u_harness.adm_beats-1] <= seen_behind[u_harness.adm_beats-1] + 1;
+      end
     end
   end
 
   initial begin
-    seen_llr   = 0;
-    seen_done  = 0;
+    seen_llr = 0;
+    seen_done = 0;
     seen_flush = 0;
-    seen_lag   = 0;
+    seen_lag = 0;
+
+    seen_beats = '{0, 0, 0};
+    seen_behind = '{0, 0, 0};
+
     reset_for(3);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if ($urandom_range(4999) == 0) begin
@@ -186,9 +222,18 @@ module tb_ctrl_formal;
 
     $display("%0d records at the LLR tap, %0d jobs done, %0d flushes, %0d cycles held by the lag",
              seen_llr, seen_done, seen_flush, seen_lag);
+    $display("admissions of 1, 2 and 3 beats: %0d, %0d, %0d, at their lag limit: %0d, %0d, %0d",
+             seen_beats[0], seen_beats[1], seen_beats[2], seen_behind[0], seen_behind[1],
+             seen_behind[2]);
     if (seen_llr < CYCLES / 20 || seen_done < 100 || seen_flush < 10 || seen_lag < 100) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
+    end
+    for (int beat = 0; beat < LLR_BEAT_N; beat++) begin
+      if (seen_beats[beat] < 100 || seen_behind[beat] < 10) begin
+        $display("TEST FAILED: too few admissions of %0d-beat REs", beat + 1);
+        $fatal(1);
+      end
     end
     $display("TEST PASSED");
     $finish;
