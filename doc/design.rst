@@ -475,8 +475,8 @@ Two more refused beats can come before the next update, so the count is 3 bits
 wide and never exceeds 5 (``a_lag_bound``).
 
 For example, take a rank-1 QPSK job (one beat per group) admitted in every
-slot, with one beat refused. The count becomes 1, which leaves bit 0 high, so
-the aligner goes on admitting an RE in every slot. The next slot's update
+slot, with one beat refused. The refused beat adds 1, which leaves bit 0 high,
+so the aligner goes on admitting an RE in every slot. The next slot's update
 takes 2 off and the count is back at 0, because a free cycle of the stream has
 taken up the refused one. A three-beat job under the same refusal loses one
 slot, since bit 2 stays low until an empty slot takes the count back to 0.
