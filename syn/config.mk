@@ -55,9 +55,9 @@ LCW_EQUIV_BUDGET = 1200
 
 # Per-unit settings
 ifeq ($(LCW_UNIT),lcw_qr)
-# 134,000 cells took 25 minutes to lay out on four cores of a loaded machine. With
-# eight antennas the unit synthesizes to about 250,000 cells, the size of lcw_llr,
-# so it gets twice that time-out and the equivalence budget of lcw_llr.
+# With eight antennas the unit synthesizes to 247,000 cells. Its layout took 28 minutes and
+# its equivalence check 4 minutes on three cores of a loaded machine, and it keeps the
+# time-out and the equivalence budget of lcw_chyp for a slower machine.
 LCW_TIMEOUT = 7200
 LCW_EQUIV_BUDGET = 3600
 endif
