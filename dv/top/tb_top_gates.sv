@@ -116,7 +116,8 @@ module tb_top_gates
   int qr_expect[int];
   int qr_seen[int][$];
   int qr_tag[int];
-  bit qr_strict;
+  // Set by the testbench while it reads the case at time 0, so it starts set here
+  bit qr_strict = 1;
   int qr_checked;
   int qr_cut;
 
@@ -1119,7 +1120,6 @@ module tb_top_gates
     checked_res = 0;
     cut_res = 0;
     test_cycles = 0;
-    qr_strict = 1;
     qr_checked = 0;
     qr_cut = 0;
     build_table();
