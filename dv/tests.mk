@@ -159,7 +159,7 @@ $(call add_test,top_a8_half_extra_end_alone,tb_top,dv/top/tb_top.f,1 2 3,+lcw_ca
 $(call add_test,top_a8_flush_half,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_su +lcw_scenario=flush_half)
 $(call add_test,top_a8_reset_half,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_su +lcw_scenario=reset_half)
 $(call add_test,top_a8_reset,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_changes +lcw_scenario=reset)
-$(call add_test,top_a8_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=a8_mu +lcw_scenario=flush_output)
+$(call add_test,top_a8_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=a8_q1024 +lcw_scenario=flush_output)
 $(call add_test,top_a8_flush_channel,tb_top,dv/top/tb_top.f,1 2,+lcw_case=a8_sfbc +lcw_scenario=flush_channel)
 $(call add_test,top_zero_a8_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_a8_rate)
 $(call add_test,top_zero_a8_jobs_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_a8_jobs_rate)
