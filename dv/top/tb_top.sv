@@ -315,7 +315,10 @@ module tb_top;
       .i_rx_tready   (rx_tready),
       .i_rx_tuser    (rx_tuser),
       .i_rx_tlast    (rx_tlast),
-      .i_qr_take     (u_dut.u_qr.i_grp_valid && u_dut.u_qr.o_grp_ready),
+      .i_qr_take     (u_dut.u_qr.i_grp_valid && u_dut.u_qr.o_grp_ready && !u_dut.flush),
+      .i_qr_ant2     (u_dut.ctx[u_dut.u_qr.i_grp.ctx].ant2),
+      .i_qr_ant8     (u_dut.ctx[u_dut.u_qr.i_grp.ctx].ant8),
+      .i_qr_tag      (u_dut.ctx[u_dut.u_qr.i_grp.ctx].tag),
       .i_awvalid     (awvalid),
       .i_awready     (awready),
       .i_awaddr      (awaddr),
@@ -579,11 +582,6 @@ module tb_top;
       $fatal(1, "case files");
     end
     override_timing();
-`ifndef LCW_NETLIST
-    // Input errors may drop or fill in channel groups, so the QR gates are then checked for
-    // their shape alone
-    u_gates.qr_strict = !(meta.check_err && (meta.err_status & ~32'h3) != 0);
-`endif
     if (LAT > LAT_LIMIT) fail($sformatf("the package's LAT is %0d, the limit %0d", LAT, LAT_LIMIT));
     budget = meta.budget > 0 ? meta.budget :
         20000 + 60 * (rx_beats.size() + ch_beats.size() + expected.size());
@@ -642,8 +640,7 @@ module tb_top;
     job = committed_job();
     u_score.add_job(job);
 `ifndef LCW_NETLIST
-    u_gates.add_job(int'(job.tag), job.ant2, job.ant8,
-                    (job.re_count + job.group_size - 1) / job.group_size);
+    u_gates.add_job(int'(job.tag), job.ant8);
 `endif
     if (meta.gate_shadow) shadow_tags.push_back(int'(job.tag));
     else begin

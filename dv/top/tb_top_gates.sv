@@ -11,8 +11,11 @@ module tb_top_gates
     input  logic               i_rx_tready,
     input  logic [        8:0] i_rx_tuser,
     input  logic               i_rx_tlast,
-    // Channel groups taken by the QR unit
+    // Channel groups taken by the QR unit, with the antenna bits and tag of their context
     input  logic               i_qr_take,
+    input  logic               i_qr_ant2,
+    input  logic               i_qr_ant8,
+    input  logic [        7:0] i_qr_tag,
     // AXI4-Lite writes, for the flush
     input  logic               i_awvalid,
     input  logic               i_awready,
@@ -101,23 +104,12 @@ module tb_top_gates
     int probe;
   } qr_gate_t;
 
-  // A channel group's job, in the order the QR unit takes the groups
-  typedef struct {
-    int tag;
-    int groups;
-    bit ant2;
-    bit ant8;
-  } qr_job_t;
-
   localparam int QR_SPAN = 101;
   qr_gate_t qr_gates[$];
-  qr_job_t qr_jobs[$];
   int qr_takes[$];
   int qr_expect[int];
   int qr_seen[int][$];
   int qr_tag[int];
-  // Set by the testbench while it reads the case at time 0, so it starts set here
-  bit qr_strict = 1;
   int qr_checked;
   int qr_cut;
 
@@ -485,12 +477,11 @@ module tb_top_gates
     sampled_cycle   = i_cycle;
     sampled_rst_n   = i_rst_n;
     sampled_test_en = i_test_en;
-    if (i_rst_n && i_qr_take === 1'b1) qr_take(i_cycle);
+    if (i_rst_n && i_qr_take === 1'b1) qr_take(i_cycle, i_qr_ant2, i_qr_ant8, int'(i_qr_tag));
     if (!i_rst_n) begin
       rx_in_job = 0;
       rx_half_held = 0;
       rx_queue.delete();
-      qr_jobs.delete();
       aw_done = 0;
       w_done  = 0;
     end else begin
@@ -544,8 +535,7 @@ module tb_top_gates
           rx_in_job = 0;
           rx_half_held = 0;
           rx_queue.delete();
-          qr_jobs.delete();
-        end
+            end
         aw_done = 0;
         w_done  = 0;
       end
@@ -560,27 +550,19 @@ module tb_top_gates
 
   // Jobs in commit order, and those whose REs are two beats, told by the testbench at each
   // accepted commit
-  function automatic void add_job(int tag, bit ant2, bit ant8, int groups);
+  function automatic void add_job(int tag, bit ant8);
     if (ant8) eight_antennas[tag] = 1;
     else eight_antennas.delete(tag);
     rx_queue.push_back(tag);
-    qr_jobs.push_back('{tag: tag, groups: groups, ant2: ant2, ant8: ant8});
   endfunction
 
-  // A group taken by the QR unit belongs to the oldest job with groups left. Where the case
-  // has input errors, groups may be dropped or filled in, so only the shape of each group's
-  // open cycles is checked then (bit 0: E, bit 1: M, -1: not known).
-  function automatic void qr_take(int cycle);
+  // A group's rows follow the antenna bits of the context it names, read at the take, so
+  // groups that input errors drop or fill in are checked as exactly as any other (bit 0: E,
+  // bit 1: M)
+  function automatic void qr_take(int cycle, bit ant2, bit ant8, int tag);
     int rows;
-    rows = -1;
-    if (qr_strict && qr_jobs.size() > 0) begin
-      rows = (qr_jobs[0].ant8 ? 1 : 0) | (qr_jobs[0].ant2 ? 0 : 2);
-      qr_tag[cycle] = qr_jobs[0].tag;
-      qr_jobs[0].groups--;
-      if (qr_jobs[0].groups <= 0) void'(qr_jobs.pop_front());
-    end else if (qr_strict) begin
-      fail("the QR unit took a group that no committed job has left");
-    end
+    rows = (ant8 ? 1 : 0) | (ant2 ? 0 : 2);
+    qr_tag[cycle] = tag;
     qr_takes.push_back(cycle);
     qr_expect[cycle] = rows;
     qr_seen[cycle]   = {};
@@ -630,7 +612,6 @@ module tb_top_gates
         else mid_closed = 0;
       end
     end
-    if (rows < 0) rows = (hi_open ? 1 : 0) | (mid_open ? 2 : 0);
     mismatches = 0;
     foreach (qr_gates[g]) begin
       int full;
