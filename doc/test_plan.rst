@@ -210,17 +210,15 @@ handshake. The monitor takes the antenna count from the RE's class in
 
 The QR unit's row gates open per channel group, so they have a monitor of
 their own beside the RE table. It counts from the cycle in which the QR unit
-takes a group (``u_qr.i_grp_valid`` and ``u_qr.o_grp_ready``) and holds the
-20 gates of ``qr_row_hi`` and ``qr_row_mid`` with the open cycles of the
-specification. Every open cycle must fall into the schedule of a group taken
-in the 101 cycles before it. When the group's schedule has passed, each of its
-gates must have opened exactly its cycles when the group uses the row and never
-otherwise. The group's antenna count is that of the oldest committed job with
-groups left, each job having ``ceil(RE_COUNT / GROUP_SIZE)`` groups. A case
-that expects an input error (ERR_STATUS other than DESC and BUSY) may drop or
-fill in groups, so there the monitor checks only that each row opens all its
-cycles or none, and ``qr_row_hi`` never without ``qr_row_mid``. A group in
-flight at a flush may open a subset of its cycles. An eight-antenna group opens
+takes a group (``u_qr.i_grp_valid`` and ``u_qr.o_grp_ready`` outside a
+flush) and holds the 20 gates of ``qr_row_hi`` and ``qr_row_mid`` with the open
+cycles of the specification. Every open cycle must fall into the schedule of a
+group taken in the 101 cycles before it. When the group's schedule has passed,
+each of its gates must have opened exactly its cycles when the group uses the
+row and never otherwise. The group's antenna count is read at the take from
+the job context that the group names (``u_qr.i_grp.ctx``), so zero groups and
+groups of jobs that input errors cut short are checked like any other. A group
+in flight at a flush may open a subset of its cycles. An eight-antenna group opens
 154 cycles in all, a four-antenna group 73 and a two-antenna group none.
 
 The monitor prints the share of lane cycles gated per class of RE as
