@@ -349,9 +349,12 @@ The block runs at one RE per slot, with ``i_llr_tready`` held high, at every
 antenna count when three conditions hold:
 
 * the average group size is at least six REs, so that the QR rate keeps up,
-* the jobs are at least 12 REs long, so that the eight job contexts keep up (a
-  context lives about ``110 + 3N + LAT`` cycles for a job of ``N`` REs, and
-  eight contexts cover ``24N`` cycles of back-to-back jobs),
+* the jobs are at least 12 REs long, or 13 at eight antennas, so that the
+  eight job contexts keep up (a context lives about ``110 + 3N + LAT`` cycles
+  for a job of ``N`` REs, and eight contexts cover ``24N`` cycles of
+  back-to-back jobs). The two extra channel beats of an eight-antenna group
+  make its context live a few cycles longer, and back-to-back eight-antenna
+  jobs of 12 REs lose about one slot in every twelve jobs,
 * no two groups of one RE follow each other, so that the records load in time.
 
 The last condition comes from the factorization store, whose read port moves

@@ -143,6 +143,7 @@ $(call add_test,top_a8_saturated,tb_top,dv/top/tb_top.f,1,+lcw_case=a8_saturated
 $(call add_test,top_a8_fullscale,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_fullscale)
 $(call add_test,top_a8_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=a8_rate)
 $(call add_test,top_a8_jobs,tb_top,dv/top/tb_top.f,1,+lcw_case=a8_jobs)
+$(call add_test,top_a8_jobs13,tb_top,dv/top/tb_top.f,1,+lcw_case=a8_jobs13)
 $(call add_test,top_a8_jobs_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_jobs +lcw_valid=70 +lcw_ready=70)
 $(call add_test,top_a8_changes,tb_top,dv/top/tb_top.f,1,+lcw_case=a8_changes)
 $(call add_test,top_a8_changes_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_changes +lcw_valid=70 +lcw_ready=70)

@@ -1008,6 +1008,19 @@ def ant8_tests():
              job8(0xFB, 12, 6, rank=4, mods=(1, 1, 1, 1), lvec=L_FULL)]
     add("jobs", "twelve back-to-back eight-antenna jobs of 12 REs in every mode at full rate",
         [Spec(j, snr=14) for j in jobs8], {"measure": "lat,rate"})
+    jobs13 = [job8(0xF0, 13, 13), job8(0xF1, 13, 13, rank=2, mods=(1, 2, 0, 0)),
+              job8(0xF2, 13, 13, dp.MU, 3, (0, 1, 2, 0), wanted=2),
+              job8(0xF3, 14, 14, dp.SFBC, 2, (2, 0, 0, 0)),
+              job8(0xF4, 13, 13, rank=4, mods=(3, 3, 3, 3)),
+              job8(0xF5, 13, 13, rank=3, mods=(1, 1, 1, 0), lvec=L_FULL),
+              job8(0xF6, 13, 13, rank=4, mods=(0, 1, 2, 3), llr_clip=9),
+              job8(0xF7, 13, 13, dp.MU, 4, (3, 2, 1, 0), wanted=0),
+              job8(0xF8, 13, 13, rank=2, mods=(2, 2, 0, 0), lvec=L64_24),
+              job8(0xF9, 13, 13, rank=4, mods=(2, 2, 2, 2), lvec=L64_24),
+              job8(0xFA, 13, 13, dp.MU, 2, (1, 3, 0, 0), wanted=1),
+              job8(0xFB, 13, 13, rank=4, mods=(1, 1, 1, 1), lvec=L_FULL)]
+    add("jobs13", "twelve back-to-back eight-antenna jobs of 13 REs (14 for SFBC), one group each,"
+        " in every mode at full rate", [Spec(j, snr=14) for j in jobs13], {"measure": "lat,rate"})
     add("rate", "full rate at eight antennas, rank 4, groups of 6, both streams together,"
         " L total 24",
         [Spec(job8(0x11, 240, 6, rank=4, mods=(2,) * 4, lvec=L64_24), snr=14)],
