@@ -309,3 +309,81 @@ figures.
        length.
      - ``top_q1024_jobs``: back-to-back 12-RE 1024-QAM jobs at full rate, and
        the latency check in every mode
+
+Eight receive antennas
+----------------------
+
+The eight-antenna extension had the same review, from the requirements, the
+documents and the plan of the extension, and its cases are D5 to D7. Every
+test named in this table passes in ``make test``, except ``top_a8_jobs`` and
+its twin, which stay in the suite as known failures (D6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D5
+     - A four-antenna job right after an eight-antenna job. The QR rows 4 to 7
+       and the rotation unit's antenna 4 to 7 products sit behind gates that
+       stay closed for four-antenna work, so they still held the last
+       eight-antenna group's values. A column of parts 4096 on rows 0 to 3
+       summed a norm of 2^27 instead of 2^26, R(0,0) came out 11585 instead
+       of 8192, and a 16-QAM part of 3 sliced to 1, so every LLR of the job was
+       wrong. With the test enable high the rows load zero, so the outputs
+       also depended on the test enable. Rows 2 and 3 of two-antenna work
+       failed the same way.
+     - High
+     - The antenna count of the group or RE, carried on ungated registers,
+       forces the operands of the unused rows to zero at every sum, so a
+       closed gate's stale values never reach a result. Assertions in both
+       units check that the masked rows add nothing.
+     - ``top_a8_changes`` (jobs of eight, four and two antennas in turn, each
+       in the slot after the last) and ``top_test_en_a8_changes``, the same
+       beside a twin block with the test enable high, bit-exact in both. The
+       gating monitor checks every QR and rotation row gate against the
+       antenna count of its group or RE. The QR unit's testbench mixes two-,
+       four- and eight-antenna groups with the test enable toggled at random
+   * - D6
+     - Back-to-back eight-antenna jobs of 12 REs in groups of 6. A context
+       lives about ``110 + 3N + LAT`` cycles and eight contexts cover
+       ``24N``, which left 5 cycles at ``N = 12``. Two more channel beats, an
+       adder level more in each QR step and one more in the rotation added
+       about 11 cycles, so 12-RE jobs would have run below one RE per slot.
+     - Medium
+     - The QR unit does each eight-antenna sum in one stage with a
+       carry-save tree, so its latency went from 107 to 106 cycles, and the
+       rotation unit rounds by the last bit shifted out, which keeps LAT at
+       137. The channel-group latency at the ports is 112 cycles at eight
+       antennas and 110 at four. That leaves the context a few cycles short at
+       ``N = 12``. Ten contexts were tried and do not build, because the
+       controller's and the aligner's context rings count in powers of two.
+       The interface states 13 REs as the full-rate job length at eight
+       antennas, and the 12-RE figure is a known issue.
+     - ``top_a8_jobs13``: back-to-back eight-antenna jobs of 13 REs at 3.000
+       cycles per RE. ``top_a8_jobs``: the same with 12 REs, 3.028 (known
+       failure). ``top_a8_rate``: rank 4, groups of 6, L total 24, 3.000.
+       ``top_jobs`` and ``top_q1024_jobs``: 12-RE jobs at four antennas,
+       3.000
+   * - D7
+     - An eight-antenna job of 12 REs whose source sends RE 3 as one beat and
+       RE 7 as three. Paired by count, REs 3 to 7 were formed from halves of
+       two REs, were detected and left with no error flag. With one lost beat
+       every later RE of the job was wrong and only the last half RE was
+       flagged.
+     - Medium
+     - TUSER bit 1, unused on non-start beats in 1.1, marks the second beat
+       of every eight-antenna RE, and the aligner checks it on every beat. A
+       wrong RE length ends the job through the error path (a fill RE, the
+       new RX_HALF error bit, silent dropping up to the next job start)
+       without hanging. Two- and four-antenna jobs do not read the bit.
+     - ``top_a8_half_missing`` and ``top_a8_half_extra`` (a lost and an extra
+       half RE at the start, middle and end of an eight-antenna job with a job
+       queued behind), and the ``_alone`` variants without one.
+       ``top_a8_flush_half`` and ``top_a8_reset_half``: a first beat held
+       when a flush or reset comes. ``top_a8_err_rx`` and ``top_a8_err_ch``:
+       RX and channel packets of the wrong length
