@@ -360,9 +360,9 @@ its twin, which stay in the suite as known failures (D6).
        rotation unit rounds by the last bit shifted out, which keeps LAT at
        137. The channel-group latency at the ports is 112 cycles at eight
        antennas and 110 at four. That leaves the context a few cycles short at
-       ``N = 12``. Ten contexts were tried and do not build, because the
-       controller's and the aligner's context rings count in powers of two.
-       The interface states 13 REs as the full-rate job length at eight
+       ``N = 12``. Ten contexts were tried on a copy of the design, where the
+       eight-antenna jobs case, the register test and the controller and
+       aligner proofs failed, so the count stays at eight. The interface states 13 REs as the full-rate job length at eight
        antennas, and the 12-RE figure is a known issue.
      - ``top_a8_jobs13``: back-to-back eight-antenna jobs of 13 REs at 3.000
        cycles per RE. ``top_a8_jobs``: the same with 12 REs, 3.028 (known
