@@ -246,8 +246,10 @@ module tb_top_gates
   endfunction
 
   function automatic void build_qr_table();
-    for (int hi = 1; hi >= 0; hi--) begin
+    for (int row_index = 1; row_index >= 0; row_index--) begin
       string row;
+      bit hi;
+      hi  = row_index != 0;
       row = hi ? "hi" : "mid";
       add_qr({"u_qr.u_scale.u_", row, "_prod_gate"}, hi, '{1, 2, 3, 6, 7});
       add_qr({"u_qr.u_scale.u_", row, "_sum_gate"}, hi, hi ? '{7, 8, 9} : '{7, 8});
