@@ -1,16 +1,20 @@
 # Longclaw-MIMO
 
-Longclaw-MIMO is a soft-output 4x4 MIMO detector for a 5G NR and LTE modem. It
-takes received vectors and channel estimates on two AXI4-Stream inputs, factors
-each channel group with a sorted QR, runs a fixed-complexity tree search with
+Longclaw-MIMO is a soft-output MIMO detector for a 5G NR and LTE modem, for up
+to four layers on two, four or eight receive antennas. It takes received
+vectors and channel estimates on two AXI4-Stream inputs, factors each channel
+group with a sorted QR, runs a fixed-complexity tree search with
 counter-hypotheses per resource element (RE), and sends 8-bit max-log LLRs on an
 AXI4-Stream output, one RE every three cycles at a constant latency. Software
 configures jobs through an AXI4-Lite register window. The design is
 SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 
-This is release 1.1, which the VERSION register reads as 0x00010100. It adds
-1024-QAM on any layer, in every mode, to release 1.0, and software written for
-1.0 keeps working unchanged. The results table gives the figures of the
+This is release 1.2, which the VERSION register reads as 0x00010200. It adds
+eight receive antennas to release 1.1, chosen per job in every mode and with
+every modulation, and an output lag count that credits the free beat cycles of
+every slot. No port changes width, and software and wiring made for 1.0 or 1.1
+keep working, with one exception: a driver that wrote 1 to the unused bit 5 of
+DESC_CFG now selects eight antennas. The results table gives the figures of the
 release's sign-off runs, each with the make target that measured it, and the
 known issues at the end list what those runs did not show or missed.
 
@@ -26,12 +30,20 @@ known issues at the end list what those runs did not show or missed.
 - Single-user spatial multiplexing at rank 1 to 4, multi-user detection with the
   wanted layer on top of the tree, LTE SFBC with two transmit ports, and 2x2
   operation, chosen per job.
+- Two, four or eight receive antennas per job (DESC_CFG bits ANT2 and ANT8). An
+  eight-antenna RE is two beats on the 128-bit RX stream, the second marked by a
+  TUSER half flag that the aligner checks on every beat, and an eight-antenna
+  channel group is five beats on the 256-bit channel stream
+  (`doc/interface.rst`, Received vectors and Channel groups). A lost or extra
+  half RE ends the job through the error path with the RX_HALF error.
 - QPSK, 16-QAM, 64-QAM, 256-QAM and 1024-QAM, per layer and mixed freely. The
   1024-QAM code sits in a register field that reads 0 for a 1.0 driver
   (`doc/interface.rst`, Registers).
-- Sorted QR of the real-valued channel with a per-job ordering rule, an inverse
-  square root from a seed table and two Newton steps, and a 16-record
-  factorization store.
+- Sorted QR of the real-valued channel over eight-entry columns with a per-job
+  ordering rule, an inverse square root from a seed table and two Newton
+  steps, one group every 18 cycles at every antenna count, and a 16-record
+  factorization store of 512-bit words, three words a record. Two- and
+  four-antenna groups give exactly the values of release 1.1.
 - Early-pruned fixed-complexity search with a per-parent L vector of up to 24
   candidates (32 entries for 1024-QAM), a flip path for every sent bit (up to
   40 per RE), and max-log LLRs whose sign always matches the decision.
@@ -40,18 +52,21 @@ known issues at the end list what those runs did not show or missed.
   redetection bank (`doc/design.rst`, Shared level products).
 - Rank-1 maximal-ratio combining and SFBC combining by squared Euclidean
   distance over all 32 PAM values.
-- Up to 40 LLRs per RE in one to three beats, sent back to back. Admission
-  waits while the output is behind its schedule, so a refused beat costs at
-  most one admission slot, and every RE admitted three or more cycles after
-  the last refused beat leaves at LAT again (`doc/interface.rst`, Output
-  schedule).
+- Up to 40 LLRs per RE in one to three beats, sent back to back. Every slot
+  credits its free beat cycles to the output lag count, and an RE of ``r``
+  beats is admitted while the count is at most ``3 - r``, so one- and two-beat
+  jobs lose no admission slot to sparse refusals, a three-beat job loses at
+  most one per refused beat, and every RE admitted three or more cycles after
+  the last refused beat leaves at LAT (`doc/interface.rst`, Output schedule).
 - Eight job contexts, framing by count, and recovery from malformed, short and
   long jobs on both inputs without hanging.
 - Software flush, and per-entry tags in the 64-entry output buffer.
 - Clock gating of every candidate lane, re-detection lane, flip path, idle
-  search stage and the lower stages' shared products, set per RE from its own
-  job context and ordering, with no change to the schedule (`doc/design.rst`,
-  Clock gating). 786 gates.
+  search stage, the lower stages' shared products, and the antenna rows 2 and 3
+  and 4 to 7 of the QR and rotation units, set per RE or group from its own job
+  context, with no change to the schedule. The antenna count, on ungated
+  registers, forces unused rows to zero at every sum (`doc/design.rst`, Clock
+  gating). 812 gates.
 - A scan test enable input (`i_test_en`) that holds every clock gate open,
   with the same outputs as in functional operation.
 - Every output between units comes straight from a register, so the units are
@@ -63,7 +78,9 @@ pipeline controller (`lcw_ctrl`), the input aligner (`lcw_align`), the sorted
 QR unit with its factorization store (`lcw_qr`), the rotation unit
 (`lcw_rot`), the top stage (`lcw_top`), three lower stages (`lcw_lower`), the
 counter-hypothesis unit (`lcw_chyp`), the LLR unit with the rank-1 and SFBC
-combining paths (`lcw_llr`) and the output packer (`lcw_pack`).
+combining paths (`lcw_llr`) and the output packer (`lcw_pack`). Release 1.2
+changes the register unit, the controller, the aligner, the QR unit and the
+rotation unit. The other units are those of 1.1.
 
 The specification is in `doc/`: `interface.rst` (ports, streams, registers,
 errors, reset and flush), `detection.rst` (the bit-exact arithmetic) and
@@ -102,69 +119,92 @@ three cores each.
 
 ## Measured results
 
-The figures come from the sign-off runs of release 1.1, whose RTL is that of
-commit 67c22b5. Later commits change only the mutant table and documentation.
-`.ci/run` passed with an empty HOME in a fresh clone of 5f9d087 (lint, test,
-elab, coverage, formal and mutants, 26 minutes). An earlier run on 4af93bf had
-failed at mutants because m04 survived, which the mutant table now lists as
-open (known issues). `make synth`, `make netlist-test` and
-`make netlist-reset` ran in another clone of 67c22b5. `make ber` and
-`make accuracy` run the model alone. `make gate-share` and `make boundary` ran
-on earlier commits whose RTL differs from 67c22b5 only in simulation-only
-assertions and in the LLR unit's x2 decision, and the boundary check of
-`lcw_llr` ran again on 67c22b5. `make regress` ran in a fresh clone of adf869d.
-`make pnr-block` was not run for 1.1. `make pnr` ran job by job (`make pnr JOB=...`, up to five jobs at a time on two to four cores each, beside the other runs) in one clone whose RTL and layout settings equal those of 67c22b5, except that the three lower-stage jobs ran before a simulation-only assertion of `rtl/lcw_lower.sv` changed, which synthesis does not read. The `lcw_llr` job ran on 67c22b5, and its equivalence check ran a second time on the same routed netlist after the kernel had killed the first one for memory while CI ran beside it.
+The figures come from the sign-off runs of release 1.2, whose RTL is that of
+commit 9f42a93. Later commits change only testbenches, test cases, the mutant
+table and documentation. .CI_LINE. `make synth`, `make pnr` (the five
+changed units), `make boundary`, `make netlist-test` and `make netlist-reset`
+ran on that RTL. `make ber` and `make accuracy` run the model alone.
+`make regress` and `make pnr-block` were not run for 1.2.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Admission rate, rank 4, groups of 6, L total 24 | 3 cycles per RE | 3.000 | `make test` (`top_rate`) |
+| Admission rate, rank 4, groups of 6, L total 24 | 3 cycles per RE | 3.000 at four and at eight antennas | `make test` (`top_rate`, `top_a8_rate`) |
 | Admission rate, rank 4 with 1024-QAM on every layer, groups of 6, L total 24 | 3 cycles per RE | 3.000 | `make test` (`top_q1024_rate`) |
-| Admission rate, ten mixed jobs of 12 REs | 3 cycles per RE | 3.000 | `make test` (`top_jobs`) |
-| Admission rate, sixteen back-to-back 1024-QAM jobs of 12 REs in every mode | 3 cycles per RE | 3.000 | `make test` (`top_q1024_jobs`) |
-| Admission rate, a job in groups of one RE whose records are all in the store | at most 4 cycles per RE (`doc/interface.rst`) | 4.000 | `make test` (`top_groups_one`) |
-| Admission rate across a single group of one RE between groups of two, records in the store | 3 cycles per RE (`doc/interface.rst`) | 3.000 | `make test` (`top_groups_split`) |
-| Latency, handshake to last LLR beat, every RE and mode, 1.0 modes and 1024-QAM | identical, at most 160 | 137 in all 84 runs that measure it | `make test` |
-| Refused LLR beats against lost admission slots, three-beat REs under sparse refusals | at most one slot per refused beat | 12, 8 and 10 slots for 15, 16 and 18 refused beats on three seeds, and the 413, 430 and 401 REs admitted after the output caught up all left at 137 | `make test` (`top_q1024_stall`) |
-| Channel-group latency at the ports | at most 200 | 113 to 114 | `make test` (`top_rate` and others) |
-| QR unit latency, group to record written | at most 200 | 107 | `make test` (`qr`) |
-| QR rate | one group per 18 cycles | 18.0 | `make test` (`qr`) |
-| QR reconstruction, largest part of A - QR in units of A | at most 2.5 (`doc/detection.rst`) | 1.40 over 602 records | `make test` (`qr`) |
+| Admission rate, back-to-back jobs of 12 REs at four antennas, mixed and 1024-QAM | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_jobs`, `top_q1024_jobs`) |
+| Admission rate, twelve back-to-back eight-antenna jobs of 12 REs in every mode | 3 cycles per RE | 3.028 (known issues) | `make test` (`top_a8_jobs`) |
+| Admission rate, the same with 13 REs a job | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs13`) |
+| Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
+| Admission rate, a job in groups of one RE whose records are all in the store | at most 4 cycles per RE (`doc/interface.rst`) | 3.000 | `make test` (`top_groups_one`) |
+| Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all .LAT_RUNS. runs that measure it | `make test` |
+| REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
+| Channel-group latency at the ports | at most 200 | 110 at four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`) |
+| QR unit latency, group to record written | at most 200 | 106 at every antenna count | `make test` (`qr`) |
+| QR rate | one group per 18 cycles | 18.0 at every antenna count | `make test` (`qr`) |
+| QR reconstruction, largest part of A - QR in units of A | at most 2.5 (`doc/detection.rst`) | 1.75 over 1,106 records of two, four and eight antennas | `make test` (`qr`) |
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.10 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 1024-QAM | 1.0 dB | 0.02 dB | `make ber` |
+| BER gap to exact max-log ML at 1e-2, 8x4 16-QAM | 1.0 dB | 0.07 dB | `make ber` |
 | Mean absolute LLR error against float, the 1.0 mixes | 2% of clip | 0.47% at most | `make accuracy` |
-| Mean absolute LLR error against float, 1024-QAM mixes | 2% of clip | 0.05% to 1.66% in 9 of 11 mixes, 3.84% for multi-user 4x4 with three QPSK interferers and 64.9% with samples saturated at 8 times full scale (known issues) | `make accuracy` |
-| Top-level and unit tests | all pass | 291 runs pass, no known failures | `make test` |
-| Constrained-random REs per `make test`, ten seeds, 1024-QAM on about one layer in five | 20,000 | 24,617, bit-exact | `make test` (`top_random_*`) |
-| Constrained-random regression, 48 seeds outside `make test` (1101 to 1148) | bit-exact | 48 of 48 pass, 122,896 REs | `make regress` |
-| Clock-gate open cycles, every gate and RE, against the gating rule | exact | exact in every top-level test | `make test` |
-| Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, 1024-QAM included | `make test` (`top_test_en_*`, `top_q1024_test_en*`) |
-| Line and branch coverage of the RTL | 90% | 97.4% and 97.0%, 288 of 288 cover points | `make coverage` |
-| Controller ordering and output-schedule proof at small sizes | proved | unbounded proof passes | `make formal` |
+| Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas | 2% of clip | 0.05% to 1.66% in 9 of 11 mixes, 3.84% for multi-user 4x4 with three QPSK interferers and 64.9% with samples saturated at 8 times full scale (known issues) | `make accuracy` |
+| Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.13% to 0.88% in 9 of 11 mixes, 3.46% for rank-1 1024-QAM at 20 dB and 66.9% for 1024-QAM with saturated samples (known issues) | `make accuracy` |
+| Top-level and unit tests | all pass | .TEST_RUNS. | `make test` |
+| Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
+| Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test but one (known issues) | `make test` |
+| Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
+| Line and branch coverage of the RTL | 90% | .COVERAGE. | `make coverage` |
+| Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
-| Aligner framing and pairing proof at small sizes | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (36 one-line faults, six of them over 1024-QAM lines) | killed, proved equivalent, or at most two waived | 30 killed, 3 proved equivalent, 2 waived, 1 open (m04, known issues) | `make mutants` |
+| Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
+| Mutants (.MUT_ROWS. one-line faults, six of them over lines that 1.2 changed) | killed, proved equivalent, or at most two waived | .MUTANTS. | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
-| Synthesized netlist, back-to-back 1024-QAM jobs at 70% valid and ready | bit-exact | bit-exact, 24 s | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 8 s | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +12 ps, 1,205,719 cells, 180,336 um2, 786 clock gates | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -164.0 ps, every negative path inside one unit | `make synth` |
-| Every unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 12 of 12 jobs pass (table below) | `make pnr` |
-| Whole block laid out | routed and equivalent | not run for 1.1 (known issues) | `make pnr-block` |
+| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 43 s | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 22 s | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +1.0 ps, 1,340,257 cells, 200,200 um2, 812 clock gates | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -204.3 ps, every negative path inside one unit | `make synth` |
+| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 5 of 5 jobs pass (table below) | `make pnr` |
+| Whole block laid out | routed and equivalent | not run for 1.2 (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
-matches on every top-level case. The channel-group figure at the ports includes
-the aligner and the record load, and exceeds the plan's internal budget of 110
-cycles, not the limit.
+matches on every top-level case. The channel-group figure at the ports
+includes the aligner and the record load, and exceeds the plan's internal
+budget of 110 cycles at eight antennas by the two extra channel beats.
 
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, and that unit's layout
-meets setup there: the LLR unit's x2 decision, minimum trees and scalers
-(-164.0 ps in the netlist, +170.6 ps in the `lcw_llr` layout), the QR pivot,
-projection and scaling steps (-135.9, +123.9 in `lcw_qr`), the rotation unit
-(-36.2, +322.0 in `lcw_rot`) and the counter-hypothesis unit's redetection
-bank B (-13.7, +240.6 in `lcw_chyp`). No path crosses from one unit into
+meets setup there: the QR unit's projection rows and pivot (-204.3 and -168.5
+ps in the netlist, +130.6 ps in the `lcw_qr` layout), the aligner's RX side
+(-121.8, +174.8 in `lcw_align`), the rotation unit (-65.5, +259.2 in `lcw_rot`),
+and the LLR unit's minimum trees and combining path (-118.0) and the
+counter-hypothesis unit's redetection banks (-65.4), whose 1.1 layouts met
+setup by 170.6 and 240.6 ps on the same RTL. No path crosses from one unit into
 another.
+
+### Area per unit
+
+Each unit synthesized alone by `make boundary`, at the slow corner, against
+the same run on release 1.1 (commit 1ac1481). The other units' RTL is that of
+1.1, and their small differences come from synthesis of the shared package.
+
+| Unit | Cells | 1.1 cells | Area (um2) | 1.1 area (um2) | Change of area |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| `lcw_regs` | 3,664 | 3,699 | 498 | 500 | -0.4% |
+| `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 2,202 | 2,180 | +1.0% |
+| `lcw_align` | 12,585 | 7,791 | 1,858 | 1,120 | +65.9% |
+| `lcw_qr` | 247,305 | 134,366 | 37,296 | 20,301 | +83.7% |
+| `lcw_rot` | 71,051 | 40,174 | 10,708 | 6,067 | +76.5% |
+| `lcw_top` | 57,691 | 58,282 | 8,521 | 8,545 | -0.3% |
+| `lcw_lower:STAGE=1` | 90,514 | 90,430 | 13,050 | 13,045 | +0.0% |
+| `lcw_lower:STAGE=2` | 90,531 | 90,523 | 13,052 | 13,047 | +0.0% |
+| `lcw_lower:STAGE=3` | 90,695 | 90,693 | 13,063 | 13,060 | +0.0% |
+| `lcw_chyp` | 444,530 | 445,496 | 64,410 | 64,436 | -0.0% |
+| `lcw_llr` | 233,697 | 233,758 | 32,344 | 32,326 | +0.1% |
+| `lcw_pack` | 14,050 | 14,027 | 3,207 | 3,205 | +0.1% |
+| Sum of the units | | | 200,209 | 177,834 | +12.6% |
+
+The QR and rotation units double their row-parallel datapaths for eight
+antennas. The aligner grows by its hold register, the four held channel beats
+of a five-beat group and the eight-antenna received vector.
 
 ### Clock gating
 
@@ -172,7 +212,11 @@ The share of lane-cycles that the gates hold closed, out of the 2,120
 lane-cycles of the search path's lane gates per RE, with 64-QAM or 1024-QAM on
 top (`make gate-share`, test `top_gate_share`, 12 REs a class). Rank-1 and SFBC
 REs open no lane gate, a share of 1.000. A rank-4 RE with 1024-QAM on top and
-an L total of 24 opens every lane gate.
+an L total of 24 opens every lane gate. The 1.2 run gives the figures of 1.1,
+because the search path did not change, and an eight-antenna RE of the same
+class gives the same share. The antenna rows are gated per channel group in
+the QR unit (154 gate cycles for an eight-antenna group, 73 for four antennas,
+none for two) and per RE in the rotation unit (14, 7 and none).
 
 | Mode | L total 8 (64 / 1024) | L total 20 (64 / 1024) | L total 24 (64 / 1024) |
 | --- | --- | --- | --- |
@@ -196,71 +240,115 @@ job covers. The top itself holds only the wiring between the units, which only
 `make pnr-block` lays out, and the report says so until that run has passed on
 the current RTL. Slacks are in ps at 2,500 ps, at the slow (WC) and fast (BC)
 corners. Time is the wall time of the whole job (synthesis, layout, checks and
-equivalence), and memory is the peak of its largest process. The 1.0 column
-gives each job's cell count in release 1.0.
+equivalence), and memory is the peak of its largest process.
 
-| Job | Cells | 1.0 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
-| `lcw_chyp` | 445,496 | 366,169 | 240.6 | 28.5 | 950.5 | 11.8 | 0 | pass | 3,177 | 9,854 |
-| `lcw_qr` | 134,366 | 135,251 | 123.9 | 57.9 | 872.8 | 18.1 | 0 | pass | 1,740 | 4,696 |
-| `lcw_llr` | 233,758 | 139,320 | 170.6 | 35.9 | 894.0 | 14.8 | 0 | pass | 1,974 | 11,381 |
-| `lcw_lower:STAGE=1` | 90,430 | 72,525 | 378.2 | 30.3 | 993.6 | 11.0 | 0 | pass | 1,169 | 3,424 |
-| `lcw_lower:STAGE=2` | 90,523 | 72,527 | 304.9 | 24.5 | 967.3 | 9.2 | 0 | pass | 449 | 3,596 |
-| `lcw_lower:STAGE=3` | 90,693 | 72,525 | 245.8 | 30.3 | 939.7 | 11.1 | 0 | pass | 1,047 | 3,479 |
-| `lcw_top` | 58,282 | 42,345 | 387.2 | 35.2 | 988.1 | 14.6 | 0 | pass | 426 | 2,089 |
-| `lcw_rot` | 40,174 | 40,086 | 322.0 | 69.2 | 963.8 | 31.8 | 0 | pass | 471 | 1,467 |
-| `lcw_align` | 7,791 | 7,761 | 100.6 | 55.9 | 302.4 | 20.0 | 0 | pass | 163 | 836 |
-| `lcw_pack` | 14,027 | 13,284 | 104.7 | 55.6 | 190.2 | 24.8 | 0 | pass | 143 | 683 |
-| `lcw_ctrl:TAP_LLR=116` | 14,616 | 10,670 | 473.0 | 59.3 | 835.6 | 26.1 | 0 | pass | 191 | 507 |
-| `lcw_regs` | 3,699 | 2,462 | 292.9 | 66.1 | 396.9 | 21.1 | 0 | pass | 56 | 397 |
+For release 1.2 the five units whose RTL changed were laid out again, each
+with `make pnr JOB=...` on three cores, at most two at a time beside other
+runs. The other seven jobs keep their release 1.1 layouts, because their RTL
+is that of 1.1 and synthesis gives them the same size (Area per unit). Their
+rows are those of the 1.1 sign-off run. The 1.1 column gives each job's cell
+count in release 1.1.
+
+| Job | Cells | 1.1 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | Run |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
+| `lcw_chyp` | 445,496 | 445,496 | 240.6 | 28.5 | 950.5 | 11.8 | 0 | pass | 3,177 | 9,854 | 1.1 |
+| `lcw_qr` | 247,305 | 134,366 | 130.6 | 55.3 | 870.4 | 18.5 | 0 | pass | 2,080 | 8,393 | 1.2 |
+| `lcw_llr` | 233,758 | 233,758 | 170.6 | 35.9 | 894.0 | 14.8 | 0 | pass | 1,974 | 11,381 | 1.1 |
+| `lcw_lower:STAGE=1` | 90,430 | 90,430 | 378.2 | 30.3 | 993.6 | 11.0 | 0 | pass | 1,169 | 3,424 | 1.1 |
+| `lcw_lower:STAGE=2` | 90,523 | 90,523 | 304.9 | 24.5 | 967.3 | 9.2 | 0 | pass | 449 | 3,596 | 1.1 |
+| `lcw_lower:STAGE=3` | 90,693 | 90,693 | 245.8 | 30.3 | 939.7 | 11.1 | 0 | pass | 1,047 | 3,479 | 1.1 |
+| `lcw_top` | 58,282 | 58,282 | 387.2 | 35.2 | 988.1 | 14.6 | 0 | pass | 426 | 2,089 | 1.1 |
+| `lcw_rot` | 71,051 | 40,174 | 259.2 | 60.7 | 921.6 | 24.6 | 0 | pass | 770 | 2,357 | 1.2 |
+| `lcw_align` | 12,585 | 7,791 | 174.8 | 49.3 | 348.3 | 18.6 | 0 | pass | 189 | 1,202 | 1.2 |
+| `lcw_pack` | 14,027 | 14,027 | 104.7 | 55.6 | 190.2 | 24.8 | 0 | pass | 143 | 683 | 1.1 |
+| `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 463.1 | 56.6 | 825.5 | 23.8 | 0 | pass | 131 | 557 | 1.2 |
+| `lcw_regs` | 3,664 | 3,699 | 285.6 | 64.2 | 400.2 | 21.6 | 0 | pass | 90 | 398 | 1.2 |
 
 Every job routes every net with no DRC violation and meets setup and hold at
-both corners. The counter-hypothesis unit grew by 22%, against the half or
-more that the review expected without shared level products, and the LLR
-unit by 68%. The top's own wiring between the units is laid out only by
+both corners. The top's own wiring between the units is laid out only by
 `make pnr-block` (see the known issues), so the report names it as not laid
 out. The units compose because every output between units is a register
 output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
-The time of `lcw_llr` adds its equivalence rerun (219 s) to the job's 1,755 s,
-and its memory is the rerun's peak.
+The controller job ran twice, once on a working copy and once on the committed
+RTL, and both passed. The table gives the second run.
 
 ## Known issues
 
-- Two 1024-QAM mixes miss the accuracy target of 2% of the clip
-  (`make accuracy`). Multi-user 4x4 with a 1024-QAM wanted layer and three QPSK
-  interferers reaches 3.84% at 36 dB, because the wanted column is projected
-  last, so its R(3,3) is small, and the QPSK columns set the group shift. Samples
-  saturated at 8 times full scale with 2x2 1024-QAM reach 64.9%, because the
-  distances saturate and many LLRs come out with magnitude 1. Release 1.0 never
-  measured that case, and its widths give 49.9% on saturated 256-QAM. Two width
-  changes were tried: two more bits of scaled channel (kept, with which the
-  single-user and 2x2 multi-user QPSK mixes measure 0.25% and 1.30%), and distances
-  saturated at 21 bits with a PED shift of 16, which made the multi-user mixes
-  worse (3.77% and 8.44%) and was not kept. The model's analysis shows that two
-  further bits of scaled channel with 24-bit distances and 30-bit metrics would
-  meet every mix, at the cost of every datapath width.
+- Four mixes miss the accuracy target of 2% of the clip (`make accuracy`).
+  Multi-user 4x4 with a 1024-QAM wanted layer and three QPSK interferers
+  reaches 3.84% at 36 dB, because the wanted column is projected last, so its
+  R(3,3) is small, and the QPSK columns set the group shift. Samples saturated
+  at 8 times full scale with 1024-QAM reach 64.9% at two antennas and 66.9% at
+  eight, because the distances saturate and many LLRs come out with magnitude
+  1. Rank-1 1024-QAM at eight antennas reaches 3.46% at 20 dB, 2.5 dB below
+  its BER 1e-2 point, where the distances saturate too. Release 1.1 tried two
+  width changes. For 1.2 a study on a copy of the model measured three further
+  candidates on every mix, including fifteen eight-antenna ones. Each met every
+  mix and kept every BER figure. The least costly keeps a shift per column in
+  the QR unit, clamps the rotated vector to a bound that the floating-point
+  run shares, and saturates distances at 20 bits with a PED shift of 12. It
+  changes the values of every mode at every antenna count, the QR, rotation,
+  top, lane, counter-hypothesis and LLR units and every committed expected
+  file, and its clamp acts in normal operation (5.6% of the rotated parts of
+  QPSK 4x4 at 4 dB), which the accuracy figure cannot show. It was not built
+  in this release.
+- Back-to-back eight-antenna jobs of 12 REs run at 3.028 cycles per RE
+  (`top_a8_jobs` and its twin `top_test_en_a8_jobs`, listed as known failures
+  in `dv/known_failures.txt`), against the 3.000 target of design review D6.
+  The two extra channel beats make an eight-antenna context live a few cycles
+  longer than eight contexts cover at 12 REs, and about one slot is lost in
+  twelve jobs. The QR latency was cut from 107 to 106 cycles, and ten
+  contexts were tried on a copy of the design, where the eight-antenna jobs
+  case, the register test and both unit proofs failed. Jobs of 13 REs run at
+  3.000 (`top_a8_jobs13`), and `doc/interface.rst` states 13 REs as the
+  full-rate job length at eight antennas.
+- `top_random_18` fails in the gating monitor and is listed as a known failure.
+  Its LLRs are bit-exact, but where a start beat that cuts an eight-antenna
+  job is followed by a two-antenna SFBC job, the monitor places that job's RE
+  0, which has no handshake, in a slot some 750 cycles later, and every fill
+  RE after it one slot off. It is not yet known whether the monitor's order or
+  the rotation and search gates of those slots are wrong.
+- The aligner takes the first beat of an eight-antenna RE into its hold
+  register before it sees it, so that a pair can be judged in one slot. A
+  start beat can therefore land in the register when a start cuts or skips an
+  eight-antenna job. If that start opens a two- or four-antenna job, the job's
+  RE 0 is admitted from the register and has no handshake of its own, so its
+  latency counts from its slot, and `doc/interface.rst` lists it as the second
+  exception to LAT. Jobs without input errors are not affected.
+- An eight-antenna job whose last RE lost its second half, with no TLAST and
+  no job behind it, waits for that half, as any job waits for a missing last
+  RE.
+- A driver that wrote 1 to the unused bit 5 of DESC_CFG, which 1.1 ignored,
+  now selects eight antennas. The specification reserved the bit.
+- The rotation unit's antenna gates of a fill RE follow the record that its
+  slot points at, and the model takes the job's antenna count. They agree in
+  every test, but a fill RE has no group of its own, so the specification
+  does not fix which record that is. The outputs do not depend on it.
+- The QR unit's four-term sums (one stage each, by a carry-save tree and one
+  add) and the rotation unit's adds of 33 to 36 bits exceed the design's stage
+  rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
+  per-row copies of its operand selects back into one, so the netlist's own
+  timing misses by 204.3 ps there. The `lcw_qr` layout meets setup by 130.6 ps.
+- The whole-block synthesis meets the clock by 1.0 ps at the layout estimate.
+  Its latest path runs from `i_rst_n` through an 87-load reset tree to
+  `o_llr_tvalid`, which only a layout of the whole block would time.
+- `make pnr-block` was not run for 1.1 or 1.2. Its one try on release 1.0
+  (942,612 cells) finished synthesis, floorplan and placement, then the kernel
+  killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
+  5,614 s into the job, with -597 ps of hold left on the aligner's input
+  registers. The 1.2 block is 1,340,257 cells. So the wiring between the units
+  is not laid out, and no whole-block layout figure exists. The unit layouts
+  and the registered unit boundaries stand in for it.
+- `make regress` was not run for 1.2. The ten seeds of `make test` draw the
+  antenna count per job.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
-  channel in 1.1, where 1.0 stated 2, because the scaled channel has four times
-  the range against the same Q1.15 columns. The model's largest error over
-  240,042 random groups is 2.08, on a weak rank-3 channel.
-- Under output backpressure the block now admits fewer REs than 1.0 did in the
-  modes that leave a spare beat cycle per slot, because every refused beat adds
-  to the lag count whatever the group size. With `i_llr_tready` held high
-  nothing changes. The 64 output buffer entries no longer fill at the top
-  level, and only the packer's own formal harness in simulation reaches a full
-  buffer.
+  channel, where 1.0 stated 2, because the scaled channel has four times the
+  range against the same Q1.15 columns. The model's largest error over 240,042
+  random four-antenna groups is 2.08, on a weak rank-3 channel. Eight-antenna
+  groups were checked on the 504 records of the QR unit's cases (1.75).
 - The LLR unit's x2 decision compares two sums of two PEDs in one stage,
-  against the design's timing rules (`doc/design.rst`, stage timing). A first
-  version with two levels of such compares missed the whole-block synthesis by
-  89 ps. The single level now meets it by 12 ps at the layout estimate and the
-  `lcw_llr` layout by 170.6 ps.
-- `make pnr-block` was not run for 1.1. Its one try on release 1.0 (942,612
-  cells) finished synthesis, floorplan and placement, then the kernel killed
-  the layout in clock tree synthesis for lack of memory at 9,360 MB, 5,614 s into
-  the job, with -597 ps of hold left on the aligner's input registers. The 1.1
-  block is 1,223,263 cells. So the wiring between the units is not laid out, and
-  no whole-block layout figure exists. The unit layouts and the registered unit
-  boundaries stand in for it.
+  against the design's timing rules (`doc/design.rst`, stage timing). The
+  `lcw_llr` layout meets it by 170.6 ps.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
@@ -279,9 +367,10 @@ and its memory is the rerun's peak.
   wait registers to keep the latency. The sideband stores, the top stage's
   slot-value store, and the counter-hypothesis unit's list minimum, delay
   lines, group reductions, decision and shared level products are not gated.
-- A job in groups of one RE runs at 4 cycles per RE once its records are in
-  the store, because a record takes four reads of the store. The rate and the
-  conditions for full rate are stated in `doc/interface.rst`.
+  The QR row gates open for a fixed schedule per group, whatever its rank.
+- A run of groups of one RE loses a slot for each record that the QR unit
+  writes during it, and no two groups of one RE may follow each other for full
+  rate (`doc/interface.rst`).
 - The specification does not say which layer order a fill RE takes, because it
   has no channel group. The gating monitor accepts any order of the job's
   modulations that explains every gate of such an RE.
@@ -297,18 +386,21 @@ and its memory is the rerun's peak.
   read, so it is believed equivalent for every source that keeps the
   AXI4-Stream rules, which no test can break. No proof with those rules has
   been tried on the current design (`doc/test_plan.rst`, Formal proofs).
-- The two allowed mutant waivers are used by m05 and m21. Mutants m02, m14,
-  m22, m26 and m30 left the table because their lines are gone, and the draw
-  script added m31 to m35 in their place.
+- The two allowed mutant waivers are used by m05 and m21. Mutant m38 left the
+  table because its line (the controller's credit bit at a lag count of 0) is
+  gone, and the draw script found the pools full, so no row replaced it.
 - The formal proof of the controller runs at reduced tap offsets, credits and
   flush length. The eight contexts cannot be reduced, because their count is a
-  package constant.
+  package constant. The proof assumes modulation codes of 0 to 4, which only
+  the register unit's commit check guarantees.
 - The packer and aligner proofs are bounded (24 and 18 cycles from reset),
   because PDR did not close on them within a CI run. They reach a few groups
-  and one flush in the packer and the first REs in the aligner. Longer runs
-  and context reuse are checked only by the same properties in simulation
-  (`doc/test_plan.rst`, Formal proofs). The packer proof of 1.1 took about 11
-  minutes on a loaded machine against the 20-minute limit of `make formal`.
+  and one flush in the packer and the first REs in the aligner, now with
+  two-beat REs. Longer runs and context reuse are checked only by the same
+  properties in simulation (`doc/test_plan.rst`, Formal proofs). The aligner
+  proof proves that no malformed pair is admitted and that RX_HALF comes only
+  with the fill that ends a job, and simulation alone checks that a malformed
+  RE always ends its job.
 - The aligner proof assumes that a context is not reused while the channel
   receiver still owes groups of the context's old job, because a group names
   its job only by context.
