@@ -270,11 +270,15 @@ regs    tb_regs      ``lcw_regs`` and ``lcw_ctrl`` against a register model:
                      commit check, shadow pending and BUSY, commit meeting a job's
                      end, flush, the FLUSH write meeting a STATUS read and a
                      job's end, reset under traffic, the slot line and credits,
-                     random traffic, and the software register header
-qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt``: records
-                     bit-exact, R diagonal, shift and reconstruction bound, QR
-                     latency and rate, a full store, flush and reset in
-                     mid-traffic
+                     the lag count with jobs of one, two and three beats, ANT8,
+                     the ANT2 and ANT8 refusal, RX_HALF, random traffic, and the
+                     software register header
+qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt`` and
+                     ``qr8.txt``, two-, four- and eight-antenna groups mixed in
+                     both directions with the test enable toggled at random:
+                     records bit-exact, R diagonal, shift and reconstruction
+                     bound, QR latency and rate, a full store, flush and reset
+                     in mid-traffic
 chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with gaps
                      and through a reset, and the directed R3 case, which must
                      decide on a flip path
@@ -954,7 +958,8 @@ so those proofs run the full-size units with a small environment.
        contexts. Unbounded (PDR)
      - Every admitted RE once at every tap, in order, at the tap's offset, and
        nothing from before a flush. Contexts, the descriptor ready, credits,
-       and everything cleared from the second flush cycle on
+       the lag count and its credit bit for each beat count, and everything
+       cleared from the second flush cycle on
      - The real offsets and the 64 credits
    * - ``lcw_pack_formal``
      - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
