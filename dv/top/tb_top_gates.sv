@@ -659,6 +659,11 @@ module tb_top_gates
     return rx_queue.size() > 0 && eight_antennas.exists(rx_queue[0]);
   endfunction
 
+  function automatic bit opens_any(re_ctx_t re);
+    foreach (re.counts[p]) if (re.counts[p] != 0) return 1;
+    return 0;
+  endfunction
+
   // RE 0 of a two- or four-antenna job admitted from the hold register has no handshake, so
   // it is placed like a fill RE, in the model's output order
   function automatic void admit_held_start();
@@ -669,6 +674,12 @@ module tb_top_gates
       return;
     end
     re = expect_ctx[key(rx_tag, 0)].pop_front();
+    // An RE that opens no gate, such as the even RE of an SFBC pair, leaves no trace to place
+    // it by. A gate that opened in its slot would fall to the next fill RE and fail there.
+    if (!opens_any(re)) begin
+      if (i_rx_tlast || re_count_of[rx_tag] == 1) rx_in_job = 0;
+      return;
+    end
     place = fills.size();
     foreach (fills[i]) begin
       if (fills[i].order > re.order && place == fills.size()) place = i;

@@ -150,7 +150,7 @@ ran on that RTL. `make ber` and `make accuracy` run the model alone.
 | Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.13% to 0.88% in 9 of 11 mixes, 3.46% for rank-1 1024-QAM at 20 dB and 66.9% for 1024-QAM with saturated samples (known issues) | `make accuracy` |
 | Top-level and unit tests | all pass | .TEST_RUNS. | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
-| Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test but one (known issues) | `make test` |
+| Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
 | Line and branch coverage of the RTL | 90% | .COVERAGE. | `make coverage` |
 | Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
@@ -302,12 +302,6 @@ RTL, and both passed. The table gives the second run.
   case, the register test and both unit proofs failed. Jobs of 13 REs run at
   3.000 (`top_a8_jobs13`), and `doc/interface.rst` states 13 REs as the
   full-rate job length at eight antennas.
-- `top_random_18` fails in the gating monitor and is listed as a known failure.
-  Its LLRs are bit-exact, but where a start beat that cuts an eight-antenna
-  job is followed by a two-antenna SFBC job, the monitor places that job's RE
-  0, which has no handshake, in a slot some 750 cycles later, and every fill
-  RE after it one slot off. It is not yet known whether the monitor's order or
-  the rotation and search gates of those slots are wrong.
 - The aligner takes the first beat of an eight-antenna RE into its hold
   register before it sees it, so that a pair can be judged in one slot. A
   start beat can therefore land in the register when a start cuts or skips an
