@@ -16,7 +16,10 @@ every slot. No port changes width, and software and wiring made for 1.0 or 1.1
 keep working, with one exception: a driver that wrote 1 to the unused bit 5 of
 DESC_CFG now selects eight antennas. The results table gives the figures of the
 release's sign-off runs, each with the make target that measured it, and the
-known issues at the end list what those runs did not show or missed.
+known issues at the end list what those runs did not show or missed. Two
+targets are still missed: four mixes of the accuracy target, two of them
+carried from 1.1, and the full rate of back-to-back eight-antenna jobs of 12
+REs, which run at 3.028 cycles per RE.
 
 ```
  s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
