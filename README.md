@@ -124,10 +124,9 @@ three cores each.
 
 The figures come from the sign-off runs of release 1.2, whose RTL is that of
 commit 9f42a93. Later commits change only testbenches, test cases, the mutant
-table and documentation. `make lint test elab` and `make coverage` ran on
-copies of the final tree. `make formal` and `make mutants` ran on an earlier
-copy with the same RTL, where the packer proof ran past its limit on a loaded
-machine and mutant m43 survived before its row was proved equivalent. `make synth`, `make pnr` (the five
+table and documentation. `.ci/run` passed with an empty HOME in a fresh clone
+of 37ca9fd (lint, test, elab, coverage, formal and mutants, 52 minutes).
+`make synth`, `make pnr` (the five
 changed units), `make boundary`, `make netlist-test` and `make netlist-reset`
 ran on that RTL. `make ber` and `make accuracy` run the model alone.
 `make regress` and `make pnr-block` were not run for 1.2.
@@ -397,7 +396,9 @@ RTL, and both passed. The table gives the second run.
   because PDR did not close on them within a CI run. They reach a few groups
   and one flush in the packer and the first REs in the aligner, now with
   two-beat REs. Longer runs and context reuse are checked only by the same
-  properties in simulation (`doc/test_plan.rst`, Formal proofs). The aligner
+  properties in simulation (`doc/test_plan.rst`, Formal proofs). The packer
+  proof took 13.5 minutes in the CI run of 1.2, against the 20-minute limit of
+  `make formal`. The aligner
   proof proves that no malformed pair is admitted and that RX_HALF comes only
   with the fill that ends a job, and simulation alone checks that a malformed
   RE always ends its job.
