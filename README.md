@@ -338,6 +338,9 @@ RTL, and both passed. The table gives the second run.
   registers. The 1.2 block is 1,340,257 cells. So the wiring between the units
   is not laid out, and no whole-block layout figure exists. The unit layouts
   and the registered unit boundaries stand in for it.
+- `.ci/run` took 52 minutes, against the half hour that CI aims at. The 384
+  test runs run twice (`make test` in the simulator and `make coverage` in
+  Verilator), and the packer proof and the mutants follow.
 - `make regress` was not run for 1.2. The ten seeds of `make test` draw the
   antenna count per job.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
