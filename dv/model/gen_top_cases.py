@@ -995,30 +995,26 @@ def ant8_tests():
                job8(0xEB, 12, 6, rank=2, mods=(3, 3, 0, 0))]
     add("changes", "jobs of eight, four and two antennas in turn, each in the slot after the"
         " last, at full rate", [Spec(j, snr=22) for j in changes], {"measure": "lat,rate"})
-    jobs8 = [job8(0xF0, 12, 6), job8(0xF1, 12, 6, rank=2, mods=(1, 2, 0, 0)),
-             job8(0xF2, 12, 6, dp.MU, 3, (0, 1, 2, 0), wanted=2),
-             job8(0xF3, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)),
-             job8(0xF4, 12, 12, rank=4, mods=(3, 3, 3, 3)),
-             job8(0xF5, 12, 6, rank=3, mods=(1, 1, 1, 0), lvec=L_FULL),
-             job8(0xF6, 12, 12, rank=4, mods=(0, 1, 2, 3), llr_clip=9),
-             job8(0xF7, 12, 6, dp.MU, 4, (3, 2, 1, 0), wanted=0),
-             job8(0xF8, 12, 6, rank=2, mods=(2, 2, 0, 0), lvec=L64_24),
-             job8(0xF9, 12, 6, rank=4, mods=(2, 2, 2, 2), lvec=L64_24),
-             job8(0xFA, 12, 6, dp.MU, 2, (1, 3, 0, 0), wanted=1),
-             job8(0xFB, 12, 6, rank=4, mods=(1, 1, 1, 1), lvec=L_FULL)]
+    # Every mode once, as tag, group size in the 12-RE jobs, then the job's mode and fields
+    modes8 = [(0xF0, 6, (), {}), (0xF1, 6, (), dict(rank=2, mods=(1, 2, 0, 0))),
+              (0xF2, 6, (dp.MU, 3, (0, 1, 2, 0)), dict(wanted=2)),
+              (0xF3, 6, (dp.SFBC, 2, (2, 0, 0, 0)), {}),
+              (0xF4, 12, (), dict(rank=4, mods=(3, 3, 3, 3))),
+              (0xF5, 6, (), dict(rank=3, mods=(1, 1, 1, 0), lvec=L_FULL)),
+              (0xF6, 12, (), dict(rank=4, mods=(0, 1, 2, 3), llr_clip=9)),
+              (0xF7, 6, (dp.MU, 4, (3, 2, 1, 0)), dict(wanted=0)),
+              (0xF8, 6, (), dict(rank=2, mods=(2, 2, 0, 0), lvec=L64_24)),
+              (0xF9, 6, (), dict(rank=4, mods=(2, 2, 2, 2), lvec=L64_24)),
+              (0xFA, 6, (dp.MU, 2, (1, 3, 0, 0)), dict(wanted=1)),
+              (0xFB, 6, (), dict(rank=4, mods=(1, 1, 1, 1), lvec=L_FULL))]
+    jobs8 = [job8(tag, 12, group, *mode, **fields) for tag, group, mode, fields in modes8]
     add("jobs", "twelve back-to-back eight-antenna jobs of 12 REs in every mode at full rate",
         [Spec(j, snr=14) for j in jobs8], {"measure": "lat,rate"})
-    jobs13 = [job8(0xF0, 13, 13), job8(0xF1, 13, 13, rank=2, mods=(1, 2, 0, 0)),
-              job8(0xF2, 13, 13, dp.MU, 3, (0, 1, 2, 0), wanted=2),
-              job8(0xF3, 14, 14, dp.SFBC, 2, (2, 0, 0, 0)),
-              job8(0xF4, 13, 13, rank=4, mods=(3, 3, 3, 3)),
-              job8(0xF5, 13, 13, rank=3, mods=(1, 1, 1, 0), lvec=L_FULL),
-              job8(0xF6, 13, 13, rank=4, mods=(0, 1, 2, 3), llr_clip=9),
-              job8(0xF7, 13, 13, dp.MU, 4, (3, 2, 1, 0), wanted=0),
-              job8(0xF8, 13, 13, rank=2, mods=(2, 2, 0, 0), lvec=L64_24),
-              job8(0xF9, 13, 13, rank=4, mods=(2, 2, 2, 2), lvec=L64_24),
-              job8(0xFA, 13, 13, dp.MU, 2, (1, 3, 0, 0), wanted=1),
-              job8(0xFB, 13, 13, rank=4, mods=(1, 1, 1, 1), lvec=L_FULL)]
+    # SFBC needs an even RE count, so its job has 14
+    jobs13 = []
+    for tag, _, mode, fields in modes8:
+        count = 14 if mode[:1] == (dp.SFBC,) else 13
+        jobs13.append(job8(tag, count, count, *mode, **fields))
     add("jobs13", "twelve back-to-back eight-antenna jobs of 13 REs (14 for SFBC), one group each,"
         " in every mode at full rate", [Spec(j, snr=14) for j in jobs13], {"measure": "lat,rate"})
     add("rate", "full rate at eight antennas, rank 4, groups of 6, both streams together,"
