@@ -26,7 +26,8 @@ lcw_regs    AXI4-Lite slave, shadow descriptor, commit checks, status,
 lcw_ctrl    Job contexts, output credits, the slot line and its taps
 lcw_align   Both input streams, job framing, group pairing, admission, errors
 lcw_qr      Channel scaling, ordering, QR, the factorization store
-lcw_rot     Record buffers, Q^H y per RE, the per-RE sideband
+lcw_rot     Record buffers and bounds, Q^H y per RE with its clamp, the per-RE
+            sideband
 lcw_top     Top position: parent and child ranks, slot map, first PEDs
 lcw_lower   One lower position per instance: cancellation, slicing, PEDs
 lcw_chyp    List minimum, flip paths, decision and per-bit minima
@@ -102,11 +103,22 @@ only a small mux stands before each multiply.
 
 Three stages break these rules, and synthesis and layout decide whether they
 close. The lane pipeline keeps three-input adds (below), the LLR unit's x2
-decision compares two sums of two PEDs in one stage, and the QR unit adds the
-per-antenna sums of four antennas in one stage (up to 36 bits, a carry-save
-tree and one add). That last one keeps the QR unit at the same number of stages
-for eight antennas as for four. The whole-block synthesis
-meets the x2 decision by 12 ps at the layout estimate.
+decision compares two sums of two PEDs and ORs in a saturation flag in one
+stage, and the QR unit adds the per-antenna sums of four antennas in one stage
+(up to 36 bits, a carry-save tree and one add). That last one keeps the QR
+unit at the same number of stages for eight antennas as for four. Synthesized
+alone, the LLR unit and the counter-hypothesis unit meet every stage at the
+layout estimate, the x2 decision and the 20-bit squares included.
+
+The QR unit's column shifts take no stage of their own. The scaling block
+keeps one magnitude register per column and forms ``g``, every ``d_l`` and
+every rounding shift ``g - d_l`` in one cycle, on values of at most six bits
+after the leading-one search, and the rounding reads its shift from a
+register. The pivot choice compares ``n_l >> 2 d_l``, which puts a four-way
+shift mux ahead of its one compare level. The projection block rounds each
+projection sum twice in the same cycle, by 15 for the update coefficient ``c``
+and by ``15 + d`` for the R entry, with ``d`` taken from a register that
+follows the sum down the adder tree.
 
 The lane pipeline (``lcw_lane_pos``) has eight stages. A candidate whose first
 stage works in cycle ``c`` (``i_run`` high in ``c``) is in stage ``s`` in cycle
@@ -127,10 +139,18 @@ Stage Work
       thermometer code.
 5     the sliced value from the end of the thermometer code, and R times its
       magnitude from ``i_odd``, read in cycle ``c + 4``
-6     add or subtract, saturated to 18 bits
+6     add or subtract, saturated symmetrically to 20 bits
 7     squares
-8     PED of both dimensions
+8     PED of both dimensions, saturated at ``MET_MAX``
 ===== =====================================================================
+
+The square of a 20-bit distance counts as the stage's one multiply. A square
+folds its equal partial products, so it has 210 of them against the 256 of a
+16x16 multiply and its tallest column holds 10 bits against 16. Only the final
+add is wider, 40 bits against 32. Synthesis of ``lcw_lower`` alone puts the
+square at 160.8 ps of slack in the netlist's own timing, its worst path. The
+top stage's lanes square the same distances in a stage of their own and add
+both PEDs in the next.
 
 Stages 2 and 3 each hold a three-input add, which the rules above do not
 allow. We accept it because the pipeline can't take a ninth stage. The
@@ -237,6 +257,17 @@ PEDs, and the decision is one-hot at stage 3. A pair level followed by a
 compare of its 16 winners would take less area, but two four-input compares
 and the mux between them do not fit one stage. The x2 results are ready at
 stage 5 and the x1 results at stage 8.
+
+A value's metric is the sum of two PEDs saturated at ``MET_MAX``, and in SFBC
+the sum can pass it. Each value therefore also gets a flag, set when its two
+PEDs reach ``MET_MAX``, which is a two-input sum beside the compares. A compare
+of two values finds the lower one not above the higher one whenever the higher
+one's flag is set, because the higher one's metric is then ``MET_MAX``, which
+no metric exceeds. The first level of each minimum tree uses the same
+flag, and the tree's metrics saturate. When every value of the grid saturates,
+the lowest value thus wins, as the tie rule asks. Rank 1 has no cancellation,
+and ``R(0,1)`` then enters the datapath as zero, so the x1 stage needs no gate
+on its cancellation terms.
 
 Each minimum tree (``lcw_llr_min``) is one decision tree over the 32 values.
 The label bits ``c0`` to ``c3`` are constant on aligned blocks of 2, 4, 8 and
@@ -407,33 +438,93 @@ antennas for every RE on 44 multipliers, in four banks of one antenna pair
 each. A bank does the 32 real products of its pair (four positions, four terms
 per antenna) on 11 multipliers over the three cycles after the tap, so a new RE
 can start in every slot. A two- or four-antenna RE runs through the same
-stages, and the banks it does not use enter the tree as zero, so it gets the
-values of release 1.1. Stages count from the rotation tap, which is the RE's
-handshake plus 3.
+stages, and the banks it does not use enter the tree as zero. Each part of the
+rounded result is then clamped to the bound ``B_k`` of its position, which
+depends only on the record and is computed once per record as it is loaded.
+Stages count from the rotation tap, which is the RE's handshake plus 3.
 
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
-0     record lookup in the buffers, operand copies, phase 0 multiplier inputs
+0     record lookup in the buffers, operand copies, phase 0 multiplier
+      inputs
 1-3   multiplies of phases 0, 1 and 2
 4     first sums, one per antenna, position and part (33 bits)
 5     second level, one per bank, with unused banks cleared (34 bits)
-6     third level (35 bits)
+6     third level (35 bits), bound taken from the slot's buffer
 7     fourth level, the exact ``S`` (36 bits)
-8     arithmetic shift by ``g - 1``, saturation to 22 bits, and the last bit
-      shifted out
-9     add of that bit, then the sideband (SFBC swap, zeros for fill REs and
-      positions at or above the rank)
+8     arithmetic shift by ``g - 1``, the compares with the saturation
+      limits and with the bound, the last bit shifted out, and the choice
+      of the value to round
+9     add of the last bit, then the sideband (SFBC swap, zeros for fill REs
+      and positions at or above the rank)
 10    ``o_sb`` valid
 ===== =====================================================================
 
 The fourth level took the stage that held the rounding add in 1.1. We now
 round with the last bit shifted out, as Stage timing describes, and add it in
-stage 9 as a 22-bit increment in front of the sideband mux. A value that shifts
-to ``Z_MAX`` or beyond is clamped in stage 8 with no bit to add, so the
-increment can't overflow, and the result is ``sat(rnd(S, g - 1), 22)`` as
-before. For example ``S = 14`` with ``g = 3`` shifts to 3 with a last bit of 1
-and gives 4, which is ``floor((14 + 2) / 4)``.
+stage 9 as a 22-bit increment in front of the sideband mux. For example
+``S = 14`` with ``g = 3`` shifts to 3 with a last bit of 1 and gives 4, which
+is ``floor((14 + 2) / 4)``.
+
+The saturation and the clamp are decided in stage 8 from the shifted value
+``v`` and the last bit ``c``, whose sum is the rounded value. It lies above
+``B`` when ``v > B``, or ``v = B`` and ``c = 1``. It lies below ``-B`` when
+``v < ~B``, or ``v = ~B`` and ``c = 0``, because ``~B = -B - 1``. Stage 8 then
+registers the value to add and the bit to add to it:
+
+=============================================  ==============================
+Case                                           Value and bit
+=============================================  ==============================
+``v >= Z_MAX`` or above ``B``                  ``min(B, Z_MAX)`` and 0
+``v < Z_MIN`` or below ``-B``, ``B >= 2^21``   ``Z_MIN`` and 0
+``v < Z_MIN`` or below ``-B``, ``B < 2^21``    ``~B`` and 1
+otherwise                                      ``v`` and ``c``
+=============================================  ==============================
+
+The low bound therefore needs no negation, because the add in stage 9 turns
+``~B`` into ``-B``, and the add never overflows. For example, with ``B = 100``
+and ``g = 3``, ``S = -403`` shifts to ``v = -101`` with ``c = 0``. That is
+``~B``, so the part becomes -100, where the rounding alone gives -101.
+
+The record buffers compute the bound from the first store word of a record,
+which holds R, the modulations and the context tag. The mode and rank come from
+the record's context. A part ``x`` of ``R(k,j)`` gives ``|x| (P_j - 1)`` in one
+subtract, ``(x << s) - x`` or ``x - (x << s)`` by the sign of ``x``, with
+``P_j = 2^s``, and ``R(k,k) P_k`` is a shift. A part counts only for a pair
+below the rank, or for the pairs (0,1) and (2,3) in SFBC mode, and is zero
+otherwise. Position 0 has the most terms, its diagonal term and both parts of
+three pairs, and three adder levels sum them into a bound of at most 23 bits.
+
+=====  ============================================================
+Cycle  Bound pipeline
+=====  ============================================================
+t      first word taken into its buffer
+t+1    the terms of every position, from the buffer's copy
+t+2    first level
+t+3    second level
+t+4    third level, written into the buffer that took the word
+=====  ============================================================
+
+The terms start from the buffer's copy because the store's read data is a unit
+input, which the constraints let arrive 1000 ps into the cycle. The one-hot
+handle of the buffer travels with the sums because the loads have moved on by
+``t+4``.
+
+The bound is visible from ``t+5``. The record's last word is taken in ``t+2``
+at the earliest, and its first RE reaches the tap two cycles after that, in
+``t+4``, so the bound can be a cycle late for the tap. Each slot therefore
+carries the one-hot handle of its buffer and takes the bound at stage 6, at
+least five cycles after the bound is visible. The buffer still holds it then,
+even for the last RE of a group. The release in the cycle after that RE's tap
+lets the next record's first word in four cycles later at the earliest
+(``tap + 5``), and that record's bound replaces the old one at the end of
+``tap + 9``. A record write of the QR unit that holds the reads only delays the
+later words, and the record format and the read port are the same at every
+antenna count, so these margins hold for back-to-back groups of one RE and for
+eight antennas alike. An assertion checks at stage 6 that the bound is that
+of the slot's own record, and another that every part of ``o_sb.z`` lies
+within its bound (zero for a fill RE).
 
 Contexts and credits
 --------------------
@@ -858,10 +949,11 @@ In the rotation unit the record buffers, the valid line and its antenna bits,
 the whole datapath of antennas 0 and 1, the sums from the second level on, the
 rounding, the saturation and the sideband are not gated.
 
-In the QR unit the group state of every block (columns, norms, Q and R
-included), the bank's operand and schedule registers, the datapath of
-antennas 0 and 1, the sums of antennas 0 to 3 from the second level on, the
-inverse square root and the store are not gated.
+In the QR unit the group state of every block (columns, norms, column shifts,
+Q and R included), the scaling block's column magnitudes and rounding shifts,
+the bank's operand and schedule registers, the datapath of antennas 0 and 1,
+the sums of antennas 0 to 3 from the second level on, the inverse square root
+and the store are not gated.
 
 The lanes of the top stage and of every lower stage leave through an output
 register on the free clock, which loads zeros for a lane without a candidate.

@@ -276,13 +276,17 @@ figures.
        ``msb(m) - 12``), and every later width follows from it. The accuracy
        target is checked on every mix: QPSK beside 1024-QAM in single-user and
        multi-user mode with the 1024-QAM layer wanted, uniform 2x2 and 4x4
-       1024-QAM, tiny noise and saturated samples. Every mix meets the 2%
-       target except multi-user 4x4 with three QPSK interferers (3.84%, in the
-       README's known issues). Distances saturated at 21 bits with a PED shift
-       of 16 were tried as well and made the multi-user mixes worse.
+       1024-QAM, tiny noise and saturated samples. In 1.1 multi-user 4x4 with
+       three QPSK interferers still missed it (3.84%), and distances saturated
+       at 21 bits with a PED shift of 16 made the multi-user mixes worse.
+       Release 1.2 closes it with a shift of up to three bits per QR column,
+       so that the QPSK columns no longer take the wanted column's precision
+       (0.89%), together with the bound on the rotated vector and 20-bit
+       distances that close the saturated mixes.
      - ``make accuracy``, reported per mix. ``top_q1024_mix_qpsk`` (QPSK
        beside 1024-QAM) and ``top_q1024_mix_qpsk_mu`` (this case, noiseless,
-       symbol 31+31j), bit-exact against the model
+       symbol 31+31j), bit-exact against the model, and ``top_acc_shift_mu``
+       (the wanted column below three QPSK columns, wanted on every layer)
    * - D3
      - With level products in every lane, a PAM-32 slicer held 31 compares,
        15 level products, 16 odd products and a 16-way select per dimension.

@@ -20,6 +20,8 @@ Name               Meaning
                    add and an arithmetic right shift.
 ``x >> s``         ``floor(x / 2^s)``
 ``sat(x, n)``      ``x`` clamped to ``[-2^(n-1), 2^(n-1) - 1]``
+``ssat(x, n)``     ``x`` clamped to ``[-(2^(n-1) - 1), 2^(n-1) - 1]``
+``clamp(x, b)``    ``x`` clamped to ``[-b, b]`` for ``b >= 0``
 ``msb(x)``         ``floor(log2(x))`` for ``x > 0``
 ``conj(a)``        complex conjugate
 =================  ===========================================================
@@ -89,16 +91,28 @@ modulation of layer 0. The group shift is
 ``g = min(20, max(1, msb(m) - 12))`` where ``m`` is the largest ``|Re A'|`` or
 ``|Im A'|`` over the active columns, and ``g = 1`` when ``m = 0``.
 
-The scaled channel is ``A[a][l] = rnd(A'[a][l], g)`` for both parts. Its parts
-are at most ``2^13`` in magnitude at every antenna count (the bound is reached
-when rounding carries ``m`` up). R and the rotated vector are both expressed in units of
+Each active column also gets its own shift. With ``m_l`` the largest
+``|Re A'|`` or ``|Im A'|`` of column ``l`` alone,
+``g_l = min(20, max(1, msb(m_l) - 12))``, and ``g_l = g`` when ``m_l = 0``.
+The column shift is ``d_l = min(3, g - g_l)``, which lies in 0 to 3 because
+``g`` is the largest ``g_l``. Inactive columns have ``d_l = 0``.
+
+The scaled channel is ``A[a][l] = rnd(A'[a][l], g - d_l)`` for both parts. Its
+parts are at most ``2^13`` in magnitude at every antenna count (the bound is
+reached when rounding carries ``m_l`` up). Column ``l`` of A carries ``d_l``
+more fraction bits than the group's common scale, and the QR removes them when
+it writes R. R and the rotated vector are both expressed in units of
 ``2^(16-g)`` times the received sample scale, and ``g`` travels with the group
 to the LLR step.
 
 We leave 13 bits for the largest part because the weakest column must keep its
 precision beside the strongest. For the same channel a QPSK column is about
 18.5 times as large as a 1024-QAM column after scaling, so when both are active
-the QPSK column sets ``g``.
+the QPSK column sets ``g``. The column shift gives a weak column up to three
+more bits of its own for the QR (for example a 1024-QAM wanted layer beside
+three QPSK interferers, which would otherwise be projected from about nine
+bits). Only Q and the column updates see those bits, and R is written in the
+common scale, so nothing after the QR depends on ``d_l``.
 
 Layer ordering
 --------------
@@ -110,19 +124,20 @@ every remaining column is
 
 ``n_l = sum over a of (Re v_l[a])^2 + (Im v_l[a])^2``
 
-computed from the column as projected by the steps before ``k``. Ties in every
-rule below go to the lowest layer index.
+computed from the column as projected by the steps before ``k``. Every rule
+below compares columns by their norm in the common scale, ``n_l >> (2 d_l)``,
+and ties in every rule go to the lowest layer index.
 
 ================================  ================================================
 Job                               Rule
 ================================  ================================================
-Single-user, full expansion       At step 0 the column of smallest ``n_l`` is set
+Single-user, full expansion       At step 0 the column of smallest norm is set
                                   aside for the top position. Every step
                                   ``k < rank-1`` takes the remaining column of
-                                  smallest ``n_l`` among the others. The set-aside
+                                  smallest norm among the others. The set-aside
                                   column is placed last.
 Single-user, partial expansion    Every step takes the remaining column of
-                                  smallest ``n_l`` (sorted QR). The strongest
+                                  smallest norm (sorted QR). The strongest
                                   column therefore ends on top.
 Multi-user                        The wanted layer is set aside for the top
                                   position. The others follow sorted QR.
@@ -151,15 +166,18 @@ comes in equal pairs. At step ``k`` with the column ``v`` chosen for position
 2. Q column: ``q_k[a] = sat(rnd(v[a] * Y, e), 16)``, both parts, a signed Q1.15
    value.
 3. For every column ``w`` not yet placed, including ``v`` itself, the projection
-   ``rho = sum over a of conj(q_k[a]) * w[a]`` (exact), then
-   ``c = sat(rnd(rho, 15), 16)`` for both parts.
-4. For ``w = v``, ``R(k,k) = Re c``. Its imaginary part is dropped.
-5. For every other column ``w`` not yet placed, ``c`` is the R entry in row ``k``
+   ``rho = sum over a of conj(q_k[a]) * w[a]`` (exact). With ``d`` the column
+   shift of ``w``, its R entry is ``r = sat(rnd(rho, 15 + d), 16)`` and its
+   update coefficient ``c = sat(rnd(rho, 15), 16)``, both parts.
+4. For ``w = v``, ``R(k,k) = Re r``. Its imaginary part is dropped.
+5. For every other column ``w`` not yet placed, ``r`` is the R entry in row ``k``
    and in the column of the position that ``w`` takes later. The column is then
-   updated: ``w[a] = sat(w[a] - rnd(q_k[a] * c, 15), 16)`` for both parts.
+   updated in its own scale: ``w[a] = sat(w[a] - rnd(q_k[a] * c, 15), 16)`` for
+   both parts.
 
 ``R(k,k)`` is never negative, because each term of ``Re(conj(q) v)`` is a
-product of two numbers of the same sign. A column with ``n = 0`` gives
+product of two numbers of the same sign. For a column with ``d = 0`` the R
+entry and ``c`` are equal. A column with ``n = 0`` gives
 ``Y = 0``, hence a zero Q column and a zero row of R. The QR keeps Q (positions
 by antennas) and the upper triangle of R, with ``R(k,j)`` for ``k < j``. Every
 R entry is, up to rounding, the projection of a column of A onto a unit vector,
@@ -169,16 +187,18 @@ column) and fit the 16 bits of R. At eight antennas the longest column reaches
 This needs a column whose sixteen parts are all near ``2^13``, and the error it
 leaves is one unit in ``2^15``.
 
-The factorization reconstructs the scaled channel: for every active position
-``p`` and antenna ``a``, each part of
-``A[a][layer(p)] - sum over k <= p of q_k[a] * R(k,p) / 2^15`` is at most 2.5 in
+The factorization reconstructs the scaled channel in the common scale: with
+``Ac[a][l] = rnd(A'[a][l], g)``, for every active position ``p`` and antenna
+``a``, each part of
+``Ac[a][layer(p)] - sum over k <= p of q_k[a] * R(k,p) / 2^15`` is at most 2.5 in
 magnitude (in SFBC, for each of the two factorizations), at every antenna
 count. The bound is in units
 of A, which has four times the range of the 1.0 scaled channel against the same
 Q1.15 columns, so it is tighter relative to A than the 1.0 bound of 2. The QR
-unit's testbench checks 602 records of the reference model's cases, and the
-largest error among them is 1.4. Over 240,042 random groups of the model the
-largest was 2.08, on a weak rank-3 channel.
+unit's testbench checks the records of the reference model's cases, 614
+four-antenna and 504 eight-antenna groups, and the largest error among them is
+1.75. Over 240,000 random groups of the model (``check_model.py``) the largest
+was 2.03.
 
 Inverse square root
 -------------------
@@ -188,8 +208,7 @@ For ``n > 0``: ``e = floor(msb(n) / 2)`` and ``N = n * 2^(28 - 2e)`` for
 ``[2^28, 2^30)``. A column of A has a norm of at most ``16 * 2^26 = 2^30`` at
 eight antennas (``2^29`` at four), and the projections shorten it apart from a
 few units of rounding, so ``n < 2^31`` and ``e <= 15``. The shift is a left
-shift for every norm of a two- or four-antenna group, so those groups give the
-values of release 1.1.
+shift for every norm of a two- or four-antenna group.
 
 The seed is ``Y0 = SEED[N >> 24]``, with the 48-entry table
 
@@ -227,9 +246,25 @@ Rotation
 Each RE's rotated vector at position ``k`` is
 
 ``S_k = sum over a of conj(q_k[a]) * y[a]`` (exact, over eight antennas), then
-``z_k = sat(rnd(S_k, g - 1), 22)`` for both parts.
+``z_k = clamp(sat(rnd(S_k, g - 1), 22), B_k)`` for both parts, with the bound
+
+``B_k = R(k,k) P_k + sum over j > k of (|Re R(k,j)| + |Im R(k,j)|) (P_j - 1)``
+
+where ``P_j`` is the PAM size of position ``j``'s modulation and the sum runs
+over the positions ``j`` below the rank (in SFBC mode over ``j = 1`` for
+``k = 0`` and ``j = 3`` for ``k = 2``, and over no position for ``k = 1`` and
+``k = 3``). ``B_k`` is at most ``2^15 (32 + 3 * 2 * 31) < 2^23``.
 
 Positions at or above the rank give ``z = 0``.
+
+The bound is that of every noise-free part of ``z_k`` over the constellation,
+with one more step of ``R(k,k)`` beyond the outer symbol, so apart from the
+rounding of y, H and R it only cuts parts that no symbol could have produced. Without it a saturated received
+sample puts ``z_k`` far outside the lattice, where every distance saturates
+and the LLRs lose their order. The floating-point run of ``make accuracy``
+applies the same bound to its own R and rotated vector, because the clamp is
+part of the algorithm. In normal operation at low SNR it also cuts the noise
+tails of some parts (about 5% of the parts of QPSK 4x4 at 4 dB).
 
 Search
 ------
@@ -237,10 +272,11 @@ Search
 Distances and metrics are the same in every stage:
 
 * A partial Euclidean distance of a difference ``d`` is
-  ``PED(d) = (sat(d, 18))^2 >> 10``, at most ``2^24``, so a position's PED is at
-  most ``2^25``.
-* A metric is a sum of PEDs, saturated at ``MET_MAX = 2^26 - 1``. Because every
-  term is non-negative, the order of the additions does not matter.
+  ``PED(d) = (ssat(d, 20))^2 >> 12``, at most ``2^26 - 2^8``. It fits the 26
+  bits of a metric alone, but the sum of a position's two PEDs does not.
+* A metric, and every sum of PEDs below, is saturated at
+  ``MET_MAX = 2^26 - 1``. Because every term is non-negative, the order of the
+  additions and where the saturation is applied do not matter.
 * The cancelled observation at position ``k`` for a path ``x`` is
   ``e_k = z_k - sum over j > k of R(k,j) * x_j`` (exact), with ``x_j = v_re + j v_im``.
   Each part of ``z_k`` is at most ``2^21`` in magnitude and each part of a term
@@ -362,7 +398,7 @@ For every sent bit with metric difference ``delta``:
 
 * ``G = min(65535, rnd(NVI_M * LLR_SCALE, 16))``, per group and job, with
   ``LLR_SCALE`` the job's unsigned scale with 8 fraction bits.
-* ``T = NVI_E + 14 - 2 g``.
+* ``T = NVI_E + 12 - 2 g``.
 * ``v = rnd(delta * G, T)`` for ``T >= 1``, and ``delta * G * 2^(-T)`` for
   ``T <= 0``.
 * The magnitude is ``min(LLR_CLIP, max(1, v))``.
@@ -375,10 +411,10 @@ matches the decision, so an exact tie, an all-zero channel or a zero noise
 weight gives magnitude 1.
 
 Derivation of ``T``: the difference ``d`` of a PED is in units of
-``2^(g-16)`` of the received sample, so with the shift of 10 a metric unit is
-``2^(10 - 2 (16 - g)) = 2^(2g - 22)`` units of ``|y|^2``. Multiplying by
+``2^(g-16)`` of the received sample, so with the shift of 12 a metric unit is
+``2^(12 - 2 (16 - g)) = 2^(2g - 20)`` units of ``|y|^2``. Multiplying by
 ``NVI_M 2^(-NVI_E)`` and ``LLR_SCALE 2^(-8)`` and folding the ``2^16`` of ``G``
-gives ``delta G 2^(2g - 14 - NVI_E)``.
+gives ``delta G 2^(2g - 12 - NVI_E)``.
 
 Fill REs
 --------
