@@ -23,6 +23,10 @@ package lcw_qr_pkg;
   localparam int unsigned GSH_MAX = 20;
   localparam int unsigned GSH_MSB_OFFSET = 12;
 
+  // Column shift limit, extra fraction bits of a weak column
+  localparam int unsigned COL_SHIFT_MAX = 3;
+  localparam int unsigned COL_SHIFT_W = 2;
+
   // Newton step constant, 1.5 with 15 fraction bits
   localparam int unsigned NEWTON_THREE_HALVES = 49152;
 
@@ -30,6 +34,7 @@ package lcw_qr_pkg;
   typedef lcw_qr_part_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_col_t;
   typedef lcw_pkg::lcw_q_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_qcol_t;
   typedef logic [NORM_W-1:0] lcw_qr_norm_t;
+  typedef logic [COL_SHIFT_W-1:0] lcw_qr_shift_t;
 
   // Group state handed from one QR block to the next
   typedef struct packed {
@@ -46,6 +51,7 @@ package lcw_qr_pkg;
     logic [COL_N-1:0][COL_IDX_W-1:0] pos;
     lcw_qr_col_t [COL_N-1:0] col;
     lcw_qr_norm_t [COL_N-1:0] norm;
+    lcw_qr_shift_t [COL_N-1:0] col_shift;
 
     // current step
     logic pick_valid;
@@ -74,18 +80,24 @@ package lcw_qr_pkg;
   localparam logic [COL_N-1:0][COL_N-1:0] SFBC_UPD = {4'b0000, 4'b0000, 4'b1000, 4'b0010};
   localparam logic [COL_N-1:0][1:0] SFBC_LAYER = {2'd0, 2'd1, 2'd1, 2'd0};
 
-  // Lowest slot of smallest norm among the flagged ones, slot 0 when none is
-  // flagged. Every pair of norms is compared at once, so the choice takes one
-  // compare level and the logic that reads the six results.
+  // Lowest slot of smallest norm in the common scale, n >> 2d, among the
+  // flagged ones, slot 0 when none is flagged. Every pair of keys is compared
+  // at once, so the choice takes one compare level and the logic that reads
+  // the six results.
   function automatic logic [COL_IDX_W-1:0] argmin(input logic [COL_N-1:0] flag,
-                                                  input lcw_qr_norm_t [COL_N-1:0] norm);
+                                                  input lcw_qr_norm_t [COL_N-1:0] norm,
+                                                  input lcw_qr_shift_t [COL_N-1:0] shift);
+    lcw_qr_norm_t [COL_N-1:0] key;
     logic [COL_N-1:0][COL_N-1:0] beats;
     logic [COL_N-1:0] wins;
 
+    for (int i = 0; i < COL_N; i++) begin
+      key[i] = norm[i] >> {shift[i], 1'b0};
+    end
     beats = '0;
     for (int i = 0; i < COL_N; i++) begin
       for (int j = i + 1; j < COL_N; j++) begin
-        beats[j][i] = norm[j] < norm[i];
+        beats[j][i] = key[j] < key[i];
         beats[i][j] = !beats[j][i];
       end
     end
