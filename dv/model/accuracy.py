@@ -35,6 +35,7 @@ CASES = {
     "sfbc-1024qam": (2, dp.SFBC, [10, 10], (30, 36), 0, None),
     "tiny-noise-1024qam-2x2": (2, dp.SU, [10, 10], (55, 70), 0, None),
     "saturated-1024qam-2x2": (2, dp.SU, [10, 10], (55,), 0, "saturated"),
+    "saturated-256qam-2x2": (2, dp.SU, [8, 8], (55,), 0, "saturated"),
     "saturated-mixed-4x4": (4, dp.SU, [2, 10, 8, 10], (55,), 0, "saturated"),
     "16qam-8x4": (8, dp.SU, [4, 4, 4, 4], (4, 6, 8), 0, None),
     "1024qam-8x4": (8, dp.SU, [10, 10, 10, 10], (22, 24, 26), 0, None),

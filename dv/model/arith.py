@@ -84,8 +84,8 @@ FLOAT = FloatArith()
 # RealArith.
 
 MET_MAX = (1 << 26) - 1
-PED_SHIFT = 10
-DIST_SAT_BITS = 18
+PED_SHIFT = 12
+DIST_SAT_BITS = 20
 
 
 def _seed_table():
@@ -121,6 +121,12 @@ class FixedArith:
     def sat(self, x, bits):
         return np.clip(x, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
 
+    def ssat(self, x, bits):
+        return np.clip(x, -((1 << (bits - 1)) - 1), (1 << (bits - 1)) - 1)
+
+    def shr(self, x, s):
+        return np.asarray(x, dtype=np.int64) >> s
+
     def isqrt(self, n):
         """Y (14 fraction bits) and exponent e of the inverse square root, n >= 0."""
         n = np.asarray(n, dtype=np.int64)
@@ -140,7 +146,7 @@ class FixedArith:
         return np.where(n > 0, y, 0), e
 
     def ped(self, d):
-        d = self.sat(d, DIST_SAT_BITS)
+        d = self.ssat(d, DIST_SAT_BITS)
         return (d * d) >> PED_SHIFT
 
     def madd(self, a, b):
@@ -171,6 +177,12 @@ class RealArith:
 
     def sat(self, x, bits):
         return x
+
+    def ssat(self, x, bits):
+        return x
+
+    def shr(self, x, s):
+        return x / np.power(2.0, s)
 
     def isqrt(self, n):
         n = np.asarray(n, dtype=np.float64)

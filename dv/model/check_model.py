@@ -294,7 +294,7 @@ def fixed_widths_hold():
         job, q = fixed_case(18, 500, 4, mods, snr)
         h = q.h if kind is None else np.where(q.h >= 0, 32767, -32768)
         y = q.y if kind is None else np.where(q.y >= 0, 32767, -32768)
-        a, g = dp.scale_channel(job, h, arith.FIXED)
+        a, g, _ = dp.scale_channel(job, h, arith.FIXED)
         assert np.abs(a).max() <= 1 << (dp.SCALED_MSB + 1)
         rec = dp.factorize(job, h, q.nvi_m, q.nvi_e, arith.FIXED)
         assert rec.r_diag.max() < 1 << 15 and (rec.r_diag >= 0).all()
@@ -438,7 +438,7 @@ def full_scale_columns_saturate_r():
         job = dp.Job(mode=dp.SU, rank=1, mods=(mod,) * 4, ant8=True)
         signs = np.random.default_rng(23 + mod).choice([-1, 1], size=(1, 4, 8, 2))
         h = signs * gen_qr_cases.full_scale_part(mod)
-        a, _ = dp.scale_channel(job, h, arith.FIXED)
+        a, _, _ = dp.scale_channel(job, h, arith.FIXED)
         assert (np.abs(a[:, 0]) == 1 << 13).all()
         rec = dp.factorize(job, h, 1 << 15, 20, arith.FIXED)
         assert rec.r_diag[0, 0] == (1 << 15) - 1
@@ -520,6 +520,147 @@ def ant8_register_and_record_layout():
     bits = records.rec(rec, 0, 5, 1, job)
     assert bits.width == 2 + 4 * 8 * 2 * 16 + 4 * 16 + 12 * 16 + 8 + 12 + 5 + 16 + 6 + 3 + 1
     assert bits.value >> (bits.width - 2) == 1
+
+
+
+# Column shift, rotated-vector bound and distances
+
+
+def shift_jobs():
+    """Jobs in which a weak column beside strong ones takes a column shift."""
+    jobs = []
+    for antennas in (2, 4, 8):
+        for mode, rank, mods, wanted in ((dp.SU, 2, (0, 4), 0), (dp.SU, 4, (4, 0, 0, 0), 0),
+                                         (dp.MU, 4, (4, 0, 0, 0), 0), (dp.MU, 2, (0, 4), 1),
+                                         (dp.SU, 4, (0, 4, 3, 4), 0), (dp.SU, 3, (1, 1, 1), 0),
+                                         (dp.SU, 4, (0, 0, 0, 0), 0), (dp.SFBC, 2, (4, 4), 0),
+                                         (dp.SU, 1, (4,), 0)):
+            if antennas == 2 and rank > 2:
+                continue
+            jobs.append(dp.Job(mode=mode, rank=rank, wanted=wanted, ant2=antennas == 2,
+                               ant8=antennas == 8, mods=tuple(mods) + (mods[0],) * (4 - rank)))
+    return jobs
+
+
+def shift_case(seed, job, count, snr_db, spread=True):
+    """Rayleigh groups whose columns differ in strength by up to 2^5 when spread."""
+    rng = np.random.default_rng(seed)
+    batch = st.rayleigh_batch(rng, count, job.antennas, [int(dp.qm(m)) for m in job.mods[:job.rank]])
+    if spread:
+        batch.h = batch.h * np.power(2.0, -rng.uniform(0, 5, size=(count, 1, job.rank)))
+    return st.quantize(batch, 10.0 ** (-snr_db / 10.0), antennas=max(job.antennas, 4))
+
+
+@check
+def column_shifts_and_r_entries():
+    """d_l lies in 0 to 3 and is 0 on inactive columns, A stays within 2^13, R of a column with
+    d = 0 equals its update coefficient c, and a weak column beside QPSK takes the full shift."""
+    shifted = [0] * (dp.COL_SHIFT_MAX + 1)
+    for index, job in enumerate(shift_jobs()):
+        q = shift_case(40 + index, job, 300, 30)
+        a, g, d = dp.scale_channel(job, q.h, arith.FIXED)
+        assert ((d >= 0) & (d <= dp.COL_SHIFT_MAX)).all()
+        assert not d[:, job.layers:].any()
+        assert np.abs(a).max() <= 1 << (dp.SCALED_MSB + 1)
+        for value in range(dp.COL_SHIFT_MAX + 1):
+            shifted[value] += int(np.sum(d[:, :job.layers] == value))
+        _, _, _, entries, update = dp._mgs(arith.FIXED, a, job.layers, False, d)
+        plain = np.broadcast_to((d == 0)[:, None, :, None], entries.shape)
+        assert np.array_equal(entries[plain], update[plain])
+        if job.mods[:2] == (0, 4) and job.mode == dp.SU:
+            assert (d[:, 1] == dp.COL_SHIFT_MAX).mean() > 0.5
+    assert all(shifted), shifted
+
+
+@check
+def rotated_vector_within_bound():
+    """|z_k| <= B_k on every part, B_k < 2^23, and the bound holds the samples that a symbol
+    could have produced: without noise it only acts where R(k,k) is below 64, so that the rounding
+    of y and H outweighs its margin of one step."""
+    clamped = 0
+    for index, job in enumerate(shift_jobs()):
+        for snr, saturated in ((40, False), (55, True), (200, False)):
+            q = shift_case(60 + index, job, 300, snr)
+            y = np.clip(q.y * 8, -32768, 32767) if saturated else q.y
+            rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
+            sb = dp.rotate(job, rec, y, arith.FIXED)
+            bound = dp.rotated_bound(job, rec)
+            assert bound.max() < 1 << 23
+            assert (np.abs(sb.z) <= bound[:, :, None]).all()
+            if job.mode != dp.SFBC:
+                assert not sb.z[:, job.rank:].any()
+            cut = np.abs(rotated_unclamped(job, rec, y)) > bound[:, :, None]
+            clamped += int(cut.sum())
+            if snr == 200:
+                assert not (cut & (rec.r_diag[:, :, None] >= 64)).any()
+    assert clamped > 0
+
+
+def rotated_unclamped(job, rec, y):
+    """sat(rnd(S_k, g - 1), 22) before the clamp, for the positions the job uses."""
+    y = np.array(y, dtype=np.int64)
+    y[:, job.antennas:] = 0
+    qr_, qi = rec.q[..., 0], rec.q[..., 1]
+    yr, yi = y[:, None, :, 0], y[:, None, :, 1]
+    s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2), np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
+    z = arith.FIXED.sat(arith.FIXED.rnd(s, rec.gsh[:, None, None] - 1), dp.Z_BITS)
+    if job.mode != dp.SFBC:
+        z[:, job.rank:] = 0
+    return z
+
+
+@check
+def one_ped_fits_the_metric():
+    """ssat is symmetric, one PED is at most 2^26 - 2^8, and the sum of two saturates."""
+    top = (1 << 26) - (1 << 8)
+    d = np.concatenate([np.arange(-(1 << 20), (1 << 20) + 1, 7),
+                        [-(1 << 40), -(1 << 19), (1 << 19) - 1, 1 << 19, 1 << 40]])
+    ped = arith.FIXED.ped(d)
+    assert np.array_equal(ped, arith.FIXED.ped(-d))
+    assert ped.max() == top and top < arith.MET_MAX
+    assert arith.FIXED.ped(np.array([-(1 << 19)]))[0] == top
+    assert arith.FIXED.madd(top, top) == arith.MET_MAX
+    assert arith.FIXED.madd(top, 255) == top + 255 and arith.FIXED.madd(top, 256) == arith.MET_MAX
+
+
+RECONSTRUCTION_BOUND = 2.5
+# random jobs of 100 groups each
+RECONSTRUCTION_JOBS = 120
+
+
+@check
+def reconstruction_in_common_scale():
+    """Ac - Q R / 2^15 within 2.5 on every part, over the committed QR cases (which the generator
+    must reproduce) and over random groups of every kind."""
+    import gen_qr_cases as gqr
+    committed = {}
+    for name, seed, groups, plan, layout in (
+            ("qr.txt", gqr.SEED, 600, gqr.plan4, records.LAYOUT_11),
+            ("qr8.txt", gqr.SEED8, 480, gqr.plan8, records.LAYOUT_12)):
+        rng = np.random.default_rng(seed)
+        worst = {}
+        lines = [gqr.case_line(rng, job, kind, worst, layout) for job, kind in plan(rng, groups)]
+        text = (gqr.OUT.with_name(name)).read_text().splitlines()[1:]
+        assert lines == text, f"{name} is not what the model writes"
+        committed[name] = (len(lines), max(worst.values()))
+    rng = np.random.default_rng(71)
+    kinds = ("random", "weak", "strong", "deficient", "saturated", "single")
+    largest, total = 0.0, 0
+    for index in range(RECONSTRUCTION_JOBS):
+        job = gqr.random_job(rng)
+        if index % 3 == 2:
+            job.ant2, job.ant8 = False, True
+        kind = kinds[index % len(kinds)]
+        antennas = dp.ANT_N if job.ant8 else dp.BEAT_ANT_N
+        h = np.stack([gqr.channel(rng, kind, job, antennas) for _ in range(100)])
+        rec = dp.factorize(job, h, 1 << 15, 20, arith.FIXED)
+        largest = max(largest, gqr.reconstruction_errors(job, h, rec).max())
+        total += len(h)
+    print("  largest |Ac - QR|: " + ", ".join(f"{v[1]:.2f} over the {v[0]} groups of {k}"
+                                             for k, v in committed.items())
+          + f", {largest:.2f} over {total} random groups")
+    assert max(v[1] for v in committed.values()) <= RECONSTRUCTION_BOUND
+    assert largest <= RECONSTRUCTION_BOUND
 
 
 def main():

@@ -21,7 +21,9 @@ CSCALE = (46341, 20724, 10112, 5026, 2510)
 
 # The group shift leaves the scaled channel's parts below 2^(SCALED_MSB + 1)
 SCALED_MSB = 12
-LLR_T_OFFSET = 14
+GSH_MAX = 20
+COL_SHIFT_MAX = 3
+LLR_T_OFFSET = 12
 OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 OFF_INDEX = {pair: index for index, pair in enumerate(OFF_PAIRS)}
 
@@ -126,16 +128,40 @@ class Sideband:
 # channel scaling and QR
 
 
-def scale_channel(job, h, arith):
-    """A = rnd(H C, g) over the active columns and the group shift g."""
+def _odd_grid_channel(job, h, arith):
+    """A' = H C over the active columns, zero elsewhere and on unused antennas."""
     h = np.array(h, dtype=arith.dtype)
     h[:, :, job.antennas:] = 0
     scale = np.array([CSCALE[job.layer_mod(l)] if l < job.layers else 0
                       for l in range(POS_N)], dtype=arith.dtype)
-    scaled = h * scale[None, :, None, None]
-    largest = np.max(np.abs(scaled).reshape(len(h), -1), axis=1)
-    g = np.where(largest > 0, np.clip(_msb_any(largest) - SCALED_MSB, 1, 20), 1)
-    return arith.rnd(scaled, g[:, None, None, None]), g
+    return h * scale[None, :, None, None]
+
+
+def _shift_of(largest):
+    return np.where(largest > 0, np.clip(_msb_any(largest) - SCALED_MSB, 1, GSH_MAX), 1)
+
+
+def channel_shifts(scaled):
+    """Group shift g (B,) and column shifts d (B, layer) of A'."""
+    magnitude = np.abs(scaled).reshape(len(scaled), POS_N, -1)
+    g = _shift_of(np.max(magnitude, axis=(1, 2)))
+    column = np.max(magnitude, axis=2)
+    g_col = np.where(column > 0, _shift_of(column), g[:, None])
+    return g, np.minimum(COL_SHIFT_MAX, g[:, None] - g_col)
+
+
+def scale_channel(job, h, arith):
+    """A = rnd(A', g - d_l), the group shift g and the column shifts d_l."""
+    scaled = _odd_grid_channel(job, h, arith)
+    g, d = channel_shifts(scaled)
+    return arith.rnd(scaled, (g[:, None] - d)[:, :, None, None]), g, d
+
+
+def common_channel(job, h, arith):
+    """rnd(A', g), every column in the group's common scale."""
+    scaled = _odd_grid_channel(job, h, arith)
+    g, _ = channel_shifts(scaled)
+    return arith.rnd(scaled, g[:, None, None, None])
 
 
 def _msb_any(x):
@@ -147,11 +173,18 @@ def _norms(arith, cols):
     return np.sum(cols[..., 0] * cols[..., 0] + cols[..., 1] * cols[..., 1], axis=2)
 
 
-def _mgs(arith, cols, count, sort, reserved=None):
+def _common_norms(arith, cols, shift):
+    """Column norms in the common scale, n_l >> 2 d_l, as the ordering compares them."""
+    return arith.shr(_norms(arith, cols), 2 * shift).astype(np.float64)
+
+
+def _mgs(arith, cols, count, sort, shift, reserved=None):
     """Modified Gram-Schmidt over columns 0 ... count-1 of cols (B, column, antenna, 2).
 
-    Returns the column placed at each step, Q (B, step, antenna, 2), R(k,k) and
-    the projections of every column at every step (B, step, column, 2).
+    shift holds each column's d (B, column). Returns the column placed at each
+    step, Q (B, step, antenna, 2), R(k,k), the R entries of every column at
+    every step (B, step, column, 2) and the update coefficients c in the same
+    shape.
     """
     batch = cols.shape[0]
     rows = np.arange(batch)
@@ -163,9 +196,10 @@ def _mgs(arith, cols, count, sort, reserved=None):
     q = arith.zeros((batch, POS_N, cols.shape[2], 2))
     diag = arith.zeros((batch, POS_N))
     coef = arith.zeros((batch, POS_N, POS_N, 2))
+    update_coef = arith.zeros((batch, POS_N, POS_N, 2))
 
     for k in range(count):
-        norms = _norms(arith, cols).astype(np.float64)
+        norms = _common_norms(arith, cols, shift)
         if not sort:
             chosen = np.full(batch, k)
         elif reserved is not None and k == count - 1:
@@ -186,11 +220,13 @@ def _mgs(arith, cols, count, sort, reserved=None):
         wr, wi = cols[..., 0], cols[..., 1]
         rho = np.stack([np.sum(qr_ * wr + qi * wi, axis=2),
                         np.sum(qr_ * wi - qi * wr, axis=2)], axis=-1)
+        r = arith.sat(arith.rnd(rho, 15 + shift[:, :, None]), R_BITS)
         c = arith.sat(arith.rnd(rho, 15), R_BITS)
-        diag[:, k] = c[rows, chosen, 0]
-        coef[:, k] = c
+        diag[:, k] = r[rows, chosen, 0]
+        coef[:, k] = r
+        update_coef[:, k] = c
 
-        # update the columns still to be placed
+        # update the columns still to be placed, each in its own scale
         update = active & ~placed & (index != chosen[:, None])
         cr, ci = c[:, :, None, 0], c[:, :, None, 1]
         prod = np.stack([qr_ * cr - qi * ci, qr_ * ci + qi * cr], axis=-1)
@@ -200,22 +236,22 @@ def _mgs(arith, cols, count, sort, reserved=None):
         placed[rows, chosen] = True
         order[:, k] = chosen
         q[:, k] = qk
-    return order, q, diag, coef
+    return order, q, diag, coef, update_coef
 
 
 def factorize(job, h, nvi_m, nvi_e, arith):
     """Factorization record of each channel group, h (B, layer, antenna, 2)."""
     batch = h.shape[0]
     rows = np.arange(batch)
-    a, g = scale_channel(job, h, arith)
+    a, g, shift = scale_channel(job, h, arith)
     r_off = arith.zeros((batch, len(OFF_PAIRS), 2))
     layer = np.tile(np.arange(POS_N), (batch, 1))
     mods = np.tile(np.array(job.mods), (batch, 1))
 
     if job.mode == SFBC:
-        order, q, diag, coef = _mgs(arith, a, 2, sort=False)
-        swapped = a[:, [1, 0, 2, 3]]
-        _, q_odd, diag_odd, coef_odd = _mgs(arith, swapped, 2, sort=False)
+        order, q, diag, coef, _ = _mgs(arith, a, 2, False, shift)
+        swap = [1, 0, 2, 3]
+        _, q_odd, diag_odd, coef_odd, _ = _mgs(arith, a[:, swap], 2, False, shift[:, swap])
         q[:, 2:] = q_odd[:, :2]
         diag[:, 2:] = diag_odd[:, :2]
         r_off[:, OFF_INDEX[(0, 1)]] = coef[:, 0, 1]
@@ -229,10 +265,10 @@ def factorize(job, h, nvi_m, nvi_e, arith):
         if job.mode == MU:
             reserved = np.full(batch, job.wanted)
         elif job.full_expansion() and rank > 1:
-            norms = _norms(arith, a).astype(np.float64)
+            norms = _common_norms(arith, a, shift)
             active = np.arange(POS_N)[None, :] < rank
             reserved = np.argmin(np.where(active, norms, np.inf), axis=1)
-        order, q, diag, coef = _mgs(arith, a, rank, sort, reserved)
+        order, q, diag, coef, _ = _mgs(arith, a, rank, sort, shift, reserved)
         layer[:, :rank] = order[:, :rank]
         for k in range(rank):
             for j in range(k + 1, rank):
@@ -247,6 +283,21 @@ def factorize(job, h, nvi_m, nvi_e, arith):
 # rotation
 
 
+def rotated_bound(job, rec):
+    """B_k (B, position), the largest noise-free part of z_k plus one step of R(k,k)."""
+    pam = 2 << np.asarray(rec.mods, dtype=np.int64)
+    bound = rec.r_diag * pam
+    for index, (k, j) in enumerate(OFF_PAIRS):
+        if job.mode == SFBC:
+            if (k, j) not in ((0, 1), (2, 3)):
+                continue
+        elif j >= job.rank:
+            continue
+        spread = np.abs(rec.r_off[:, index, 0]) + np.abs(rec.r_off[:, index, 1])
+        bound[:, k] = bound[:, k] + spread * (pam[:, j] - 1)
+    return bound
+
+
 def rotate(job, rec, y, arith):
     """Sideband of each RE, y (B, antenna, 2) against the record of its group (B)."""
     y = np.array(y, dtype=arith.dtype)
@@ -256,6 +307,10 @@ def rotate(job, rec, y, arith):
     s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2),
                   np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
     z = arith.sat(arith.rnd(s, rec.gsh[:, None, None] - 1), Z_BITS)
+
+    # the floating-point run clamps too, to its own bound
+    bound = rotated_bound(job, rec)[:, :, None]
+    z = np.clip(z, -bound, bound)
     if job.mode != SFBC:
         z[:, job.rank:] = 0
     return Sideband(z=z, r_diag=rec.r_diag, r_off=rec.r_off, layer=rec.layer, mods=rec.mods,
