@@ -1,10 +1,11 @@
 // Sorted QR: pivot choice and inverse square root of one step
 //
-// We pick the column for this step from the norms and the job's ordering rule
-// and normalize its norm to [2^28, 2^30). A constant table gives the seed and
-// its square, so the first Newton step starts with its second multiply, and
-// both steps then share one multiplier. The inverse square root and its
-// exponent go to the projection block, 10 cycles after the group entered.
+// We pick the column for this step from the norms in the common scale and the
+// job's ordering rule, and normalize the column's own norm to [2^28, 2^30). A
+// constant table gives the seed and its square, so the first Newton step
+// starts with its second multiply, and both steps then share one multiplier.
+// The inverse square root and its exponent go to the projection block, 10
+// cycles after the group entered.
 module lcw_qr_pivot
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
@@ -110,9 +111,9 @@ module lcw_qr_pivot
       pick_valid_nxt = |state_r.remain;
       row_nxt        = COL_IDX_W'(STEP);
       if (candidate != '0) begin
-        pick_nxt = argmin(candidate, state_r.norm);
+        pick_nxt = argmin(candidate, state_r.norm, state_r.col_shift);
       end else begin
-        pick_nxt = argmin(state_r.remain & state_r.aside, state_r.norm);
+        pick_nxt = argmin(state_r.remain & state_r.aside, state_r.norm, state_r.col_shift);
       end
       upd_nxt = pick_valid_nxt ? state_r.remain & ~(COL_N'(1) << pick_nxt) : '0;
     end

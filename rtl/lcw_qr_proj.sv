@@ -101,9 +101,12 @@ module lcw_qr_proj
   sum_t          [    DIM_N-1:0]                level3_r;
   op_e                                          level3_op_r;
   logic          [COL_IDX_W-1:0]                level3_col_r;
+  lcw_qr_shift_t                                level3_shift_r;
 
   lcw_r_t        [    COL_N-1:0][    DIM_N-1:0] coef_r;
   lcw_r_t        [    DIM_N-1:0]                coef_nxt;
+  lcw_r_t        [    DIM_N-1:0]                entry_nxt;
+  sum_t          [    DIM_N-1:0]                entry_shift;
   lcw_qr_col_t                                  updated;
   lcw_qr_qcol_t                                 qcol_nxt;
   prod_t                                        qshift;
@@ -435,13 +438,15 @@ module lcw_qr_proj
     for (int d = 0; d < DIM_N; d++) begin
       level3_r[d] <= level2_low_r[d] + level2_hi[d];
     end
-    level3_col_r <= level2_col_r;
+    level3_col_r   <= level2_col_r;
+    level3_shift_r <= state_r.col_shift[level2_col_r];
   end
 
-  // q = sat(rnd(v Y, e), 16), c = sat(rnd(rho, 15), 16) and w - rnd(q c, 15),
-  // saturated. Every rounding shifts first and then adds the last bit shifted
-  // out, as rnd(x, s) = (x >> s) + x[s-1], so no stage holds a three-input add.
-  // The update subtracts that bit through the carry of its own subtraction.
+  // q = sat(rnd(v Y, e), 16), c = sat(rnd(rho, 15), 16), the R entry
+  // sat(rnd(rho, 15 + d), 16) and w - rnd(q c, 15), saturated. Every rounding
+  // shifts first and then adds the last bit shifted out, as
+  // rnd(x, s) = (x >> s) + x[s-1], so no stage holds a three-input add. The
+  // update subtracts that bit through the carry of its own subtraction.
   always_comb begin
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
@@ -452,6 +457,9 @@ module lcw_qr_proj
     end
     for (int d = 0; d < DIM_N; d++) begin
       coef_nxt[d] = saturate((level3_r[d] >>> 15) + sum_t'({1'b0, level3_r[d][14]}));
+      entry_shift[d] = level3_r[d] >>> (6'd15 + 6'(level3_shift_r));
+      entry_nxt[d] =
+          saturate(entry_shift[d] + sum_t'({1'b0, level3_r[d][6'd14+6'(level3_shift_r)]}));
     end
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
@@ -477,12 +485,13 @@ module lcw_qr_proj
         state_nxt.q[state_r.row] = qcol_nxt;
       end
 
+      // R entries are written in the common scale
       if (level3_op_r == OP_RHO) begin
         if (level3_col_r == state_r.pick) begin
-          state_nxt.r_diag[state_r.row] = coef_nxt[0];
+          state_nxt.r_diag[state_r.row] = entry_nxt[0];
         end
         if (state_r.upd[level3_col_r]) begin
-          state_nxt.coef[state_r.row][level3_col_r] = coef_nxt;
+          state_nxt.coef[state_r.row][level3_col_r] = entry_nxt;
         end
       end
 

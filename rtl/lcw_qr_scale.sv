@@ -1,8 +1,10 @@
 // Sorted QR: modulation scaling, group shift and first column norms
 //
 // We scale two columns per cycle on 32 multipliers and OR the magnitudes of
-// the scaled parts, whose top bit is the top bit of the largest one, to get the
-// group shift. The rounded columns are then squared on the same multipliers.
+// each column's scaled parts, whose top bit is the top bit of the largest one,
+// to get the column's own shift. The largest of these is the group shift, and
+// a weaker column is rounded with up to three more fraction bits. The rounded
+// columns are then squared on the same multipliers.
 // The last cycle reserves the top column when the job expands its top symbol
 // fully and hands the state on, 11 cycles after the group entered. Antenna rows
 // 2 and 3 and rows 4 to 7 have their own clock gates, and a row that the group
@@ -49,12 +51,18 @@ module lcw_qr_scale
   aprime_t       [  PAIR_N-1:0][DIM_N-1:0] prod            [ ANT_N];
   logic          [         0:0]            prod_pair_r;
 
-  // Scaled columns and the group shift
+  // Scaled columns, the group shift and the column shifts
   aprime_t       [   COL_N-1:0][DIM_N-1:0] aprime          [ ANT_N];
-  magnitude_t                              magnitude_r;
-  magnitude_t                              magnitude_nxt;
+  magnitude_t    [   COL_N-1:0]            magnitude_r;
+  magnitude_t    [  PAIR_N-1:0]            magnitude_nxt;
+  magnitude_t                              group_magnitude;
   logic          [   GSH_W-1:0]            gsh_nxt;
-  logic          [         5:0]            magnitude_msb;
+  logic          [   GSH_W-1:0]            col_gsh         [ COL_N];
+  logic          [   GSH_W-1:0]            col_gap         [ COL_N];
+  lcw_qr_shift_t [   COL_N-1:0]            col_shift_nxt;
+  logic          [   GSH_W-1:0]            round_shift_nxt [ COL_N];
+  logic          [   GSH_W-1:0]            round_shift_r   [ COL_N];
+  logic          [   GSH_W-1:0]            round_shift;
   logic          [         0:0]            round_pair;
 
   // Norm adder tree, per column of the pair: one sum per antenna, then rows
@@ -208,33 +216,52 @@ module lcw_qr_scale
     end
   end
 
-  // Largest magnitude, as an OR of all magnitudes, and the group shift
+  // Largest magnitude of each column, as an OR of its magnitudes
   always_comb begin
-    magnitude_nxt = magnitude_r;
     for (int c = 0; c < PAIR_N; c++) begin
+      magnitude_nxt[c] = '0;
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
-          magnitude_nxt = magnitude_nxt |
+          magnitude_nxt[c] = magnitude_nxt[c] |
               magnitude_t'(prod[a][c][d][APRIME_W-1] ? -prod[a][c][d] : prod[a][c][d]);
         end
       end
     end
-    magnitude_msb = msb_index(64'(magnitude_r));
-    if (magnitude_r == '0 || magnitude_msb <= 6'(GSH_MSB_OFFSET + GSH_MIN)) begin
-      gsh_nxt = GSH_W'(GSH_MIN);
-    end else if (magnitude_msb >= 6'(GSH_MSB_OFFSET + GSH_MAX)) begin
-      gsh_nxt = GSH_W'(GSH_MAX);
-    end else begin
-      gsh_nxt = GSH_W'(magnitude_msb - 6'(GSH_MSB_OFFSET));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && phase_r > PHASE_W'(PH_SCALE) && phase_r <= PHASE_W'(PH_SCALE + PAIR_N)) begin
+      for (int c = 0; c < PAIR_N; c++) begin
+        magnitude_r[2*prod_pair_r+c] <= magnitude_nxt[c];
+      end
+    end
+  end
+
+  // Group shift g, column shifts d = min(3, g - g_l) and the rounding shifts
+  // g - d. An all-zero column takes g_l = g, so inactive columns get d = 0.
+  always_comb begin
+    group_magnitude = '0;
+    for (int c = 0; c < COL_N; c++) begin
+      group_magnitude = group_magnitude | magnitude_r[c];
+    end
+    gsh_nxt = shift_of(group_magnitude);
+    for (int c = 0; c < COL_N; c++) begin
+      col_gsh[c] = magnitude_r[c] == '0 ? gsh_nxt : shift_of(magnitude_r[c]);
+      col_gap[c] = gsh_nxt - col_gsh[c];
+      if (!state_r.remain[c]) begin
+        col_shift_nxt[c] = '0;
+      end else if (col_gap[c] > GSH_W'(COL_SHIFT_MAX)) begin
+        col_shift_nxt[c] = COL_SHIFT_W'(COL_SHIFT_MAX);
+      end else begin
+        col_shift_nxt[c] = COL_SHIFT_W'(col_gap[c]);
+      end
+      round_shift_nxt[c] = gsh_nxt - GSH_W'(col_shift_nxt[c]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      magnitude_r <= '0;
-    end else if (busy_r && phase_r > PHASE_W'(PH_SCALE) &&
-                 phase_r <= PHASE_W'(PH_SCALE + PAIR_N)) begin
-      magnitude_r <= magnitude_nxt;
+    if (busy_r && phase_r == PHASE_W'(PH_SHIFT)) begin
+      round_shift_r <= round_shift_nxt;
     end
   end
 
@@ -257,22 +284,25 @@ module lcw_qr_scale
 
   // Group state
   always_comb begin
-    state_nxt  = state_r;
-    round_pair = 1'(phase_r - PHASE_W'(PH_ROUND));
+    state_nxt   = state_r;
+    round_pair  = 1'(phase_r - PHASE_W'(PH_ROUND));
+    round_shift = '0;
     if (busy_r) begin
       if (phase_r == PHASE_W'(PH_SHIFT)) begin
-        state_nxt.gsh = gsh_nxt;
+        state_nxt.gsh       = gsh_nxt;
+        state_nxt.col_shift = col_shift_nxt;
       end
 
-      // A = rnd(A', g), shifted first and then incremented by the last bit
+      // A = rnd(A', g - d), shifted first and then incremented by the last bit
       // shifted out, which keeps the add to the 16 bits that are kept
       if (phase_r >= PHASE_W'(PH_ROUND) && phase_r < PHASE_W'(PH_ROUND + PAIR_N)) begin
         for (int c = 0; c < PAIR_N; c++) begin
+          round_shift = round_shift_r[2*round_pair+c];
           for (int a = 0; a < ANT_N; a++) begin
             for (int d = 0; d < DIM_N; d++) begin
               state_nxt.col[2*round_pair+c][a][d] =
-                  COL_W'(aprime[a][2*round_pair+c][d] >>> state_r.gsh) + COL_W'(
-                  state_r.gsh != '0 && aprime[a][2*round_pair+c][d][state_r.gsh-1'b1]);
+                  COL_W'(aprime[a][2*round_pair+c][d] >>> round_shift) + COL_W'(
+                  round_shift != '0 && aprime[a][2*round_pair+c][d][round_shift-1'b1]);
             end
           end
         end
@@ -287,7 +317,7 @@ module lcw_qr_scale
 
       // top column of a full expansion
       if (phase_r == PHASE_W'(PH_LAST) && state_r.full) begin
-        state_nxt.aside = COL_N'(1) << argmin(state_r.remain, state_r.norm);
+        state_nxt.aside = COL_N'(1) << argmin(state_r.remain, state_r.norm, state_r.col_shift);
       end
     end
   end
@@ -361,6 +391,19 @@ module lcw_qr_scale
   assign o_valid = busy_r && (phase_r == PHASE_W'(PH_LAST));
   assign o_state = state_nxt;
 
+  // min(20, max(1, msb(m) - 12)), and 1 for m = 0
+  function automatic logic [GSH_W-1:0] shift_of(input magnitude_t magnitude);
+    logic [5:0] top;
+    top = msb_index(64'(magnitude));
+    if (magnitude == '0 || top <= 6'(GSH_MSB_OFFSET + GSH_MIN)) begin
+      shift_of = GSH_W'(GSH_MIN);
+    end else if (top >= 6'(GSH_MSB_OFFSET + GSH_MAX)) begin
+      shift_of = GSH_W'(GSH_MAX);
+    end else begin
+      shift_of = GSH_W'(top - 6'(GSH_MSB_OFFSET));
+    end
+  endfunction
+
 `ifndef SYNTHESIS
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy_r || o_valid);
@@ -406,6 +449,50 @@ module lcw_qr_scale
 
   a_scaled_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> scaled_in_range);
+
+  // Column shifts lie in 0 to 3, so every rounding shift is within three of g
+  // and at least 1. They are 0 on inactive columns and on the column that
+  // sets g.
+  logic col_shift_in_range;
+  logic col_shift_inactive_zero;
+  logic col_shift_strongest_zero;
+  logic group_shift_largest;
+
+  always_comb begin
+    col_shift_in_range       = 1'b1;
+    col_shift_inactive_zero  = 1'b1;
+    col_shift_strongest_zero = state_r.remain == '0;
+    group_shift_largest      = 1'b1;
+    for (int c = 0; c < COL_N; c++) begin
+      if (round_shift_r[c] != state_r.gsh - GSH_W'(state_r.col_shift[c]) ||
+          round_shift_r[c] > state_r.gsh || round_shift_r[c] < GSH_W'(GSH_MIN) ||
+          int'(round_shift_r[c]) + COL_SHIFT_MAX < int'(state_r.gsh)) begin
+        col_shift_in_range = 1'b0;
+      end
+      if (!state_r.remain[c] && state_r.col_shift[c] != '0) begin
+        col_shift_inactive_zero = 1'b0;
+      end
+      if (state_r.remain[c] && state_r.col_shift[c] == '0) begin
+        col_shift_strongest_zero = 1'b1;
+      end
+      if (col_gsh[c] > gsh_nxt) begin
+        group_shift_largest = 1'b0;
+      end
+    end
+  end
+
+  a_col_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> col_shift_in_range);
+
+  a_col_shift_inactive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> col_shift_inactive_zero);
+
+  a_col_shift_strongest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> col_shift_strongest_zero);
+
+  a_group_shift_largest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && phase_r == PHASE_W'(PH_SHIFT) |-> group_shift_largest);
 
   // Rows that the group does not use add nothing to A, the shift or a norm
   a_row_use :

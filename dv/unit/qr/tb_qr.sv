@@ -17,6 +17,7 @@ module tb_qr;
 
   // The group shift leaves the scaled channel's parts below 2^13
   localparam int SCALED_MSB = 12;
+  localparam int COL_SHIFT_MAX = 3;
 
   // Reconstruction bound, max |A - Q R| per part in half units of A
   localparam int RECON_BOUND_HALVES = 5;
@@ -27,7 +28,9 @@ module tb_qr;
   localparam int KIND_SATURATED = 1;
   localparam int KIND_DEFICIENT = 2;
   localparam int KIND_QAM1024 = 3;
-  localparam int KIND_N = 4;
+  localparam int KIND_SHIFT_PART = 4;
+  localparam int KIND_SHIFT_MAX = 5;
+  localparam int KIND_N = 6;
 
   // Case file layout of release 1.1: four antennas and no eight-antenna bits
   localparam int ANT4_N = 4;
@@ -314,38 +317,53 @@ module tb_qr;
     return rec;
   endfunction
 
-  // Scaled channel and group shift, for the reconstruction check
+  // min(20, max(1, msb(m) - 12)), and 1 for m = 0
+  function automatic int shift_of(input longint largest);
+    int top_bit;
+    top_bit = -1;
+    for (int b = 0; b < 40; b++) begin
+      if (largest[b]) top_bit = b;
+    end
+    shift_of = top_bit - SCALED_MSB;
+    if (shift_of < 1) shift_of = 1;
+    if (shift_of > 20) shift_of = 20;
+  endfunction
+
+  // Scaled channel in the common scale, rnd(A', g), with the group shift g
+  // and each column's shift d = min(3, g - g_l), 0 on inactive columns
   task automatic scaled_channel(input lcw_desc_t desc, input lcw_grp_t group,
-                                output longint channel[LAYER_N][ANT_N][DIM_N], output int shift);
-    longint   scaled  [LAYER_N][ANT_N][DIM_N];
+                                output longint channel[LAYER_N][ANT_N][DIM_N], output int shift,
+                                output int col_shift[LAYER_N]);
+    longint   scaled     [LAYER_N] [ANT_N][DIM_N];
     longint   largest;
+    longint   col_largest[LAYER_N];
     int       layers;
-    int       top_bit;
     lcw_mod_e mod;
 
     layers  = (desc.mode == MODE_SFBC) ? 2 : int'(desc.rank_m1) + 1;
     largest = 0;
     for (int l = 0; l < LAYER_N; l++) begin
       mod = (desc.mode == MODE_SFBC) ? desc.mods[0] : desc.mods[l];
+      col_largest[l] = 0;
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
           scaled[l][a][d] = 0;
           if (l < layers && !(desc.ant2 && a >= 2) && !(!desc.ant8 && a >= 4)) begin
             scaled[l][a][d] = longint'(group.h[l][a][d]) * longint'(mod_scale(mod));
           end
-          if (scaled[l][a][d] > largest) largest = scaled[l][a][d];
-          if (-scaled[l][a][d] > largest) largest = -scaled[l][a][d];
+          if (scaled[l][a][d] > col_largest[l]) col_largest[l] = scaled[l][a][d];
+          if (-scaled[l][a][d] > col_largest[l]) col_largest[l] = -scaled[l][a][d];
         end
       end
+      if (col_largest[l] > largest) largest = col_largest[l];
     end
-    top_bit = -1;
-    for (int b = 0; b < 40; b++) begin
-      if (largest[b]) top_bit = b;
-    end
-    shift = top_bit - SCALED_MSB;
-    if (shift < 1) shift = 1;
-    if (shift > 20) shift = 20;
+    shift = shift_of(largest);
     for (int l = 0; l < LAYER_N; l++) begin
+      col_shift[l] = 0;
+      if (l < layers && col_largest[l] != 0) begin
+        col_shift[l] = shift - shift_of(col_largest[l]);
+        if (col_shift[l] > COL_SHIFT_MAX) col_shift[l] = COL_SHIFT_MAX;
+      end
       for (int a = 0; a < ANT_N; a++) begin
         for (int d = 0; d < DIM_N; d++) begin
           channel[l][a][d] = (scaled[l][a][d] + (64'sd1 <<< (shift - 1))) >>> shift;
@@ -368,7 +386,7 @@ module tb_qr;
 
   // Invariants on the record read back: diagonal, shift, reconstruction
   task automatic check_invariants(input int index, input lcw_rec_t rec);
-    longint    channel [LAYER_N][ANT_N][DIM_N];
+    longint    channel  [LAYER_N] [ANT_N][DIM_N];
     int        shift;
     int        first;
     int        last;
@@ -379,10 +397,11 @@ module tb_qr;
     longint    acc_im;
     longint    diff_re;
     longint    diff_im;
+    int        col_shift[LAYER_N];
     lcw_desc_t desc;
 
     desc = case_desc[index];
-    scaled_channel(desc, case_grp[index], channel, shift);
+    scaled_channel(desc, case_grp[index], channel, shift, col_shift);
     if (int'(rec.gsh) != shift) begin
       fail($sformatf("case %0d: group shift %0d, channel gives %0d", index, rec.gsh, shift));
     end
@@ -437,6 +456,10 @@ module tb_qr;
     bit        saturated;
     lcw_h_t    part;
     lcw_mod_e  layer_mod;
+    longint    channel    [LAYER_N] [ANT_N][DIM_N];
+    int        shift;
+    int        col_shift  [LAYER_N];
+    int        shift_most;
 
     desc = case_desc[index];
     seen_mode_rank[desc.mode][desc.rank_m1]++;
@@ -465,6 +488,13 @@ module tb_qr;
         break;
       end
     end
+    scaled_channel(desc, case_grp[index], channel, shift, col_shift);
+    shift_most = 0;
+    foreach (col_shift[l]) begin
+      if (col_shift[l] > shift_most) shift_most = col_shift[l];
+    end
+    if (shift_most == COL_SHIFT_MAX) seen_kind[KIND_SHIFT_MAX]++;
+    else if (shift_most > 0) seen_kind[KIND_SHIFT_PART]++;
   endtask
 
   function automatic int antennas(input lcw_desc_t desc);
@@ -760,12 +790,15 @@ module tb_qr;
       fail($sformatf(
            {
              "cases miss a class: zero %0d saturated %0d deficient %0d 1024-QAM %0d, ",
+             "column shift 1 or 2 %0d, 3 %0d, ",
              "two antennas %0d, eight %0d, antenna changes %0d, test enable low %0d high %0d"
            },
            seen_kind[KIND_ZERO],
            seen_kind[KIND_SATURATED],
            seen_kind[KIND_DEFICIENT],
            seen_kind[KIND_QAM1024],
+           seen_kind[KIND_SHIFT_PART],
+           seen_kind[KIND_SHIFT_MAX],
            seen_ant2[1],
            seen_ant8[1],
            antenna_changes,
@@ -798,6 +831,8 @@ module tb_qr;
     $display("classes: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
              seen_kind[KIND_ZERO], seen_kind[KIND_SATURATED], seen_kind[KIND_DEFICIENT],
              seen_kind[KIND_QAM1024], seen_ant2[1]);
+    $display("column shift of 1 or 2 at most %0d, of 3 %0d", seen_kind[KIND_SHIFT_PART],
+             seen_kind[KIND_SHIFT_MAX]);
     $display("eight antennas %0d, antenna count changes %0d, taken with test enable high %0d",
              seen_ant8[1], antenna_changes, test_en_takes[1]);
     if (errors == 0) begin
