@@ -3,10 +3,12 @@
 // The 128 real products of an RE run on 44 multipliers, in four banks of one
 // antenna pair each, over the three cycles after its tap, from copies of Q and y
 // taken at the tap. A four-level adder tree, the shift with saturation and the
-// rounding bit follow. The banks of antennas 2-3 and 4-7 are clock gated per RE
-// by the record's antenna bits, which also clear their terms at the second
-// level. The rest of the sideband is copied at the tap and moves along once per
-// slot, so a record is released at the tap of its last slot.
+// rounding bit follow, and each part is clamped to the bound of its position,
+// which the record buffers compute once per record. The banks of antennas 2-3
+// and 4-7 are clock gated per RE by the record's antenna bits, which also clear
+// their terms at the second level. The rest of the sideband is copied at the tap
+// and moves along once per slot, so a record is released at the tap of its last
+// slot.
 module lcw_rot
   import lcw_pkg::*;
 (
@@ -50,12 +52,18 @@ module lcw_rot
   localparam logic signed [SUM_W-1:0] Z_MAX = SUM_W'(2 ** (Z_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] Z_MIN = -SUM_W'(2 ** (Z_W - 1));
 
-  // Stages after the tap: multiplies in 1 to 3, adds in 4 to 7, shift and
-  // saturation in 8, rounding bit and sideband in 9, output register visible at 10
+  // Bound of the rotated vector, at most 2^15 (32 + 3 * 2 * 31)
+  localparam int unsigned BOUND_W = (R_W - 1) + $clog2(PAM_MAX + 2 * (POS_N - 1) * (PAM_MAX - 1));
+  localparam logic [BOUND_W-1:0] BOUND_Z_MAX = BOUND_W'(2 ** (Z_W - 1) - 1);
+
+  // Stages after the tap: multiplies in 1 to 3, adds in 4 to 7, shift,
+  // saturation and clamp in 8, rounding bit and sideband in 9, output register
+  // visible at 10
   localparam int unsigned STAGE_N = LAT_ROT - 1;
   localparam int unsigned STAGE_ADD = PHASE_N + 1;
   localparam int unsigned STAGE_SHIFT = STAGE_ADD + 4;
   localparam int unsigned STAGE_OUT = STAGE_SHIFT + 1;
+  localparam int unsigned STAGE_BOUND = STAGE_SHIFT - 2;
 
   // The aligner signals a skip in the cycle it would present an admission, two
   // cycles before that slot's tap, so a skip is delayed to meet the releases
@@ -70,7 +78,10 @@ module lcw_rot
     logic               ant8;
     logic [1:0]         rank_m1;
     logic [SHIFT_W-1:0] shift;
+    logic [BUF_N-1:0]   buffer;
   } rot_meta_t;
+
+  typedef logic [BOUND_W-1:0] bound_t;
 
   // Record fields that pass to the sideband unchanged or reordered
   typedef struct packed {
@@ -89,6 +100,8 @@ module lcw_rot
   logic        [     BUF_N-1:0]                                        buf_valid;
   logic        [     BUF_N-1:0][REC_PTR_W-1:0]                         buf_seq;
   lcw_rec_t    [     BUF_N-1:0]                                        buf_rec;
+  bound_t      [     BUF_N-1:0][    POS_N-1:0]                         buf_bound;
+  logic        [     BUF_N-1:0][REC_PTR_W-1:0]                         buf_bound_seq;
   logic        [     BUF_N-1:0]                                        buf_hit;
   lcw_rec_t                                                            tap_rec;
   logic                                                                release_slot;
@@ -99,6 +112,8 @@ module lcw_rot
   rot_meta_t   [     STAGE_N:1]                                        meta_r;
   rot_hold_t                                                           hold_in;
   rot_hold_t   [    HOLD_N-1:0]                                        hold_r;
+  bound_t      [     POS_N-1:0]                                        bound_nxt;
+  bound_t      [     POS_N-1:0]                                        bound_r;
 
   // Antenna gates
   logic        [   STAGE_ADD:0]                                        mid_line;
@@ -139,24 +154,28 @@ module lcw_rot
   endfunction
 
   lcw_rot_buf #(
-      .BUF_N(BUF_N)
+      .BUF_N  (BUF_N),
+      .BOUND_W(BOUND_W)
   ) u_buf (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_st_free     (i_st_free),
-      .o_st_rd_en    (o_st_rd_en),
-      .o_st_rd_addr  (o_st_rd_addr),
-      .i_st_rd_valid (i_st_rd_valid),
-      .i_st_rd_data  (i_st_rd_data),
-      .i_rec_wr      (i_rec_wr),
-      .o_rec_rd      (o_rec_rd),
-      .o_rec_loaded  (o_rec_loaded),
-      .i_release_slot(release_slot),
-      .i_release_skip(skip_r[SKIP_DELAY-1]),
-      .o_buf_valid   (buf_valid),
-      .o_buf_seq     (buf_seq),
-      .o_buf         (buf_rec)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_ctx          (i_ctx),
+      .i_st_free      (i_st_free),
+      .o_st_rd_en     (o_st_rd_en),
+      .o_st_rd_addr   (o_st_rd_addr),
+      .i_st_rd_valid  (i_st_rd_valid),
+      .i_st_rd_data   (i_st_rd_data),
+      .i_rec_wr       (i_rec_wr),
+      .o_rec_rd       (o_rec_rd),
+      .o_rec_loaded   (o_rec_loaded),
+      .i_release_slot (release_slot),
+      .i_release_skip (skip_r[SKIP_DELAY-1]),
+      .o_buf_valid    (buf_valid),
+      .o_buf_seq      (buf_seq),
+      .o_buf          (buf_rec),
+      .o_buf_bound    (buf_bound),
+      .o_buf_bound_seq(buf_bound_seq)
   );
 
   // Record of the slot at the tap
@@ -179,6 +198,7 @@ module lcw_rot
     meta_in.ant8 = tap_rec.ant8;
     meta_in.rank_m1 = i_ctx[i_tap.ctx].rank_m1;
     meta_in.shift = (tap_rec.gsh == '0) ? '0 : tap_rec.gsh - 1'b1;
+    meta_in.buffer = buf_hit;
 
     hold_in = '{
         r_diag: tap_rec.r_diag,
@@ -212,6 +232,29 @@ module lcw_rot
       if (meta_r[PHASE_N*h].valid) begin
         hold_r[h] <= hold_r[h-1];
       end
+    end
+  end
+
+  // The bound is taken from the slot's buffer at stage 6, not at the tap,
+  // because it is written up to a cycle after the group's first tap. The buffer
+  // keeps it until the tap plus 9 at the earliest, even after the release at
+  // the group's last tap, because the next record's bound takes that long.
+  always_comb begin
+    bound_nxt = '0;
+    for (int unsigned b = 0; b < BUF_N; b++) begin
+      if (meta_r[STAGE_BOUND].buffer[b]) begin
+        bound_nxt = bound_nxt | buf_bound[b];
+      end
+    end
+  end
+
+  // Stage 8 works in every cycle, so the bound is reset to keep its result
+  // known before the first RE arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r <= '0;
+    end else if (meta_r[STAGE_BOUND].valid) begin
+      bound_r <= bound_nxt;
     end
   end
 
@@ -410,25 +453,47 @@ module lcw_rot
     end
   end
 
-  // Shift by the group shift minus one and saturate. The bit shifted out last
-  // is added in the next stage, and a value that would round past Z_MAX is
-  // clamped here already, so the add can't overflow.
+  // Shift by the group shift minus one, saturate and clamp. The bit shifted out
+  // last is added in the next stage, so the compares against the bound look at
+  // the shifted value and that bit. A value that would round past the upper
+  // limit takes the limit here with no bit to add, so the add can't overflow. A
+  // value below -B takes ~B and a bit of 1, which the add turns into -B.
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned d = 0; d < DIM_N; d++) begin
         logic signed [  SUM_W:0] extended;
         logic signed [SUM_W-1:0] shifted;
+        logic                    last;
+        bound_t                  bound;
+        logic signed [SUM_W-1:0] upper;
+        logic signed [SUM_W-1:0] lower;
+        logic                    above;
+        logic                    below;
+        logic                    wide;
         extended = $signed({sum_r[k][d], 1'b0}) >>> meta_r[STAGE_SHIFT].shift;
         shifted  = extended[SUM_W:1];
-        if (shifted >= Z_MAX) begin
-          z_base_r[k][d] <= Z_MAX[Z_W-1:0];
+        last     = extended[0];
+
+        // Rounded value above B or below -B, with lower = -B - 1
+        bound    = bound_r[k];
+        upper    = SUM_W'(bound);
+        lower    = ~upper;
+        above    = (shifted > upper) || (last && shifted == upper);
+        below    = (shifted < lower) || (!last && shifted == lower);
+        wide     = bound > BOUND_Z_MAX;
+
+        if (shifted >= Z_MAX || above) begin
+          z_base_r[k][d] <= wide ? Z_MAX[Z_W-1:0] : bound[Z_W-1:0];
           z_inc_r[k][d]  <= 1'b0;
-        end else if (shifted < Z_MIN) begin
+        end else if ((shifted < Z_MIN || below) && wide) begin
           z_base_r[k][d] <= Z_MIN[Z_W-1:0];
           z_inc_r[k][d]  <= 1'b0;
+        end else if (shifted < Z_MIN || below) begin
+          z_base_r[k][d] <= ~bound[Z_W-1:0];
+          z_inc_r[k][d]  <= 1'b1;
         end else begin
           z_base_r[k][d] <= shifted[Z_W-1:0];
-          z_inc_r[k][d]  <= extended[0];
+          z_inc_r[k][d]  <= last;
         end
       end
     end
@@ -502,6 +567,16 @@ module lcw_rot
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_tap.valid && tap_rec.err |-> i_tap.err);
 
+  // The bound a slot takes at stage 6 is that of its own record
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      meta_r[STAGE_BOUND].valid |-> $onehot(
+      meta_r[STAGE_BOUND].buffer
+  ) && buf_bound_seq[$clog2(
+      meta_r[STAGE_BOUND].buffer
+  )] == $past(
+      i_tap.rec, STAGE_BOUND
+  ));
+
   // Slots are at least three cycles apart, so the multiply phases and the
   // held fields never meet
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -546,6 +621,36 @@ module lcw_rot
     for (genvar d = 0; d < DIM_N; d++) begin : g_dim
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           z_inc_r[k][d] |-> z_base_r[k][d] != Z_MAX[Z_W-1:0]);
+    end
+  end
+
+  // Every part of the output lies within the bound of its position, which is
+  // zero for a fill RE
+  bound_t [POS_N-1:0] out_bound;
+
+  always_comb begin
+    for (int unsigned p = 0; p < POS_N; p++) begin
+      out_bound[p] = '0;
+      if (!meta_r[STAGE_OUT].fill) begin
+        out_bound[p] = bound_r[2'(p)^(meta_r[STAGE_OUT].odd?2'd2 : 2'd0)];
+      end
+    end
+  end
+
+  function automatic logic within_bound(lcw_z_t z, bound_t bound);
+    logic signed [BOUND_W:0] value;
+    logic signed [BOUND_W:0] limit;
+    value = (BOUND_W + 1)'(z);
+    limit = {1'b0, bound};
+    return value <= limit && value >= -limit;
+  endfunction
+
+  for (genvar p = 0; p < POS_N; p++) begin : g_out_bound
+    for (genvar d = 0; d < DIM_N; d++) begin : g_dim
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+          meta_r[STAGE_OUT].valid |=> within_bound(
+          o_sb.z[p][d], $past(out_bound[p])
+      ));
     end
   end
 
