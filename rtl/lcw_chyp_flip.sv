@@ -31,7 +31,9 @@ module lcw_chyp_flip
     output lcw_met_t               o_above
 );
 
-  localparam int unsigned PED_W = 2 * DIST_SAT_W - PED_SHIFT;
+  // A symmetric distance squares to below 2^(2 DIST_SAT_W - 2), so one PED
+  // fits a metric and only the sums saturate
+  localparam int unsigned PED_W = 2 * (DIST_SAT_W - 1) - PED_SHIFT;
 
   typedef logic signed [DIST_SAT_W-1:0] dist_t;
   typedef logic [PED_W-1:0] ped_t;
@@ -39,8 +41,8 @@ module lcw_chyp_flip
   function automatic dist_t saturate(diff_t d);
     if (d > diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
       return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -diff_t'(2 ** (DIST_SAT_W - 1))) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1)));
+    end else if (d < -diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
+      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
     end
     return dist_t'(d);
   endfunction
@@ -204,7 +206,7 @@ module lcw_chyp_flip
   level_t [FLIP_N-1:0] level_r5;
 
   always_ff @(posedge shared_clk[5]) begin
-    m_ped_sum_r5 <= active_r4 ? lcw_met_t'(m_ped_r4[0]) + lcw_met_t'(m_ped_r4[1]) : '0;
+    m_ped_sum_r5 <= active_r4 ? sat_add(lcw_met_t'(m_ped_r4[0]), lcw_met_t'(m_ped_r4[1])) : '0;
   end
 
   // Stage 6: add the metric above the position
@@ -284,7 +286,7 @@ module lcw_chyp_flip
     level_t   level_q5;
 
     always_ff @(posedge lane_clk[5]) begin
-      part_q5  <= lcw_met_t'(ped_r4[f]) + lcw_met_t'(m_ped_r4[1-f%DIM_N]);
+      part_q5  <= sat_add(lcw_met_t'(ped_r4[f]), lcw_met_t'(m_ped_r4[1-f%DIM_N]));
       level_q5 <= level_r4[f];
     end
 
@@ -328,6 +330,20 @@ module lcw_chyp_flip
   for (genvar f = 0; f < FLIP_N; f++) begin : g_idle_checks
     a_idle_zero :
     assert property (!sent_r[STAGE_N][f] |-> o_metric[f] == '0 && o_sym[f] == '0);
+  end
+
+  // A PED stays below MET_MAX, at most (2^19 - 1)^2 >> 12
+  localparam longint unsigned DIST_MAX = 2 ** (DIST_SAT_W - 1) - 1;
+  localparam longint unsigned PED_MAX = (DIST_MAX * DIST_MAX) >> PED_SHIFT;
+
+  for (genvar f = 0; f < FLIP_N; f++) begin : g_ped_checks
+    a_ped_range :
+    assert property (sent_r[4][f] |-> longint'(ped_r4[f]) <= PED_MAX);
+  end
+
+  for (genvar d = 0; d < DIM_N; d++) begin : g_m_ped_checks
+    a_m_ped_range :
+    assert property (run_r[4] |-> longint'(m_ped_r4[d]) <= PED_MAX);
   end
 `endif
 

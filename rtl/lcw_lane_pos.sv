@@ -63,13 +63,20 @@ module lcw_lane_pos
     return sum;
   endfunction
 
+  // Symmetric, so that one PED stays below 2^26 and fits a metric
   function automatic dist_t saturate(sum_t d);
     if (d > sum_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
       return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -sum_t'(2 ** (DIST_SAT_W - 1))) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1)));
+    end else if (d < -sum_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
+      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
     end
     return dist_t'(d);
+  endfunction
+
+  function automatic lcw_met_t ped_sum(sq_t square_re, sq_t square_im);
+    logic [MET_W:0] sum;
+    sum = (MET_W + 1)'(square_re >> PED_SHIFT) + (MET_W + 1)'(square_im >> PED_SHIFT);
+    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
   endfunction
 
   // Threshold i sits at 2 (i - 15) R. On a grid of P values only the middle
@@ -260,7 +267,7 @@ module lcw_lane_pos
   lcw_met_t ped_r8;
 
   always_ff @(posedge stage_clk[8]) begin
-    ped_r8 <= lcw_met_t'(square_r7[0] >> PED_SHIFT) + lcw_met_t'(square_r7[1] >> PED_SHIFT);
+    ped_r8 <= ped_sum(square_r7[0], square_r7[1]);
     sym_r8 <= sym_r7;
     for (int unsigned d = 0; d < DIM_N; d++) begin
       e_r8[d] <= lcw_e_t'(e_r7[d]);
@@ -284,8 +291,11 @@ module lcw_lane_pos
   a_sym_odd :
   assert property (o_run |-> o_sym[0][0] && o_sym[1][0]);
 
-  a_ped_range :
-  assert property (o_run |-> o_ped <= lcw_met_t'(2 ** (2 * (DIST_SAT_W - 1) - PED_SHIFT + 1)));
+  // One dimension's PED stays below 2^26, so only the sum saturates
+  for (genvar d = 0; d < DIM_N; d++) begin : g_square_checks
+    a_square_range :
+    assert property (run_r[7] |-> (square_r7[d] >> PED_SHIFT) < sq_t'(MET_MAX));
+  end
 
   // R(k,k) is never negative, so the passed levels form a thermometer code
   for (genvar d = 0; d < DIM_N; d++) begin : g_dim_checks

@@ -696,6 +696,14 @@ module lcw_llr
   assign o_llrs.mods = meta_r.mods;
 
 `ifndef SYNTHESIS
+  // T = NVI_E + 12 - 2g holds in the shift type for every NVI_E and group shift field
+  initial begin
+    a_shift_offset : assert (T_OFFSET == 12);
+    a_shift_range :
+    assert (T_OFFSET + 2 ** NVI_E_W - 1 < 2 ** (SHIFT_W - 1) &&
+        T_OFFSET - 2 * (2 ** GSH_W - 1) >= -(2 ** (SHIFT_W - 1)));
+  end
+
   // An odd RE always finds its even RE in the store
   a_odd_has_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) odd_in |-> held_r);

@@ -31,7 +31,7 @@ module lcw_llr_comb
   localparam int unsigned RE = 0;
   localparam int unsigned IM = 1;
   localparam int unsigned MAG_N = VAL_N / 2;
-  localparam int unsigned PED_W = 2 * DIST_SAT_W - 1 - PED_SHIFT;
+  localparam int unsigned PED_W = 2 * (DIST_SAT_W - 1) - PED_SHIFT;
   localparam int unsigned WIDE_W = Z_W + 2;
   localparam int unsigned PROD_W = R_W + SYM_W - 1;
   localparam int unsigned SUM_W = PED_W + 2;
@@ -48,11 +48,12 @@ module lcw_llr_comb
     return 2 * slot - (VAL_N - 1);
   endfunction
 
+  // Symmetric, so that one PED fits the metric width and only the sums saturate
   function automatic dist_t saturate(wide_t d);
     if (d > wide_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
       return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -wide_t'(2 ** (DIST_SAT_W - 1))) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1)));
+    end else if (d < -wide_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
+      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
     end
     return dist_t'(d);
   endfunction
@@ -102,7 +103,6 @@ module lcw_llr_comb
   lcw_r_t [SIDE_N-1:0] r00_r1;
   lcw_r_t [SIDE_N-1:0][DIM_N-1:0] cross_r1;
   lcw_mod_e mod_r1;
-  logic cancel_r1;
 
   always_comb begin
     for (int side = 0; side < int'(SIDE_N); side++) begin
@@ -126,9 +126,9 @@ module lcw_llr_comb
       z0_r1[side]  <= i_z[side][0];
       r00_r1[side] <= i_r_diag[side][0];
     end
-    cross_r1  <= i_r_cross;
-    mod_r1    <= i_mod;
-    cancel_r1 <= i_cancel;
+    // Without cancellation R(0,1) enters as zero, so stage 4 needs no gate on its picks
+    cross_r1 <= i_cancel ? i_r_cross : '0;
+    mod_r1   <= i_mod;
   end
 
   // Stage 2: x2 PEDs
@@ -138,7 +138,6 @@ module lcw_llr_comb
   lcw_r_t [SIDE_N-1:0] r00_r2;
   lcw_r_t [SIDE_N-1:0][DIM_N-1:0] cross_r2;
   lcw_mod_e mod_r2;
-  logic cancel_r2;
 
   always_comb begin
     for (int side = 0; side < int'(SIDE_N); side++) begin
@@ -156,7 +155,6 @@ module lcw_llr_comb
     r00_r2 <= r00_r1;
     cross_r2 <= cross_r1;
     mod_r2 <= mod_r1;
-    cancel_r2 <= cancel_r1;
   end
 
   // x2 minimum trees
@@ -181,25 +179,35 @@ module lcw_llr_comb
     return sum_t'(first_a) + sum_t'(first_b) - sum_t'(second_a) - sum_t'(second_b) <= 0;
   endfunction
 
+  function automatic logic reaches_max(ped_t a, ped_t b);
+    return sum_t'(a) + sum_t'(b) >= sum_t'(MET_MAX);
+  endfunction
+
   // Position of the slot pair low < high in the triangle of compares
   function automatic int order_index(int low, int high);
     return low * (2 * int'(VAL_N) - low - 1) / 2 + high - low - 1;
   endfunction
 
   logic [VAL_N-1:0] grid_r2;
+  logic [DIM_N-1:0][VAL_N-1:0] x2_full;
   logic [DIM_N-1:0][ORDER_N-1:0] low_first;
   logic [DIM_N-1:0][VAL_N-1:0] x2_hot_nxt;
   logic [DIM_N-1:0][VAL_N-1:0] x2_hot_r3;
 
   assign grid_r2 = grid_mask(mod_r2);
 
+  // The summed metric saturates at MET_MAX, so a slot that reaches it is never above another.
+  // Its flag is a two-input sum beside the four-input compares and joins them in the first gate.
   always_comb begin
     logic [ORDER_W-1:0] order;
     for (int dim = 0; dim < int'(DIM_N); dim++) begin
+      for (int slot = 0; slot < int'(VAL_N); slot++) begin
+        x2_full[dim][slot] = reaches_max(x2_ped_r2[EVEN][dim][slot], x2_ped_r2[ODD][dim][slot]);
+      end
       for (int low = 0; low < int'(VAL_N); low++) begin
         for (int high = low + 1; high < int'(VAL_N); high++) begin
           order = ORDER_W'(order_index(low, high));
-          low_first[dim][order] = not_above(
+          low_first[dim][order] = x2_full[dim][high] || not_above(
             x2_ped_r2[EVEN][dim][low],
             x2_ped_r2[ODD][dim][low],
             x2_ped_r2[EVEN][dim][high],
@@ -234,7 +242,6 @@ module lcw_llr_comb
   mag_prod_t [SIDE_N-1:0][DIM_N-1:0] cross_prod_r3;
   lcw_z_t [SIDE_N-1:0][DIM_N-1:0] z0_r3;
   lcw_mod_e mod_r3;
-  logic cancel_r3;
 
   always_comb begin
     for (int side = 0; side < int'(SIDE_N); side++) begin
@@ -251,7 +258,6 @@ module lcw_llr_comb
     cross_prod_r3 <= cross_prod_nxt;
     z0_r3 <= z0_r2;
     mod_r3 <= mod_r2;
-    cancel_r3 <= cancel_r2;
   end
 
   // Stage 4: cancellation of x2, then x1 distances
@@ -282,8 +288,7 @@ module lcw_llr_comb
   always_comb begin
     for (int dim = 0; dim < int'(DIM_N); dim++) begin
       for (int mag = 0; mag < int'(MAG_N); mag++) begin
-        x2_mag_hot[dim][mag] = cancel_r3 &&
-            (x2_hot_r3[dim][MAG_N+mag] || x2_hot_r3[dim][MAG_N-1-mag]);
+        x2_mag_hot[dim][mag] = x2_hot_r3[dim][MAG_N+mag] || x2_hot_r3[dim][MAG_N-1-mag];
       end
       x2_negative[dim] = x2_hot_r3[dim][MAG_N-1:0] != '0;
     end

@@ -11,7 +11,7 @@ module lcw_llr_min
     localparam int unsigned VAL_N   = PAM_MAX,
     localparam int unsigned LABEL_N = BIT_N / DIM_N,
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
-    localparam int unsigned PED_W   = 2 * DIST_SAT_W - 1 - PED_SHIFT
+    localparam int unsigned PED_W   = 2 * (DIST_SAT_W - 1) - PED_SHIFT
 ) (
     input  logic     [        3:1]            i_stage_clk,
     input  lcw_mod_e                          i_mod,
@@ -122,9 +122,18 @@ module lcw_llr_min
     return result;
   endfunction
 
+  // A metric saturates at MET_MAX, so a second node that reaches it is never lower. The flag is
+  // a two-input sum beside the four-input compare.
   function automatic logic second_lower(ped_t first_a, ped_t first_b, ped_t second_a,
                                         ped_t second_b);
-    return sum_t'(second_a) + sum_t'(second_b) - sum_t'(first_a) - sum_t'(first_b) < 0;
+    return sum_t'(second_a) + sum_t'(second_b) < sum_t'(MET_MAX) &&
+        sum_t'(second_a) + sum_t'(second_b) - sum_t'(first_a) - sum_t'(first_b) < 0;
+  endfunction
+
+  function automatic lcw_met_t metric_of(ped_t a, ped_t b);
+    logic [MET_W:0] sum;
+    sum = (MET_W + 1)'(a) + (MET_W + 1)'(b);
+    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
   endfunction
 
   // Stage 1: metrics, and beside the adds the first tree level from four-input compares
@@ -140,7 +149,7 @@ module lcw_llr_min
 
   always_comb begin
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      metric[slot] = MET_W'(i_ped_a[slot]) + MET_W'(i_ped_b[slot]);
+      metric[slot] = metric_of(i_ped_a[slot], i_ped_b[slot]);
     end
   end
 

@@ -64,6 +64,13 @@ module lcw_top
     return out;
   endfunction
 
+  // Each dimension's PED is below 2^26, but the sum of both can pass MET_MAX
+  function automatic lcw_met_t ped_sum(sq_t square_re, sq_t square_im);
+    logic [MET_W:0] sum;
+    sum = (MET_W + 1)'(square_re >> PED_SHIFT) + (MET_W + 1)'(square_im >> PED_SHIFT);
+    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
+  endfunction
+
   // A modulation of P levels uses the middle P values of the grid
   function automatic logic [GRID_N-1:0] grid_levels(lcw_mod_e mod);
     logic [GRID_N-1:0] ok;
@@ -350,7 +357,7 @@ module lcw_top
 
     always_ff @(posedge out_clk) begin
       sym_r    <= sym_nxt;
-      metric_r <= lcw_met_t'(square_r[0] >> PED_SHIFT) + lcw_met_t'(square_r[1] >> PED_SHIFT);
+      metric_r <= ped_sum(square_r[0], square_r[1]);
     end
 
     // The output register runs on the free clock and loads zeros for a lane
@@ -434,6 +441,15 @@ module lcw_top
     return 1'b1;
   endfunction
 
+  function automatic logic dists_symmetric(dist_t [GRID_N-1:0] dists);
+    for (int unsigned b = 0; b < GRID_N; b++) begin
+      if (dists[b] == dist_t'(-(2 ** (DIST_SAT_W - 1)))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // The ranking and the slot map hold values only for REs that search
   for (genvar d = 0; d < DIM_N; d++) begin : g_rank_checks
     a_rank_order :
@@ -442,6 +458,21 @@ module lcw_top
     ) |-> ranks_are_order(
         rank[d], level_ok_r
     ));
+
+    a_dist_range :
+    assert property ($past(
+        valid_d[LOAD_AT] && hold_search_d[HOLD_DELAY]
+    ) |-> dists_symmetric(
+        rank_dist[d]
+    ));
+  end
+
+  // One dimension's PED stays below 2^26, so only the sum saturates
+  for (genvar l = 0; l < LANE_N; l++) begin : g_square_checks
+    for (genvar d = 0; d < DIM_N; d++) begin : g_dim
+      a_square_range :
+      assert property (square_valid_r[l] |-> (g_lane[l].square_r[d] >> PED_SHIFT) < sq_t'(MET_MAX));
+    end
   end
 
   // Filled slots run from slot 0 without a gap

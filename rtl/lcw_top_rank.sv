@@ -30,11 +30,12 @@ module lcw_top_rank
   typedef logic signed [DIST_SAT_W-1:0] dist_t;
   typedef logic [RANK_W-1:0] index_t;
 
+  // Symmetric, as in the lanes, so that the PED of one dimension fits a metric
   function automatic dist_t saturate(diff_t d);
     if (d > diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
       return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -diff_t'(2 ** (DIST_SAT_W - 1))) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1)));
+    end else if (d < -diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
+      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
     end
     return dist_t'(d);
   endfunction
