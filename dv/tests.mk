@@ -177,6 +177,21 @@ $(call add_test,top_test_en_a8_reset_half,tb_top,dv/top/tb_top_twin.f,1,+lcw_cas
 $(call add_test,top_lag_b1,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b1)
 $(call add_test,top_lag_b2,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b2)
 $(call add_test,top_lag_b3,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b3)
+# Accuracy closure: column shifts, ties in the common scale, the rotated-vector bound, distances
+# at their limit and the LLR shift at the ends of its range
+$(call add_test,top_acc_shift_x2,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_x2)
+$(call add_test,top_acc_shift_x4,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_x4)
+$(call add_test,top_acc_shift_x8,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_x8)
+$(call add_test,top_acc_shift_mu,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_mu)
+$(call add_test,top_acc_shift_sfbc,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_sfbc)
+$(call add_test,top_acc_shift_zero,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_zero)
+$(call add_test,top_acc_order_ties,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_order_ties)
+$(call add_test,top_acc_bound_x2,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_bound_x2)
+$(call add_test,top_acc_bound_x4,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_bound_x4)
+$(call add_test,top_acc_bound_x8,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_bound_x8)
+$(call add_test,top_acc_bound_partial,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_bound_partial)
+$(call add_test,top_acc_dist_limit,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_dist_limit)
+$(call add_test,top_acc_llr_shift,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_llr_shift)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
 RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500

@@ -67,6 +67,9 @@ class Test:
     specs: list
     meta: dict = field(default_factory=dict)
     all_minus_one: bool = False     # every LLR must be -1, as with an all-zero channel
+    # A test placed among older ones draws from the seed of the one named here, so that the
+    # tests behind it keep their seeds and their stimulus.
+    seed_from: str = ""
 
 
 def job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), lvec=None, **kw):
@@ -109,6 +112,8 @@ def symbols(rng, mod, count):
 
 def job_stimulus(rng, spec):
     """Received vectors (N, antenna, 2), channel groups (G, layer, antenna, 2) and NVI."""
+    if isinstance(spec, AccSpec):
+        return acc_stimulus(rng, spec)
     j = spec.job
     n, groups = j.re_count, j.group_count()
     layers = j.layers
@@ -460,6 +465,8 @@ def write(test, seed):
     if positions:
         notes.append("# REs with 1024-QAM at tree position p (p:count) per job: " +
                      ", ".join(positions))
+    if any(isinstance(s, AccSpec) for s in test.specs):
+        notes += acc_reach(test, seed)
     files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,
              "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
     for name, lines in files.items():
@@ -675,7 +682,7 @@ def tests():
                      " groups, then a packet without a start flag while no job is queued",
                      [Spec(job(0x54, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
                            ch_fault=(("early", 0), ("stray_after",)))], busy))
-    return out + qam1024_tests() + late + ant8_tests()
+    return out + qam1024_tests() + late + ant8_tests() + acc_tests()
 
 
 # 1024-QAM
@@ -1016,7 +1023,8 @@ def ant8_tests():
         count = 14 if mode[:1] == (dp.SFBC,) else 13
         jobs13.append(job8(tag, count, count, *mode, **fields))
     add("jobs13", "twelve back-to-back eight-antenna jobs of 13 REs (14 for SFBC), one group each,"
-        " in every mode at full rate", [Spec(j, snr=14) for j in jobs13], {"measure": "lat,rate"})
+        " in every mode at full rate", [Spec(j, snr=14) for j in jobs13], {"measure": "lat,rate"},
+        seed_from="a8_rate")
     add("rate", "full rate at eight antennas, rank 4, groups of 6, both streams together,"
         " L total 24",
         [Spec(job8(0x11, 240, 6, rank=4, mods=(2,) * 4, lvec=L64_24), snr=14)],
@@ -1109,6 +1117,707 @@ def ant8_tests():
     return out
 
 
+# Accuracy closure: column shifts, the rotated-vector bound, distances at their limit and the
+# LLR shift at the ends of its range. These jobs build their channels and received vectors to
+# order, so AccSpec replaces the Rayleigh stimulus of job_stimulus.
+
+FULL = (1 << 15) - 1
+DIST_LIMIT = 1 << 19    # ssat(d, 20) holds |d| below this
+H_REACH = 30000         # largest channel part a column plan may ask for
+
+
+@dataclass
+class AccSpec(Spec):
+    columns: tuple = ()     # per group, cycled: a plan per layer (acc_column) or a tie
+    far: tuple = ("normal",)    # per RE, cycled: how its received vector is built
+    nvi: tuple = ()         # per group, cycled: (NVI_M, NVI_E), ("T", t, NVI_M) for a shift
+                            # of t, or None for the inverse of the noise variance
+    top: int = 5000         # largest part of the strongest column, roughly
+    shape: str = "gauss"    # "gauss", "flat" or "sign" parts, "_real" for no imaginary parts
+
+
+def column_shifts(j, h):
+    """Group shift g, the gap g - g_l, the column shift d and the scaled channel A of each
+    group, h (G, layer, antenna, 2), from the channel scaling rules alone."""
+    h = np.array(h, dtype=np.int64)
+    h[:, :, j.antennas:] = 0
+    active = np.arange(dp.POS_N) < j.layers
+    scale = np.array([dp.CSCALE[j.layer_mod(l)] if active[l] else 0 for l in range(dp.POS_N)])
+    full = h * scale[None, :, None, None]
+    largest = np.abs(full).reshape(len(h), dp.POS_N, -1).max(axis=2)
+    m = largest.max(axis=1)
+    g = np.where(m > 0, np.clip(arith.msb(m) - 12, 1, 20), 1)
+    g_l = np.where(largest > 0, np.clip(arith.msb(largest) - 12, 1, 20), g[:, None])
+    gap = np.where(active, g[:, None] - g_l, 0)
+    d = np.minimum(3, gap)
+    a = arith.FIXED.rnd(full, (g[:, None] - d)[:, :, None, None])
+    return g, gap, d, a
+
+
+def common_norms(d, a):
+    """Step-0 norms of the columns in the common scale, n >> 2d."""
+    n = np.sum(a[..., 0] ** 2 + a[..., 1] ** 2, axis=2)
+    return n >> (2 * d)
+
+
+# channel columns
+
+
+def h_window(scale, msb):
+    """Smallest and largest channel part whose product with the scale has this msb."""
+    low = -(-(1 << msb) // scale)
+    high = ((1 << (msb + 1)) - 1) // scale
+    return max(low, 1), min(high, FULL)
+
+
+def column_shape(rng, shape, antennas, width):
+    """Parts (antenna, 2) whose largest magnitude is exactly 1, zero past the antennas."""
+    parts = np.zeros((width, 2))
+    signs = rng.choice([-1.0, 1.0], (antennas, 2))
+    if "sign" in shape:
+        # near-equal sizes, but no two alike, so that the rotated vector takes every value
+        parts[:antennas] = rng.permutation(np.linspace(1.0, 0.9, 2 * antennas)).reshape(
+            antennas, 2) * signs
+    elif "flat" in shape:
+        parts[:antennas] = rng.uniform(0.7, 1.0, (antennas, 2)) * signs
+    else:
+        parts[:antennas] = rng.standard_normal((antennas, 2))
+    if "real" in shape:
+        parts[:, 1] = 0
+    index = np.unravel_index(np.argmax(np.abs(parts)), parts.shape)
+    parts /= abs(parts[index])
+    parts[index] = np.sign(parts[index])
+    return parts
+
+
+def plan_offset(plan):
+    if plan is None or plan == "unit" or (isinstance(plan, tuple) and plan[0] in ("h", "copy")):
+        return None
+    return plan[1] if isinstance(plan, tuple) else plan
+
+
+def reference_msb(j, plans, top):
+    """msb of the strongest scaled part of a group, low enough that no planned column needs a
+    part above top or H_REACH."""
+    msb = None
+    for layer, plan in enumerate(plans):
+        offset = plan_offset(plan)
+        if offset is None:
+            continue
+        scale = dp.CSCALE[j.layer_mod(layer)]
+        own = int(arith.msb(min(top, H_REACH) * scale)) + offset
+        msb = own if msb is None else min(msb, own)
+    return msb
+
+
+def acc_column(rng, plan, scale, msb, antennas, width, shape):
+    """One column (antenna, 2) of integers for its plan.
+
+    An integer k puts the msb of the column's largest scaled part k below the group's
+    reference msb, ("lo", k) and ("hi", k) at the smallest and largest part with that msb.
+    ("h", v) makes the largest part v, None is a zero column and "unit" a column of -1, 0
+    and 1. A plan ("copy", l) repeats column l (planned_channel).
+    """
+    if plan is None:
+        return np.zeros((width, 2), dtype=np.int64)
+    if plan == "unit":
+        out = np.zeros((width, 2), dtype=np.int64)
+        out[:antennas] = rng.integers(-1, 2, (antennas, 2))
+        out[0, 0] = 1
+        return out
+    parts = column_shape(rng, shape, antennas, width)
+    if isinstance(plan, tuple) and plan[0] == "h":
+        largest = plan[1]
+    else:
+        edge, offset = plan if isinstance(plan, tuple) else ("mid", plan)
+        low, high = h_window(scale, msb - offset)
+        if low > high:
+            raise ValueError(f"no channel part has a scaled msb of {msb - offset}")
+        largest = {"lo": low, "hi": high}.get(edge) or int(rng.integers(low, high + 1))
+    return np.rint(parts * largest).astype(np.int64)
+
+
+def planned_channel(rng, spec, plans, width):
+    j = spec.job
+    msb = reference_msb(j, plans, spec.top)
+    h = np.zeros((dp.POS_N, width, 2), dtype=np.int64)
+    for layer, plan in enumerate(plans[:j.layers]):
+        if isinstance(plan, tuple) and plan[0] == "copy":
+            h[layer] = h[plan[1]]
+            continue
+        h[layer] = acc_column(rng, plan, dp.CSCALE[j.layer_mod(layer)], msb, j.antennas, width,
+                              spec.shape)
+    return h
+
+
+# Columns whose step-0 norms tie in the common scale
+
+
+def scaled_part(h, scale, shift):
+    return int(arith.FIXED.rnd(np.int64(h) * scale, shift))
+
+
+def reachable_parts(scale, shift, limit):
+    """Smallest channel part giving each scaled value 0 ... limit."""
+    parts = {}
+    h = 0
+    while h <= FULL:
+        value = scaled_part(h, scale, shift)
+        if value > limit:
+            break
+        parts.setdefault(value, h)
+        h += 1
+    return parts
+
+
+def three_squares(parts, low, high):
+    """Three reachable values whose squares sum into [low, high], or None."""
+    values = sorted(parts)
+    squares = {v * v: v for v in values}
+    for a in values:
+        if a * a > high:
+            break
+        for b in values:
+            rest = a * a + b * b
+            if rest > high:
+                break
+            c = int(np.ceil(np.sqrt(max(low - rest, 0))))
+            while c * c + rest <= high:
+                if c * c in squares:
+                    return a, b, c
+                c += 1
+    return None
+
+
+def tie_channel(rng, spec, plan, width):
+    """Channel of a group in which the step-0 norms of two columns, taken in the common scale,
+    differ by delta while their own norms differ by far more.
+
+    plan is (x, dx, y, dy, delta). Column x has column shift dx and a flat shape, column y has
+    shift dy and one large part, tuned with three small parts so that
+    n_y >> 2 dy == (n_x >> 2 dx) + delta. Every other active column has shift 0 and a flat
+    shape, so its norm is far larger.
+    """
+    x_layer, dx, y_layer, dy, delta = plan
+    j = spec.job
+    scales = [dp.CSCALE[j.layer_mod(l)] for l in range(dp.POS_N)]
+    # fine enough steps of the scaled y column to meet any norm
+    msb = int(arith.msb(scales[y_layer])) + 13 + dy
+    g = msb - 12
+    for _ in range(400):
+        h = np.zeros((dp.POS_N, width, 2), dtype=np.int64)
+        for layer in range(j.layers):
+            if layer == y_layer:
+                continue
+            offset = dx if layer == x_layer else 0
+            low, high = h_window(scales[layer], msb - offset)
+            if low > high:
+                raise ValueError(f"layer {layer} cannot reach a scaled msb of {msb - offset}")
+            largest = int(rng.integers((low + high) // 2, high + 1))
+            # column x on as many antennas as its norm allows
+            used = int(rng.integers(1, j.antennas + 1)) if layer == x_layer else j.antennas
+            h[layer] = np.rint(column_shape(rng, "flat", used, width) * largest)
+        ax = arith.FIXED.rnd(h[x_layer] * scales[x_layer], g - dx)
+        target = (int(np.sum(ax * ax)) >> (2 * dx)) + delta
+        low, high = target << (2 * dy), (target << (2 * dy)) + (1 << (2 * dy)) - 1
+
+        # the large part, leaving 10,000 to 60,000 for the three small ones
+        shift = g - dy
+        h_low, h_high = h_window(scales[y_layer], msb - dy)
+        if scaled_part(h_high, scales[y_layer], shift) ** 2 < low - 60000:
+            continue
+        big = next((part for part in range(h_high, h_low - 1, -1)
+                    if scaled_part(part, scales[y_layer], shift) ** 2 <= low - 10000), None)
+        if big is None:
+            continue
+        rest = scaled_part(big, scales[y_layer], shift) ** 2
+        parts = reachable_parts(scales[y_layer], shift, int(np.sqrt(high - rest)) + 1)
+        found = three_squares(parts, low - rest, high - rest)
+        if found is None:
+            continue
+        signs = rng.choice([-1, 1], 4)
+        column = np.zeros((width, 2), dtype=np.int64)
+        column[0, 0] = signs[0] * big
+        column[0, 1], column[1, 0], column[1, 1] = (s * parts[v] for s, v in zip(signs[1:], found))
+        h[y_layer] = column
+
+        # the rule's own view must agree, and the other columns stay out of the tie
+        _, _, d, a = column_shifts(j, h[None])
+        key = common_norms(d, a)[0]
+        others = [l for l in range(j.layers) if l not in (x_layer, y_layer)]
+        if d[0, x_layer] == dx and d[0, y_layer] == dy and key[y_layer] == key[x_layer] + delta \
+                and all(key[l] > max(key[x_layer], key[y_layer]) for l in others):
+            return h
+    raise ValueError(f"no channel found for the tie {plan}")
+
+
+# received vectors
+
+
+def acc_received(rng, far, clean, noise, antennas):
+    """Received vector (antenna) of one RE: clean is H x, noise has the group's variance.
+
+    "normal" adds the noise, "sat" multiplies by 8 after it, "corner" multiplies by 8 a
+    vector whose symbols acc_stimulus put in the corners, "rail" puts every part at full scale
+    with random signs, "rail_one" only antenna 0, ("scale", f) multiplies H x by f before the
+    noise and ("uniform", r) draws every part from -r to r.
+    """
+    if far == "normal":
+        return clean + noise
+    if far in ("sat", "corner"):
+        return 8 * (clean + noise)
+    if far in ("rail", "rail_one"):
+        signs = rng.choice([-1.0, 1.0], (antennas, 2)) * (FULL + 1)
+        y = clean + noise
+        count = 1 if far == "rail_one" else antennas
+        y[:count] = signs[:count, 0] + 1j * signs[:count, 1]
+        return y
+    if far[0] == "scale":
+        return far[1] * clean + noise
+    if far[0] == "uniform":
+        parts = rng.integers(-far[1], far[1] + 1, (antennas, 2))
+        return parts[:, 0] + 1j * parts[:, 1]
+    raise ValueError(f"received vector {far}")
+
+
+def solve_part(q, target, shift):
+    """Received parts y (antenna) with rnd(sum of q y, shift) == target, from the least-norm
+    solution and a search on two of its parts."""
+    q = np.asarray(q, dtype=np.int64)
+    base = np.rint(target * (1 << shift) * q / np.sum(q * q)).astype(np.int64)
+    # the two parts furthest from full scale, of different q
+    order = np.argsort(np.abs(base))
+    first = order[0]
+    second = next(a for a in order[1:] if q[a] != q[first])
+    for step in range(0, 200):
+        for one in range(-step, step + 1):
+            for two in (-step, step) if abs(one) != step else range(-step, step + 1):
+                y = base.copy()
+                y[first] += one
+                y[second] += two
+                if np.all(np.abs(y) <= FULL) and \
+                        int(arith.FIXED.rnd(np.sum(q * y), shift)) == target:
+                    return y
+    raise ValueError(f"no received vector rotates to {target}")
+
+
+def limit_received(j, h, nvi_m, nvi_e, distances):
+    """Received vector of a rank-1 RE whose rotated parts lie at the given distances d from
+    the outer symbol of the far side, d = z - R s with s = -sign(d) (P - 1). The channel
+    must be real, so that each part of z takes the same part of y."""
+    rec = dp.factorize(j, h[None], [nvi_m], [nvi_e], arith.FIXED)
+    q = rec.q[0, 0, :j.antennas]
+    if np.any(q[:, 1] != 0):
+        raise ValueError("the channel of a distance case must be real")
+    r = int(rec.r_diag[0, 0])
+    levels = 2 << j.mods[0]
+    y = np.zeros((h.shape[1], 2), dtype=np.int64)
+    for part, distance in enumerate(distances):
+        z = distance - int(np.sign(distance)) * (levels - 1) * r
+        if abs(z) > r * levels:
+            raise ValueError(f"R = {r} is too small for a distance of {distance}")
+        y[:j.antennas, part] = solve_part(q[:, 0], z, int(rec.gsh[0]) - 1)
+    return y
+
+
+def acc_stimulus(rng, spec):
+    """Received vectors, channel groups and noise weights of an AccSpec, as job_stimulus."""
+    j = spec.job
+    n, groups = j.re_count, j.group_count()
+    width = max(j.antennas, dp.BEAT_ANT_N)
+    h = np.zeros((groups, dp.POS_N, width, 2), dtype=np.int64)
+    for g in range(groups):
+        plans = spec.columns[g % len(spec.columns)]
+        if spec.kind == "acc_tie":
+            h[g] = tie_channel(rng, spec, plans, width)
+        else:
+            h[g] = planned_channel(rng, spec, plans, width)
+    hc = h[..., 0] + 1j * h[..., 1]
+
+    # symbols and the noise-free received vectors
+    x = np.stack([symbols(rng, j.layer_mod(l), n) for l in range(dp.POS_N)], axis=1)
+    for i in range(n):
+        if spec.far[i % len(spec.far)] == "corner":
+            outer = np.array([((2 << j.layer_mod(l)) - 1) / np.sqrt(cst.ENERGY[int(dp.qm(
+                j.layer_mod(l)))]) for l in range(dp.POS_N)])
+            x[i] = outer * (rng.choice([-1, 1], dp.POS_N) + 1j * rng.choice([-1, 1], dp.POS_N))
+    hk = hc[np.arange(n) // j.group_size]
+    if j.mode == dp.SFBC:
+        clean = np.zeros((n, width), dtype=complex)
+        for even in range(0, n - 1, 2):
+            x1, x2 = x[even, 0], x[even, 1]
+            clean[even] = hk[even, 0] * x1 - hk[even, 1] * np.conj(x2)
+            clean[even + 1] = hk[even + 1, 0] * x2 + hk[even + 1, 1] * np.conj(x1)
+    else:
+        clean = np.einsum("nla,nl->na", hk[:, :j.layers], x[:, :j.layers])
+
+    # noise of each group against its own signal power per antenna
+    power = np.sum(np.abs(hc[:, :j.layers, :j.antennas]) ** 2, axis=(1, 2)) / j.antennas
+    n0 = np.maximum(power * 10.0 ** (-spec.snr / 10.0), 1e-3)
+    m, e = st.nvi_fields(1.0 / n0)
+    g_shift = column_shifts(j, h)[0]
+    for g in range(groups):
+        if spec.nvi:
+            weight = spec.nvi[g % len(spec.nvi)]
+            if weight is None:
+                continue
+            if weight[0] == "T":
+                m[g] = weight[2]
+                e[g] = min(63, max(0, weight[1] - 12 + 2 * int(g_shift[g])))
+            else:
+                m[g], e[g] = weight
+
+    noise = (rng.standard_normal((n, width)) + 1j * rng.standard_normal((n, width))) / np.sqrt(2)
+    y = np.zeros((n, width), dtype=complex)
+    limits = {}
+    for i in range(n):
+        far = spec.far[i % len(spec.far)]
+        group = i // j.group_size
+        if isinstance(far, tuple) and far[0] == "limit":
+            limits[i] = far[1:]
+            continue
+        y[i, :j.antennas] = acc_received(rng, far, clean[i, :j.antennas],
+                                         np.sqrt(n0[group]) * noise[i, :j.antennas], j.antennas)
+    y_int = st.to_int16(st.pairs(y))
+    for i, distances in limits.items():
+        group = i // j.group_size
+        y_int[i] = limit_received(j, h[group], m[group], e[group], distances)
+
+    # antennas and layers the job does not use carry data it must ignore
+    junk = rng.integers(-32768, 32768, size=h.shape)
+    h[:, j.layers:] = junk[:, j.layers:]
+    h[:, :, j.antennas:] = junk[:, :, j.antennas:]
+    y_int[:, j.antennas:] = rng.integers(-32768, 32768, size=y_int[:, j.antennas:].shape)
+    return y_int, h, m, e
+
+
+# What each case reaches, for its meta.txt
+
+
+def clamp_bound(j, rec):
+    """B_k of every position (B, position) from R and the position modulations."""
+    levels = (2 << rec.mods).astype(np.int64)
+    bound = rec.r_diag * levels
+    if j.mode == dp.SFBC:
+        pairs = ((0, 1), (2, 3))
+    else:
+        pairs = [(k, p) for k in range(j.rank) for p in range(k + 1, j.rank)]
+    for k, p in pairs:
+        off = rec.r_off[:, dp.OFF_INDEX[(k, p)]]
+        bound[:, k] += (np.abs(off[:, 0]) + np.abs(off[:, 1])) * (levels[:, p] - 1)
+    return bound
+
+
+def unclamped_z(j, rec, y):
+    """sat(rnd(S_k, g - 1), 22) before the bound, (B, position, 2)."""
+    y = np.array(y, dtype=np.int64)
+    y[:, j.antennas:] = 0
+    qr_, qi = rec.q[..., 0], rec.q[..., 1]
+    yr, yi = y[:, None, :, 0], y[:, None, :, 1]
+    s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2), np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
+    return arith.FIXED.sat(arith.FIXED.rnd(s, rec.gsh[:, None, None] - 1), dp.Z_BITS)
+
+
+def acc_reach(test, seed):
+    """Lines for meta.txt: the column shifts, ties, clamped parts, distances and LLR shifts
+    that the case reaches, each checked against the model where the model computes it."""
+    rng = np.random.default_rng(seed)
+    jobs = [s.job for s in test.specs]
+    rx, ch = [], []
+    for spec in test.specs:
+        y, h, m, e = job_stimulus(rng, spec)
+        rx += rx_beats(spec, y)
+        ch += ch_beats(spec, h, m, e)
+    out = fr.Outcome()
+    fr.frame_rx(jobs, rx, out)
+    fr.frame_ch(jobs, ch, out)
+
+    gaps = {}
+    ties = turned = 0
+    clamped = {True: [0, 0], False: [0, 0]}
+    some = res = 0
+    beyond = at_limit = full_metrics = metrics = 0
+    shifts = []
+    for index, (spec, j) in enumerate(zip(test.specs, jobs)):
+        taken = out.res[index]
+        hg = np.array([group_from_words(out.groups[index][k].words)[0]
+                       for k in sorted(out.groups[index])])
+        g, gap, d, a = column_shifts(j, hg)
+        for value in gap[:, :j.layers].ravel():
+            gaps[min(int(value), 4)] = gaps.get(min(int(value), 4), 0) + 1
+        h, y, nvi_m, nvi_e, _ = job_inputs(j, taken, out.groups[index])
+        rec = dp.factorize(j, h, nvi_m, nvi_e, arith.FIXED)
+        if np.any(rec.gsh != g[np.arange(len(taken)) // j.group_size]):
+            raise AssertionError(f"{test.name}: the model's group shift differs from the rule")
+
+        # step-0 picks against the rule, and ties that the lowest layer decides
+        if spec.kind == "acc_tie":
+            key = common_norms(d, a)
+            own = np.sum(a[..., 0] ** 2 + a[..., 1] ** 2, axis=2)
+            for k in range(len(hg)):
+                row = rec.layer[k * j.group_size]
+                candidates = [l for l in range(j.rank) if j.mode != dp.MU or l != j.wanted]
+                placed = row[j.rank - 1] if j.mode == dp.SU and j.full_expansion() else row[0]
+                best = min(candidates, key=lambda l: (key[k, l], l))
+                if placed != best:
+                    raise AssertionError(f"{test.name}: group {k} of job {j.tag:#x} places layer"
+                                         f" {placed}, the rule gives {best}")
+                ties += sum(key[k, l] == key[k, best] for l in candidates) > 1
+                turned += min(candidates, key=lambda l: (own[k, l], l)) != best
+
+        # the bound, against the model's rotated vector
+        sb = dp.rotate(j, rec, y, arith.FIXED)
+        raw = unclamped_z(j, rec, y)
+        bound = clamp_bound(j, rec)
+        positions = 4 if j.mode == dp.SFBC else j.rank
+        expected = np.clip(raw, -bound[..., None], bound[..., None])
+        if np.any(sb.z[:, :positions] != expected[:, :positions]):
+            raise AssertionError(f"{test.name}: job {j.tag:#x} rotates other than the bound gives")
+        cut = np.abs(raw[:, :positions]) > bound[:, :positions, None]
+        for k in range(positions):
+            coupled = k in (0, 2) if j.mode == dp.SFBC else k < j.rank - 1
+            clamped[coupled][0] += int(np.sum(cut[:, k]))
+            clamped[coupled][1] += cut[:, k].size
+        count = np.sum(cut, axis=(1, 2))
+        some += int(np.sum((count > 0) & (count < 2 * positions)))
+        res += len(count)
+
+        # distances of the rank-1 metrics and the metrics of the search
+        if j.mode == dp.SU and j.rank == 1:
+            nb = dp.dim_bits(sb.mods[:, 0])
+            levels, valid = cst.LEVELS[nb], cst.LEVEL_VALID[nb]
+            for part in range(2):
+                dist = np.abs(sb.z[:, 0, part, None] - sb.r_diag[:, 0, None] * levels)[valid]
+                beyond += int(np.sum(dist >= DIST_LIMIT))
+                at_limit += int(np.sum(np.abs(dist - DIST_LIMIT) <= 1))
+        elif j.mode == dp.SFBC:
+            # the x2 metrics of every level, summed over the pair
+            fx = arith.FIXED
+            nb = dp.dim_bits(sb.mods[0, 0])
+            levels = cst.LEVELS[nb][cst.LEVEL_VALID[nb]]
+            even = sb.take(np.arange(0, len(taken) - 1, 2))
+            odd = sb.take(np.arange(1, len(taken), 2))
+            for part, sign in ((0, 1), (1, -1)):
+                first = even.z[:, 1, part, None] + sign * even.r_diag[:, 1, None] * levels
+                second = odd.z[:, 3, part, None] - odd.r_diag[:, 3, None] * levels
+                pair = fx.madd(fx.ped(first), fx.ped(second))
+                metrics += pair.size
+                full_metrics += int(np.sum(pair == arith.MET_MAX))
+        else:
+            soft = dp.counter_hypotheses(j, sb, dp.search(j, sb, arith.FIXED), arith.FIXED)
+            metrics += int(np.sum(soft.member_valid))
+            full_metrics += int(np.sum(soft.metric[soft.member_valid] == arith.MET_MAX))
+        t = nvi_e + 12 - 2 * rec.gsh
+        shifts.append(f"{j.tag:02x} {int(t.min())}..{int(t.max())}")
+
+    lines = ["# column gaps g - g_l of the active columns (d = min(3, gap)): " +
+             ", ".join(f"{'4+' if k == 4 else k}:{gaps[k]}" for k in sorted(gaps))]
+    if ties or turned:
+        lines.append(f"# groups whose step-0 pick ties in the common scale: {ties}, whose pick"
+                     f" differs from the one on the columns' own norms: {turned}")
+    lines.append("# parts clamped to B_k: %d of %d at positions with off-diagonal terms, %d of %d"
+                 " at positions without" % (*clamped[True], *clamped[False]))
+    lines.append(f"# REs with some parts clamped and others not: {some} of {res}")
+    if beyond:
+        lines.append(f"# rank-1 distances at or beyond 2^19: {beyond}, within 1 of 2^19:"
+                     f" {at_limit}")
+    if metrics:
+        lines.append(f"# hypothesis and SFBC level metrics at MET_MAX: {full_metrics} of {metrics}")
+    lines.append("# LLR shift T per job: " + ", ".join(shifts))
+    return lines
+
+
+def mu_plans(wanted, rank, offsets):
+    """A 1024-QAM wanted column beside QPSK interferers: all parts of one size first, then the
+    wanted column the given number of binary orders below the strongest interferer."""
+    plans = [(("h", 4000),) * rank]
+    for k, offset in enumerate(offsets):
+        row = [(k + l) % 2 for l in range(rank - 1)]
+        row.insert(wanted, offset)
+        plans.append(tuple(row))
+    return tuple(plans)
+
+
+R2_PLANS = ((0, 0), (0, 1), (1, 0), (0, 2), (3, 0), (0, 4), (6, 0), (0, ("lo", 2)), (("hi", 3), 0))
+R3_PLANS = ((0, 1, 2), (3, 0, 1), (2, 4, 0), (0, 0, 3), (5, 1, 0), (0, ("hi", 1), ("lo", 3)))
+R4_PLANS = ((0, 1, 2, 3), (3, 2, 1, 0), (0, 4, 5, 8), (1, 0, 3, 6), (2, 2, 0, 2), (0, 0, 0, 0))
+SFBC_PLANS = ((0, 0), (0, 1), (1, 0), (0, 2), (3, 0), (0, 5), (("lo", 3), 0), (0, ("hi", 4)))
+EQUAL = (("h", 5000),) * 4
+BIG = (("h", 30000),) * 4
+TINY = (("h", 6),) * 4
+FAR = ("corner", "rail", "sat", "rail_one")
+# a tiny noise variance on one group in three, shifts of 18 and 22 on the others
+FAR_NVI = (None, ("T", 18, 0x8000), ("T", 22, 0x8000))
+
+
+def acc_tests():
+    lat = {"measure": "lat"}
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
+    out = []
+
+    def add(name, note, specs, meta):
+        out.append(Test("acc_" + name, note, specs, meta))
+
+    def shifted(tag, plans, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), snr=24, **kw):
+        return AccSpec(job(tag, 2 * len(plans), 2, mode, rank, mods, **kw), kind="acc_shift",
+                       snr=snr, columns=plans)
+
+    # Column shifts of 0 to 3 and capped, single-user with partial and full expansion
+    add("shift_x4", "column shifts of 0 to 3 and capped at four antennas, partial and full"
+        " expansion",
+        [shifted(0x10, R2_PLANS, rank=2, mods=(2, 3, 0, 0)),
+         shifted(0x11, R2_PLANS, rank=2, mods=(0, 1, 0, 0), snr=16),
+         shifted(0x12, R3_PLANS, rank=3, mods=(4, 2, 0, 0), snr=30),
+         shifted(0x13, R4_PLANS, rank=4, mods=(3, 1, 4, 2), snr=30),
+         shifted(0x14, R4_PLANS, rank=4, mods=(0, 1, 0, 1), snr=18)], lat)
+    add("shift_x8", "column shifts of 0 to 3 and capped at eight antennas, partial and full"
+        " expansion",
+        [shifted(0x20, R2_PLANS, rank=2, mods=(4, 1, 0, 0), ant8=True),
+         shifted(0x21, R2_PLANS, rank=2, mods=(1, 1, 0, 0), snr=14, ant8=True),
+         shifted(0x22, R3_PLANS, rank=3, mods=(0, 3, 2, 0), ant8=True),
+         shifted(0x23, R4_PLANS, rank=4, mods=(2, 4, 0, 3), snr=28, ant8=True),
+         shifted(0x24, R4_PLANS, rank=4, mods=(1, 0, 1, 0), snr=14, ant8=True)], busy)
+    add("shift_x2", "column shifts at two antennas: single-user partial and full expansion,"
+        " a 1024-QAM wanted layer beside a QPSK interferer, SFBC",
+        [shifted(0x30, R2_PLANS, rank=2, mods=(3, 4, 0, 0), snr=30, ant2=True),
+         shifted(0x31, R2_PLANS, rank=2, mods=(0, 0, 0, 0), snr=14, ant2=True),
+         shifted(0x32, mu_plans(0, 2, (0, 1, 2, 3, 5)), dp.MU, 2, (4, 0, 0, 0), snr=34,
+                 ant2=True, wanted=0, llr_scale=Q1024_SCALE),
+         shifted(0x33, mu_plans(1, 2, (0, 1, 2, 3, 5)), dp.MU, 2, (0, 4, 0, 0), snr=34,
+                 ant2=True, wanted=1, llr_scale=Q1024_SCALE),
+         shifted(0x34, SFBC_PLANS, dp.SFBC, 2, (3, 0, 0, 0), snr=28, ant2=True)], lat)
+
+    # Multi-user, the 1024-QAM wanted layer on each layer among three QPSK interferers
+    mu = [shifted(0x40 + w, mu_plans(w, 4, (0, 1, 2, 3, 5)), dp.MU, 4,
+                  tuple(4 if l == w else 0 for l in range(4)), snr=34, wanted=w,
+                  llr_scale=Q1024_SCALE) for w in range(4)]
+    mu += [shifted(0x44 + w, mu_plans(w, 4, (1, 3, 5)), dp.MU, 4,
+                   tuple(4 if l == w else 0 for l in range(4)), snr=30, wanted=w,
+                   llr_scale=Q1024_SCALE, ant8=True) for w in range(4)]
+    add("shift_mu", "a 1024-QAM wanted layer with three QPSK interferers, wanted on each layer,"
+        " at four and eight antennas", mu, busy)
+    add("shift_sfbc", "SFBC with unequal columns at two, four and eight antennas",
+        [shifted(0x48, SFBC_PLANS, dp.SFBC, 2, (4, 0, 0, 0), snr=34, llr_scale=Q1024_SCALE),
+         shifted(0x49, SFBC_PLANS, dp.SFBC, 2, (2, 0, 0, 0), snr=20, ant8=True),
+         shifted(0x4A, SFBC_PLANS, dp.SFBC, 2, (3, 0, 0, 0), snr=28, ant2=True),
+         shifted(0x4B, SFBC_PLANS, dp.SFBC, 2, (0, 0, 0, 0), snr=8)], lat)
+    weak = ((("h", 6), ("h", 3)), (("h", 10), ("h", 2)), (("h", 13), ("h", 1)))
+    add("shift_zero", "all-zero and unit columns beside strong ones, and weak groups of"
+        " g = 1 and 2",
+        [shifted(0x50, ((0, None), (None, 0), (0, "unit"), ("unit", 0)), rank=2, mods=(2, 2, 0, 0)),
+         shifted(0x51, ((None, 0), (0, None)), rank=2, mods=(1, 0, 0, 0), snr=16),
+         shifted(0x52, ((0, None, 2, 1), (None, None, 0, 3), ("unit", 0, None, 1)), rank=4,
+                 mods=(3, 2, 1, 0), ant8=True),
+         shifted(0x53, ((0, None, 1), (None, 0, 2), (0, "unit", 0)), dp.MU, 3, (0, 4, 1, 0),
+                 snr=30, wanted=1),
+         shifted(0x54, ((0, None), (None, 0)), dp.SFBC, 2, (4, 0, 0, 0), snr=30, ant2=True),
+         shifted(0x55, weak, rank=2, mods=(4, 4, 0, 0), snr=20)], busy)
+
+    # Step-0 ties in the common scale, as (x, dx, y, dy, delta)
+    def tied(tag, plans, mode=dp.SU, rank=2, mods=(0, 0, 0, 0), snr=22, **kw):
+        return AccSpec(job(tag, 2 * len(plans), 2, mode, rank, mods, **kw), kind="acc_tie",
+                       snr=snr, columns=plans)
+
+    add("order_ties", "columns whose own norms differ while their norms in the common scale"
+        " tie, or differ by one",
+        [tied(0x60, ((0, 1, 1, 0, 0), (1, 1, 0, 0, 0), (0, 2, 1, 0, 0), (0, 1, 1, 0, 1),
+                     (0, 1, 1, 0, -1)), mods=(2, 3, 0, 0)),
+         tied(0x61, ((0, 1, 1, 0, 0), (0, 2, 1, 0, 0), (1, 1, 0, 0, 0)), mods=(0, 1, 0, 0),
+              snr=14),
+         tied(0x62, ((0, 3, 1, 1, 0), (0, 2, 2, 0, 0), (1, 1, 2, 0, 0)), rank=3, mods=(2, 2, 3, 0),
+              ant8=True),
+         tied(0x63, ((0, 1, 1, 0, 0), (0, 2, 1, 0, 0)), dp.MU, 3, (2, 2, 4, 0), snr=30, wanted=2,
+              llr_scale=Q1024_SCALE),
+         tied(0x64, ((0, 1, 1, 0, 0), (0, 1, 1, 0, 1)), mods=(3, 2, 0, 0), snr=28, ant2=True),
+         tied(0x65, ((0, 1, 1, 0, 0), (1, 3, 3, 1, 0)), rank=4, mods=(2, 3, 2, 3), snr=28,
+              ant8=True)], lat)
+
+    # The bound: received vectors far outside the constellation
+    def far(tag, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), columns=(EQUAL,), **kw):
+        return AccSpec(job(tag, 8, 2, mode, rank, mods, **kw), kind="acc_far", snr=55,
+                       columns=columns, far=FAR, nvi=FAR_NVI)
+
+    add("bound_x2", "saturated samples with a tiny noise variance at two antennas, every mode",
+        [far(0x70, mods=(4, 0, 0, 0), ant2=True),
+         far(0x71, rank=2, mods=(3, 1, 0, 0), ant2=True),
+         far(0x72, dp.MU, 2, (0, 4, 0, 0), wanted=1, ant2=True),
+         far(0x73, dp.SFBC, 2, (2, 0, 0, 0), ant2=True)], busy)
+    add("bound_x4", "saturated samples with a tiny noise variance at four antennas, every mode",
+        [far(0x74, mods=(3, 0, 0, 0)),
+         far(0x75, rank=2, mods=(1, 4, 0, 0)),
+         far(0x76, rank=3, mods=(0, 2, 3, 0)),
+         far(0x77, rank=4, mods=(4, 3, 2, 1)),
+         far(0x78, dp.MU, 4, (1, 4, 0, 2), wanted=1),
+         far(0x79, dp.SFBC, 2, (4, 0, 0, 0))], lat)
+    add("bound_x8", "saturated samples with a tiny noise variance at eight antennas, every mode",
+        [far(0x7A, mods=(4, 0, 0, 0), ant8=True),
+         far(0x7B, rank=2, mods=(2, 2, 0, 0), ant8=True),
+         far(0x7C, rank=3, mods=(4, 0, 1, 0), ant8=True),
+         far(0x7D, rank=4, mods=(0, 1, 2, 4), ant8=True),
+         far(0x7E, dp.MU, 3, (4, 0, 0, 0), wanted=0, ant8=True),
+         far(0x7F, dp.SFBC, 2, (1, 0, 0, 0), ant8=True)], busy)
+    scaled = (("scale", 1.0), ("scale", 1.3), ("scale", 1.7), ("scale", 2.5), "rail_one")
+
+    def part(tag, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), snr=30, received=scaled, **kw):
+        weights = (("T", 18, 0x8000), ("T", 22, 0x8000)) if snr > 10 else ()
+        return AccSpec(job(tag, 10, 2, mode, rank, mods, **kw), kind="acc_far", snr=snr,
+                       columns=(EQUAL,), far=received, nvi=weights)
+
+    add("bound_partial", "received vectors scaled by 1 to 2.5 and noise tails at 4 dB, so that"
+        " the bound cuts some parts of a vector and not others",
+        [part(0x88, rank=2, mods=(1, 1, 0, 0)),
+         part(0x89, rank=4, mods=(2, 2, 2, 2)),
+         part(0x8A, snr=4, received=("normal",)),
+         part(0x8B, rank=4, snr=4, received=("normal",)),
+         part(0x8C, dp.SFBC, 2, (1, 0, 0, 0), ant8=True),
+         part(0x8D, dp.MU, 2, (2, 3, 0, 0), wanted=0, ant8=True)], lat)
+
+    # Distances at the symmetric limit and PED sums at MET_MAX
+    limits = (("limit", DIST_LIMIT - 1, -(DIST_LIMIT - 1)), ("limit", DIST_LIMIT, -DIST_LIMIT),
+              ("limit", -DIST_LIMIT - 1, DIST_LIMIT + 1), ("limit", -DIST_LIMIT, DIST_LIMIT - 1))
+    # column pairs alike, so that the top of each pair has R = 0 and the one below it cancels
+    # far symbols of the top's list
+    alike = (("h", FULL), ("copy", 0), ("h", FULL), ("copy", 2))
+    strong = dict(kind="acc_far", snr=40, far=("corner", "sat"),
+                  nvi=(None, ("T", 24, 0x8000), ("T", 28, 0x8000)), shape="sign")
+    add("dist_limit", "rank-1 distances at and next to the limit of 2^19 on either side, and"
+        " large R with far observations, so that PED sums reach MET_MAX",
+        [AccSpec(job(0x90, 8, 4, mods=(4, 0, 0, 0), ant8=True), kind="acc_limit", snr=40,
+                 columns=(BIG,), far=limits, nvi=(("T", 22, 0x8000), ("T", 26, 0x8000)),
+                 shape="flat_real"),
+         AccSpec(job(0x91, 8, 4, mods=(4, 0, 0, 0)), kind="acc_limit", snr=40,
+                 columns=((("h", FULL),),), far=limits, nvi=(("T", 26, 0x8000), ("T", 22, 0x8000)),
+                 shape="sign_real"),
+         AccSpec(job(0x92, 8, 2, dp.SFBC, 2, (4, 0, 0, 0), ant8=True), columns=(BIG,), **strong),
+         AccSpec(job(0x93, 8, 2, rank=4, mods=(4, 4, 4, 4), ant8=True), columns=(alike,),
+                 **strong),
+         AccSpec(job(0x94, 8, 2, rank=2, mods=(4, 4, 0, 0)), columns=(alike,), **strong),
+         AccSpec(job(0x95, 8, 2, dp.MU, 3, (4, 4, 4, 0), wanted=0, ant8=True), columns=(alike,),
+                 **strong)], busy)
+
+    # LLR shifts from -24 to 73
+    large = ((0xFFFF, 63), (0xFFFF, 33), (0xFFFF, 32), (0xFFFF, 31), (0xC000, 28), (0x8000, 24),
+             (0x8000, 18), (0xFFFF, 12))
+    small = ((0x8000, 0), (0x0100, 0), (0x0100, 23), (0x0100, 24), (0x0100, 25), (0x0100, 26),
+             (0x0040, 24), (0x0300, 24))
+    add("llr_shift", "LLR shifts T = NVI_E + 12 - 2g at both ends of their range: g = 1 with"
+        " NVI_E up to 63 and g = 18 or 17 with NVI_E from 0",
+        [AccSpec(job(0xA0, 16, 2, mods=(4, 0, 0, 0), llr_scale=0xFFFF), kind="acc_shift_t",
+                 columns=(TINY,), far=(("scale", 8.0), "normal"), nvi=large),
+         AccSpec(job(0xA1, 16, 2, mods=(0, 0, 0, 0)), kind="acc_shift_t", columns=(BIG,),
+                 far=(("uniform", 100),), nvi=small),
+         AccSpec(job(0xA2, 8, 2, rank=4, mods=(1, 1, 1, 1)), kind="acc_shift_t", columns=(BIG,),
+                 far=(("uniform", 12),), nvi=((0x0100, 21), (0x0100, 22), (0x0100, 23),
+                                              (0x8000, 0))),
+         AccSpec(job(0xA3, 8, 2, dp.SFBC, 2, (4, 0, 0, 0), ant8=True, llr_scale=0xFFFF),
+                 kind="acc_shift_t", columns=(TINY,), far=(("scale", 6.0),),
+                 nvi=((0xFFFF, 63), (0x8000, 28), (0x8000, 24), (0xFFFF, 31))),
+         AccSpec(job(0xA4, 8, 2, dp.MU, 2, (4, 4, 0, 0), wanted=0, ant2=True, llr_scale=0xFFFF),
+                 kind="acc_shift_t", columns=(TINY,), far=(("scale", 8.0),),
+                 nvi=((0xFFFF, 63), (0x8000, 24), (0x8000, 20), (0xFFFF, 30)))], lat)
+    return out
+
+
 def main():
     global OUT
     parser = argparse.ArgumentParser(description=__doc__)
@@ -1117,10 +1826,15 @@ def main():
     parser.add_argument("tests", nargs="*", help="names to write, every test by default")
     args = parser.parse_args()
     OUT = args.out
-    for index, test in enumerate(tests()):
+    every = tests()
+    seeds = {}
+    for test in every:
+        if not test.seed_from:
+            seeds[test.name] = args.seed + len(seeds)
+    for test in every:
         if args.tests and test.name not in args.tests:
             continue
-        print(write(test, args.seed + index))
+        print(write(test, seeds[test.seed_from or test.name]))
     return 0
 
 
