@@ -213,6 +213,12 @@ def main():
         missing = extra if changed else PER_POOL - sum(row[4] == pool for row in rows)
         if missing <= 0:
             continue
+        if changed and len(items) < missing:
+            # a change may leave one pool's lines alone, and that pool then takes what there is
+            print(f"draw.py: the {pool} pool has {len(items)} changed candidate lines, {missing} asked")
+            missing = len(items)
+            if missing == 0:
+                continue
         if len(items) < missing:
             sys.exit(f"draw.py: the {pool} pool has {len(items)} candidate lines, {missing} needed")
         for item in shuf(items, missing, f"{SEED}-{changed}" if changed else SEED):
