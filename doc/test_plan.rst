@@ -278,7 +278,9 @@ qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt`` and
                      both directions with the test enable toggled at random:
                      records bit-exact, R diagonal, shift and reconstruction
                      bound, QR latency and rate, a full store, flush and reset
-                     in mid-traffic
+                     in mid-traffic. It fails unless the cases hold groups
+                     whose largest column shift is 1 or 2 and groups where it
+                     is 3
 chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with gaps
                      and through a reset, and the directed R3 case, which must
                      decide on a flip path
@@ -609,6 +611,73 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
        refused beat, and keeps the D1 checks: each refused beat costs at most
        one slot, and every RE admitted 3 cycles or more after the last refused
        beat leaves at ``LAT`` unless a beat is refused before it does
+
+The accuracy cases below aim at the column shift of the QR, the bound on the
+rotated vector, the symmetric saturation of distances and the LLR shift. Their
+channels and received vectors are built to order rather than drawn, and the
+``meta.txt`` of each case lists what it reaches in the model: the gap
+``g - g_l`` of every active column, the step-0 ties, the parts that the bound
+cuts at positions with and without off-diagonal terms, the REs cut in some
+parts only, rank-1 distances at and beyond ``2^19``, metrics at ``MET_MAX``
+and the range of ``T`` per job. While it writes a case, the generator also
+checks the model's group shift, step-0 order and rotated vector against its
+own reading of those rules, and stops on a difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - acc_shift_x2, acc_shift_x4, acc_shift_x8
+     - Columns whose largest scaled parts lie 0 to 8 binary orders apart, so
+       that the column shift takes every value from 0 to 3 and is capped, some
+       at the smallest or largest part of an msb. Single-user ranks 2 to 4
+       with partial and full expansion at each antenna count, and at two
+       antennas also a 1024-QAM wanted layer beside a QPSK interferer and SFBC
+   * - acc_shift_mu
+     - A 1024-QAM wanted layer among three QPSK interferers, wanted on each
+       layer at four and eight antennas: channel parts of one size, where the
+       QPSK columns set ``g`` and the wanted column's shift is capped, and the
+       wanted column 0 to 5 orders below the strongest interferer
+   * - acc_shift_sfbc
+     - SFBC with either column up to 5 orders weaker, at two, four and eight
+       antennas
+   * - acc_shift_zero
+     - An all-zero column beside strong ones in single-user, multi-user and
+       SFBC jobs (its shift is 0), a column of parts -1, 0 and 1 beside a
+       strong one (``g_l`` at its floor of 1, the shift capped at 3), and weak
+       groups with ``g`` of 1 and 2
+   * - acc_order_ties
+     - Two columns with different shifts whose own norms differ while their
+       norms in the common scale (``n >> 2d``) tie, so that the lowest layer
+       must be picked, and pairs one apart. In most groups the lower layer has
+       the larger own norm, so an order on the own norms picks the other one.
+       Partial and full expansion and multi-user, at two, four and eight
+       antennas
+   * - acc_bound_x2, acc_bound_x4, acc_bound_x8
+     - Received vectors far outside the constellation in every mode (rank-1
+       combining, ranks 2 to 4 where the antennas allow, multi-user, SFBC) at
+       each antenna count: every sample at full scale with random signs, one
+       antenna so, eight times the vector, and eight times a vector of corner
+       symbols. One group in three has a tiny noise variance, the others a
+       noise weight that keeps most LLRs below the clip
+   * - acc_bound_partial
+     - Received vectors scaled by 1.0 to 2.5, one antenna at full scale, and
+       noise tails at 4 dB, so that the bound cuts some parts of an RE and
+       not others
+   * - acc_dist_limit
+     - Rank-1 1024-QAM REs on real channels at four and eight antennas whose
+       received vectors are solved so that a distance of the metrics is
+       exactly ``2^19 - 1``, ``2^19`` or ``2^19 + 1``, on either side. Then
+       large R with far observations in SFBC, single-user ranks 2 and 4 and
+       multi-user, with column pairs alike so that the lower position of each
+       pair cancels far symbols of the top's list, which puts PED sums at
+       ``MET_MAX``
+   * - acc_llr_shift
+     - ``T`` from -24 (``NVI_E`` 0 at ``g = 18``) through -1, 0, 1 and 2 up to
+       73 (``NVI_E`` 63 at ``g = 1``), with an LLR scale of 0xFFFF at the
+       large end, in rank-1, rank-4, SFBC and multi-user jobs
 
 The 1.0 tests keep their cases, whose expected files the model writes again
 for the 1.1 widths, so every 1.0 mode's latency is measured again against the

@@ -12,14 +12,17 @@ SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 This is release 1.2, which the VERSION register reads as 0x00010200. It adds
 eight receive antennas to release 1.1, chosen per job in every mode and with
 every modulation, and an output lag count that credits the free beat cycles of
-every slot. No port changes width, and software and wiring made for 1.0 or 1.1
-keep working, with one exception: a driver that wrote 1 to the unused bit 5 of
-DESC_CFG now selects eight antennas. The results table gives the figures of the
-release's sign-off runs, each with the make target that measured it, and the
-known issues at the end list what those runs did not show or missed. Two
-targets are still missed: four mixes of the accuracy target, two of them
-carried from 1.1, and the full rate of back-to-back eight-antenna jobs of 12
-REs, which run at 3.028 cycles per RE.
+every slot. It also closes the accuracy target on every mix, those that 1.1
+missed included, with a shift per column in the QR, a bound on the rotated
+vector and 20-bit distances (`doc/detection.rst`). These change the LLR values
+of every mode at every antenna count, within the accuracy and BER targets. No
+port changes width, and software and wiring made for 1.0 or 1.1 keep working,
+with one exception: a driver that wrote 1 to the unused bit 5 of DESC_CFG now
+selects eight antennas. The results table gives the figures of the release's
+sign-off runs, each with the make target that measured it, and the known
+issues at the end list what those runs did not show or missed. One target is
+still missed: the full rate of back-to-back eight-antenna jobs of 12 REs,
+which run at 3.028 cycles per RE.
 
 ```
  s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
@@ -45,8 +48,12 @@ REs, which run at 3.028 cycles per RE.
 - Sorted QR of the real-valued channel over eight-entry columns with a per-job
   ordering rule, an inverse square root from a seed table and two Newton
   steps, one group every 18 cycles at every antenna count, and a 16-record
-  factorization store of 512-bit words, three words a record. Two- and
-  four-antenna groups give exactly the values of release 1.1.
+  factorization store of 512-bit words, three words a record. Each column is
+  scaled with up to three bits more than the group's common shift, so a weak
+  column beside a strong one keeps its precision.
+- Each part of the rotated vector is clamped to a bound from R and the
+  modulations, which keeps saturated received samples from collapsing the
+  LLRs. Distances saturate at 20 bits.
 - Early-pruned fixed-complexity search with a per-parent L vector of up to 24
   candidates (32 entries for 1024-QAM), a flip path for every sent bit (up to
   40 per RE), and max-log LLRs whose sign always matches the decision.
@@ -83,7 +90,8 @@ QR unit with its factorization store (`lcw_qr`), the rotation unit
 counter-hypothesis unit (`lcw_chyp`), the LLR unit with the rank-1 and SFBC
 combining paths (`lcw_llr`) and the output packer (`lcw_pack`). Release 1.2
 changes the register unit, the controller, the aligner, the QR unit and the
-rotation unit. The other units are those of 1.1.
+rotation unit for eight antennas, and the QR, rotation, top, lower,
+counter-hypothesis and LLR units for accuracy. The packer is that of 1.1.
 
 The specification is in `doc/`: `interface.rst` (ports, streams, registers,
 errors, reset and flush), `detection.rst` (the bit-exact arithmetic) and
@@ -123,12 +131,15 @@ three cores each.
 ## Measured results
 
 The figures come from the sign-off runs of release 1.2, whose RTL is that of
-commit 9f42a93. Later commits change only testbenches, test cases, the mutant
-table and documentation. `.ci/run` passed with an empty HOME in a fresh clone
-of 37ca9fd (lint, test, elab, coverage, formal and mutants, 52 minutes).
-`make synth`, `make pnr` (the five
-changed units), `make boundary`, `make netlist-test` and `make netlist-reset`
-ran on that RTL. `make ber` and `make accuracy` run the model alone.
+commit 9b12c28. Later commits change only the mutant table and its draw
+script, the CI script and documentation. `.ci/run` ran with an empty HOME in a fresh clone
+of cfd38fc in 53 minutes: lint, test, elab, coverage and formal passed, and
+`make mutants` failed on one row, m19, whose equivalence proof stopped when
+the disk filled up beside the layout runs. That row was then run again alone
+by the same script in the same clone, and its proof closed in 18 minutes.
+`make synth`, `make boundary`, `make netlist-test` and `make netlist-reset`
+ran on that RTL, and so did `make pnr` for the eight units that the accuracy
+change touched (Layout). `make ber` and `make accuracy` run the model alone.
 `make regress` and `make pnr-block` were not run for 1.2.
 
 | Figure | Target | Measured | Make target (test) |
@@ -147,27 +158,27 @@ ran on that RTL. `make ber` and `make accuracy` run the model alone.
 | QR rate | one group per 18 cycles | 18.0 at every antenna count | `make test` (`qr`) |
 | QR reconstruction, largest part of A - QR in units of A | at most 2.5 (`doc/detection.rst`) | 1.75 over 1,106 records of two, four and eight antennas | `make test` (`qr`) |
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
-| BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.10 dB | `make ber` |
-| BER gap to exact max-log ML at 1e-2, 2x2 1024-QAM | 1.0 dB | 0.02 dB | `make ber` |
+| BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.09 dB | `make ber` |
+| BER gap to exact max-log ML at 1e-2, 2x2 1024-QAM | 1.0 dB | -0.03 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 8x4 16-QAM | 1.0 dB | 0.07 dB | `make ber` |
-| Mean absolute LLR error against float, the 1.0 mixes | 2% of clip | 0.47% at most | `make accuracy` |
-| Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas | 2% of clip | 0.05% to 1.66% in 9 of 11 mixes, 3.84% for multi-user 4x4 with three QPSK interferers and 64.9% with samples saturated at 8 times full scale (known issues) | `make accuracy` |
-| Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.13% to 0.88% in 9 of 11 mixes, 3.46% for rank-1 1024-QAM at 20 dB and 66.9% for 1024-QAM with saturated samples (known issues) | `make accuracy` |
-| Top-level and unit tests | all pass | 384 runs: 382 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
+| Mean absolute LLR error against float, the 1.0 mixes | 2% of clip | 0.22% at most, 7 of 7 mixes | `make accuracy` |
+| Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas and saturated 256-QAM | 2% of clip | 0.04% to 0.89%, 12 of 12 mixes, 0.89% for multi-user 4x4 with three QPSK interferers and for 2x2 1024-QAM with samples saturated at 8 times full scale | `make accuracy` |
+| Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.11% to 0.57%, 11 of 11 mixes | `make accuracy` |
+| Top-level and unit tests | all pass | 423 runs: 421 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
-| Line and branch coverage of the RTL | 90% | 97.5% and 97.1%, 329 of 329 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 97.4% and 96.8%, 329 of 329 cover points | `make coverage` |
 | Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (41 one-line faults, six of them over lines that 1.2 changed) | killed, proved equivalent, or at most two waived | 34 killed, 4 proved equivalent, 2 waived, 1 open (m04, known issues) | `make mutants` |
+| Mutants (46 one-line faults, twelve of them over lines that 1.2 changed) | killed, proved equivalent, or at most two waived | 38 killed, 4 proved equivalent, 2 waived, 2 open (m04 and m50, known issues) | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
-| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 43 s | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 22 s | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +1.0 ps, 1,340,257 cells, 200,200 um2, 812 clock gates | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -204.3 ps, every negative path inside one unit | `make synth` |
-| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 5 of 5 jobs pass (table below) | `make pnr` |
+| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 34 s | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 12 s | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +4.0 ps, 1,390,854 cells, 206,552 um2, 812 clock gates | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -324.2 ps, every negative path inside one unit | `make synth` |
+| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change (table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run for 1.2 (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -177,39 +188,47 @@ budget of 110 cycles at eight antennas by the two extra channel beats.
 
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, and that unit's layout
-meets setup there: the QR unit's projection rows and pivot (-204.3 and -168.5
-ps in the netlist, +130.6 ps in the `lcw_qr` layout), the aligner's RX side
-(-121.8, +174.8 in `lcw_align`), the rotation unit (-65.5, +259.2 in `lcw_rot`),
-and the LLR unit's minimum trees and combining path (-118.0) and the
-counter-hypothesis unit's redetection banks (-65.4), whose 1.1 layouts met
-setup by 170.6 and 240.6 ps on the same RTL. No path crosses from one unit into
-another.
+meets setup there: the LLR unit's x1 minimum trees and combining path (-324.2
+and -223.8 ps in the netlist, +196.7 ps in the `lcw_llr` layout), the QR
+unit's projection rows and pivot (-224.0 and -129.6, +106.5 in `lcw_qr`), a
+lower stage's lane pipeline (-104.1, +485.3 in `lcw_lower:STAGE=3`), the
+counter-hypothesis unit's redetection banks (-87.3, +215.2 in `lcw_chyp`), the
+rotation unit (-64.9, +264.6 in `lcw_rot`) and the aligner's RX side (-57.3,
++174.8 in `lcw_align`). No path crosses from one unit into another.
 
 ### Area per unit
 
 Each unit synthesized alone by `make boundary`, at the slow corner, against
-the same run on release 1.1 (commit 1ac1481). The other units' RTL is that of
-1.1, and their small differences come from synthesis of the shared package.
+the same run on release 1.1 (commit 1ac1481). The register unit, the
+controller, the aligner and the packer keep the 1.2 RTL of the eight-antenna
+change, and the packer's small difference from 1.1 comes from synthesis of the
+shared package.
 
 | Unit | Cells | 1.1 cells | Area (um2) | 1.1 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| `lcw_regs` | 3,664 | 3,699 | 498 | 500 | -0.4% |
+| `lcw_regs` | 3,664 | 3,699 | 498 | 500 | -0.3% |
 | `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 2,202 | 2,180 | +1.0% |
 | `lcw_align` | 12,585 | 7,791 | 1,858 | 1,120 | +65.9% |
-| `lcw_qr` | 247,305 | 134,366 | 37,296 | 20,301 | +83.7% |
-| `lcw_rot` | 71,051 | 40,174 | 10,708 | 6,067 | +76.5% |
-| `lcw_top` | 57,691 | 58,282 | 8,521 | 8,545 | -0.3% |
-| `lcw_lower:STAGE=1` | 90,514 | 90,430 | 13,050 | 13,045 | +0.0% |
-| `lcw_lower:STAGE=2` | 90,531 | 90,523 | 13,052 | 13,047 | +0.0% |
-| `lcw_lower:STAGE=3` | 90,695 | 90,693 | 13,063 | 13,060 | +0.0% |
-| `lcw_chyp` | 444,530 | 445,496 | 64,410 | 64,436 | -0.0% |
-| `lcw_llr` | 233,697 | 233,758 | 32,344 | 32,326 | +0.1% |
+| `lcw_qr` | 252,201 | 134,366 | 37,929 | 20,301 | +86.8% |
+| `lcw_rot` | 77,840 | 40,174 | 11,625 | 6,067 | +91.6% |
+| `lcw_top` | 60,453 | 58,282 | 8,921 | 8,545 | +4.4% |
+| `lcw_lower:STAGE=1` | 92,273 | 90,430 | 13,259 | 13,045 | +1.6% |
+| `lcw_lower:STAGE=2` | 92,275 | 90,523 | 13,258 | 13,047 | +1.6% |
+| `lcw_lower:STAGE=3` | 92,398 | 90,693 | 13,268 | 13,060 | +1.6% |
+| `lcw_chyp` | 451,531 | 445,496 | 65,220 | 64,436 | +1.2% |
+| `lcw_llr` | 256,814 | 233,758 | 35,261 | 32,326 | +9.1% |
 | `lcw_pack` | 14,050 | 14,027 | 3,207 | 3,205 | +0.1% |
-| Sum of the units | | | 200,209 | 177,834 | +12.6% |
+| Sum of the units | | | 206,506 | 177,832 | +16.1% |
 
 The QR and rotation units double their row-parallel datapaths for eight
 antennas. The aligner grows by its hold register, the four held channel beats
-of a five-beat group and the eight-antenna received vector.
+of a five-beat group and the eight-antenna received vector. The accuracy
+change costs 6,297 um2 (+3.1%) against the eight-antenna RTL before it (commit
+566831b, 200,209 um2): the LLR unit +9.0%, the rotation unit +8.6%, the top
+stage +4.7%, the QR unit +1.7%, each lower stage +1.6% and the
+counter-hypothesis unit +1.3%. The distances and squares widen from 18 to 20
+bits in every unit of the search, and the rotation unit adds the bound of
+every position of its three record buffers.
 
 ### Clock gating
 
@@ -247,27 +266,29 @@ the current RTL. Slacks are in ps at 2,500 ps, at the slow (WC) and fast (BC)
 corners. Time is the wall time of the whole job (synthesis, layout, checks and
 equivalence), and memory is the peak of its largest process.
 
-For release 1.2 the five units whose RTL changed were laid out again, each
-with `make pnr JOB=...` on three cores, at most two at a time beside other
-runs. The other seven jobs keep their release 1.1 layouts, because their RTL
-is that of 1.1 and synthesis gives them the same size (Area per unit). Their
-rows are those of the 1.1 sign-off run. The 1.1 column gives each job's cell
-count in release 1.1.
+For release 1.2 every unit whose RTL changed was laid out again, each with
+`make pnr JOB=...` on three cores, two jobs at a time beside other runs. The
+eight units that the accuracy change touched ran on the RTL of commit 9b12c28,
+which is the release's RTL, and the aligner, the controller and the register
+unit on that of commit 9f42a93, whose RTL of those three units is the same.
+The packer's RTL is that of 1.1, and its row is that of the 1.1 sign-off run.
+The Run column gives the commit of each row, and the 1.1 column each job's
+cell count in release 1.1.
 
 | Job | Cells | 1.1 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | Run |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
-| `lcw_chyp` | 445,496 | 445,496 | 240.6 | 28.5 | 950.5 | 11.8 | 0 | pass | 3,177 | 9,854 | 1.1 |
-| `lcw_qr` | 247,305 | 134,366 | 130.6 | 55.3 | 870.4 | 18.5 | 0 | pass | 2,080 | 8,393 | 1.2 |
-| `lcw_llr` | 233,758 | 233,758 | 170.6 | 35.9 | 894.0 | 14.8 | 0 | pass | 1,974 | 11,381 | 1.1 |
-| `lcw_lower:STAGE=1` | 90,430 | 90,430 | 378.2 | 30.3 | 993.6 | 11.0 | 0 | pass | 1,169 | 3,424 | 1.1 |
-| `lcw_lower:STAGE=2` | 90,523 | 90,523 | 304.9 | 24.5 | 967.3 | 9.2 | 0 | pass | 449 | 3,596 | 1.1 |
-| `lcw_lower:STAGE=3` | 90,693 | 90,693 | 245.8 | 30.3 | 939.7 | 11.1 | 0 | pass | 1,047 | 3,479 | 1.1 |
-| `lcw_top` | 58,282 | 58,282 | 387.2 | 35.2 | 988.1 | 14.6 | 0 | pass | 426 | 2,089 | 1.1 |
-| `lcw_rot` | 71,051 | 40,174 | 259.2 | 60.7 | 921.6 | 24.6 | 0 | pass | 770 | 2,357 | 1.2 |
-| `lcw_align` | 12,585 | 7,791 | 174.8 | 49.3 | 348.3 | 18.6 | 0 | pass | 189 | 1,202 | 1.2 |
+| `lcw_chyp` | 451,531 | 445,496 | 215.2 | 33.2 | 918.5 | 16.2 | 0 | pass | 6,225 | 10,321 | 9b12c28 |
+| `lcw_qr` | 252,201 | 134,366 | 106.5 | 53.0 | 853.2 | 13.5 | 0 | pass | 4,466 | 8,214 | 9b12c28 |
+| `lcw_llr` | 256,814 | 233,758 | 196.7 | 35.5 | 910.9 | 17.1 | 0 | pass | 1,824 | 10,435 | 9b12c28 |
+| `lcw_lower:STAGE=1` | 92,273 | 90,430 | 518.2 | 27.3 | 1039.5 | 12.1 | 0 | pass | 1,120 | 3,826 | 9b12c28 |
+| `lcw_lower:STAGE=2` | 92,275 | 90,523 | 252.1 | 33.2 | 941.3 | 12.9 | 0 | pass | 452 | 3,657 | 9b12c28 |
+| `lcw_lower:STAGE=3` | 92,398 | 90,693 | 485.3 | 26.1 | 1045.5 | 9.5 | 0 | pass | 628 | 3,867 | 9b12c28 |
+| `lcw_top` | 60,453 | 58,282 | 251.2 | 31.3 | 916.8 | 13.9 | 0 | pass | 488 | 2,196 | 9b12c28 |
+| `lcw_rot` | 77,840 | 40,174 | 264.6 | 58.0 | 941.0 | 16.9 | 0 | pass | 389 | 2,876 | 9b12c28 |
+| `lcw_align` | 12,585 | 7,791 | 174.8 | 49.3 | 348.3 | 18.6 | 0 | pass | 189 | 1,202 | 9f42a93 |
 | `lcw_pack` | 14,027 | 14,027 | 104.7 | 55.6 | 190.2 | 24.8 | 0 | pass | 143 | 683 | 1.1 |
-| `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 463.1 | 56.6 | 825.5 | 23.8 | 0 | pass | 131 | 557 | 1.2 |
-| `lcw_regs` | 3,664 | 3,699 | 285.6 | 64.2 | 400.2 | 21.6 | 0 | pass | 90 | 398 | 1.2 |
+| `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 463.1 | 56.6 | 825.5 | 23.8 | 0 | pass | 131 | 557 | 9f42a93 |
+| `lcw_regs` | 3,664 | 3,699 | 285.6 | 64.2 | 400.2 | 21.6 | 0 | pass | 90 | 398 | 9f42a93 |
 
 Every job routes every net with no DRC violation and meets setup and hold at
 both corners. The top's own wiring between the units is laid out only by
@@ -275,28 +296,19 @@ both corners. The top's own wiring between the units is laid out only by
 out. The units compose because every output between units is a register
 output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
 The controller job ran twice, once on a working copy and once on the committed
-RTL, and both passed. The table gives the second run.
+RTL, and both passed. The table gives the second run. The equivalence check of
+the `lcw_llr` job stopped when the disk filled up during the job, and was then
+run again alone on the same routed netlist, where it passed in 409 s. The
+job's time excludes that rerun.
 
 ## Known issues
 
-- Four mixes miss the accuracy target of 2% of the clip (`make accuracy`).
-  Multi-user 4x4 with a 1024-QAM wanted layer and three QPSK interferers
-  reaches 3.84% at 36 dB, because the wanted column is projected last, so its
-  R(3,3) is small, and the QPSK columns set the group shift. Samples saturated
-  at 8 times full scale with 1024-QAM reach 64.9% at two antennas and 66.9% at
-  eight, because the distances saturate and many LLRs come out with magnitude
-  1. Rank-1 1024-QAM at eight antennas reaches 3.46% at 20 dB, 2.5 dB below
-  its BER 1e-2 point, where the distances saturate too. Release 1.1 tried two
-  width changes. For 1.2 a study on a copy of the model measured three further
-  candidates on every mix, including fifteen eight-antenna ones. Each met every
-  mix and kept every BER figure. The least costly keeps a shift per column in
-  the QR unit, clamps the rotated vector to a bound that the floating-point
-  run shares, and saturates distances at 20 bits with a PED shift of 12. It
-  changes the values of every mode at every antenna count, the QR, rotation,
-  top, lane, counter-hypothesis and LLR units and every committed expected
-  file, and its clamp acts in normal operation (5.6% of the rotated parts of
-  QPSK 4x4 at 4 dB), which the accuracy figure cannot show. It was not built
-  in this release.
+- The bound on the rotated vector acts in normal operation too, not only on
+  saturated samples. The model cuts 5.45% of the rotated parts of QPSK 4x4 at
+  4 dB, 2.86% of 16-QAM 4x4 at 11 dB and 0.14% of 1024-QAM 2x2 at 33 dB, nearly
+  all at the top position. The floating-point run of `make accuracy` shares the
+  bound, so the accuracy figures cannot show what it costs. The BER figures
+  against exact max-log ML include it.
 - Back-to-back eight-antenna jobs of 12 REs run at 3.028 cycles per RE
   (`top_a8_jobs` and its twin `top_test_en_a8_jobs`, listed as known failures
   in `dv/known_failures.txt`), against the 3.000 target of design review D6.
@@ -327,10 +339,11 @@ RTL, and both passed. The table gives the second run.
   add) and the rotation unit's adds of 33 to 36 bits exceed the design's stage
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
-  timing misses by 204.3 ps there. The `lcw_qr` layout meets setup by 130.6 ps.
-- The whole-block synthesis meets the clock by 1.0 ps at the layout estimate.
-  Its latest path runs from `i_rst_n` through an 87-load reset tree to
-  `o_llr_tvalid`, which only a layout of the whole block would time.
+  timing misses by 224.0 ps there. The `lcw_qr` layout meets setup by 106.5 ps.
+- The whole-block synthesis meets the clock by 4.0 ps at the layout estimate,
+  on a QR projection sum. The LLR unit's x1 minimum trees are the worst path
+  of the netlist's own timing (-324.2 ps), and its layout meets setup by
+  196.7 ps.
 - `make pnr-block` was not run for 1.1 or 1.2. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
@@ -338,19 +351,25 @@ RTL, and both passed. The table gives the second run.
   registers. The 1.2 block is 1,340,257 cells. So the wiring between the units
   is not laid out, and no whole-block layout figure exists. The unit layouts
   and the registered unit boundaries stand in for it.
-- `.ci/run` took 52 minutes, against the half hour that CI aims at. The 384
-  test runs run twice (`make test` in the simulator and `make coverage` in
-  Verilator), and the packer proof and the mutants follow.
+- `.ci/run` takes about an hour, against the half hour that CI aims at. The
+  last run took 53 minutes up to the mutants, and the equivalence proof of
+  mutant m19 alone then takes 18 minutes. The 423 test runs run twice (`make test` in the simulator and `make
+  coverage` in Verilator), and the proofs and the mutants follow. Running the
+  proofs beside the tests was tried, and on a machine loaded with layouts the
+  controller and packer proofs ran past their 20-minute limit, so CI keeps
+  them after the tests.
 - `make regress` was not run for 1.2. The ten seeds of `make test` draw the
   antenna count per job.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
   channel, where 1.0 stated 2, because the scaled channel has four times the
-  range against the same Q1.15 columns. The model's largest error over 240,042
-  random four-antenna groups is 2.08, on a weak rank-3 channel. Eight-antenna
-  groups were checked on the 504 records of the QR unit's cases (1.75).
-- The LLR unit's x2 decision compares two sums of two PEDs in one stage,
-  against the design's timing rules (`doc/design.rst`, stage timing). The
-  `lcw_llr` layout meets it by 170.6 ps.
+  range against the same Q1.15 columns. The model's largest error over 240,000
+  random groups is 2.03, and 1.75 over the 1,106 records of the QR unit's
+  cases. Eight-antenna groups whose parts are all close to 2^13 reached 2.42 in
+  a run of 3,024 such groups outside the suite, because R saturates there.
+- The LLR unit's x2 decision compares two sums of two PEDs and ORs in a
+  saturation flag in one stage, against the design's timing rules
+  (`doc/design.rst`, stage timing). The `lcw_llr` layout meets setup by
+  196.7 ps.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
@@ -388,9 +407,22 @@ RTL, and both passed. The table gives the second run.
   read, so it is believed equivalent for every source that keeps the
   AXI4-Stream rules, which no test can break. No proof with those rules has
   been tried on the current design (`doc/test_plan.rst`, Formal proofs).
-- The two allowed mutant waivers are used by m05 and m21. Mutant m38 left the
-  table because its line (the controller's credit bit at a lag count of 0) is
-  gone, and the draw script found the pools full, so no row replaced it.
+- The two allowed mutant waivers are used by m05 and m21. Mutants m38 and m28
+  left the table because their lines are gone (the controller's credit bit at
+  a lag count of 0, and the flip block's unsaturated sum of two PEDs), and no
+  row replaced them. The draw over the lines of the accuracy change found no
+  changed line of a control unit, so its six rows are all datapath rows.
+- Mutant m50 (`dv/mutants/table.tsv`, the top stage's distance saturation)
+  survives and is open. It turns the saturated value -(2^19-1) into
+  +(2^19-1), and the distance only reaches a square, so it is believed
+  equivalent at every output of `lcw_top`. The equivalence script proves a
+  mutant within its own module, where the changed `o_dist` port differs, and
+  no proof over `lcw_top` has been tried.
+- Some edges of the accuracy change are reached by no test. A distance of
+  exactly 2^19 saturates to 2^19 - 1, and the 256 units that this takes off
+  its PED cannot show in an LLR. Ties of the common-scale norms are directed
+  only at the first QR step. Between a T of about 42 and the top of its range
+  every magnitude is 1, so the shift is seen there only through the clip.
 - The formal proof of the controller runs at reduced tap offsets, credits and
   flush length. The eight contexts cannot be reduced, because their count is a
   package constant. The proof assumes modulation codes of 0 to 4, which only
@@ -400,7 +432,7 @@ RTL, and both passed. The table gives the second run.
   and one flush in the packer and the first REs in the aligner, now with
   two-beat REs. Longer runs and context reuse are checked only by the same
   properties in simulation (`doc/test_plan.rst`, Formal proofs). The packer
-  proof took 13.5 minutes in the CI run of 1.2, against the 20-minute limit of
+  proof took 14.7 minutes in the last CI run, against the 20-minute limit of
   `make formal`. The aligner
   proof proves that no malformed pair is admitted and that RX_HALF comes only
   with the fill that ends a job, and simulation alone checks that a malformed
