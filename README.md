@@ -131,7 +131,7 @@ three cores each.
 ## Measured results
 
 The figures come from the sign-off runs of release 1.2, whose RTL is that of
-commit 9b12c28. Later commits change only the mutant table and its draw
+commit bdfd3f3. Later commits change only the mutant table and its draw
 script, the CI script and documentation. `.ci/run` ran with an empty HOME in a fresh clone
 of cfd38fc in 53 minutes: lint, test, elab, coverage and formal passed, and
 `make mutants` failed on one row, m19, whose equivalence proof stopped when
@@ -268,7 +268,7 @@ equivalence), and memory is the peak of its largest process.
 
 For release 1.2 every unit whose RTL changed was laid out again, each with
 `make pnr JOB=...` on three cores, two jobs at a time beside other runs. The
-eight units that the accuracy change touched ran on the RTL of commit 9b12c28,
+eight units that the accuracy change touched ran on the RTL of commit bdfd3f3,
 which is the release's RTL, and the aligner, the controller and the register
 unit on that of commit 9f42a93, whose RTL of those three units is the same.
 The packer's RTL is that of 1.1, and its row is that of the 1.1 sign-off run.
@@ -277,14 +277,14 @@ cell count in release 1.1.
 
 | Job | Cells | 1.1 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | Run |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
-| `lcw_chyp` | 451,531 | 445,496 | 215.2 | 33.2 | 918.5 | 16.2 | 0 | pass | 6,225 | 10,321 | 9b12c28 |
-| `lcw_qr` | 252,201 | 134,366 | 106.5 | 53.0 | 853.2 | 13.5 | 0 | pass | 4,466 | 8,214 | 9b12c28 |
-| `lcw_llr` | 256,814 | 233,758 | 196.7 | 35.5 | 910.9 | 17.1 | 0 | pass | 1,824 | 10,435 | 9b12c28 |
-| `lcw_lower:STAGE=1` | 92,273 | 90,430 | 518.2 | 27.3 | 1039.5 | 12.1 | 0 | pass | 1,120 | 3,826 | 9b12c28 |
-| `lcw_lower:STAGE=2` | 92,275 | 90,523 | 252.1 | 33.2 | 941.3 | 12.9 | 0 | pass | 452 | 3,657 | 9b12c28 |
-| `lcw_lower:STAGE=3` | 92,398 | 90,693 | 485.3 | 26.1 | 1045.5 | 9.5 | 0 | pass | 628 | 3,867 | 9b12c28 |
-| `lcw_top` | 60,453 | 58,282 | 251.2 | 31.3 | 916.8 | 13.9 | 0 | pass | 488 | 2,196 | 9b12c28 |
-| `lcw_rot` | 77,840 | 40,174 | 264.6 | 58.0 | 941.0 | 16.9 | 0 | pass | 389 | 2,876 | 9b12c28 |
+| `lcw_chyp` | 451,531 | 445,496 | 215.2 | 33.2 | 918.5 | 16.2 | 0 | pass | 6,225 | 10,321 | bdfd3f3 |
+| `lcw_qr` | 252,201 | 134,366 | 106.5 | 53.0 | 853.2 | 13.5 | 0 | pass | 4,466 | 8,214 | bdfd3f3 |
+| `lcw_llr` | 256,814 | 233,758 | 196.7 | 35.5 | 910.9 | 17.1 | 0 | pass | 1,824 | 10,435 | bdfd3f3 |
+| `lcw_lower:STAGE=1` | 92,273 | 90,430 | 518.2 | 27.3 | 1039.5 | 12.1 | 0 | pass | 1,120 | 3,826 | bdfd3f3 |
+| `lcw_lower:STAGE=2` | 92,275 | 90,523 | 252.1 | 33.2 | 941.3 | 12.9 | 0 | pass | 452 | 3,657 | bdfd3f3 |
+| `lcw_lower:STAGE=3` | 92,398 | 90,693 | 485.3 | 26.1 | 1045.5 | 9.5 | 0 | pass | 628 | 3,867 | bdfd3f3 |
+| `lcw_top` | 60,453 | 58,282 | 251.2 | 31.3 | 916.8 | 13.9 | 0 | pass | 488 | 2,196 | bdfd3f3 |
+| `lcw_rot` | 77,840 | 40,174 | 264.6 | 58.0 | 941.0 | 16.9 | 0 | pass | 389 | 2,876 | bdfd3f3 |
 | `lcw_align` | 12,585 | 7,791 | 174.8 | 49.3 | 348.3 | 18.6 | 0 | pass | 189 | 1,202 | 9f42a93 |
 | `lcw_pack` | 14,027 | 14,027 | 104.7 | 55.6 | 190.2 | 24.8 | 0 | pass | 143 | 683 | 1.1 |
 | `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 463.1 | 56.6 | 825.5 | 23.8 | 0 | pass | 131 | 557 | 9f42a93 |
