@@ -10,7 +10,7 @@ long as the result is the same.
 Notation
 --------
 
-The following helpers are used throughout.
+The following functions are used throughout.
 
 =================  ===========================================================
 Name               Meaning
@@ -67,10 +67,11 @@ Input formats
 -------------
 
 Received samples ``y[a]`` (antenna ``a``, 0 to 7) and channel estimates
-``H[a][l]`` (antenna ``a``, layer ``l``) are complex with signed 16-bit parts. The inverse
-noise variance of a group is ``NVI_M * 2^(-NVI_E)`` per unit of ``|y|^2``, with
-``NVI_M`` unsigned 16 bits and ``NVI_E`` unsigned 6 bits. ``NVI_M`` is expected
-to be normalized (bit 15 set) or zero, for precision, but any value is legal.
+``H[a][l]`` (antenna ``a``, layer ``l``) are complex with signed 16-bit parts.
+The inverse noise variance of a group is ``NVI_M * 2^(-NVI_E)`` per unit of
+``|y|^2``, with ``NVI_M`` unsigned 16 bits and ``NVI_E`` unsigned 6 bits.
+``NVI_M`` is expected to be normalized (bit 15 set) or zero, for precision, but
+any value is legal.
 
 A job uses two, four or eight receive antennas. The antennas it does not use
 (4 to 7 at four antennas, 2 to 7 at two) have ``H[a][l]`` and ``y[a]`` replaced
@@ -85,7 +86,7 @@ column is scaled onto the odd-integer grid:
 
 ``A'[a][l] = H[a][l] * C(mod(l))``
 
-both parts exact (at most 31 bits with sign). In SFBC mode both columns use the
+both parts exact (at most 32 bits with sign). In SFBC mode both columns use the
 modulation of layer 0. The group shift is
 
 ``g = min(20, max(1, msb(m) - 12))`` where ``m`` is the largest ``|Re A'|`` or
@@ -101,9 +102,8 @@ The scaled channel is ``A[a][l] = rnd(A'[a][l], g - d_l)`` for both parts. Its
 parts are at most ``2^13`` in magnitude at every antenna count (the bound is
 reached when rounding carries ``m_l`` up). Column ``l`` of A carries ``d_l``
 more fraction bits than the group's common scale, and the QR removes them when
-it writes R. R and the rotated vector are both expressed in units of
-``2^(16-g)`` times the received sample scale, and ``g`` travels with the group
-to the LLR step.
+it writes R. R and the rotated vector are both in units of ``2^(g-16)`` of
+the received sample, and ``g`` travels with the group to the LLR step.
 
 We leave 13 bits for the largest part because the weakest column must keep its
 precision beside the strongest. For the same channel a QPSK column is about
@@ -156,10 +156,10 @@ QR decomposition
 ----------------
 
 The QR is a complex modified Gram-Schmidt. This equals the QR of the orthogonal
-real-valued decomposition of equation (3) of *A Unified Multi-Mode Signal
-Detector for LTE-A MIMO* (section II), so ``R(2k-1,2k) = 0`` and the diagonal
-comes in equal pairs. At step ``k`` with the column ``v`` chosen for position
-``k`` and its norm ``n``:
+real-valued decomposition of equation (3) of *Unified Multi-Mode Signal Detector
+for LTE-A Downlink MIMO System* (section II), so ``R(2k-1,2k) = 0`` and the
+diagonal comes in equal pairs. At step ``k`` with the column ``v`` chosen for
+position ``k`` and its norm ``n``:
 
 1. Inverse square root ``Y = isqrt(n)`` (next section), a 16-bit unsigned value
    with 14 fraction bits, and its exponent ``e``.
@@ -192,13 +192,11 @@ The factorization reconstructs the scaled channel in the common scale: with
 ``a``, each part of
 ``Ac[a][layer(p)] - sum over k <= p of q_k[a] * R(k,p) / 2^15`` is at most 2.5 in
 magnitude (in SFBC, for each of the two factorizations), at every antenna
-count. The bound is in units
-of A, which has four times the range of the 1.0 scaled channel against the same
-Q1.15 columns, so it is tighter relative to A than the 1.0 bound of 2. The QR
-unit's testbench checks the records of the reference model's cases, 614
-four-antenna and 504 eight-antenna groups, and the largest error among them is
-1.75. Over 240,000 random groups of the model (``check_model.py``) the largest
-was 2.03.
+count. The bound is in units of A, which has four times the range of the 1.0
+scaled channel against the same Q1.15 columns, so it is tighter relative to A
+than the 1.0 bound of 2. The QR unit's testbench checks it on every record
+that it reads back, and the model's self-checks on the committed QR cases and
+on random groups of every kind.
 
 Inverse square root
 -------------------
@@ -259,12 +257,13 @@ Positions at or above the rank give ``z = 0``.
 
 The bound is that of every noise-free part of ``z_k`` over the constellation,
 with one more step of ``R(k,k)`` beyond the outer symbol, so apart from the
-rounding of y, H and R it only cuts parts that no symbol could have produced. Without it a saturated received
-sample puts ``z_k`` far outside the lattice, where every distance saturates
-and the LLRs lose their order. The floating-point run of ``make accuracy``
-applies the same bound to its own R and rotated vector, because the clamp is
-part of the algorithm. In normal operation at low SNR it also cuts the noise
-tails of some parts (about 5% of the parts of QPSK 4x4 at 4 dB).
+rounding of y, H and R it only cuts parts that no symbol could have produced.
+Without it a saturated received sample puts ``z_k`` far outside the lattice,
+where every distance saturates and the LLRs lose their order. The floating-point
+run of ``make accuracy`` applies the same bound to its own R and rotated vector,
+because the clamp is part of the algorithm. In normal operation at low SNR it
+also cuts the noise tails of some parts (about 5% of the parts of QPSK 4x4 at
+4 dB).
 
 Search
 ------
@@ -358,10 +357,11 @@ over the values whose bit differs from the decision's, minus ``m(decision)``.
 SFBC
 ----
 
-SFBC jobs carry two transmit ports with the Alamouti code of equation (6) of the
-first reference document. Consecutive REs ``2i`` (even) and ``2i+1`` (odd) of a
-job form a pair and share one channel group, because the group size is even.
-Both symbols use the modulation of layer 0.
+SFBC jobs carry two transmit ports with the Alamouti code of equation (6) of
+*Unified Multi-Mode Signal Detector for LTE-A Downlink MIMO System* (section
+III.C). Consecutive REs ``2i`` (even) and ``2i+1`` (odd) of a job form a pair
+and share one channel group, because the group size is even. Both symbols use
+the modulation of layer 0.
 
 The QR makes two factorizations per group from the same scaled columns ``A``,
 with the group shift computed over columns 0 and 1 and without sorting:
