@@ -8,11 +8,12 @@ AXI4-Lite port. Everything runs on one clock, ``i_clk``, with one synchronous
 active-low reset, ``i_rst_n``. The arithmetic behind the LLRs is in
 ``detection.rst``.
 
-A job is a run of REs under one descriptor. An RE is one received vector of
-two, four or eight antennas, as the job's descriptor chooses. A channel group is one channel estimate and one inverse noise variance
-shared by a run of consecutive REs of a job (the group size). Software commits a
-descriptor, then sends the job's channel groups and REs on the two inputs, which
-may run independently of each other.
+A job is a run of REs under one descriptor. An RE is one received vector of two,
+four or eight antennas, as the job's descriptor chooses. A channel group is one
+channel estimate and one inverse noise variance shared by a run of consecutive
+REs of a job (the group size). Software commits a descriptor, then sends the
+job's channel groups and REs on the two inputs, which may run independently of
+each other.
 
 Ports
 -----
@@ -23,11 +24,23 @@ Port                Dir    Bits   Meaning
 i_clk               in     1      Clock, 400 MHz
 i_rst_n             in     1      Synchronous reset, active low
 i_test_en           in     1      Scan test enable, static in functional use
-i_s_axil_aw*        in     12     AXI4-Lite write address (awvalid, awready, awaddr)
-i_s_axil_w*         in     32     AXI4-Lite write data (wvalid, wready, wdata, wstrb)
-o_s_axil_b*         out    2      AXI4-Lite write response (bvalid, bready, bresp)
-i_s_axil_ar*        in     12     AXI4-Lite read address (arvalid, arready, araddr)
-o_s_axil_r*         out    32     AXI4-Lite read data (rvalid, rready, rdata, rresp)
+i_s_axil_awvalid    in     1      AXI4-Lite write address
+o_s_axil_awready    out    1
+i_s_axil_awaddr     in     12
+i_s_axil_wvalid     in     1      AXI4-Lite write data
+o_s_axil_wready     out    1
+i_s_axil_wdata      in     32
+i_s_axil_wstrb      in     4
+o_s_axil_bvalid     out    1      AXI4-Lite write response
+i_s_axil_bready     in     1
+o_s_axil_bresp      out    2
+i_s_axil_arvalid    in     1      AXI4-Lite read address
+o_s_axil_arready    out    1
+i_s_axil_araddr     in     12
+o_s_axil_rvalid     out    1      AXI4-Lite read data
+i_s_axil_rready     in     1
+o_s_axil_rdata      out    32
+o_s_axil_rresp      out    2
 i_rx_tvalid         in     1      Received vector stream
 o_rx_tready         out    1
 i_rx_tdata          in     128
@@ -206,11 +219,11 @@ committed and only a flush recovers.
 
 RX_START and CH_START are raised on the first dropped beat, and dropping is then
 silent up to the next start. Dropping is silent from the start after reset, a
-flush, RX_LONG, RX_HALF and CH_END_MISSING. Any job start ends the silence, so a packet
-dropped behind the first job's early end flag raises CH_START while another job
-is queued, however soon the RX stream ends the job. A start with an unknown tag always raises the
-error. The error's tag is the oldest queued job's for a missing or unknown
-start, and a skipped job's own for each skipped job.
+flush, RX_LONG, RX_HALF and CH_END_MISSING. Any job start ends the silence, so a
+packet dropped behind the first job's early end flag raises CH_START while
+another job is queued, however soon the RX stream ends the job. A start with an
+unknown tag always raises the error. The error's tag is the oldest queued job's
+for a missing or unknown start, and a skipped job's own for each skipped job.
 
 The channel input takes at most one beat every two cycles. The RX input takes
 the one beat of a two- or four-antenna RE, and the second beat of an
@@ -250,13 +263,12 @@ the input's normal rate and never waits for room in the factorization store.
 For example, when RX TLAST comes on RE 1 of a 40-RE job in groups of 1 and the
 packet of group 30 has two beats, ERR_STATUS gets both RX_SHORT and CH_SHORT.
 
-A channel packet's start flag, end flag and tag are read from its first beat.
-A beat with the start flag ends a packet in progress, which then counts as a
-short packet (missing beats zero, group flagged, CH_SHORT), and the start is
-handled as a start inside a job.
-Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING set no other error bit. A fill RE
-at an even position of an SFBC job is detected alone and flagged, without
-SFBC_LONE.
+A channel packet's start flag, end flag and tag are read from its first beat. A
+beat with the start flag ends a packet in progress, which then counts as a short
+packet (missing beats zero, group flagged, CH_SHORT), and the start is handled
+as a start inside a job. Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING
+set no other error bit. A fill RE at an even position of an SFBC job is detected
+alone and flagged, without SFBC_LONE.
 
 Errors
 ------
@@ -524,8 +536,9 @@ job or not. For 1024-QAM ``P`` is 32, which a 5-bit entry can't exceed. An
 accepted descriptor sets SHADOW_PENDING and is copied into a free job context,
 at the earliest in the cycle after the commit. The copy clears SHADOW_PENDING
 and sets SHADOW_FREE. The descriptor registers keep their values, so the next
-job only writes what differs. While SHADOW_PENDING is set, every write to a descriptor register or to
-COMMIT gets SLVERR, changes nothing and sets the BUSY error.
+job only writes what differs. While SHADOW_PENDING is set, every write to a
+descriptor register or to COMMIT gets SLVERR, changes nothing and sets the BUSY
+error.
 
 A context is freed when its job's last LLR group is written to the output
 buffer. That sets JOB_DONE, updates DONE_JOB and copies a pending descriptor.
@@ -590,9 +603,8 @@ response has room, so nothing waits after a handshake. Responses come in order.
 
 Address bits [1:0] are not decoded. Writes to read-only registers are ignored
 with OKAY, and COMMIT reads 0. A COMMIT write without bit 0 (or with WSTRB[0]
-clear) does nothing and gets OKAY. While SHADOW_PENDING is set, every write to
-COMMIT or a descriptor register gets SLVERR and the BUSY error, whatever its
-data and strobes.
+clear) does nothing and gets OKAY. The BUSY refusal of a write while
+SHADOW_PENDING is set (see Commit) does not depend on its data or strobes.
 
 DESC and BUSY errors record the shadow's TAG in ERR_JOB. When a W1C clears every
 ERR_STATUS bit in the cycle a new error arrives, ERR_JOB takes the new error's
@@ -604,8 +616,7 @@ SHADOW_PENDING is set and a context is free, taking the lowest free context, and
 never during a flush. JOB_DONE and DONE_JOB are updated one cycle after the
 job's last group is written to the output buffer.
 
-ERR_JOB is cleared when ERR_STATUS becomes zero. ``o_irq`` is high while any
-bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. ERROR is set with every new error bit.
+``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
 Reset and flush
 ---------------
