@@ -4,9 +4,8 @@ Design
 The detector is a fixed schedule. The input aligner admits at most one RE per
 slot of three cycles, and from the admission to the output buffer every unit is
 a fixed-latency pipeline that never stalls. Backpressure on the LLR stream stops
-admission, never the pipeline. This page describes the units and the signals
-between them. The types are in ``rtl/lcw_pkg.sv`` and the wiring in
-``rtl/lcw_top_mimo.sv``.
+admission, never the pipeline. The types are in ``rtl/lcw_pkg.sv`` and the
+wiring in ``rtl/lcw_top_mimo.sv``.
 
 Units
 -----
@@ -358,13 +357,14 @@ Records and admission
 ---------------------
 
 The aligner sends channel groups to the QR unit in order. The QR unit writes
-each group's record into the store slot given by its sequence number modulo
-16, and counts the records written in ``o_rec_wr``. The rotation unit loads
-records in order into its three record buffers, reading the store through the
-QR unit's read port described below. It counts loaded records in
-``o_rec_loaded`` and released ones in ``o_rec_rd``. The QR unit takes a new group only when the groups it holds and those written but
-not released are fewer than 16. Its ``o_grp_ready`` may be high in a flush
-cycle, but neither side counts a transfer then, because the flush clears both.
+each group's record into the store slot given by its sequence number modulo 16,
+and counts the records written in ``o_rec_wr``. The rotation unit loads records
+in order into its three record buffers, reading the store through the QR unit's
+read port described below. It counts loaded records in ``o_rec_loaded`` and
+released ones in ``o_rec_rd``. The QR unit takes a new group only when the
+groups it holds and those written but not released are fewer than 16. Its
+``o_grp_ready`` may be high in a flush cycle, but neither side counts a transfer
+then, because the flush clears both.
 
 A record is ``lcw_rec_t`` padded with zeros at its top to three 512-bit
 words. Word ``w`` is bits ``[512w +: 512]`` of the padded record, and its store
@@ -425,10 +425,10 @@ rotation tap is in 203, the record is released in 204, and ``o_rec_rd`` shows
 it in 205.
 
 The aligner admits an RE only when its group's record is loaded, the job's
-context is active and the job's bit of ``i_credit_ok`` is set. The slot record carries the
-record's sequence number and marks the group's last RE, after which the rotation
-unit releases the record. A record that no RE will use is released by
-``o_rec_skip``, which reaches the rotation unit in order with the slots.
+context is active and the job's bit of ``i_credit_ok`` is set. The slot record
+carries the record's sequence number and marks the group's last RE, after which
+the rotation unit releases the record. A record that no RE will use is released
+by ``o_rec_skip``, which reaches the rotation unit in order with the slots.
 
 Rotation unit
 -------------

@@ -54,7 +54,9 @@ covers it. Every test named in this table passes in ``make test``.
        sign and magnitude checks on every LLR of every top-level run
    * - R5
      - SFBC QPSK with R1 = 3, R2 = 1, y1 = 2.0, y2 = -2.5. Squared distances
-       decide +1, the equal-gain sum of the reference's equation (11) decides -1.
+       decide +1, and the equal-gain sum of equation (11) of *Unified
+       Multi-Mode Signal Detector for LTE-A Downlink MIMO System* (section
+       III.C) decides -1.
      - High
      - Successive-cancellation order kept, per-value metrics are the sum of both
        REs' squared distances.
@@ -366,8 +368,9 @@ its twin, which stay in the suite as known failures (D6).
        antennas and 110 at four. That leaves the context a few cycles short at
        ``N = 12``. Ten contexts were tried on a copy of the design, where the
        eight-antenna jobs case, the register test and the controller and
-       aligner proofs failed, so the count stays at eight. The interface states 13 REs as the full-rate job length at eight
-       antennas, and the 12-RE figure is a known issue.
+       aligner proofs failed, so the count stays at eight. The interface
+       states 13 REs as the full-rate job length at eight antennas, and the
+       12-RE figure is a known issue.
      - ``top_a8_jobs13``: back-to-back eight-antenna jobs of 13 REs at 3.000
        cycles per RE. ``top_a8_jobs``: the same with 12 REs, 3.028 (known
        failure). ``top_a8_rate``: rank 4, groups of 6, L total 24, 3.000.
