@@ -306,7 +306,7 @@ Cycle  RX stream                         Aligner
                                          hold register and 4 to 7 from the port
 =====  ================================  ===============================================
 
-The same look-ahead covers the end of a job: when the slot that ends a job
+The same look-ahead covers the end of a job. When the slot that ends a job
 leaves an eight-antenna job at the head of the queue, ``hold_ready_r`` rises in
 cycle 1 and takes the next job's start beat, so back-to-back eight-antenna jobs
 lose no slot. The pair decision has these outcomes. Every fill takes a slot, as
@@ -555,7 +555,7 @@ copied into a context, and keep it in a two-bit register per context
 context instead of a function of the whole descriptor. ``o_credit_ok`` has one
 bit per beat count, and bit ``r - 1`` is high while a credit is free and the
 count is at most ``3 - r``. The aligner reads the bit of its own job's beat
-count. A three-beat job therefore keeps the 1.1 behaviour: it is admitted only
+count. A three-beat job therefore keeps the 1.1 behaviour. It is admitted only
 at a count of 0, and its slots take nothing off.
 
 After each slot's update the count is at most 3 (``a_lag_slot_bound``). An RE
@@ -693,12 +693,11 @@ Every gate is an ``lcw_clock_gate``. Its ``i_test_en`` pin comes straight from
 the top's ``i_test_en`` input, which holds every gate open for scan test and
 feeds no logic of its own. Only data registers sit behind a gate. A gate's
 enable is high in a cycle when the registers behind it must load at the end of
-that cycle. Except where the table
-says otherwise, an enable is a register output: the first stage of a pipeline
-takes a run bit registered one cycle ahead, and every later stage takes the run
-line of the stage before it. The rule below is written once, as functions of
-``rtl/lcw_gate_pkg.sv``, which the search stages and the counter-hypothesis
-unit call.
+that cycle. Except where the table says otherwise, an enable is a register
+output. The first stage of a pipeline takes a run bit registered one cycle
+ahead, and every later stage takes the run line of the stage before it. The rule
+below is written once, as functions of ``rtl/lcw_gate_pkg.sv``, which the search
+stages and the counter-hypothesis unit call.
 
 No output may depend on a closed gate to keep a value, because ``i_test_en``
 high opens every gate in every cycle. Most gated registers are pipeline stages that

@@ -212,8 +212,8 @@ The seed is ``Y0 = SEED[N >> 24]``, with the 48-entry table
 
 ``SEED[i] = round(2^14 / sqrt((i + 0.5) / 64))`` for ``i = 16 ... 63``
 
-(round half up; ``SEED[16] = 32268`` and ``SEED[63] = 16448``). Two Newton steps
-follow, each computing from ``Y``:
+(round half up, with ``SEED[16] = 32268`` and ``SEED[63] = 16448``). Two Newton
+steps follow, each computing from ``Y``:
 
 * ``U = N >> 14``
 * ``p = (Y * Y) >> 14``
@@ -337,7 +337,7 @@ has), then the imaginary dimension's. At a 1024-QAM position the order is
 ``b0, b2, b4, b6, b8, b1, b3, b5, b7, b9``. For every sent bit, ``lambda_D`` is
 ``D``'s metric and ``lambda_C`` the smallest metric among the members whose bit
 differs from ``D``'s, read from each member's own symbols. Such a member always
-exists: if ``D = M`` it is the bit's own flip path, and otherwise either ``M``
+exists. If ``D = M`` it is the bit's own flip path, and otherwise either ``M``
 or that flip path differs from ``D``. The bit's metric difference is
 ``delta = lambda_C - lambda_D``, which is never negative.
 
@@ -432,7 +432,7 @@ Default L vectors
 Each entry is at most ``P`` and each vector sums to at most 24. The reset values
 of the descriptor registers are below. The 256-QAM vector was chosen among
 eleven disc-shaped vectors of 24 extensions by the floating-point model on 2x2
-256-QAM: all were within 0.04 dB of exact max-log at a BER of 1e-2, and this one
+256-QAM. All were within 0.04 dB of exact max-log at a BER of 1e-2, and this one
 decided the fewest bits differently from exact max-log. The 1024-QAM vector is
 chosen the same way, among disc-shaped vectors of 24 extensions, by the
 floating-point model on 2x2 1024-QAM.

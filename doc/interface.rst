@@ -61,7 +61,7 @@ o_irq               out    1      Interrupt, active high, level
 ==================  =====  =====  ===============================================
 
 The AXI4-Lite port has no PROT signals. All streams follow the AXI4-Stream
-rules: a beat transfers in a cycle with TVALID and TREADY high, and a presented
+rules. A beat transfers in a cycle with TVALID and TREADY high, and a presented
 output beat holds its TVALID and every other signal until it is taken.
 
 Test enable
@@ -74,7 +74,7 @@ can shift through all of them. It is never used as data.
 In functional operation ``i_test_en`` is static. Tie it low, or set it before
 ``i_rst_n`` rises and hold it until the next reset. No output depends on a
 closed gate to keep a value, so the block behaves the same with the input high
-as with it low: every output carries the same values in the same cycles, and
+as with it low. Every output carries the same values in the same cycles, and
 only the power differs. The block is not specified for a change of
 ``i_test_en`` while it is out of reset.
 
@@ -421,7 +421,7 @@ For example, take a stream of 40-LLR groups with ``i_llr_tready`` low in one
 cycle. The lag count becomes 1, the first slot that sees it admits nothing,
 and the count returns to 0. The REs admitted before that slot leave up to one
 cycle late, and every RE admitted after it leaves at ``LAT`` again. A stream
-of 16-LLR groups (one beat) under the same refusal admits in every slot: its
+of 16-LLR groups (one beat) under the same refusal admits in every slot. Its
 next slot admits with the count at 1 and takes it to 0.
 
 Registers
@@ -565,7 +565,8 @@ an accepted commit                           SHADOW_PENDING is set in the cycle 
                                              written. See the example below
 Job done and commit in one cycle             The freed context is free for the copy
                                              in the next cycle
-FLUSH written while a flush runs             Cannot happen: the port is closed
+FLUSH written while a flush runs             Cannot happen, because the port is
+                                             closed
 Read of CTRL or STATUS with its handshake    Returns FLUSH and FLUSHING set, because
 in W                                         the flush takes effect first. This is
                                              the only read that sees FLUSH at 1
