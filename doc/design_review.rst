@@ -102,8 +102,8 @@ covers it. Every test named in this table passes in ``make test``.
      - Each output buffer entry keeps its own tags.
      - ``top_zero_jobs`` and ``top_r4_mods``: long output stalls hold up to
        46 groups across short jobs of mixed modes, every TUSER field checked.
-       The output schedule of release 1.1 stops admission at the first
-       refused beat, so the 64 entries no longer fill
+       The output lag count holds admission back once refused beats outrun
+       the free beat cycles, so the 64 entries no longer fill
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
      - Medium
@@ -262,10 +262,15 @@ figures.
        counts refused beats, pays them back three cycles per slot without an
        admission, and admits nothing while the count is above 0. A refused
        beat costs at most one admission slot, and the interface states how
-       soon after the last refused beat every RE leaves at LAT again.
+       soon after the last refused beat every RE leaves at LAT again. Release
+       1.2 also credits the free beat cycles of a slot that admits an RE of
+       ``r`` beats (``3 - r``) and admits such an RE while the count is at
+       most ``3 - r``, which leaves the rule for three-beat REs as it was.
      - ``top_q1024_stall``: three-beat REs under sparse TREADY-low cycles,
        with an assertion that every RE admitted after the output has caught
-       up leaves at LAT. ``top_q1024_rate``: the rate with TREADY high
+       up leaves at LAT. ``top_q1024_rate``: the rate with TREADY high.
+       ``top_lag_b1``, ``top_lag_b2`` and ``top_lag_b3``: one-, two- and
+       three-beat groups under one pattern of refused beats
    * - D2
      - Multi-user rank 2, a 1024-QAM wanted layer beside a QPSK interferer,
        orthogonal columns of magnitude 1000, no noise, symbol 31+31j. The
