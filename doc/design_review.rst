@@ -156,12 +156,13 @@ covers it. Every test named in this table passes in ``make test``.
        cannot keep one RE per 3 cycles although it has 12 REs. This was so
        before the boundary change as well.
      - Medium
-     - No design change. The specification states the full-rate condition on
-       group sizes and the rate of a job in groups of one RE (three slots in
-       four), and the design states that a record is released one cycle after
-       its last RE's rotation tap.
+     - No design change then. The specification states the full-rate
+       condition on group sizes and the rate of a job in groups of one RE, and
+       the design states that a record is released one cycle after its last
+       RE's rotation tap. The record has since shrunk to three words, so such
+       a job runs at one RE per slot while the QR unit writes no record.
      - ``top_groups_one``: that case, bit-exact, latency 137, and the second
-       job at 4.000 cycles per RE
+       job at 3.000 cycles per RE against a limit of 4
    * - U2
      - The credit return runs from ``i_llr_tready`` through the packer into the
        controller's credit count in one cycle, across the unit boundary, and
