@@ -4,9 +4,8 @@ Design
 The detector is a fixed schedule. The input aligner admits at most one RE per
 slot of three cycles, and from the admission to the output buffer every unit is
 a fixed-latency pipeline that never stalls. Backpressure on the LLR stream stops
-admission, never the pipeline. This page describes the units and the signals
-between them. The types are in ``rtl/lcw_pkg.sv`` and the wiring in
-``rtl/lcw_top_mimo.sv``.
+admission, never the pipeline. The types are in ``rtl/lcw_pkg.sv`` and the
+wiring in ``rtl/lcw_top_mimo.sv``.
 
 Units
 -----
@@ -307,7 +306,7 @@ Cycle  RX stream                         Aligner
                                          hold register and 4 to 7 from the port
 =====  ================================  ===============================================
 
-The same look-ahead covers the end of a job: when the slot that ends a job
+The same look-ahead covers the end of a job. When the slot that ends a job
 leaves an eight-antenna job at the head of the queue, ``hold_ready_r`` rises in
 cycle 1 and takes the next job's start beat, so back-to-back eight-antenna jobs
 lose no slot. The pair decision has these outcomes. Every fill takes a slot, as
@@ -358,13 +357,14 @@ Records and admission
 ---------------------
 
 The aligner sends channel groups to the QR unit in order. The QR unit writes
-each group's record into the store slot given by its sequence number modulo
-16, and counts the records written in ``o_rec_wr``. The rotation unit loads
-records in order into its three record buffers, reading the store through the
-QR unit's read port described below. It counts loaded records in
-``o_rec_loaded`` and released ones in ``o_rec_rd``. The QR unit takes a new group only when the groups it holds and those written but
-not released are fewer than 16. Its ``o_grp_ready`` may be high in a flush
-cycle, but neither side counts a transfer then, because the flush clears both.
+each group's record into the store slot given by its sequence number modulo 16,
+and counts the records written in ``o_rec_wr``. The rotation unit loads records
+in order into its three record buffers, reading the store through the QR unit's
+read port described below. It counts loaded records in ``o_rec_loaded`` and
+released ones in ``o_rec_rd``. The QR unit takes a new group only when the
+groups it holds and those written but not released are fewer than 16. Its
+``o_grp_ready`` may be high in a flush cycle, but neither side counts a transfer
+then, because the flush clears both.
 
 A record is ``lcw_rec_t`` padded with zeros at its top to three 512-bit
 words. Word ``w`` is bits ``[512w +: 512]`` of the padded record, and its store
@@ -425,10 +425,10 @@ rotation tap is in 203, the record is released in 204, and ``o_rec_rd`` shows
 it in 205.
 
 The aligner admits an RE only when its group's record is loaded, the job's
-context is active and the job's bit of ``i_credit_ok`` is set. The slot record carries the
-record's sequence number and marks the group's last RE, after which the rotation
-unit releases the record. A record that no RE will use is released by
-``o_rec_skip``, which reaches the rotation unit in order with the slots.
+context is active and the job's bit of ``i_credit_ok`` is set. The slot record
+carries the record's sequence number and marks the group's last RE, after which
+the rotation unit releases the record. A record that no RE will use is released
+by ``o_rec_skip``, which reaches the rotation unit in order with the slots.
 
 Rotation unit
 -------------
@@ -555,7 +555,7 @@ copied into a context, and keep it in a two-bit register per context
 context instead of a function of the whole descriptor. ``o_credit_ok`` has one
 bit per beat count, and bit ``r - 1`` is high while a credit is free and the
 count is at most ``3 - r``. The aligner reads the bit of its own job's beat
-count. A three-beat job therefore keeps the 1.1 behaviour: it is admitted only
+count. A three-beat job therefore keeps the 1.1 behaviour. It is admitted only
 at a count of 0, and its slots take nothing off.
 
 After each slot's update the count is at most 3 (``a_lag_slot_bound``). An RE
@@ -693,12 +693,11 @@ Every gate is an ``lcw_clock_gate``. Its ``i_test_en`` pin comes straight from
 the top's ``i_test_en`` input, which holds every gate open for scan test and
 feeds no logic of its own. Only data registers sit behind a gate. A gate's
 enable is high in a cycle when the registers behind it must load at the end of
-that cycle. Except where the table
-says otherwise, an enable is a register output: the first stage of a pipeline
-takes a run bit registered one cycle ahead, and every later stage takes the run
-line of the stage before it. The rule below is written once, as functions of
-``rtl/lcw_gate_pkg.sv``, which the search stages and the counter-hypothesis
-unit call.
+that cycle. Except where the table says otherwise, an enable is a register
+output. The first stage of a pipeline takes a run bit registered one cycle
+ahead, and every later stage takes the run line of the stage before it. The rule
+below is written once, as functions of ``rtl/lcw_gate_pkg.sv``, which the search
+stages and the counter-hypothesis unit call.
 
 No output may depend on a closed gate to keep a value, because ``i_test_en``
 high opens every gate in every cycle. Most gated registers are pipeline stages that

@@ -54,7 +54,9 @@ covers it. Every test named in this table passes in ``make test``.
        sign and magnitude checks on every LLR of every top-level run
    * - R5
      - SFBC QPSK with R1 = 3, R2 = 1, y1 = 2.0, y2 = -2.5. Squared distances
-       decide +1, the equal-gain sum of the reference's equation (11) decides -1.
+       decide +1, and the equal-gain sum of equation (11) of *Unified
+       Multi-Mode Signal Detector for LTE-A Downlink MIMO System* (section
+       III.C) decides -1.
      - High
      - Successive-cancellation order kept, per-value metrics are the sum of both
        REs' squared distances.
@@ -100,8 +102,8 @@ covers it. Every test named in this table passes in ``make test``.
      - Each output buffer entry keeps its own tags.
      - ``top_zero_jobs`` and ``top_r4_mods``: long output stalls hold up to
        46 groups across short jobs of mixed modes, every TUSER field checked.
-       The output schedule of release 1.1 stops admission at the first
-       refused beat, so the 64 entries no longer fill
+       The output lag count holds admission back once refused beats outrun
+       the free beat cycles, so the 64 entries no longer fill
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
      - Medium
@@ -154,12 +156,13 @@ covers it. Every test named in this table passes in ``make test``.
        cannot keep one RE per 3 cycles although it has 12 REs. This was so
        before the boundary change as well.
      - Medium
-     - No design change. The specification states the full-rate condition on
-       group sizes and the rate of a job in groups of one RE (three slots in
-       four), and the design states that a record is released one cycle after
-       its last RE's rotation tap.
+     - No design change then. The specification states the full-rate
+       condition on group sizes and the rate of a job in groups of one RE, and
+       the design states that a record is released one cycle after its last
+       RE's rotation tap. The record has since shrunk to three words, so such
+       a job runs at one RE per slot while the QR unit writes no record.
      - ``top_groups_one``: that case, bit-exact, latency 137, and the second
-       job at 4.000 cycles per RE
+       job at 3.000 cycles per RE against a limit of 4
    * - U2
      - The credit return runs from ``i_llr_tready`` through the packer into the
        controller's credit count in one cycle, across the unit boundary, and
@@ -260,10 +263,15 @@ figures.
        counts refused beats, pays them back three cycles per slot without an
        admission, and admits nothing while the count is above 0. A refused
        beat costs at most one admission slot, and the interface states how
-       soon after the last refused beat every RE leaves at LAT again.
+       soon after the last refused beat every RE leaves at LAT again. Release
+       1.2 also credits the free beat cycles of a slot that admits an RE of
+       ``r`` beats (``3 - r``) and admits such an RE while the count is at
+       most ``3 - r``, which leaves the rule for three-beat REs as it was.
      - ``top_q1024_stall``: three-beat REs under sparse TREADY-low cycles,
        with an assertion that every RE admitted after the output has caught
-       up leaves at LAT. ``top_q1024_rate``: the rate with TREADY high
+       up leaves at LAT. ``top_q1024_rate``: the rate with TREADY high.
+       ``top_lag_b1``, ``top_lag_b2`` and ``top_lag_b3``: one-, two- and
+       three-beat groups under one pattern of refused beats
    * - D2
      - Multi-user rank 2, a 1024-QAM wanted layer beside a QPSK interferer,
        orthogonal columns of magnitude 1000, no noise, symbol 31+31j. The
@@ -366,8 +374,9 @@ its twin, which stay in the suite as known failures (D6).
        antennas and 110 at four. That leaves the context a few cycles short at
        ``N = 12``. Ten contexts were tried on a copy of the design, where the
        eight-antenna jobs case, the register test and the controller and
-       aligner proofs failed, so the count stays at eight. The interface states 13 REs as the full-rate job length at eight
-       antennas, and the 12-RE figure is a known issue.
+       aligner proofs failed, so the count stays at eight. The interface
+       states 13 REs as the full-rate job length at eight antennas, and the
+       12-RE figure is a known issue.
      - ``top_a8_jobs13``: back-to-back eight-antenna jobs of 13 REs at 3.000
        cycles per RE. ``top_a8_jobs``: the same with 12 REs, 3.028 (known
        failure). ``top_a8_rate``: rank 4, groups of 6, L total 24, 3.000.
