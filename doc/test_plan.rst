@@ -330,8 +330,9 @@ case.
      - Groups of 1, 6 and odd sizes, with latency checked
    * - groups_one
      - A 120-RE job in one group, so that the QR unit fills the store, then a
-       12-RE job in groups of 1, bit-exact with latency checked. The second job
-       must be admitted at 4.0 cycles per RE, three slots in four (U1)
+       12-RE job in groups of 1, bit-exact with latency checked. Its records
+       are all in the store, so the second job must be admitted at one RE per
+       slot, 3.0 cycles per RE (U1)
    * - groups_split
      - The same long first job, then a 13-RE job in groups of 2, whose last
        group has one RE, and a 12-RE job in groups of 2. Every record is in
@@ -680,7 +681,7 @@ own reading of those rules, and stops on a difference.
        large end, in rank-1, rank-4, SFBC and multi-user jobs
 
 The 1.0 tests keep their cases, whose expected files the model writes again
-for the 1.1 widths, so every 1.0 mode's latency is measured again against the
+for the arithmetic of release 1.2, so every 1.0 mode's latency is measured again against the
 package's ``LAT``.
 
 Reset from unknown state

@@ -150,7 +150,7 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Admission rate, twelve back-to-back eight-antenna jobs of 12 REs in every mode | 3 cycles per RE | 3.028 (known issues) | `make test` (`top_a8_jobs`) |
 | Admission rate, the same with 13 REs a job | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs13`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
-| Admission rate, a job in groups of one RE whose records are all in the store | at most 4 cycles per RE (`doc/interface.rst`) | 3.000 | `make test` (`top_groups_one`) |
+| Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
 | Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 103 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
 | Channel-group latency at the ports | at most 200 | 110 at four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`) |
@@ -348,7 +348,7 @@ job's time excludes that rerun.
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
   5,614 s into the job, with -597 ps of hold left on the aligner's input
-  registers. The 1.2 block is 1,340,257 cells. So the wiring between the units
+  registers. The 1.2 block is 1,390,854 cells. So the wiring between the units
   is not laid out, and no whole-block layout figure exists. The unit layouts
   and the registered unit boundaries stand in for it.
 - `.ci/run` takes about an hour, against the half hour that CI aims at. The
@@ -362,9 +362,10 @@ job's time excludes that rerun.
   antenna count per job.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
   channel, where 1.0 stated 2, because the scaled channel has four times the
-  range against the same Q1.15 columns. The model's largest error over 240,000
-  random groups is 2.03, and 1.75 over the 1,106 records of the QR unit's
-  cases. Eight-antenna groups whose parts are all close to 2^13 reached 2.42 in
+  range against the same Q1.15 columns. The model's self-check
+  (`dv/model/check_model.py`) finds at most 1.75 over 12,000 random groups,
+  and the QR unit's testbench 1.75 over the 1,106 records of its cases
+  (`make test`, test `qr`). Eight-antenna groups whose parts are all close to 2^13 reached 2.42 in
   a run of 3,024 such groups outside the suite, because R saturates there.
 - The LLR unit's x2 decision compares two sums of two PEDs and ORs in a
   saturation flag in one stage, against the design's timing rules
