@@ -7,7 +7,9 @@ requirements and the plan, and a second reading of the plan added four cases
 output between units from a register, had the same review from the requirements
 and the documents, and its cases are U1 to U8. Each row is a fault shown with a
 concrete case, the fix now in the specification, and the test or run that
-covers it. Every test named in this table passes in ``make test``.
+covers it. Every test named in this table passes in ``make test``. The accuracy
+closure and the output lag count of release 1.2 were reviewed the same way
+later, and their cases (A1, A2 and C1) are in the last section.
 
 .. list-table::
    :header-rows: 1
@@ -400,3 +402,83 @@ its twin, which stay in the suite as known failures (D6).
        ``top_a8_flush_half`` and ``top_a8_reset_half``: a first beat held
        when a flush or reset comes. ``top_a8_err_rx`` and ``top_a8_err_ch``:
        RX and channel packets of the wrong length
+
+Accuracy closure and output lag count
+-------------------------------------
+
+The two later changes of release 1.2, the accuracy closure of the detection
+arithmetic and the lag count's credit for free beat cycles, were reviewed from
+the requirements and the interface, detection and design pages. Cases A1 and
+A2 belong to the accuracy closure and C1 to the lag count. We worked A1
+through the reference model against its own floating-point run, with 2,000 REs
+per point, and C1 through a cycle model of the interface's rules for the lag
+count and the output schedule. A1 and C1 have no test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Multi-user 4x4 with a 1024-QAM wanted layer (layer 0) beside three QPSK
+       interferers on i.i.d. Rayleigh channels, the wanted layer's channel 6 dB
+       below the interferers' and its SNR 36 dB. The mean absolute LLR error is
+       2.57% of the clip, against 0.96% at equal power (2.40% at 30 dB with
+       another seed). With the wanted layer 12 dB below it is 9.84%, and 18 dB
+       below 26%. The column shift keeps the weak column's bits through Q, but
+       R, the rotated vector and the distances stay in the common scale of the
+       QPSK columns. The PED's shift of 12 then floors every squared distance
+       in units that one symbol step of the weak layer barely spans, so the
+       target is missed on a normal multi-user channel that the accuracy mixes
+       (all at equal power) do not contain.
+     - Medium
+     - Open, and it needs a change to the arithmetic or to the stated target.
+       Either the specification states the power ratio up to which the 2%
+       target holds, or the distances keep more precision. On the model a PED
+       shift of 10 (metrics two bits wider, ``T = NVI_E + 10 - 2g``) gives
+       0.93% at 6 dB and 4.44% at 12 dB, and a column shift capped at 6 gives
+       1.78% and 6.73%. Mixes with the wanted layer 6 and 12 dB below the
+       interferers belong in ``make accuracy``.
+     - none yet
+   * - A2
+     - Any SFBC job, whose rank is always 2. The rotation step clamps ``z_2``
+       and ``z_3`` (``F_odd``, the odd RE's factorization) to ``B_2`` and
+       ``B_3``, and the next sentence gives ``z = 0`` at every position at or
+       above the rank. Read as written, this zeroes the odd RE's whole rotated
+       vector while ``R'`` stays, so the metrics of ``x1`` and ``x2`` in every
+       pair carry the terms of an odd RE that received nothing. The model keeps
+       positions 2 and 3 in SFBC mode, and the design swaps them into the odd
+       RE's sideband after the clamp.
+     - Low
+     - Specification only. The zero rule excepts positions 2 and 3 of an SFBC
+       job, and the SFBC section states that ``z'`` and ``R'`` are positions 2
+       and 3 of the record.
+     - ``top_sfbc``: SFBC pairs of every modulation and the R5 pair, bit-exact
+       against the model, which keeps positions 2 and 3
+   * - C1
+     - A job of 12 REs with 40 LLRs (three beats) and then a long rank-1 QPSK
+       job (one beat), both admitted at full rate, with ``i_llr_tready`` high
+       only in every third cycle. The first beat is refused in cycle 139 with
+       46 REs in flight, and the three-beat groups leave the output 52 cycles
+       behind its schedule. From then on each slot adds two refused beats and
+       its one-beat RE takes two off, so the count stays at 2 or less and an RE
+       is admitted in every slot. Every later RE leaves 189 cycles after its
+       handshake, and all 64 buffer entries are in use from cycle 216, where
+       the credits take over holding admission back. The interface says
+       admission waits while the output is further behind its schedule than the
+       free cycles of the RE to be admitted can absorb, and R10 says the 64
+       entries no longer fill. Both are wrong. The 1.1 rule holds at most 47
+       entries in the same case.
+     - Low
+     - Specification only, with no design change. Every RE admitted 3 cycles or
+       more after the last refused beat still leaves at ``LAT``, because the
+       free cycles credited for the slots in flight reach the output ahead of
+       it, and the credits keep the buffer safe. The interface should say that
+       the count holds the refused beats not yet matched by the free cycles of
+       the slots admitted since, and R10 should drop its claim. A test should
+       fill the buffer this way and check the tags.
+     - none yet
