@@ -48,8 +48,14 @@ CASES = {
     "sfbc-1024qam-8x2": (8, dp.SFBC, [10, 10], (20, 26), 0, None),
     "saturated-1024qam-8x2": (8, dp.SU, [10, 10], (55,), 0, "saturated"),
     "saturated-mixed-8x4": (8, dp.SU, [2, 10, 8, 10], (55,), 0, "saturated"),
+    "mu-1024qam-qpsk-4x4-6db": (4, dp.MU, [10, 2, 2, 2], (30, 36), 0, None),
+    "mu-1024qam-qpsk-4x4-12db": (4, dp.MU, [10, 2, 2, 2], (30, 36), 0, None),
 }
 SATURATION = 8
+
+# Multi-user mixes whose wanted layer arrives this many dB below its interferers; their SNR is
+# the wanted layer's own
+WANTED_BELOW = {"mu-1024qam-qpsk-4x4-6db": 6, "mu-1024qam-qpsk-4x4-12db": 12}
 
 
 def make_job(mode, mods, wanted, antennas):
@@ -100,11 +106,13 @@ def run_case(name, seed):
     rows = []
     for snr in grid:
         rng = np.random.default_rng([seed, snr])
-        n0 = 10.0 ** (-snr / 10.0)
+        gain = 10.0 ** (-WANTED_BELOW.get(name, 0) / 20.0)
+        n0 = 10.0 ** (-snr / 10.0) * gain * gain
         if mode == dp.SFBC:
             h, y, m, e = sfbc_stimulus(rng, antennas, mods[0], n0)
         else:
             batch = st.rayleigh_batch(rng, COUNT, antennas, mods)
+            batch.h[:, :, wanted] *= gain
             q = st.quantize(batch, n0, antennas=max(antennas, dp.BEAT_ANT_N))
             h, y, m, e = q.h, q.y, q.nvi_m, q.nvi_e
         if samples == "saturated":
