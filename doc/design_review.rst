@@ -103,9 +103,7 @@ later, and their cases (A1, A2 and C1) are in the last section.
      - High
      - Each output buffer entry keeps its own tags.
      - ``top_zero_jobs`` and ``top_r4_mods``: long output stalls hold up to
-       46 groups across short jobs of mixed modes, every TUSER field checked.
-       The output lag count holds admission back once refused beats outrun
-       the free beat cycles, so the 64 entries no longer fill
+       46 groups across short jobs of mixed modes, every TUSER field checked
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
      - Medium
@@ -412,7 +410,7 @@ the requirements and the interface, detection and design pages. Cases A1 and
 A2 belong to the accuracy closure and C1 to the lag count. We worked A1
 through the reference model against its own floating-point run, with 2,000 REs
 per point, and C1 through a cycle model of the interface's rules for the lag
-count and the output schedule. A1 and C1 have no test yet.
+count and the output schedule.
 
 .. list-table::
    :header-rows: 1
@@ -426,24 +424,23 @@ count and the output schedule. A1 and C1 have no test yet.
    * - A1
      - Multi-user 4x4 with a 1024-QAM wanted layer (layer 0) beside three QPSK
        interferers on i.i.d. Rayleigh channels, the wanted layer's channel 6 dB
-       below the interferers' and its SNR 36 dB. The mean absolute LLR error is
-       2.57% of the clip, against 0.96% at equal power (2.40% at 30 dB with
-       another seed). With the wanted layer 12 dB below it is 9.84%, and 18 dB
-       below 26%. The column shift keeps the weak column's bits through Q, but
-       R, the rotated vector and the distances stay in the common scale of the
-       QPSK columns. The PED's shift of 12 then floors every squared distance
-       in units that one symbol step of the weak layer barely spans, so the
-       target is missed on a normal multi-user channel that the accuracy mixes
-       (all at equal power) do not contain.
+       below the interferers' and its own SNR 36 dB. The mean absolute LLR
+       error is 2.82% of the clip, against 0.84% at equal power, and with the
+       wanted layer 12 dB below it is 9.84%. The column shift keeps the weak
+       column's bits through Q, but R, the rotated vector and the distances
+       stay in the common scale of the QPSK columns. The PED's shift of 12 then
+       floors every squared distance in units that one symbol step of the weak
+       layer barely spans, so the target is missed on a normal multi-user
+       channel that the accuracy mixes, all at equal power, did not contain.
      - Medium
-     - Open, and it needs a change to the arithmetic or to the stated target.
-       Either the specification states the power ratio up to which the 2%
-       target holds, or the distances keep more precision. On the model a PED
-       shift of 10 (metrics two bits wider, ``T = NVI_E + 10 - 2g``) gives
-       0.93% at 6 dB and 4.44% at 12 dB, and a column shift capped at 6 gives
-       1.78% and 6.73%. Mixes with the wanted layer 6 and 12 dB below the
-       interferers belong in ``make accuracy``.
-     - none yet
+     - Open. The distances need more precision for a weak wanted layer. On the
+       model a PED shift of 10 (metrics two bits wider,
+       ``T = NVI_E + 10 - 2g``) gives 0.93% at 6 dB and 4.44% at 12 dB, and a
+       column shift capped at 6 gives 1.78% and 6.73%. Neither meets the
+       target at 12 dB, and neither is built. The miss is listed in the
+       README's known issues.
+     - ``make accuracy``: mixes ``mu-1024qam-qpsk-4x4-6db`` and
+       ``mu-1024qam-qpsk-4x4-12db`` at 30 and 36 dB, which miss the target
    * - A2
      - Any SFBC job, whose rank is always 2. The rotation step clamps ``z_2``
        and ``z_3`` (``F_odd``, the odd RE's factorization) to ``B_2`` and
@@ -479,6 +476,7 @@ count and the output schedule. A1 and C1 have no test yet.
        free cycles credited for the slots in flight reach the output ahead of
        it, and the credits keep the buffer safe. The interface should say that
        the count holds the refused beats not yet matched by the free cycles of
-       the slots admitted since, and R10 should drop its claim. A test should
-       fill the buffer this way and check the tags.
-     - none yet
+       the slots admitted since, and R10 should drop its claim. Both are now
+       so.
+     - ``top_lag_fill``: this case, every beat bit-exact with its tags, and
+       the cover point of all 64 credits taken

@@ -253,7 +253,8 @@ over the positions ``j`` below the rank (in SFBC mode over ``j = 1`` for
 ``k = 0`` and ``j = 3`` for ``k = 2``, and over no position for ``k = 1`` and
 ``k = 3``). ``B_k`` is at most ``2^15 (32 + 3 * 2 * 31) < 2^23``.
 
-Positions at or above the rank give ``z = 0``.
+Positions at or above the rank give ``z = 0``, except in SFBC mode, where
+positions 2 and 3 hold the odd RE's rotated vector over ``F_odd``.
 
 The bound is that of every noise-free part of ``z_k`` over the constellation,
 with one more step of ``R(k,k)`` beyond the outer symbol, so apart from the
@@ -368,8 +369,9 @@ with the group shift computed over columns 0 and 1 and without sorting:
 ``F_even`` of ``[A_0 A_1]`` and ``F_odd`` of ``[A_1 A_0]``, as in equation (7).
 Each RE is rotated with its own factorization. The even RE's unknowns at
 positions 0 and 1 are ``x1`` and ``-conj(x2)``, and the odd RE's are ``conj(x1)``
-and ``x2``. With ``z``, ``R`` the even RE's values and ``z'``, ``R'`` the odd
-RE's:
+and ``x2``. With ``z``, ``R`` the even RE's values at positions 0 and 1 and
+``z'``, ``R'`` the odd RE's, which are positions 2 and 3 of the record and of
+the odd RE's rotated vector:
 
 * ``x2``, real part ``s``: ``m(s) = PED(Re z_1 + R(1,1) s) + PED(Re z'_1 - R'(1,1) s)``
 * ``x2``, imaginary part ``s``: ``m(s) = PED(Im z_1 - R(1,1) s) + PED(Im z'_1 - R'(1,1) s)``

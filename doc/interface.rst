@@ -389,9 +389,8 @@ Output schedule
 A group of ``r`` beats uses ``r`` of the three output cycles of its slot and
 leaves ``3 - r`` free. A beat that waits for ``i_llr_tready`` delays every later
 beat until free cycles take the delay up, and a run of three-beat groups has
-none. Admission therefore waits while the output is further behind its
-schedule than the free cycles of the RE to be admitted can absorb. The
-controller keeps a lag count in cycles:
+none. The controller keeps a lag count in cycles of the refused beats that the
+free cycles of the slots since have not yet matched:
 
 * every cycle with ``o_llr_tvalid`` high and ``i_llr_tready`` low (a refused
   beat) adds 1,
@@ -407,7 +406,12 @@ RE follows the same rule. A refused beat therefore costs a three-beat job at
 most one admission slot, and a one- or two-beat job loses a slot only when
 refused beats come faster than its free cycles take them up. The free cycles
 of the slots admitted after a refusal reach the output ahead of the groups
-admitted with them and take up the delay.
+admitted with them and take up the delay. The count does not bound how far the
+output falls behind its schedule. When refused beats keep pace with the free
+cycles, for example a one-beat job behind three-beat groups with
+``i_llr_tready`` high in one cycle of three, REs are admitted in every slot,
+leave later than ``LAT``, and the output buffer can fill, at which point its
+credits hold admission back.
 
 The count sees the stream through registers, so an RE can still be admitted
 in the first cycles after a refused beat, and it may leave late. Every RE whose
