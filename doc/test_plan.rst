@@ -612,6 +612,13 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
        refused beat, and keeps the D1 checks: each refused beat costs at most
        one slot, and every RE admitted 3 cycles or more after the last refused
        beat leaves at ``LAT`` unless a beat is refused before it does
+   * - lag_fill
+     - A 12-RE job of three-beat 1024-QAM groups, then a 600-RE rank-1 QPSK
+       job, both at full rate, with ``i_llr_tready`` high in one cycle of three
+       (``llr_every=3``). The refused beats keep pace with the free cycles of
+       the one-beat slots, so the lag count stays low, the output falls behind
+       and all 64 output credits are taken (cover point outstanding_credits).
+       Every beat is checked bit-exact with its tags (design review C1)
 
 The accuracy cases below aim at the column shift of the QR, the bound on the
 rotated vector, the symmetric saturation of distances and the LLR shift. Their
@@ -880,10 +887,11 @@ the job at the output.
    * - llr_beat_held
      - An LLR beat held by TREADY low, then taken
    * - outstanding_most
-     - 46 REs admitted and not yet out, the most the output schedule allows.
-       Admission stops within three cycles of the first refused beat, so only
-       the REs of the slots in flight reach the buffer, and its 64 entries
-       never fill
+     - 46 REs admitted and not yet out, the REs of the slots in flight, which
+       a long stall holds in the buffer
+   * - outstanding_credits
+     - 64 one-beat REs admitted and not yet out, every output credit taken,
+       when refused beats keep pace with the free beat cycles (lag_fill)
    * - rx_waits, ch_waits
      - An input beat waiting for TREADY
    * - sfbc_pair_gap

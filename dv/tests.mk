@@ -177,6 +177,7 @@ $(call add_test,top_test_en_a8_reset_half,tb_top,dv/top/tb_top_twin.f,1,+lcw_cas
 $(call add_test,top_lag_b1,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b1)
 $(call add_test,top_lag_b2,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b2)
 $(call add_test,top_lag_b3,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b3)
+$(call add_test,top_lag_fill,tb_top,dv/top/tb_top.f,1 2,+lcw_case=lag_fill)
 # Accuracy closure: column shifts, ties in the common scale, the rotated-vector bound, distances
 # at their limit and the LLR shift at the ends of its range
 $(call add_test,top_acc_shift_x2,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_shift_x2)

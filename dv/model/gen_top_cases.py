@@ -682,7 +682,7 @@ def tests():
                      " groups, then a packet without a start flag while no job is queued",
                      [Spec(job(0x54, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
                            ch_fault=(("early", 0), ("stray_after",)))], busy))
-    return out + qam1024_tests() + late + ant8_tests() + acc_tests()
+    return out + qam1024_tests() + late + ant8_tests() + acc_tests() + lag_tests()
 
 
 # 1024-QAM
@@ -1816,6 +1816,16 @@ def acc_tests():
                  kind="acc_shift_t", columns=(TINY,), far=(("scale", 8.0),),
                  nvi=((0xFFFF, 63), (0x8000, 24), (0x8000, 20), (0xFFFF, 30)))], lat)
     return out
+
+
+def lag_tests():
+    # TREADY high in one cycle of three refuses two beats a slot, which the two free cycles of
+    # each one-beat slot match, so the lag count stays low while the output falls behind
+    return [Test("lag_fill", "a 12-RE job of three-beat groups, then a 600-RE rank-1 QPSK job, both"
+                 " at full rate, with the LLR stream ready in one cycle of three, so that the"
+                 " output buffer fills and its credits hold admission back",
+                 [Spec(qjob(0xB0, 12, 6, rank=4, mods=(4, 4, 4, 4)), snr=36),
+                  Spec(job(0xB1, 600, 6), snr=6)], {"llr_every": 3})]
 
 
 def main():

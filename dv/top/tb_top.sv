@@ -548,6 +548,7 @@ module tb_top;
       meta.llr_stall = 0;
       meta.llr_sparse = 0;
       meta.llr_pattern = 0;
+      meta.llr_every = 0;
       changed = 1;
     end
     if (!changed) return;
@@ -591,6 +592,9 @@ module tb_top;
     if (meta.llr_pattern != 0 && (meta.llr_ready != 100 || meta.llr_stall != 0 ||
                                   meta.llr_sparse != 0))
       fail("meta.txt combines llr_pattern with another LLR ready setting");
+    if (meta.llr_every != 0 && (meta.llr_ready != 100 || meta.llr_stall != 0 ||
+                                meta.llr_sparse != 0 || meta.llr_pattern != 0))
+      fail("meta.txt combines llr_every with another LLR ready setting");
     $display("case %s: %0d register actions, %0d RX beats, %0d channel beats, %0d LLR beats",
              case_dir, ops.size(), rx_beats.size(), ch_beats.size(), expected.size());
   endfunction
@@ -754,11 +758,12 @@ module tb_top;
     u_sink.stall_len = meta.llr_stall;
     u_sink.sparse_quiet = meta.llr_sparse;
     u_sink.pattern_restart(meta.llr_pattern);
+    u_sink.every = meta.llr_every;
     u_sink.hold = 0;
     u_score.lat_expected = meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 &&
-        meta.llr_pattern == 0 ? LAT : -1;
+        meta.llr_pattern == 0 && meta.llr_every == 0 ? LAT : -1;
     if (meta.measure_lat && meta.llr_ready == 100 && meta.llr_stall == 0 && meta.llr_sparse == 0 &&
-        meta.llr_pattern == 0 && LAT < 0)
+        meta.llr_pattern == 0 && meta.llr_every == 0 && LAT < 0)
       fail("meta.txt asks for a latency measurement, and this build has no LAT");
     else if (meta.measure_lat && u_score.lat_expected < 0)
       fail("meta.txt asks for a latency measurement under backpressure");
@@ -778,6 +783,7 @@ module tb_top;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
+    u_sink.every = 0;
     u_sink.pattern_restart(0);
     wait_cycles(DRAIN_CYCLES);
   endtask
@@ -913,6 +919,7 @@ module tb_top;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
+    u_sink.every = 0;
 
     // Reset ends at this edge, and every port has a request in the next cycle
     @(posedge clk);
@@ -942,6 +949,7 @@ module tb_top;
     u_sink.ready_pct = meta.llr_ready;
     u_sink.stall_len = meta.llr_stall;
     u_sink.sparse_quiet = meta.llr_sparse;
+    u_sink.every = meta.llr_every;
     fork
       run_ops(consumed);
     join_none
@@ -1000,6 +1008,7 @@ module tb_top;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
+    u_sink.every = 0;
     u_sink.pattern_restart(0);
     while (u_rx.pending() > 0 || u_ch.taken < ch_rest) @(posedge clk);
     wait_cycles(DRAIN_CYCLES);

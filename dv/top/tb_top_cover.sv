@@ -63,9 +63,10 @@ module tb_top_cover (
   localparam int MODE_SU = 0;
   localparam int MODE_MU = 1;
   localparam int MODE_SFBC = 2;
-  // The output schedule holds admission from the first refused beat, so at most the REs of the
-  // 46 slots in flight wait, and the 64 buffer entries never fill
+  // Sparse refusals hold admission, so the REs of the 46 slots in flight wait. Refusals that
+  // keep pace with the free beat cycles fill every one of the 64 output credits.
   localparam int OUTSTANDING_MOST = 46;
+  localparam int CREDITS = 64;
   localparam int QAM1024 = 4;
   localparam int EOG = 24;
   localparam int ERROR = 25;
@@ -585,6 +586,8 @@ module tb_top_cover (
   cover property (@(posedge i_clk) i_llr_tvalid && !i_llr_tready ##1 llr_hs);
   outstanding_most :
   cover property (@(posedge i_clk) i_rst_n && i_outstanding == OUTSTANDING_MOST);
+  outstanding_credits :
+  cover property (@(posedge i_clk) i_rst_n && i_outstanding == CREDITS);
   rx_waits :
   cover property (@(posedge i_clk) i_rst_n && i_rx_tvalid && !i_rx_tready);
   ch_waits :

@@ -21,7 +21,8 @@
 //                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
 //                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
 //                 (1: STATUS reads 0 after the run), llr_pattern (seed of a fixed pattern of
-//                 single refused LLR beats from the first LLR beat on, 0 for none).
+//                 single refused LLR beats from the first LLR beat on, 0 for none),
+//                 llr_every (TREADY high in one cycle of this many, 0 for off).
 //                 Other keys are reported and skipped.
 package tb_top_pkg;
 
@@ -141,6 +142,7 @@ package tb_top_pkg;
     logic [31:0] done_job;
     bit idle;
     int llr_pattern;
+    int llr_every;
   } meta_t;
 
   // A line holds nothing but white space and an optional comment
@@ -366,7 +368,8 @@ package tb_top_pkg;
         check_done: 0,
         done_job: '0,
         idle: 0,
-        llr_pattern: 0
+        llr_pattern: 0,
+        llr_every: 0
     };
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -441,7 +444,7 @@ package tb_top_pkg;
                    key == "llr_stall" || key == "llr_sparse" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
                    key == "flush_ch" || key == "flush_delay" || key == "idle" ||
-                   key == "llr_pattern") begin
+                   key == "llr_pattern" || key == "llr_every") begin
         if (!is_dec(value)) begin
           error = $sformatf("%s:%0d: %s needs a decimal value", path, line_number, key);
           $fclose(fd);
@@ -461,6 +464,7 @@ package tb_top_pkg;
           "flush_delay": meta.flush_delay = value.atoi();
           "idle": meta.idle = value.atoi() != 0;
           "llr_pattern": meta.llr_pattern = value.atoi();
+          "llr_every": meta.llr_every = value.atoi();
           default: meta.budget = value.atoi();
         endcase
       end else begin

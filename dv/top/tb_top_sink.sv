@@ -1,4 +1,4 @@
-// LLR stream sink with random TREADY, long stalls and sparse single-cycle refusals
+// LLR stream sink with random TREADY, long stalls, sparse single-cycle refusals and a one-in-N ready
 module tb_top_sink (
     input  logic i_clk,
     input  logic i_tvalid,
@@ -27,6 +27,8 @@ module tb_top_sink (
   int pattern_burst;
   int pattern_low_cycles;
   int unsigned pattern_state;
+  int every;
+  int every_phase;
   logic ready_q;
 
   initial begin
@@ -41,6 +43,8 @@ module tb_top_sink (
     pattern_seed = 0;
     pattern_run = 0;
     pattern_low_cycles = 0;
+    every = 0;
+    every_phase = 0;
   end
 
   // The fixed pattern draws from its own generator, so that it is the same in every run with
@@ -115,7 +119,11 @@ module tb_top_sink (
             pattern_draw(PATTERN_QUIET_MIN, PATTERN_QUIET_MAX);
       end
     end
-    ready_q <= stall_left == 0 && !sparse_low && !pattern_low && $urandom_range(99) < ready_pct;
+    // One ready cycle in every, counted from the first presented beat
+    if (every == 0 || (every_phase == 0 && i_tvalid !== 1'b1)) every_phase = 0;
+    else every_phase = (every_phase + 1) % every;
+    ready_q <= stall_left == 0 && !sparse_low && !pattern_low && $urandom_range(99) < ready_pct &&
+        (every == 0 || every_phase == every - 1);
   end
 
 endmodule
