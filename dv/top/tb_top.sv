@@ -952,8 +952,10 @@ module tb_top;
   // Flush with the output stalled, then the case again from its start. The FLUSH write goes
   // out after a random gap, or is taken in cycle flush_write when that is given.
   // With rx_rest given, the RX input sends its beats up to that count after the flush in place
-  // of dropping them, so that they meet the input as it drops up to the next start.
-  task automatic flush_and_rerun(int ch_rest, int flush_write = -1, int rx_rest = -1);
+  // of dropping them, so that they meet the input as it drops up to the next start. With
+  // silent set, ERR_STATUS must still read errors_before once those beats are dropped.
+  task automatic flush_and_rerun(int ch_rest, int flush_write = -1, int rx_rest = -1,
+                                 bit silent = 0, logic [31:0] errors_before = '0);
     logic [1:0] resp;
     logic [31:0] ctrl;
     int polls;
@@ -1006,6 +1008,17 @@ module tb_top;
     u_score.flush_end();
     @(negedge clk);
     u_ch.clear();
+
+    // Dropping after a flush is silent
+    if (silent) begin
+      host_read(ADDR_ERR_STATUS, ctrl);
+      if (ctrl !== errors_before)
+        fail($sformatf(
+             "ERR_STATUS reads %h after the beats dropped behind the flush, %h before the flush",
+             ctrl,
+             errors_before
+             ));
+    end
     clear_status();
 
     $display("good pass after the flush from cycle %0d", cycle);
@@ -1032,6 +1045,7 @@ module tb_top;
   // Output stalled inside a group, on the beat that +lcw_flush_beat names (1 when absent)
   task automatic scenario_flush_output();
     int held_beat;
+    logic [31:0] err_status;
     if (!$value$plusargs("lcw_flush_beat=%d", held_beat)) held_beat = 1;
     if (held_beat < 1) fail("+lcw_flush_beat takes a beat after the first");
     start_first_job();
@@ -1046,15 +1060,17 @@ module tb_top;
     if (!(llr_tvalid && u_score.beat_index == held_beat))
       fail($sformatf("beat %0d of a group not held on the LLR stream", held_beat));
     wait (!host_busy);
+    host_read(ADDR_ERR_STATUS, err_status);
     @(negedge clk);
     u_ch.keep_presented();
-    flush_and_rerun(u_ch.limit);
+    flush_and_rerun(u_ch.limit, -1, -1, 1, err_status);
   endtask
 
   // TVALID low inside a job: RX stops halfway and the output drains. An odd count leaves
   // an SFBC job's even RE waiting for its partner.
   task automatic scenario_flush_gap();
     int stop;
+    logic [31:0] err_status;
     start_first_job();
     stop = u_rx.limit / 2 | 1;
     if (stop >= u_rx.limit) stop = u_rx.limit - 1;
@@ -1063,9 +1079,10 @@ module tb_top;
     wait (!host_busy);
     wait_cycles(2 * WAIT_LAT + 200);
     if (!u_score.packet_open) fail("no packet open before the flush");
+    host_read(ADDR_ERR_STATUS, err_status);
     @(negedge clk);
     u_ch.keep_presented();
-    flush_and_rerun(u_ch.limit);
+    flush_and_rerun(u_ch.limit, -1, -1, 1, err_status);
   endtask
 
   // An odd beat count inside the first job, which must be an eight-antenna job, so that the
@@ -1094,6 +1111,7 @@ module tb_top;
   task automatic scenario_flush_half();
     int stop;
     int job_end;
+    logic [31:0] err_status;
     deadline = cycle + budget;
     load_traffic();
     u_rx.limit = first_job_beats(rx_beats);
@@ -1108,21 +1126,24 @@ module tb_top;
     wait (!host_busy);
     wait_cycles(2 * WAIT_LAT + 200);
     if (!u_score.rx_half_held) fail("no half RE held before the flush");
+    host_read(ADDR_ERR_STATUS, err_status);
     @(negedge clk);
     u_ch.keep_presented();
-    flush_and_rerun(u_ch.limit, -1, job_end);
+    flush_and_rerun(u_ch.limit, -1, job_end, 1, err_status);
   endtask
 
   // Channel stops after the first beat of a packet
   task automatic scenario_flush_channel();
     int cut;
+    logic [31:0] err_status;
     start_first_job();
     cut = 3 * (u_ch.limit / 6) + 1;
     u_ch.limit = cut;
     wait (u_ch.taken >= cut);
     wait (!host_busy);
     wait_cycles(2 * WAIT_LAT + 200);
-    flush_and_rerun(cut + 2);
+    host_read(ADDR_ERR_STATUS, err_status);
+    flush_and_rerun(cut + 2, -1, -1, 1, err_status);
   endtask
 
   // A first pass over the jobs of the case before meta's flush_ops, with the inputs cut at
