@@ -38,6 +38,7 @@ $(call add_test,top_groups_one,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=groups_one
 $(call add_test,top_groups_split,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=groups_split)
 $(call add_test,top_jobs,tb_top,dv/top/tb_top.f,1,+lcw_case=jobs)
 $(call add_test,top_jobs_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs +lcw_valid=70 +lcw_ready=70)
+$(call add_test,top_jobs_stall,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_stall)
 $(call add_test,top_keep,tb_top,dv/top/tb_top.f,1 2,+lcw_case=keep)
 $(call add_test,top_mu_wanted,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=mu_wanted)
 $(call add_test,top_r1_qpsk,tb_top,dv/top/tb_top.f,1,+lcw_case=r1_qpsk)
@@ -167,6 +168,10 @@ $(call add_test,top_zero_a8_jobs_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_a8
 $(call add_test,top_zero_a8_changes,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=zero_a8_changes)
 $(call add_test,top_zero_a8_flush_half,tb_top,dv/top/tb_top.f,1 2,+lcw_case=zero_a8_changes +lcw_scenario=flush_half)
 $(call add_test,top_zero_a8_reset_half,tb_top,dv/top/tb_top.f,1 2,+lcw_case=zero_a8_changes +lcw_scenario=reset_half)
+# QR rate at the channel port at two, four and eight antennas, groups of one RE
+$(call add_test,top_qr_x2,tb_top,dv/top/tb_top.f,1 2,+lcw_case=qr_x2)
+$(call add_test,top_qr_x4,tb_top,dv/top/tb_top.f,1 2,+lcw_case=qr_x4)
+$(call add_test,top_qr_x8,tb_top,dv/top/tb_top.f,1 2,+lcw_case=qr_x8)
 # Job changes between two, four and eight antennas with the test enable high beside a block
 # with it low, both against the model
 $(call add_test,top_test_en_a8_changes,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a8_changes +lcw_test_en=1)

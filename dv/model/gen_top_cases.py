@@ -682,7 +682,8 @@ def tests():
                      " groups, then a packet without a start flag while no job is queued",
                      [Spec(job(0x54, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
                            ch_fault=(("early", 0), ("stray_after",)))], busy))
-    return out + qam1024_tests() + late + ant8_tests() + acc_tests()
+    return out + qam1024_tests() + late + ant8_tests() + acc_tests() + qr_rate_tests() + \
+        reuse_tests()
 
 
 # 1024-QAM
@@ -1816,6 +1817,46 @@ def acc_tests():
                  kind="acc_shift_t", columns=(TINY,), far=(("scale", 8.0),),
                  nvi=((0xFFFF, 63), (0x8000, 24), (0x8000, 20), (0xFFFF, 30)))], lat)
     return out
+
+
+# QR rate at the ports. Groups of one RE at every antenna count, so that the QR unit's rate of
+# one group per 18 cycles sets the pace and every RE waits for its own group.
+
+def qr_rate_tests():
+    meta = {"measure": "lat,qr,chlat"}
+    return [
+        Test("qr_x2", "groups of one RE at two antennas, the QR unit setting the pace",
+             [Spec(job(0x45, 48, 1, rank=2, mods=(2, 1, 0, 0), ant2=True), snr=20)], meta),
+        Test("qr_x4", "groups of one RE at four antennas, the QR unit setting the pace",
+             [Spec(job(0x46, 48, 1, rank=4, mods=(1, 2, 0, 3)), snr=22)], meta),
+        Test("qr_x8", "groups of one RE at eight antennas, the QR unit setting the pace",
+             [Spec(job8(0x47, 48, 1, rank=4, mods=(3, 1, 2, 0)), snr=14)], meta)]
+
+
+# More jobs than contexts under long output stalls, so that a context is copied anew while the
+# groups of the job that last held it still wait in the output buffer
+
+def reuse_tests():
+    stall = {"rx_valid": 90, "ch_valid": 90, "llr_ready": 80, "llr_stall": 300}
+    jobs = [(job(0x30, 12, 6), 12),
+            (job(0x31, 12, 6, rank=2, mods=(1, 2, 0, 0)), 20),
+            (job(0x32, 12, 6, dp.MU, 3, (0, 1, 2, 0), wanted=2), 20),
+            (job(0x33, 12, 6, dp.SFBC, 2, (2, 0, 0, 0)), 20),
+            (job(0x34, 12, 12, rank=4, mods=(3, 3, 3, 3)), 28),
+            (job(0x35, 12, 6, rank=3, mods=(1, 1, 1, 0), lvec=L_FULL), 16),
+            (job(0x36, 12, 6, rank=2, ant2=True, mods=(3, 1, 0, 0)), 28),
+            (job(0x37, 12, 12, rank=4, mods=(0, 1, 2, 3), llr_clip=9), 22),
+            (job(0x38, 12, 6, dp.MU, 4, (3, 2, 1, 0), wanted=0), 24),
+            (job(0x39, 12, 6, rank=2, mods=(2, 2, 0, 0), lvec=L64_24), 20),
+            (qjob(0x3A, 12, 6, rank=4, mods=(M, M, M, M)), 40),
+            (job(0x3B, 12, 6, dp.SFBC, 2, (1, 0, 0, 0), ant2=True), 16),
+            (job8(0x3C, 12, 6, rank=3, mods=(2, 1, 3, 0)), 18),
+            (job(0x3D, 12, 4, dp.MU, 2, (1, 3, 0, 0), wanted=1), 24),
+            (job(0x3E, 12, 6, mods=(3, 0, 0, 0)), 24),
+            (job(0x3F, 12, 6, rank=4, mods=(2, 2, 2, 2), lvec=L64_24), 22)]
+    return [Test("jobs_stall", "sixteen back-to-back jobs of 12 REs in mixed modes under"
+                 " 300-cycle output stalls, contexts reused while groups of the jobs that held"
+                 " them wait in the output buffer", [Spec(j, snr=snr) for j, snr in jobs], stall)]
 
 
 def main():
