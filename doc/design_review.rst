@@ -98,10 +98,12 @@ covers it. Every test named in this table passes in ``make test``.
        the old job's buffered words left with the new job's tag.
      - High
      - Each output buffer entry keeps its own tags.
-     - ``top_zero_jobs`` and ``top_r4_mods``: long output stalls hold up to
-       46 groups across short jobs of mixed modes, every TUSER field checked.
-       The output schedule of release 1.1 stops admission at the first
-       refused beat, so the 64 entries no longer fill
+     - ``top_jobs_stall``: sixteen 12-RE jobs of mixed modes under long
+       output stalls, so that each of the eight contexts takes a second job
+       while groups of its first still wait in the output buffer, every TUSER
+       field checked. ``top_jobs`` and ``top_q1024_jobs`` reuse contexts the
+       same way at full rate. The output schedule of release 1.1 stops
+       admission at the first refused beat, so the 64 entries no longer fill
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
      - Medium

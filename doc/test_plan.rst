@@ -77,6 +77,13 @@ reset_half     As reset, with the reset coming while the block holds the first
                first after the reset, the second beat in the first cycle
 =============  ==================================================================
 
+The flush_output, flush_gap, flush_channel and flush_half scenarios read
+ERR_STATUS before the FLUSH write and again once the beats that follow the flush
+have been dropped, and the two reads must agree, because an input drops beats
+silently after a flush. The other two flush scenarios leave this out, since
+flush_edge times the write to the cycle and the first pass of flush_random may
+still raise errors of its own.
+
 Every run checks the following.
 
 * Every LLR beat matches ``expected.txt`` (TDATA under TKEEP, TKEEP, TUSER and
@@ -315,7 +322,7 @@ case.
    * - r2_mods, r3_mods, r4_mods
      - Every modulation at ranks 2 to 4 and mixed modulations per layer, with
        random valid and ready. r4_mods adds 300-cycle output stalls, so the
-       output buffer holds up to 46 groups over several short jobs (R10). Random
+       output buffer holds up to 46 groups over several short jobs. Random
        rank-3 and rank-4 cases (R3)
    * - mu_wanted
      - Multi-user, the wanted layer at every position
@@ -342,6 +349,12 @@ case.
    * - jobs_random
      - The jobs case with input TVALID and output TREADY at 70% per cycle
        (``+lcw_valid=70 +lcw_ready=70``), without its latency and rate figures
+   * - jobs_stall
+     - Sixteen back-to-back jobs of 12 REs in mixed modes (1024-QAM, two and
+       eight antennas among them) under 300-cycle output stalls. Each context
+       takes a second job while groups of its first still wait in the output
+       buffer, so each of those groups must keep its own tag (R10). r4_mods
+       and zero_jobs hold only eight jobs, as many as there are contexts
    * - keep
      - Rank-4 jobs whose second beats hold 6, 10, 12 and 14 LLRs
    * - deficient
@@ -350,9 +363,10 @@ case.
      - Saturated samples with a tiny noise variance
    * - ties
      - Exact metric ties (R4)
-   * - err_short, err_long, err_tlast, err_end, err_tag
-     - RX TLAST early, RX beats past the RE count, lost RX TLAST, lost end flag
-       and a wrong RX tag, each followed by a good job (R8)
+   * - err_short, err_long, err_tlast, err_end, err_tag, err_stray
+     - RX TLAST early, RX beats past the RE count, lost RX TLAST, lost end flag,
+       a wrong RX tag and two RX beats without a start between two jobs, each
+       followed by a good job (R8)
    * - err_short_ch_short
      - RX TLAST on RE 1 of 40 in groups of 1 and a two-beat channel packet for
        group 30, which arrives after the RX stream ended and is discarded but
@@ -567,10 +581,26 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
    * - a8_rate, zero_a8_rate
      - Rank 4, groups of 6, TREADY high at eight antennas: exactly 3.000 cycles
        per RE, latency and channel-group latency
-   * - a8_jobs, a8_jobs_random, zero_a8_jobs_rate
-     - Back-to-back eight-antenna jobs of 12 REs in every mode at 3.000 cycles
-       per RE with latency checked (D6), and the model's case at 70% valid and
-       ready. The four-antenna figure is q1024_jobs and zero_jobs_rate
+   * - qr_x2, qr_x4, qr_x8
+     - One 48-RE job in groups of one RE at two, four and eight antennas, so
+       that the QR unit sets the pace and every RE waits for its own group.
+       The channel port must take a group every 18 cycles in steady state and
+       every RE must leave at ``LAT``. The channel-group latency is that of the
+       first group, the only one that no earlier RE's admission hides, and
+       must be at most 200 cycles
+   * - a8_jobs, a8_jobs_random
+     - Twelve back-to-back eight-antenna jobs of 12 REs in every mode, held to
+       3.000 cycles per RE with latency checked (D6), and the same case at 70%
+       valid and ready. a8_jobs and its twin test_en_a8_jobs are known failures
+       at 3.028 cycles per RE. The four-antenna figure is jobs and q1024_jobs
+   * - a8_jobs13
+     - The same twelve jobs with 13 REs each (14 for the SFBC job), the
+       interface's full-rate job length at eight antennas, at 3.000 cycles per
+       RE with latency checked (D6)
+   * - zero_a8_jobs_rate
+     - Eight back-to-back eight-antenna jobs of 12 REs on all-zero channels at
+       3.000 cycles per RE. With eight jobs each has a context of its own, so
+       this run does not reach the context limit of D6
    * - a8_changes, a8_changes_random, zero_a8_changes
      - Jobs of eight, four and two antennas in turn, each admitted in the slot
        after the last with the previous job in flight, at full rate with
@@ -879,10 +909,10 @@ the job at the output.
    * - llr_beat_held
      - An LLR beat held by TREADY low, then taken
    * - outstanding_most
-     - 46 REs admitted and not yet out, the most the output schedule allows.
-       Admission stops within three cycles of the first refused beat, so only
-       the REs of the slots in flight reach the buffer, and its 64 entries
-       never fill
+     - 46 REs admitted and not yet out, as many as full-rate admission holds
+       in ``LAT`` cycles. Admission stops within three cycles of the first
+       refused beat, so only the REs of the slots in flight and one more slot
+       reach the buffer (47 in jobs_stall), and its 64 entries never fill
    * - rx_waits, ch_waits
      - An input beat waiting for TREADY
    * - sfbc_pair_gap
