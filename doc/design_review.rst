@@ -161,7 +161,8 @@ covers it. Every test named in this table passes in ``make test``.
        four), and the design states that a record is released one cycle after
        its last RE's rotation tap.
      - ``top_groups_one``: that case, bit-exact, latency 137, and the second
-       job at 4.000 cycles per RE
+       job held to 3.000 cycles per RE, the interface's figure for a job whose
+       records are all in the store
    * - U2
      - The credit return runs from ``i_llr_tready`` through the packer into the
        controller's credit count in one cycle, across the unit boundary, and

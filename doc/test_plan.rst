@@ -337,8 +337,9 @@ case.
      - Groups of 1, 6 and odd sizes, with latency checked
    * - groups_one
      - A 120-RE job in one group, so that the QR unit fills the store, then a
-       12-RE job in groups of 1, bit-exact with latency checked. The second job
-       must be admitted at 4.0 cycles per RE, three slots in four (U1)
+       12-RE job in groups of 1, bit-exact with latency checked. Every record
+       of the second job is in the store and the QR unit writes none while it
+       runs, so it must be admitted at 3.0 cycles per RE (U1)
    * - groups_split
      - The same long first job, then a 13-RE job in groups of 2, whose last
        group has one RE, and a 12-RE job in groups of 2. Every record is in

@@ -644,12 +644,13 @@ def tests():
                   ch_fault=(("early", 1), ("stray_after",)))])
 
     # One group of 120 REs lets the QR unit fill the store with the next job's records, which
-    # then load one word per cycle, four cycles a record
+    # then load one word per cycle, three cycles a record, so one record per slot while the QR
+    # unit writes none
     one_re = [Spec(job(0x16, 120, 120, rank=2, mods=(1, 2, 0, 0)), snr=20),
               Spec(job(0x17, 12, 1, rank=4, mods=(2, 1, 3, 0)), snr=22)]
     out.append(Test("groups_one", "a job in groups of 1 RE with every record waiting in the store,"
-                    " three REs in four slots",
-                    one_re, {"measure": "lat,rate", "rate_tag": "17", "rate_limit": "4.0"}))
+                    " one RE per slot",
+                    one_re, {"measure": "lat,rate", "rate_tag": "17", "rate_limit": "3.0"}))
     # Appended after the 1024-QAM cases, so that every earlier case keeps its seed
     late = []
     split = [Spec(job(0x18, 120, 120, rank=2, mods=(1, 2, 0, 0)), snr=20),
