@@ -102,8 +102,11 @@ later, and their cases (A1, A2 and C1) are in the last section.
        the old job's buffered words left with the new job's tag.
      - High
      - Each output buffer entry keeps its own tags.
-     - ``top_zero_jobs`` and ``top_r4_mods``: long output stalls hold up to
-       46 groups across short jobs of mixed modes, every TUSER field checked
+     - ``top_jobs_stall``: sixteen 12-RE jobs of mixed modes under long
+       output stalls, so that each of the eight contexts takes a second job
+       while groups of its first still wait in the output buffer, every TUSER
+       field checked. ``top_jobs`` and ``top_q1024_jobs`` reuse contexts the
+       same way at full rate.
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
      - Medium
@@ -162,7 +165,8 @@ later, and their cases (A1, A2 and C1) are in the last section.
        RE's rotation tap. The record has since shrunk to three words, so such
        a job runs at one RE per slot while the QR unit writes no record.
      - ``top_groups_one``: that case, bit-exact, latency 137, and the second
-       job at 3.000 cycles per RE against a limit of 4
+       job held to 3.000 cycles per RE, the interface's figure for a job whose
+       records are all in the store
    * - U2
      - The credit return runs from ``i_llr_tready`` through the packer into the
        controller's credit count in one cycle, across the unit boundary, and
