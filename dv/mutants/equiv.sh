@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence proof of one mutant against the unchanged RTL of its module
-# Usage: equiv.sh ID   with TABLE and PROOF_DIR taken from the environment
+# Usage: equiv.sh ID   with TABLE, PROOF_DIR and PROOF_TIMEOUT (seconds per miter task) taken from
+# the environment
 set -euo pipefail
 table=${TABLE:-dv/mutants/table.tsv}
 work=${PROOF_DIR:-build/mutant-proofs}
@@ -28,6 +29,38 @@ if [ "$(tr -s ' ' <<< "${current#"$indent"}")" != "$(tr -s ' ' <<< "$old")" ]; t
 fi
 NEW_LINE=$indent$new awk -v number="$line" 'FNR == number { print ENVIRON["NEW_LINE"]; next } 1' \
   "$file" > "$dir/$file"
+
+# A row with a miter of its own (dv/mutants/ID.sby) is proved against the unchanged module, with
+# the copy renamed MODULE_mutant, and every task of the miter must end with status 0
+if [ -f "dv/mutants/$id.sby" ]; then
+  proof=$(cd "$dir" && pwd)
+  sed -E "s/^module $module\b/module ${module}_mutant/" "$dir/$file" > "$proof/${module}_mutant.sv"
+  if ! grep -q "^module ${module}_mutant\b" "$proof/${module}_mutant.sv"; then
+    echo "equiv: no module $module in $file"
+    exit 1
+  fi
+  tasks=$(cd dv/mutants && sby --dumptasks "$id.sby")
+  if [ -z "$tasks" ]; then
+    echo "equiv: dv/mutants/$id.sby names no tasks"
+    exit 1
+  fi
+  status=0
+  for task in $tasks; do
+    if (cd dv/mutants && MUTANT_FILE=$proof/${module}_mutant.sv timeout "${PROOF_TIMEOUT:-300}" \
+      sby -f -d "$proof/$task" "$id.sby" "$task") > "$proof/$task.log" 2>&1 &&
+      grep -Eq 'DONE \((PASS|FAIL), rc=0\)' "$proof/$task.log"; then
+      echo "$id $task: $(grep -Eo 'DONE \(.*\)' "$proof/$task.log" | tail -1)"
+    else
+      tail -20 "$proof/$task.log"
+      echo "$id $task did not pass, see $proof/$task.log"
+      status=1
+    fi
+  done
+  if [ $status -eq 0 ]; then
+    echo "$id equivalent: $module proved equal to its mutant by the miter of dv/mutants/$id.sby"
+  fi
+  exit $status
+fi
 
 # Both sides read the whole file list and keep the mutated module as the top
 sources() {

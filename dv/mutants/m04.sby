@@ -1,0 +1,32 @@
+# Mutant m04 against the channel receiver, run by equiv.sh with MUTANT_FILE naming the copy with
+# the row applied and its module renamed. The receiver's own assertions are left out (SYNTHESIS),
+# because they speak of the aligner's job queue, which the miter leaves free. The prove task is
+# unbounded (k-induction at depth 2), and the withdraw task must fail within 12 cycles.
+[tasks]
+prove
+cover
+withdraw
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 12
+withdraw: mode bmc
+withdraw: depth 12
+withdraw: expect fail
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+~withdraw: read_slang -D SYNTHESIS --top lcw_m04_miter lcw_pkg.sv lcw_align_match.sv lcw_align_ch.sv lcw_align_ch_mutant.sv lcw_m04_miter.sv
+withdraw: read_slang -D SYNTHESIS -D LCW_SOURCE_WITHDRAWS --top lcw_m04_miter lcw_pkg.sv lcw_align_match.sv lcw_align_ch.sv lcw_align_ch_mutant.sv lcw_m04_miter.sv
+prep -top lcw_m04_miter
+
+[files]
+../../rtl/lcw_pkg.sv
+../../rtl/lcw_align_match.sv
+../../rtl/lcw_align_ch.sv
+lcw_m04_miter.sv
+lcw_align_ch_mutant.sv ${MUTANT_FILE}
