@@ -1078,16 +1078,24 @@ proof holds constant (``i_watch``), so the proof covers every position and the
 reference models stay a few registers wide. In simulation the testbench moves
 the index to the next group or record as soon as the watched one has left.
 
-Mutant m04, in the channel receiver, keeps dropping silent after a start flag
-that cuts a channel packet short. ``top_err_ch_cut_stray`` sets up that case:
-the cut is the only start since reset, so the stray packet behind the next
-job's early end flag must raise CH_START. Since every job start clears silent
-dropping, the start beat left on the bus is taken as a start before the value
-is read, so the mutant survives for every source that keeps the AXI4-Stream
-rules and stays open. Before that change the test killed it, and neither PDR
-(30 minutes) nor k-induction without helper invariants (depth 20, whose base
-case reached 5 cycles in a minute) had closed a proof with those rules. No
-proof has been tried on the current design.
+Mutant m04, in the channel receiver, sets the quiet bit instead of clearing it
+when a start flag cuts a channel packet short. That branch leaves the start beat
+on the bus, the AXI4-Stream rules keep it there, and every decision that takes
+it as a start rewrites the bit, so no output can change. ``dv/mutants/m04.sby``
+proves this with a miter of ``lcw_align_ch`` and a copy that
+``dv/mutants/equiv.sh`` makes from the table's row at run time. Both copies
+leave the same power-up state through a reset, see the same inputs, and may be
+reset or flushed again in any cycle. The assumptions are the source rules (TVALID, TDATA, TUSER and TLAST held from
+TVALID to the handshake, also through a flush, and TVALID low in reset), and
+every other input is free. The proof is unbounded, by k-induction at depth 2,
+with helper invariants saying that every register but the quiet bits is equal
+and that the quiet bits differ only while a start beat is held. A cover task
+shows the copies part and meet again. A third task drops the rule that holds a
+beat and must find a difference, and it does: the source withdraws the start
+beat and offers one without a start flag, and only the unchanged module raises
+CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
+``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
+every job start cleared silent dropping.
 
 Not covered
 -----------
