@@ -12,17 +12,19 @@ SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 This is release 1.2, which the VERSION register reads as 0x00010200. It adds
 eight receive antennas to release 1.1, chosen per job in every mode and with
 every modulation, and an output lag count that credits the free beat cycles of
-every slot. It also closes the accuracy target on every mix, those that 1.1
-missed included, with a shift per column in the QR, a bound on the rotated
-vector and 20-bit distances (`doc/detection.rst`). These change the LLR values
+every slot. It also meets the accuracy target on every mix of equal layer
+power, those that 1.1 missed included, with a shift per column in the QR, a
+bound on the rotated vector and 20-bit distances (`doc/detection.rst`). These change the LLR values
 of every mode at every antenna count, within the accuracy and BER targets. No
 port changes width, and software and wiring made for 1.0 or 1.1 keep working,
 with one exception: a driver that wrote 1 to the unused bit 5 of DESC_CFG now
 selects eight antennas. The results table gives the figures of the release's
 sign-off runs, each with the make target that measured it, and the known
-issues at the end list what those runs did not show or missed. One target is
-still missed: the full rate of back-to-back eight-antenna jobs of 12 REs,
-which run at 3.028 cycles per RE.
+issues at the end list what those runs did not show or missed. Two targets
+are still missed: the full rate of back-to-back eight-antenna jobs of 12 REs,
+which run at 3.028 cycles per RE, and the accuracy of a multi-user 1024-QAM
+wanted layer 6 dB or more below its QPSK interferers (2.82% of the clip at
+6 dB).
 
 ```
  s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
@@ -153,9 +155,10 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
 | Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 103 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
+| Output credits when refused beats keep pace with the free beat cycles (TREADY high one cycle in three) | every beat bit-exact with its tags | pass, all 64 credits taken | `make test` (`top_lag_fill`) |
 | Channel-group latency at the ports | at most 200 | 110 at four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`) |
 | QR unit latency, group to record written | at most 200 | 106 at every antenna count | `make test` (`qr`) |
-| QR rate | one group per 18 cycles | 18.0 at every antenna count | `make test` (`qr`) |
+| QR rate | one group per 18 cycles | 18.0 at every antenna count, in the unit and at the block's ports | `make test` (`qr`, `top_qr_x2`, `top_qr_x4`, `top_qr_x8`) |
 | QR reconstruction, largest part of A - QR in units of A | at most 2.5 (`doc/detection.rst`) | 1.75 over 1,106 records of two, four and eight antennas | `make test` (`qr`) |
 | BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.09 dB | `make ber` |
@@ -164,6 +167,7 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Mean absolute LLR error against float, the 1.0 mixes | 2% of clip | 0.22% at most, 7 of 7 mixes | `make accuracy` |
 | Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas and saturated 256-QAM | 2% of clip | 0.04% to 0.89%, 12 of 12 mixes, 0.89% for multi-user 4x4 with three QPSK interferers and for 2x2 1024-QAM with samples saturated at 8 times full scale | `make accuracy` |
 | Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.11% to 0.57%, 11 of 11 mixes | `make accuracy` |
+| Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers | 2% of clip | 2.82% and 9.84%, 0 of 2 mixes (known issues) | `make accuracy` |
 | Top-level and unit tests | all pass | 423 runs: 421 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
@@ -309,6 +313,15 @@ job's time excludes that rerun.
   all at the top position. The floating-point run of `make accuracy` shares the
   bound, so the accuracy figures cannot show what it costs. The BER figures
   against exact max-log ML include it.
+- Two accuracy mixes miss the 2% target: multi-user 4x4 with a 1024-QAM
+  wanted layer 6 dB below three QPSK interferers (2.82% of the clip) and 12 dB
+  below (9.84%), against 0.89% at equal power (`make accuracy`, design review
+  A1). The column shift keeps the weak column's bits through Q, but R, the
+  rotated vector and the distances stay in the common scale of the strong
+  columns, and the PED's shift of 12 floors the weak layer's distances. On
+  the model a PED shift of 10 with two more metric bits gives 0.93% and 4.44%,
+  and a column shift capped at 6 gives 1.78% and 6.73%. Neither meets the
+  target at 12 dB, and neither is built.
 - Back-to-back eight-antenna jobs of 12 REs run at 3.028 cycles per RE
   (`top_a8_jobs` and its twin `top_test_en_a8_jobs`, listed as known failures
   in `dv/known_failures.txt`), against the 3.000 target of design review D6.
@@ -402,12 +415,6 @@ job's time excludes that rerun.
   can be committed until software flushes (stated in `doc/interface.rst`). The
   block keeps answering on every port and raises RX_START or CH_START, so this
   is a stall that the documented recovery ends, not a hang.
-- Mutant m04 (`dv/mutants/table.tsv`, in the channel receiver) survives and is
-  open. Since every job start clears silent dropping, the start beat that its
-  branch leaves on the bus is taken as a start before the value it sets is
-  read, so it is believed equivalent for every source that keeps the
-  AXI4-Stream rules, which no test can break. No proof with those rules has
-  been tried on the current design (`doc/test_plan.rst`, Formal proofs).
 - The two allowed mutant waivers are used by m05 and m21. Mutants m38 and m28
   left the table because their lines are gone (the controller's credit bit at
   a lag count of 0, and the flip block's unsaturated sum of two PEDs), and no
