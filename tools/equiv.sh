@@ -3,6 +3,7 @@
 # usage: equiv.sh DIR TOP FILE_LIST NETLIST STAGES_DIR DEFINES PARAMETERS BUDGET LIBERTY..
 # DIR is a real folder; the inputs are copied into DIR/in, one folder below the job. PARAMETERS
 # are NAME=VALUE words for the top, as given to synthesis. BUDGET is the wall time in seconds.
+# EQUIV_THREADS, if set, caps eqcheck's threads.
 set -euo pipefail
 
 if [ $# -lt 9 ]; then
@@ -78,6 +79,7 @@ $control_rule
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: $budget
+${EQUIV_THREADS:+threads: $EQUIV_THREADS}
 EOF
 
 cd "$dir"

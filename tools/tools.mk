@@ -1,7 +1,7 @@
 # Simulator and synthesis commands
 
 SIM_DEFAULT := poppy
-FLOW_TOOLS := poppy gatesyn
+FLOW_TOOLS := poppy gatesyn eqcheck
 
 # $(call sim_run,FILE_LIST,TOP,SEED)
 sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
