@@ -1,20 +1,29 @@
 #!/usr/bin/env bash
-# Equivalence proof of one mutant against the unchanged RTL of its module
-# Usage: equiv.sh ID   with TABLE and PROOF_DIR taken from the environment
+# Equivalence proof of one mutant against the unchanged RTL, through a netlist of its scope
+# Usage: equiv.sh ID   with TABLE, PROOF_DIR, PROOF_BUDGET and JOBS taken from the environment
 set -euo pipefail
 table=${TABLE:-dv/mutants/table.tsv}
+scopes=dv/mutants/scopes.tsv
 work=${PROOF_DIR:-build/mutant-proofs}
+budget=${PROOF_BUDGET:-1200}
 id=${1:?usage: equiv.sh ID}
 
-IFS=$'\t' read -r _ file line _ _ _ old new _ _ < <(
-  grep -v -e '^#' -e '^id'$'\t' -e '^$' "$table" | awk -F'\t' -v id="$id" '$1 == id'
-)
+# A file of comments alone has no rows, which is not an error
+rows() {
+  grep -v -e '^#' -e '^id'$'\t' -e '^$' "$1" || [ $? -eq 1 ]
+}
+
+IFS=$'\t' read -r _ file line _ _ _ old new _ _ < <(rows "$table" | awk -F'\t' -v id="$id" '$1 == id')
 if [ -z "${file:-}" ]; then
   echo "equiv: no row $id in $table"
   exit 1
 fi
+
+# The row's own module, unless the scopes file names an enclosing one
+scope=$(rows "$scopes" | awk -F'\t' -v id="$id" '$1 == id { print $2 }')
+scope=${scope:-$(basename "$file" .sv)}
+
 dir=$work/$id
-module=$(basename "$file" .sv)
 rm -rf "$dir"
 mkdir -p "$dir"
 cp -r rtl "$dir/rtl"
@@ -28,47 +37,20 @@ if [ "$(tr -s ' ' <<< "${current#"$indent"}")" != "$(tr -s ' ' <<< "$old")" ]; t
 fi
 NEW_LINE=$indent$new awk -v number="$line" 'FNR == number { print ENVIRON["NEW_LINE"]; next } 1' \
   "$file" > "$dir/$file"
+sed "s#^rtl/#$dir/rtl/#" rtl/lcw.f > "$dir/lcw.f"
 
-# Both sides read the whole file list and keep the mutated module as the top
-sources() {
-  sed "s#^rtl/#$1/rtl/#" rtl/lcw.f | tr '\n' ' '
-}
-design() {
-  echo "read_slang --top $module $(sources "$1")"
-  echo "prep -top $module"
-  echo "async2sync"
-}
-{
-  echo "[gold]"
-  design "$PWD"
-  echo
-  echo "[gate]"
-  design "$PWD/$dir"
-  echo
-  echo "[strategy sat]"
-  echo "use sat"
-  echo "depth 5"
-  echo "timeout 60"
-  echo
-  # Wide arithmetic that SAT cannot close in time goes to PDR, whose structural hashing
-  # merges the logic the two designs share
-  echo "[strategy pdr]"
-  echo "use sby"
-  echo "engine abc pdr"
-
-  # Nets of the row that must not cut the design, as they keep a relation to their drivers
-  if [ -f "dv/mutants/$id.eqy" ]; then
-    echo
-    cat "dv/mutants/$id.eqy"
-  fi
-} > "$dir/$id.eqy"
-
-cd "$dir"
-eqy -f -j "${JOBS:-$(nproc)}" "$id.eqy" > eqy.log 2>&1 || true
-if grep -q 'Successfully proved designs equivalent' eqy.log; then
-  echo "$id equivalent: $module proved equal to its mutant"
+# Synthesis of the scope from the copy, then two checks of that netlist, against the unchanged
+# RTL and against the copy. The limit covers all three steps, and only exit 0 is a proof.
+limit=$((3 * budget))
+status=0
+timeout "$limit" tools/mutant_equiv.sh "$dir/check" "$scope" rtl/lcw.f "$dir/lcw.f" "$budget" ||
+  status=$?
+if [ $status -eq 0 ]; then
+  echo "$id equivalent: $scope proved equal to its mutant"
+elif [ $status -eq 124 ]; then
+  echo "$id not proved: ran past ${limit}s"
+  exit 1
 else
-  tail -20 eqy.log
-  echo "$id not proved, see $dir/eqy.log"
+  echo "$id not proved (status $status), see $dir/check"
   exit 1
 fi
