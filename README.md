@@ -110,6 +110,11 @@ make lint test elab
 ```
 
 CI runs it through `.ci/run`, followed by `make coverage formal mutants`.
+A mutant recorded as equivalent is proved either by a miter of its own
+(`dv/mutants/ID.sby`) or by synthesizing its module, or the enclosing module
+that `dv/mutants/scopes.tsv` names, from the mutated copy and checking that
+netlist against the unchanged and the mutated RTL with the equivalence
+checker (`tools/README.rst`).
 `make test-verilator` runs the same testbenches in Verilator. `make test` includes
 a constrained-random top-level regression on fixed seeds, and `make regress
 SEEDS="..."` runs it on any other seeds (`doc/test_plan.rst`). `make synth`,
@@ -176,7 +181,7 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (46 one-line faults, twelve of them over lines that 1.2 changed) | killed, proved equivalent, or at most two waived | 38 killed, 4 proved equivalent, 2 waived, 2 open (m04 and m50, known issues) | `make mutants` |
+| Mutants (46 one-line faults, twelve of them over lines that 1.2 changed) | killed, proved equivalent, or at most two waived | 38 killed, 4 proved equivalent (m04 by its own miter under the AXI4-Stream rules), 2 waived, 2 open (m43 and m50, known issues) | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 34 s | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 12 s | `make netlist-reset` |
@@ -423,9 +428,21 @@ job's time excludes that rerun.
 - Mutant m50 (`dv/mutants/table.tsv`, the top stage's distance saturation)
   survives and is open. It turns the saturated value -(2^19-1) into
   +(2^19-1), and the distance only reaches a square, so it is believed
-  equivalent at every output of `lcw_top`. The equivalence script proves a
-  mutant within its own module, where the changed `o_dist` port differs, and
-  no proof over `lcw_top` has been tried.
+  equivalent at every output of `lcw_top`. Within `lcw_top_rank` the changed
+  `o_dist` port differs. Over `lcw_top` the equivalence checker gave no answer
+  after 19 minutes, nor within 25 minutes with the reset named, with or
+  without the unreset registers chosen after it, because it finds no relation
+  between distance registers that hold -(2^19-1) in one design and 2^19-1 in
+  the other.
+- Mutant m43 (`dv/mutants/table.tsv`, the reset value of the aligner's
+  `y_hold_pend_r`) survives and is open. The earlier eqy proof counted it as
+  equivalent, but the equivalence checker shows that `o_adm_y` of
+  `lcw_align_rx` changes after a reset or flush, in a cycle without an
+  admission, and a bounded check of eqy's own partition of that register
+  fails, so that proof was unsound and the mutant flow no longer uses eqy.
+  The rotation unit reads the vector only with a valid tap, so the mutant is
+  believed equivalent at the block's ports. Only `lcw_top_mimo` holds both
+  ends, and it is too large for the mutant flow.
 - Some edges of the accuracy change are reached by no test. A distance of
   exactly 2^19 saturates to 2^19 - 1, and the 256 units that this takes off
   its PED cannot show in an LLR. Ties of the common-scale norms are directed
