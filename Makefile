@@ -149,8 +149,10 @@ test-info:
 FORMAL_DIR := build/formal
 FORMAL_SEEDS := 1 2 3
 FORMAL_TIMEOUT ?= 1200
-FORMAL_PROOFS := lcw_ctrl.prove lcw_ctrl.cover lcw_pack.prove lcw_pack.data lcw_pack.cover \
-  lcw_align.prove lcw_align.cover
+# Longest first, so that they start at once when jobs are few
+FORMAL_PROOFS := lcw_align.prove lcw_pack.prove_packet lcw_align.cover lcw_pack.data \
+  lcw_pack.prove_watch lcw_pack.prove_rest lcw_ctrl.prove_taps lcw_ctrl.prove_state \
+  lcw_ctrl.prove_order lcw_ctrl.cover lcw_pack.cover
 FORMAL_HARNESSES := ctrl pack align
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/proof-,$(addsuffix .result,$(FORMAL_PROOFS))) \
   $(foreach harness,$(FORMAL_HARNESSES),$(foreach seed,$(FORMAL_SEEDS),$(FORMAL_DIR)/sim-$(harness).s$(seed).result))
@@ -382,7 +384,8 @@ accuracy:
 	@$(PYTHON) dv/model/accuracy.py
 
 check-tools:
-	@for tool in verilator verilator_coverage slang sby yosys $(FLOW_TOOLS) timeout python3; do \
+	@for tool in verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 bitwuzla \
+	  $(FLOW_TOOLS) timeout python3; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 clean:

@@ -1,8 +1,7 @@
 # Input aligner framing with jobs of at most four REs in groups of at most two, at two, four or
 # eight antennas, at most two jobs held, and a free watched record position. Both tasks are
 # bounded at 18 cycles from reset, which reaches the first REs of the first jobs, a two-beat RE
-# and an RX_HALF fill (cover steps 10 to 13). The proof takes about 7 minutes. PDR did not close
-# within the time of a CI run.
+# and an RX_HALF fill (cover steps 10 to 13). PDR did not close within the time of a CI run.
 [tasks]
 prove
 cover
@@ -13,8 +12,11 @@ prove: depth 18
 cover: mode cover
 cover: depth 18
 
+# Bitwuzla takes about two minutes here, two thirds of the time of ABC's bmc3. Split into three
+# tasks it took one minute each, with half as much processor time again, which gains nothing
+# while the packer's a_packet_tag task takes two minutes, so the proof stays whole.
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

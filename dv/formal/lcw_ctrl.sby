@@ -1,11 +1,13 @@
 # Pipeline controller at reduced size: taps at 3, 5, 10, 12, 14, 21 and 23 cycles (two tap FIFOs
 # of two entries), a four-cycle flush, three credits, the package's eight contexts and the full
-# lag count, with jobs of one, two and three beats. The prove task is unbounded. k-induction does
-# not close here, because states that no run reaches (tap FIFO pointers out of step with the
+# lag count, with jobs of one, two and three beats. The prove tasks are unbounded. k-induction
+# does not close here, because states that no run reaches (tap FIFO pointers out of step with the
 # valid line) stay consistent for any number of idle cycles. PDR finds the strengthening
 # invariants itself and proves every assertion, the controller's own included, at any depth.
 [tasks]
-prove
+prove_taps prove
+prove_order prove
+prove_state prove
 cover
 
 [options]
@@ -28,6 +30,17 @@ wreduce
 opt_clean
 opt_expr -fine
 opt_clean
+
+# PDR closes the tap records, the admission order and the rest each in under a minute when it
+# proves them apart, and took about eight minutes on all of them at once. The three tasks
+# together hold every assertion, and the group counts stop a task whose names no longer match.
+prove: select -set taps lcw_ctrl_formal/g_tap_check*.a_tap_record
+prove: select -set order lcw_ctrl_formal/u_ctrl.a_taps_follow_admission
+prove: select -assert-count 7 @taps
+prove: select -assert-count 1 @order
+prove_taps: chformal -assert -remove lcw_ctrl_formal/t:$check @taps %d
+prove_order: chformal -assert -remove lcw_ctrl_formal/t:$check @order %d
+prove_state: chformal -assert -remove @taps @order
 
 [files]
 ../../rtl/lcw_pkg.sv
