@@ -1024,7 +1024,7 @@ so those proofs run the full-size units with a small environment.
      - What it leaves out
    * - ``lcw_ctrl_formal``
      - Taps at 3 to 23 cycles, a four-cycle flush, three credits, the eight
-       contexts. Unbounded (PDR)
+       contexts. Unbounded (PDR, in three tasks)
      - Every admitted RE once at every tap, in order, at the tap's offset, and
        nothing from before a flush. Contexts, the descriptor ready, credits,
        the lag count and its credit bit for each beat count, and everything
@@ -1069,9 +1069,62 @@ so those proofs run the full-size units with a small environment.
        channel receiver still owes groups of its old job is assumed away,
        because a group names its job only by context
 
+Each proof task runs the engine that was fastest on it. The bounded proofs of
+the packer and the aligner are run by yosys-smtbmc with Bitwuzla, which keeps
+the packer's buffer RAMs as arrays. The controller's unbounded proof runs ABC's
+PDR. PDR closes the seven tap records, ``a_taps_follow_admission`` and all the
+other assertions each in under a minute when it proves them apart, but
+took several minutes on all of them together, so they are three tasks
+(``prove_taps``, ``prove_order`` and ``prove_state``). The packer's ``prove``
+assertions are split the same way, because ``a_packet_tag`` alone takes half
+the time of the whole set: ``prove_packet`` holds it, ``prove_watch`` holds
+``a_group_tag``, ``a_group_keep``, ``a_group_beats`` and ``a_group_flags``, and
+``prove_rest`` the others. ``make formal`` runs the tasks in parallel. The
+tasks of one harness together hold every assertion, and each task checks the
+size of its named groups first, so a renamed assertion stops it instead of
+dropping out. The cover tasks keep Yices, which was faster on them than
+Bitwuzla.
+
+The table gives wall-clock times in seconds, each measured beside the earlier
+engine on the same machine while other jobs were running. Every task passed
+with both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 12 26 16
+
+   * - Task
+     - Engine
+     - Time (s)
+     - Earlier engine
+     - Time (s)
+   * - ``lcw_pack.prove_packet``, ``prove_watch``, ``prove_rest``
+     - Bitwuzla
+     - 131, 62, 49
+     - ABC bmc3, one task
+     - 580
+   * - ``lcw_pack.data``
+     - Bitwuzla
+     - 63
+     - ABC bmc3
+     - 197
+   * - ``lcw_align.prove``
+     - Bitwuzla
+     - 108
+     - ABC bmc3
+     - 158
+   * - ``lcw_ctrl.prove_taps``, ``prove_order``, ``prove_state``
+     - ABC PDR
+     - 43, 34, 42
+     - ABC PDR, one task
+     - 462
+
 The bounded proofs still reach real faults: applied to a copy of the RTL,
 mutant m02 fails the packer's ``a_group_keep`` at cycle 10, and mutants m03 and
-m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``.
+m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
+above, m03 and m07 fail those two at step 13, m36 fails the packer's
+``a_stall_report`` at step 9, and m11 fails the controller's ``prove_taps`` and
+``prove_state`` tasks.
 
 Each harness follows every group, record or job by one free index that the
 proof holds constant (``i_watch``), so the proof covers every position and the
