@@ -456,9 +456,12 @@ job's time excludes that rerun.
   because PDR did not close on them within a CI run. They reach a few groups
   and one flush in the packer and the first REs in the aligner, now with
   two-beat REs. Longer runs and context reuse are checked only by the same
-  properties in simulation (`doc/test_plan.rst`, Formal proofs). The packer
-  proof took 14.7 minutes in the last CI run, against the 20-minute limit of
-  `make formal`. The aligner
+  properties in simulation (`doc/test_plan.rst`, Formal proofs). The bounded
+  proofs run on Bitwuzla, and the packer's assertions are split into three
+  tasks, so the longest proof task (the packer's `prove_packet`) takes about
+  two minutes against the 20-minute limit of `make formal`, where the
+  packer's single ABC bmc3 task took about ten beside it (`doc/test_plan.rst`,
+  Formal proofs). The aligner
   proof proves that no malformed pair is admitted and that RX_HALF comes only
   with the fill that ends a job, and simulation alone checks that a malformed
   RE always ends its job.
