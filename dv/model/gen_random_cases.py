@@ -7,6 +7,8 @@ import sys
 
 import numpy as np
 
+import arith
+import constellation as cst
 import datapath as dp
 import framing as fr
 import gen_gate_cases
@@ -355,7 +357,8 @@ def draw_case(seed, res_target):
     return rng, specs, scenario, refuse_rate, meta
 
 
-def build(seed, res_target):
+def frame_case(seed, res_target):
+    """The drawn jobs, their beats on both inputs and what the block takes of them."""
     rng, specs, scenario, refuse_rate, meta = draw_case(seed, res_target)
     jobs = [s.job for s in specs]
     rx, ch, rx_first, ch_first, ch_first_end = [], [], [], [], []
@@ -375,6 +378,14 @@ def build(seed, res_target):
     out = fr.Outcome()
     fr.frame_rx(jobs, rx, out)
     fr.frame_ch(jobs, ch, out)
+    return (rng, specs, scenario, refuse_rate, meta, rx, ch, rx_first, ch_first, ch_first_end,
+            out)
+
+
+def build(seed, res_target):
+    (rng, specs, scenario, refuse_rate, meta, rx, ch, rx_first, ch_first, ch_first_end,
+     out) = frame_case(seed, res_target)
+    jobs = [s.job for s in specs]
     expected, res = [], 0
     for index, j in enumerate(jobs):
         taken = out.res[index]
@@ -443,12 +454,166 @@ def write(folder, seed, res_target):
         f"{meta['scenario']}, {meta['flow']}, ERR_STATUS {meta['err_status']}"
 
 
+# accuracy closure conditions that a seed reaches
+
+
+REACH_KEYS = ("clamped", "clamp_re", "dist", "dist_re", "met_max", "met_max_re")
+
+
+def far_distances(d, valid):
+    """Distances at or beyond the 20-bit limit, in all and per RE, where valid."""
+    beyond = (np.abs(d) >= gt.DIST_LIMIT) & valid
+    return int(np.sum(beyond)), beyond.reshape(len(beyond), -1).any(axis=1)
+
+
+def full_metrics(metric, valid):
+    full = (metric == arith.MET_MAX) & valid
+    return int(np.sum(full)), full.reshape(len(full), -1).any(axis=1)
+
+
+def search_reach(j, sb):
+    """Distances and metrics of every member of the hypothesis set, from its own symbols."""
+    fx = arith.FIXED
+    paths = dp.search(j, sb, fx)
+    soft = dp.counter_hypotheses(j, sb, paths, fx)
+    flips = dp.flip_paths(j, sb, paths, fx)
+    sym = np.concatenate([paths.sym] + [f.sym for f in flips], axis=1)
+    valid = soft.member_valid
+    dist, dist_re = 0, np.zeros(len(sym), dtype=bool)
+    for k in range(j.rank):
+        e = dp.cancel(j, sb, sym, k)
+        d = e - sb.r_diag[:, None, k, None] * sym[:, :, k]
+        count, any_re = far_distances(d, valid[..., None])
+        dist, dist_re = dist + count, dist_re | any_re
+    return (dist, dist_re) + full_metrics(soft.metric, valid)
+
+
+def rank1_reach(sb):
+    nb = dp.dim_bits(sb.mods[0, 0])
+    levels = cst.LEVELS[nb][cst.LEVEL_VALID[nb]]
+    d = sb.z[:, 0, :, None] - sb.r_diag[:, 0, None, None] * levels
+    return far_distances(d, True) + (0, np.zeros(len(d), dtype=bool))
+
+
+def sfbc_reach(even, odd):
+    """The terms of both SFBC decisions over every PAM value, x2 first, then x1 after the
+    cancellation of the decided x2, as the pair detection forms them."""
+    fx = arith.FIXED
+    nb = dp.dim_bits(even.mods[0, 0])
+    levels = cst.LEVELS[nb][cst.LEVEL_VALID[nb]]
+    z, r00, r11 = even.z[:, :2], even.r_diag[:, 0, None], even.r_diag[:, 1, None]
+    r01 = even.r_off[:, dp.OFF_INDEX[(0, 1)]]
+    zo, q00, q11 = odd.z[:, 2:], odd.r_diag[:, 2, None], odd.r_diag[:, 3, None]
+    q01 = odd.r_off[:, dp.OFF_INDEX[(2, 3)]]
+    x2_terms = ((z[:, 1, 0, None] + r11 * levels, zo[:, 1, 0, None] - q11 * levels),
+                (z[:, 1, 1, None] - r11 * levels, zo[:, 1, 1, None] - q11 * levels))
+    x2 = [levels[np.argmin(fx.madd(fx.ped(a), fx.ped(b)), axis=1)] for a, b in x2_terms]
+    u_re = z[:, 0, 0] + (r01[:, 0] * x2[0] + r01[:, 1] * x2[1])
+    u_im = z[:, 0, 1] + (r01[:, 1] * x2[0] - r01[:, 0] * x2[1])
+    v_re = zo[:, 0, 0] - (q01[:, 0] * x2[0] - q01[:, 1] * x2[1])
+    v_im = zo[:, 0, 1] - (q01[:, 0] * x2[1] + q01[:, 1] * x2[0])
+    x1_terms = ((u_re[:, None] - r00 * levels, v_re[:, None] - q00 * levels),
+                (u_im[:, None] - r00 * levels, v_im[:, None] + q00 * levels))
+    terms = x2_terms + x1_terms
+    d = np.stack([t for pair in terms for t in pair], axis=1)
+    metric = np.stack([fx.madd(fx.ped(a), fx.ped(b)) for a, b in terms], axis=1)
+    return far_distances(d, True) + full_metrics(metric, True)
+
+
+def job_reach(j, taken, groups):
+    """Reach counts of one job's REs, and the column shift of every active column of the
+    groups it received, by d."""
+    h, y, nvi_m, nvi_e, _ = gt.job_inputs(j, taken, groups)
+    fx = arith.FIXED
+    rec = dp.factorize(j, h, nvi_m, nvi_e, fx)
+    sb = dp.rotate(j, rec, y, fx)
+    counts = dict.fromkeys(REACH_KEYS, 0)
+
+    positions = 4 if j.mode == dp.SFBC else j.rank
+    raw = gt.unclamped_z(j, rec, y)[:, :positions]
+    cut = np.abs(raw) > gt.clamp_bound(j, rec)[:, :positions, None]
+    counts["clamped"] = int(np.sum(cut))
+    counts["clamp_re"] = int(np.sum(cut.any(axis=(1, 2))))
+
+    if j.mode == dp.SFBC:
+        evens = [i for i in range(len(taken)) if taken[i].index % 2 == 0]
+        even = sb.take(np.array(evens))
+        odd = gt.zero_sideband(even)
+        for k, i in enumerate(evens):
+            if i + 1 < len(taken) and not taken[i + 1].fill:
+                for f in ("z", "r_diag", "r_off"):
+                    getattr(odd, f)[k] = getattr(sb, f)[i + 1]
+        found = sfbc_reach(even, odd)
+    elif j.rank == 1:
+        found = rank1_reach(sb)
+    else:
+        found = search_reach(j, sb)
+    counts["dist"], counts["dist_re"] = found[0], int(np.sum(found[1]))
+    counts["met_max"], counts["met_max_re"] = found[2], int(np.sum(found[3]))
+
+    words = [groups[k].words for k in sorted(groups)]
+    shifts = np.zeros(dp.COL_SHIFT_MAX + 1, dtype=np.int64)
+    if words and j.layers > 1:
+        hg = np.array([gt.group_from_words(w)[0] for w in words])
+        _, _, d, _ = gt.column_shifts(j, hg)
+        shifts += np.bincount(d[:, :j.layers].ravel(), minlength=dp.COL_SHIFT_MAX + 1)
+    return counts, shifts
+
+
+def seed_reach(seed, res_target):
+    """Reach counts of one seed's case, by antenna count."""
+    case = frame_case(seed, res_target)
+    specs, out = case[1], case[-1]
+    counts = {a: dict.fromkeys(("res",) + REACH_KEYS, 0) for a in (2, 4, 8)}
+    shifts = {a: np.zeros(dp.COL_SHIFT_MAX + 1, dtype=np.int64) for a in (2, 4, 8)}
+    for index, spec in enumerate(specs):
+        j, taken = spec.job, out.res[index]
+        if not taken:
+            continue
+        found, d = job_reach(j, taken, out.groups[index])
+        counts[j.antennas]["res"] += len(taken)
+        for key, value in found.items():
+            counts[j.antennas][key] += value
+        shifts[j.antennas] += d
+    return counts, shifts
+
+
+def reach(first, last, res_target):
+    """Print the closure conditions each seed reaches and their sums over the range."""
+    total = {a: {} for a in (2, 4, 8)}
+    seeds_reaching = {}
+    columns = ["res"] + list(REACH_KEYS) + [f"d{k}" for k in range(dp.COL_SHIFT_MAX + 1)]
+    print("seed ant " + " ".join(f"{c:>10}" for c in columns))
+    for seed in range(first, last + 1):
+        counts, shifts = seed_reach(seed, res_target)
+        for a in (2, 4, 8):
+            row = dict(counts[a], **{f"d{k}": int(shifts[a][k]) for k in range(len(shifts[a]))})
+            print(f"{seed:4d} {a:3d} " + " ".join(f"{row[c]:>10}" for c in columns))
+            for c in columns:
+                total[a][c] = total[a].get(c, 0) + row[c]
+                if row[c]:
+                    seeds_reaching[(a, c)] = seeds_reaching.get((a, c), 0) + 1
+    seeds = last - first + 1
+    for a in (2, 4, 8):
+        print(f"sum  {a:3d} " + " ".join(f"{total[a][c]:>10}" for c in columns))
+    for a in (2, 4, 8):
+        print(f"hit  {a:3d} " + " ".join(f"{seeds_reaching.get((a, c), 0):>10}"
+                                         for c in columns) + f"  (of {seeds} seeds)")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--seed", type=int)
     parser.add_argument("--res", type=int, default=2500, help="REs to draw jobs for")
-    parser.add_argument("--out", type=pathlib.Path, required=True, help="case folder")
+    parser.add_argument("--out", type=pathlib.Path, help="case folder")
+    parser.add_argument("--reach", type=int, nargs=2, metavar=("FIRST", "LAST"),
+                        help="count the closure conditions of seeds FIRST to LAST, no case")
     args = parser.parse_args()
+    if args.reach:
+        reach(*args.reach, args.res)
+        return 0
+    if args.seed is None or args.out is None:
+        parser.error("--seed and --out are needed to write a case")
     print(write(args.out, args.seed, args.res))
     return 0
 
