@@ -247,6 +247,16 @@ def rx_beats_ant8(spec, y):
                 beat.last = False
             res += extra
             res[-1][-1].last = True
+        elif name == "long_start":
+            # k REs past the count, the last of them opened by a start with the job's own tag
+            extra = [half_beats(j, y, i % j.re_count) for i in range(1, k + 1)]
+            for beat in [b for re_beats in res[-1:] + extra for b in re_beats]:
+                beat.last = False
+            for index, re_beats in enumerate(extra):
+                re_beats[0].start = index == k - 1
+                re_beats[0].tag = j.tag if index == k - 1 else j.tag & 0xFE
+            res += extra
+            res[-1][-1].last = True
         elif name == "no_tlast":
             res[-1][-1].last = False
         elif name == "no_start":
@@ -293,12 +303,20 @@ def rx_beats(spec, y):
             beats[-1].last = False
             beats += [fr.RxBeat(y=y[i % j.re_count], start=False, tag=j.tag,
                                 last=i == fault[1] - 1) for i in range(fault[1])]
+        elif fault[0] == "long_start":
+            # k REs past the count, the last of them a start with the job's own tag
+            beats[-1].last = False
+            beats += [fr.RxBeat(y=y[i % j.re_count], start=i == fault[1] - 1, tag=j.tag,
+                                last=i == fault[1] - 1) for i in range(fault[1])]
         elif fault[0] == "no_tlast":
             beats[-1].last = False
         elif fault[0] == "no_start":
             beats[0].start = False
         elif fault[0] == "tag":
             beats[0].tag = fault[1]
+        elif fault[0] == "ended_start":
+            # one RE ahead of the job's start, a start with tag k and TLAST
+            beats = [fr.RxBeat(y=y[0], start=True, tag=fault[1], last=True)] + beats
         elif fault[0] == "stray":
             # k beats without the start flag ahead of the job's start
             beats = [fr.RxBeat(y=y[i], start=False, tag=j.tag, last=False)
@@ -682,6 +700,19 @@ def tests():
                      " groups, then a packet without a start flag while no job is queued",
                      [Spec(job(0x54, 24, 6, rank=2, mods=(1, 1, 0, 0)), snr=20,
                            ch_fault=(("early", 0), ("stray_after",)))], busy))
+    # A start with the tag of the job that RX_LONG just ended names no queued job
+    late.append(Test("err_long_start", "two RX beats past the RE count, the second a start with"
+                     " the ended job's own tag, then a good job",
+                     [Spec(job(0x56, 4, 4, rank=2, mods=(1, 1, 0, 0)), snr=14,
+                           rx_fault=(("long_start", 2),)), Spec(replace(good, tag=0x57), snr=20)],
+                     busy, seed_from="err_long"))
+    late.append(Test("err_tag_ended", "a job that ends at its RE count, then an RX start with its"
+                     " tag ahead of the next job's start, then a good job",
+                     [Spec(job(0x58, 4, 4, rank=2, mods=(1, 1, 0, 0)), snr=14),
+                      Spec(job(0x59, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=14,
+                           rx_fault=(("ended_start", 0x58),)),
+                      Spec(replace(good, tag=0x5A), snr=20)],
+                     busy, seed_from="err_tag"))
     return out + qam1024_tests() + late + ant8_tests() + acc_tests()
 
 
@@ -1103,6 +1134,11 @@ def ant8_tests():
          Spec(job8(0xA4, 12, 4, mods=(1, 0, 0, 0)), snr=8, rx_fault=(("no_tlast",),)),
          Spec(job8(0xA5, 24, 6, dp.SFBC, 2, (1, 0, 0, 0)), snr=8, rx_fault=(("cut", 7),)),
          Spec(replace(good, tag=0xA6), snr=12)], busy)
+    add("err_long_start", "three REs past the RE count at eight antennas, the third opened by"
+        " a start with the ended job's own tag, then a good job",
+        [Spec(job8(0xB8, 4, 4, rank=2, mods=(1, 1, 0, 0)), snr=14,
+              rx_fault=(("long_start", 3),)), Spec(replace(good, tag=0xB9), snr=12)],
+        busy, seed_from="a8_err_rx")
     add("err_ch", "channel packets of the wrong length for the job's antenna count (five beats"
         " at four antennas, three at eight), short and long eight-antenna packets and an early"
         " end flag, then a good job",
