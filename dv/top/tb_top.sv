@@ -658,7 +658,7 @@ module tb_top;
     shadow_tags.delete();
   endfunction
 
-  // Tags that regs.txt commits
+  // Tags that regs.txt commits, and how often
   function automatic void find_committed_tags();
     logic [31:0] cfg;
     cfg = 32'h0;
@@ -668,8 +668,10 @@ module tb_top;
       if (ops[i].kind == OP_WRITE && ops[i].resp == OKAY) begin
         if (ops[i].addr == ADDR_DESC_CFG) cfg = ops[i].data;
         if (ops[i].addr == ADDR_COMMIT && ops[i].data[0]) begin
-          u_rx.gated[int'(cfg[15:8])] = 1;
-          u_ch.gated[int'(cfg[15:8])] = 1;
+          u_rx.gated[int'(cfg[15:8])] = u_rx.gated.exists(int'(cfg[15:8])) ?
+              u_rx.gated[int'(cfg[15:8])] + 1 : 1;
+          u_ch.gated[int'(cfg[15:8])] = u_ch.gated.exists(int'(cfg[15:8])) ?
+              u_ch.gated[int'(cfg[15:8])] + 1 : 1;
         end
       end
     end

@@ -489,15 +489,17 @@ module tb_top_gates
     end else begin
       if (i_rx_tvalid && i_rx_tready) begin
         admitted = 0;
-        // A start of no committed job ends the job in progress and is dropped. An
+        // A start of no queued job ends the job in progress and is dropped. An
         // eight-antenna RE is admitted with its second beat, which carries the half flag.
         if (i_rx_tuser[0]) begin
           bit held;
-          held = hold_due();
+          bit queued;
+          held   = hold_due();
+          queued = int'(i_rx_tuser[8:1]) inside {rx_queue};
           while (rx_queue.size() > 0 && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
             if (rx_queue.pop_front() == int'(i_rx_tuser[8:1])) break;
           end
-          rx_in_job = re_count_of.exists(int'(i_rx_tuser[8:1]));
+          rx_in_job = queued;
           rx_tag = int'(i_rx_tuser[8:1]);
           rx_re = 0;
           rx_half_held = 0;

@@ -561,7 +561,7 @@ module tb_top_score
     if (i_rx_tvalid && rx_valid_since < 0) rx_valid_since = i_cycle;
     if (i_rx_tvalid && i_rx_tready) begin
       admitted = 0;
-      if (i_rx_tuser[0] && tag_re_count.exists(int'(i_rx_tuser[8:1]))) begin
+      if (i_rx_tuser[0] && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
         bit held;
         held = hold_due();
         while (rx_queue.size() > 0 && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
@@ -581,7 +581,8 @@ module tb_top_score
         else if (held) admit_held_start();
         else admitted = 1;
       end else if (i_rx_tuser[0]) begin
-        // A start of no committed job ends the job in progress and is dropped
+        // A start of no queued job, such as one with the tag of a job that has already
+        // started, ends the job in progress and is dropped
         rx_in_job = 0;
         rx_half_held = 0;
       end else if (rx_in_job && tag_antennas[rx_tag] != 8) begin

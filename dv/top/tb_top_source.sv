@@ -21,7 +21,8 @@ module tb_top_source
   bit presenting;
   bit force_next;
   int start_credit[int];
-  bit gated[int];
+  int gated[int];
+  int granted[int];
   int commits;
 
   // Control from the sequencer, which calls these between clock edges
@@ -47,6 +48,7 @@ module tb_top_source
     presenting = 0;
     force_next = 0;
     start_credit.delete();
+    granted.delete();
     commits = 0;
   endfunction
 
@@ -54,6 +56,7 @@ module tb_top_source
   // sent earlier could meet a queue that holds an older job and be dropped.
   function automatic void allow_start(int tag);
     start_credit[tag] = start_credit.exists(tag) ? start_credit[tag] + 1 : 1;
+    granted[tag] = granted.exists(tag) ? granted[tag] + 1 : 1;
     commits++;
   endfunction
 
@@ -65,9 +68,19 @@ module tb_top_source
     return beats[0].user[0] && gated.exists(next_tag());
   endfunction
 
+  function automatic bit has_credit();
+    return start_credit.exists(next_tag()) && start_credit[next_tag()] > 0;
+  endfunction
+
+  function automatic bit commit_ahead();
+    return !granted.exists(next_tag()) || granted[next_tag()] < gated[next_tag()];
+  endfunction
+
+  // A start that repeats a tag after every commit of that tag, such as one behind its own job,
+  // names no queued job. It goes without a credit, because no commit will bring one.
   function automatic bit may_present();
     if (beats[0].gate > commits) return 0;
-    return !gated_start() || (start_credit.exists(next_tag()) && start_credit[next_tag()] > 0);
+    return !gated_start() || has_credit() || !commit_ahead();
   endfunction
 
   // Keep the presented beat, forget the rest
@@ -110,7 +123,7 @@ module tb_top_source
             99
         ) < valid_pct))) begin
       presenting = 1;
-      if (gated_start()) begin
+      if (gated_start() && (has_credit() || commit_ahead())) begin
         start_credit[next_tag()] = start_credit.exists(next_tag()) ? start_credit[next_tag()] - 1 :
             -1;
       end
