@@ -368,6 +368,12 @@ case.
      - RX TLAST early, RX beats past the RE count, lost RX TLAST, lost end flag,
        a wrong RX tag and two RX beats without a start between two jobs, each
        followed by a good job (R8)
+   * - err_long_start, err_tag_ended
+     - An RX start that carries the tag of a job that has already started and
+       names no queued job: the second of two RX beats past a job's count,
+       and a start with the tag of a job that ended at its count, ahead of the
+       next job's start. Each is dropped with RX_START and the next job runs
+       bit-exact
    * - err_short_ch_short
      - RX TLAST on RE 1 of 40 in groups of 1 and a two-beat channel packet for
        group 30, which arrives after the RX stream ended and is discarded but
@@ -624,6 +630,9 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
        the count, and channel packets of the wrong length for the antenna count
        (five beats at four antennas, three at eight, short and long five-beat
        packets), each followed by a good job
+   * - a8_err_long_start
+     - Three REs past the count at eight antennas, the third opened by a
+       start with the ended job's own tag, then a good job
    * - a8_flush_half, zero_a8_flush_half
      - The flush_half scenario: a flush with the first beat of an RE held, the
        second beat and the rest of the job dropped after it, then the case
@@ -1161,7 +1170,9 @@ with both.
      - 462
 
 The bounded proofs still reach real faults: applied to a copy of the RTL,
-mutant m02 fails the packer's ``a_group_keep`` at cycle 10, and mutants m03 and
+the fault of the former mutant m02 (release 1.0's TKEEP compare, whose line
+release 1.1 rewrote) fails the packer's ``a_group_keep`` at cycle 10, and
+mutants m03 and
 m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
 above, m03 and m07 fail those two at step 13, m36 fails the packer's
 ``a_stall_report`` at step 9, and m11 fails the controller's ``prove_taps`` and
