@@ -1,4 +1,6 @@
-# Synthesis and layout settings shared by make synth and make pnr
+# Synthesis and layout settings shared by make synth, make pnr and the mutant proofs
+# The flow's own location, where the environment does not give it
+FLOW_HOME ?= /opt/orfs/flow
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
 

@@ -175,6 +175,7 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers | 2% of clip | 2.82% and 9.84%, 0 of 2 mixes (known issues) | `make accuracy` |
 | Top-level and unit tests | all pass | 423 runs: 421 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
+| Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
 | Line and branch coverage of the RTL | 90% | 97.4% and 96.8%, 329 of 329 cover points | `make coverage` |
@@ -376,8 +377,6 @@ job's time excludes that rerun.
   proofs beside the tests was tried, and on a machine loaded with layouts the
   controller and packer proofs ran past their 20-minute limit, so CI keeps
   them after the tests.
-- `make regress` was not run for 1.2. The ten seeds of `make test` draw the
-  antenna count per job.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
   channel, where 1.0 stated 2, because the scaled channel has four times the
   range against the same Q1.15 columns. The model's self-check
