@@ -137,17 +137,17 @@ three cores each.
 
 ## Measured results
 
-The figures come from the sign-off runs of release 1.2, whose RTL is that of
-commit bdfd3f3. Later commits change only the mutant table and its draw
-script, the CI script and documentation. `.ci/run` ran with an empty HOME in a fresh clone
-of cfd38fc in 53 minutes: lint, test, elab, coverage and formal passed, and
-`make mutants` failed on one row, m19, whose equivalence proof stopped when
-the disk filled up beside the layout runs. That row was then run again alone
-by the same script in the same clone, and its proof closed in 18 minutes.
-`make synth`, `make boundary`, `make netlist-test` and `make netlist-reset`
-ran on that RTL, and so did `make pnr` for the eight units that the accuracy
-change touched (Layout). `make ber` and `make accuracy` run the model alone.
-`make regress` and `make pnr-block` were not run for 1.2.
+The figures come from the sign-off runs of release 1.2. Its RTL is that of
+commit bdfd3f3 and has not changed since. Later commits add tests and
+accuracy mixes, move the mutant proofs to the equivalence checker and the
+bounded proofs to Bitwuzla, and change scripts and documentation. `.ci/run`
+ran with an empty HOME in a fresh clone of ffc698c and passed in 18 minutes:
+lint, 443 test runs, elab, coverage, formal and mutants. `make synth`, `make
+boundary`, `make netlist-test` and `make netlist-reset` ran on the RTL of
+bdfd3f3, and so did `make pnr` for the eight units that the accuracy change
+touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
+7689e3d, both on the model alone. `make regress` ran on commit 41a70b4.
+`make pnr-block` was not run for 1.2.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -158,10 +158,10 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Admission rate, the same with 13 REs a job | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs13`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
-| Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 103 runs that measure it | `make test` |
+| Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 130 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
 | Output credits when refused beats keep pace with the free beat cycles (TREADY high one cycle in three) | every beat bit-exact with its tags | pass, all 64 credits taken | `make test` (`top_lag_fill`) |
-| Channel-group latency at the ports | at most 200 | 110 at four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`) |
+| Channel-group latency at the ports | at most 200 | 110 at two and four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`, `top_qr_x2`) |
 | QR unit latency, group to record written | at most 200 | 106 at every antenna count | `make test` (`qr`) |
 | QR rate | one group per 18 cycles | 18.0 at every antenna count, in the unit and at the block's ports | `make test` (`qr`, `top_qr_x2`, `top_qr_x4`, `top_qr_x8`) |
 | QR reconstruction, largest part of A - QR in units of A | at most 2.5 (`doc/detection.rst`) | 1.75 over 1,106 records of two, four and eight antennas | `make test` (`qr`) |
@@ -173,12 +173,12 @@ change touched (Layout). `make ber` and `make accuracy` run the model alone.
 | Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas and saturated 256-QAM | 2% of clip | 0.04% to 0.89%, 12 of 12 mixes, 0.89% for multi-user 4x4 with three QPSK interferers and for 2x2 1024-QAM with samples saturated at 8 times full scale | `make accuracy` |
 | Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.11% to 0.57%, 11 of 11 mixes | `make accuracy` |
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers | 2% of clip | 2.82% and 9.84%, 0 of 2 mixes (known issues) | `make accuracy` |
-| Top-level and unit tests | all pass | 423 runs: 421 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
+| Top-level and unit tests | all pass | 443 runs: 441 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
-| Line and branch coverage of the RTL | 90% | 97.4% and 96.8%, 329 of 329 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 97.4% and 96.8%, 330 of 330 cover points | `make coverage` |
 | Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
@@ -370,13 +370,6 @@ job's time excludes that rerun.
   registers. The 1.2 block is 1,390,854 cells. So the wiring between the units
   is not laid out, and no whole-block layout figure exists. The unit layouts
   and the registered unit boundaries stand in for it.
-- `.ci/run` takes about an hour, against the half hour that CI aims at. The
-  last run took 53 minutes up to the mutants, and the equivalence proof of
-  mutant m19 alone then takes 18 minutes. The 423 test runs run twice (`make test` in the simulator and `make
-  coverage` in Verilator), and the proofs and the mutants follow. Running the
-  proofs beside the tests was tried, and on a machine loaded with layouts the
-  controller and packer proofs ran past their 20-minute limit, so CI keeps
-  them after the tests.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
   channel, where 1.0 stated 2, because the scaled channel has four times the
   range against the same Q1.15 columns. The model's self-check
