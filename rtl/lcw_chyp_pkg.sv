@@ -257,10 +257,4 @@ package lcw_chyp_pkg;
     return ({~b.valid, b.metric} < {~a.valid, a.metric}) ? b : a;
   endfunction
 
-  function automatic lcw_met_t sat_add(lcw_met_t a, lcw_met_t b);
-    logic [MET_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
-  endfunction
-
 endpackage

@@ -73,12 +73,6 @@ module lcw_lane_pos
     return dist_t'(d);
   endfunction
 
-  function automatic lcw_met_t ped_sum(sq_t square_re, sq_t square_im);
-    logic [MET_W:0] sum;
-    sum = (MET_W + 1)'(square_re >> PED_SHIFT) + (MET_W + 1)'(square_im >> PED_SHIFT);
-    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
-  endfunction
-
   // Threshold i sits at 2 (i - 15) R. On a grid of P values only the middle
   // P - 1 thresholds count, so we force those below to passed and those above
   // to not passed. The passed thresholds then stay a thermometer code.

@@ -130,12 +130,6 @@ module lcw_llr_min
         sum_t'(second_a) + sum_t'(second_b) - sum_t'(first_a) - sum_t'(first_b) < 0;
   endfunction
 
-  function automatic lcw_met_t metric_of(ped_t a, ped_t b);
-    logic [MET_W:0] sum;
-    sum = (MET_W + 1)'(a) + (MET_W + 1)'(b);
-    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
-  endfunction
-
   // Stage 1: metrics, and beside the adds the first tree level from four-input compares
   logic [VAL_N-1:0] on_grid;
   lcw_met_t [VAL_N-1:0] metric;
@@ -149,7 +143,7 @@ module lcw_llr_min
 
   always_comb begin
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      metric[slot] = metric_of(i_ped_a[slot], i_ped_b[slot]);
+      metric[slot] = sat_add(i_ped_a[slot], i_ped_b[slot]);
     end
   end
 

@@ -38,12 +38,6 @@ module lcw_lower
     lcw_met_t metric;
   } cand_t;
 
-  function automatic lcw_met_t add_saturate(lcw_met_t metric, lcw_met_t ped);
-    logic [MET_W:0] sum;
-    sum = {1'b0, metric} + {1'b0, ped};
-    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
-  endfunction
-
   // Position of this stage for the slot's job, from the context's mode and rank
   /* verilator lint_off UNUSEDSIGNAL */
   lcw_desc_t desc;
@@ -274,7 +268,7 @@ module lcw_lower
       cand_upd[l] = cand_d[LAT_LANE_POS];
       if (pos_run[l]) begin
         cand_upd[l].sym[pos_d[LAT_LANE_POS]] = pos_sym[l];
-        cand_upd[l].metric = add_saturate(cand_d[LAT_LANE_POS].metric, pos_ped[l]);
+        cand_upd[l].metric = sat_add(cand_d[LAT_LANE_POS].metric, pos_ped[l]);
       end
     end
 

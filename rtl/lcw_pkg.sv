@@ -327,6 +327,22 @@ package lcw_pkg;
     mod_bits = 2 * (int'(mod) + 1);
   endfunction
 
+  // Metric sum, saturating at MET_MAX
+  function automatic lcw_met_t sat_add(lcw_met_t a, lcw_met_t b);
+    logic [MET_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
+  endfunction
+
+  // PED of one candidate from the squared distances of its two dimensions. Each
+  // dimension's PED is below 2^26, but the sum of both can pass MET_MAX.
+  function automatic lcw_met_t ped_sum(logic [2*DIST_SAT_W-1:0] square_re,
+                                       logic [2*DIST_SAT_W-1:0] square_im);
+    logic [MET_W:0] sum;
+    sum = (MET_W + 1)'(square_re >> PED_SHIFT) + (MET_W + 1)'(square_im >> PED_SHIFT);
+    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
+  endfunction
+
   // LLR beats of every RE of a job, 1 to 3
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] job_beats(lcw_desc_t desc);

@@ -64,13 +64,6 @@ module lcw_top
     return out;
   endfunction
 
-  // Each dimension's PED is below 2^26, but the sum of both can pass MET_MAX
-  function automatic lcw_met_t ped_sum(sq_t square_re, sq_t square_im);
-    logic [MET_W:0] sum;
-    sum = (MET_W + 1)'(square_re >> PED_SHIFT) + (MET_W + 1)'(square_im >> PED_SHIFT);
-    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
-  endfunction
-
   // A modulation of P levels uses the middle P values of the grid
   function automatic logic [GRID_N-1:0] grid_levels(lcw_mod_e mod);
     logic [GRID_N-1:0] ok;
