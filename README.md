@@ -138,10 +138,15 @@ three cores each.
 ## Measured results
 
 The figures come from the sign-off runs of release 1.2. Its RTL is that of
-commit bdfd3f3 and has not changed since. Later commits add tests and
+commit bdfd3f3, except that commit 7f2557b keeps the saturating metric add and
+the PED sum once in `lcw_pkg` in place of five copies. The equivalence checker
+proved every module that this commit changed (`lcw_lane_pos`, `lcw_lower` at
+STAGE=1, `lcw_top`, `lcw_chyp_flip`, `lcw_chyp_redetect` and `lcw_llr_min`)
+equal to its RTL of bdfd3f3, through `tools/mutant_equiv.sh`, so the synthesis
+and layout figures of bdfd3f3 stand for it. Later commits add tests and
 accuracy mixes, move the mutant proofs to the equivalence checker and the
 bounded proofs to Bitwuzla, and change scripts and documentation. `.ci/run`
-ran with an empty HOME in a fresh clone of ffc698c and passed in 18 minutes:
+ran with an empty HOME in a fresh clone of 7f2557b and passed in 24 minutes:
 lint, 443 test runs, elab, coverage, formal and mutants. `make synth`, `make
 boundary`, `make netlist-test` and `make netlist-reset` ran on the RTL of
 bdfd3f3, and so did `make pnr` for the eight units that the accuracy change
