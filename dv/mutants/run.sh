@@ -151,7 +151,9 @@ for id in $ids; do
     *) errors=$((errors + 1)) ;;
   esac
 done
-echo "$killed killed, $equivalent equivalent, $survived survived ($known listed as known issues), $errors errors"
+total=$(wc -w <<< "$ids")
+waived_run=$((survived - known - unwaived))
+echo "$total rows: $killed killed, $equivalent equivalent, $survived survived ($waived_run waived, $known listed as known issues, $unwaived unwaived), $errors errors"
 status=0
 if [ "$waived" -gt 2 ]; then
   echo "mutants: $waived rows of the table are waived, at most 2 may be"
