@@ -1202,6 +1202,22 @@ CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
 
+Both proof paths were run on faults that are known not to be equivalent, from a
+copy of the table in which killed rows were marked equivalent, and
+``dv/mutants/equiv.sh`` failed every one. The equivalence checker reported a
+difference in its check against the unchanged RTL for m07 and m12 in
+``lcw_align_rx``, m17 in ``lcw_qr_scale`` and m53 in ``lcw_llr_min``. The m04
+miter, run on m08 and m31 of ``lcw_align_ch``, passed its cover and withdraw
+tasks and failed its prove task at the induction step. A bounded run of the same
+miter under the source rules finds a real difference in the outputs, at step 2
+for m08 and, with the helper invariants left out, at step 5 for m31. When
+synthesis was handed the unchanged RTL in place of the copy, m07 passed the
+check against the unchanged RTL and failed the one against the mutated RTL, so
+the second check runs and can fail. A time-out fails a row too. With
+``PROOF_BUDGET=1`` the script stopped itself after 3 seconds, with
+``PROOF_BUDGET=8`` the checker gave up on m06 without an answer, and
+``PROOF_TIMEOUT=5`` stopped every task of m04.
+
 Not covered
 -----------
 
