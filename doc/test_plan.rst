@@ -1048,6 +1048,131 @@ chyp    rank2 ... rank4      An RE of each rank at the unit's input
 chyp    qam256_on_top        An RE with 256-QAM at the top position
 ======  ===================  ===================================================
 
+Mutants
+-------
+
+``make mutants`` runs the one-line faults of ``dv/mutants/table.tsv``. Each row
+names a line of the RTL, its old and new text and a test, and
+``dv/mutants/run.sh`` applies the row to a copy of ``rtl/`` and runs that test on
+its seeds. A row is killed when some seed fails. A row whose waiver column
+starts with ``equivalent:`` passes only when its proof runs again and closes,
+either by a miter of its own (``dv/mutants/ID.sby``) or by the equivalence
+checker on a netlist of its module, or of the enclosing module that
+``dv/mutants/scopes.tsv`` names (``dv/mutants/equiv.sh``). At most two rows may
+be waived on argument. A row whose waiver column starts with ``open:`` is
+believed equivalent but has no closed proof, and the README lists it as a
+known issue.
+
+``dv/mutants/draw.py`` drew the table once, with seed 1729, as 15 control and 15
+datapath rows, and it has never been redrawn. Later draws only append rows
+(``draw.py --changed``), taken from the lines that a release changed. When a
+line moves or is rewritten, its row follows the fault to the line that now does
+the same job and stays in the table, and the row's old and new text change
+with it. Before that rule, a row whose line was gone left the table. Seven rows
+left that way, and each is kept as a comment line. In release 1.2 rows m54 to
+m60 were written by hand to bring their faults back on the lines that now do
+those jobs, and each is killed by the test of the row it brings back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Release
+     - Rows added
+     - Lines
+   * - 1.0
+     - m01 to m30
+     - The first draw, 15 rows per pool
+   * - 1.0
+     - m31
+     - One control row, drawn when m14 left
+   * - 1.1
+     - m32 to m35
+     - One control and three datapath rows, drawn when m02, m22, m26 and m30
+       left
+   * - 1.1
+     - m36 to m41
+     - Three rows per pool over the lines of the 1024-QAM change
+   * - 1.2
+     - m42 to m47
+     - Three rows per pool over the lines of the eight-antenna change
+   * - 1.2
+     - m48 to m53
+     - Six datapath rows over the lines of the accuracy closure, which changed
+       no line of a control unit
+   * - 1.2
+     - m54 to m60
+     - Written by hand, one for each row that had left
+
+The table below lists every row whose fault text or test changed and every row
+that left and came back. Rows that only moved to another line number are not
+listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 74 18
+
+   * - Row
+     - Change
+     - Release
+   * - m12
+     - The test ``top_err_s1`` was replaced by ``top_err_stray``, the stray-beat
+       case that kills it
+     - 1.0
+   * - m04
+     - Open in 1.0. In 1.1 the test ``top_err_tag`` was replaced by
+       ``top_err_ch_cut_stray``, which killed it, and the row was open again
+       once every job start cleared silent dropping. Proved equivalent by the
+       miter of ``dv/mutants/m04.sby`` in 1.2
+     - 1.0, 1.1, 1.2
+   * - m14
+     - Left when the controller's flush counter moved to the register unit,
+       and m31 was drawn. Back as m55, on the register unit's reset branch
+       that clears the flush counter
+     - Left 1.0, back 1.2
+   * - m02
+     - Left when the packer's TKEEP became one compare against the beat's lane
+       offset. Back as m54 on that compare
+     - Left 1.1, back 1.2
+   * - m22
+     - Left when the odd RE's imaginary x2 distance in the SFBC combining moved
+       onto the shared level products. Back as m56 on that distance, which is
+       the line and the fault of m40, drawn over the 1024-QAM change, so m56
+       repeats m40
+     - Left 1.1, back 1.2
+   * - m26
+     - Left when the counter-hypothesis unit's R(k,k) select for the low flips
+       moved a cycle ahead of the level products. Back as m57 on that select
+     - Left 1.1, back 1.2
+   * - m30
+     - Left when the SFBC combining's test against a lower slot came to read
+       the shared order bits (``low_first``). Back as m59, which turns the
+       ``&&`` between the grid bit and the order bit into ``||`` as m30 did
+     - Left 1.1, back 1.2
+   * - m18
+     - The old and new text followed the rotation unit to its banked datapath
+       (``PROD_N`` became ``BANK_PROD_N``)
+     - 1.2
+   * - m38
+     - Drawn in 1.1. Left when the controller's credit bit from a lag count of
+       zero became one bit per beat count, because the lag count now credits
+       free beat cycles. Back as m60, which turns that bit's ``<=`` into ``>``,
+       the same negation that m38 made of ``==``
+     - Left 1.2, back 1.2
+   * - m28
+     - Left when the flip block's sum of M's two PEDs came to saturate through
+       ``sat_add``. Back as m58, which puts the plain difference of the two
+       PEDs in place of the saturating sum
+     - Left 1.2, back 1.2
+
+The waiver column changed as proofs were made. Rows m06, m19 and m25 have been
+equivalent since 1.0, proved by eqy until 1.2 and since then by the equivalence
+checker on a netlist. Row m43 was recorded as equivalent by eqy in 1.2 and set
+back to open in the same release, because a bounded check of eqy's
+partition of its register failed one cycle after a reset, and the equivalence
+checker found ``o_adm_y`` of ``lcw_align_rx`` changed. The text of m50 gives the
+equivalence checker's attempts over ``lcw_top``.
+
 Formal proofs
 -------------
 
