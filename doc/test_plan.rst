@@ -1295,10 +1295,9 @@ with both.
      - 462
 
 The bounded proofs still reach real faults: applied to a copy of the RTL,
-the fault of the former mutant m02 (release 1.0's TKEEP compare, whose line
-release 1.1 rewrote) fails the packer's ``a_group_keep`` at cycle 10, and
-mutants m03 and
-m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
+mutant m54 (the fault of the former m02, on the TKEEP compare that release
+1.1 rewrote) fails the packer's ``a_group_keep`` at step 10 of the
+``prove_watch`` task, and mutants m03 and m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
 above, m03 and m07 fail those two at step 13, m36 fails the packer's
 ``a_stall_report`` at step 9, and m11 fails the controller's ``prove_taps`` and
 ``prove_state`` tasks.
