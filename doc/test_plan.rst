@@ -1202,6 +1202,43 @@ CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
 
+Mutant m43, in the RX receiver, resets ``y_hold_pend_r`` to one instead of
+zero. The register only chooses between the held first beat and the port's
+beat for the received vector, so the mutant changes ``o_adm_y`` of
+``lcw_align_rx`` in the slot after a reset or flush. That slot never holds an
+admission, and the rotation unit reads the vector only with a valid tap, so no
+port of the block can change. ``dv/mutants/m43.sby`` proves this in two
+unbounded lemmas. ``prove_align`` runs ``lcw_align_rx`` and the copy that
+``dv/mutants/equiv.sh`` makes from the table's row, beside ``lcw_ctrl`` with
+the parameters ``lcw_top_mimo`` gives it, fed by the unchanged receiver. Every
+other output of the receiver is equal in every cycle, and ``o_adm_y`` is equal
+in every cycle in which ``o_tap_rot`` is valid. Its helper invariants say that
+only the hold select and the vector's delay line differ, the select only while
+no slot is pending, and each stage of the line only where the controller's
+valid line is empty. ``prove_rot`` runs two copies of ``lcw_rot`` whose
+received vectors may differ in any cycle without a valid tap, and shows every
+output equal, with the helper invariant that every register is equal. The two
+lemmas cover the block, because ``o_adm_y`` reaches only the rotation unit's
+``i_y``, so every other unit sees the inputs it sees without the mutant.
+
+Both lemmas start from one power-up state of the two copies and leave every
+input free, resets and flushes included. The receiver's and the controller's
+own inputs are not tied to each other, which only adds behaviour. For the
+single clock of the proof, the rotation unit's clock gates become load enables
+of the registers behind them (Yosys ``formalff -declockgate``), which keeps
+their behaviour. An index past the end of a vector reads X, which the tool
+would make a separate free value in each copy, so we take it as zero in both,
+since the copies share that text and read it with equal operands.
+``prove_align`` closes by k-induction at depth 2. ``prove_rot`` closes at
+depth 1 with immediate properties, because with clocked ones the induction
+step starts from values sampled a cycle earlier and the solver did not finish
+comparing the two units' multipliers in 15 minutes. A cover task shows the
+vectors part after a reset and a tap reads the vector later. Two tasks must
+fail, and do: ``always`` compares the vector in every cycle and fails at step
+5, and ``rot_read`` lets the vectors differ at a valid tap and fails at step 8.
+``make mutants`` runs all five tasks in about three and a half minutes, most
+of it in ``rot_read``. ``top_a8_flush_half`` stays the row's test.
+
 Not covered
 -----------
 

@@ -69,7 +69,7 @@ if [ -f "dv/mutants/$id.sby" ]; then
     fi
   done
   if [ $status -eq 0 ]; then
-    echo "$id equivalent: $module proved equal to its mutant by the miter of dv/mutants/$id.sby"
+    echo "$id equivalent: every task of dv/mutants/$id.sby ended as expected"
   fi
   exit $status
 fi
