@@ -1202,6 +1202,38 @@ CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
 
+Mutant m21, in the LLR unit, lets the loop that fills the constant label table
+run one step further for QPSK to 256-QAM. The extra entry is label bit
+mod + 1 (bit 1 for QPSK up to bit 4 for 256-QAM), and it is set only on slots
+outside the modulation's grid, for example on every slot but 15 and 16 for
+QPSK. Only the combining path reads the table, and it puts label bit k of each
+dimension on LLR lanes 2k and 2k + 1. The extra bit therefore lands on lanes
+2(mod + 1) and 2(mod + 1) + 1, which lie past the modulation's Qm, and the
+unit sends those lanes as zero. The minimum trees also never pick a slot
+outside the grid, but the proof does not rely on that. ``dv/mutants/m21.sby``
+proves the mutant equivalent with a miter of ``lcw_llr`` and the copy that
+``dv/mutants/equiv.sh`` makes at run time. Both copies leave the same power-up
+state through a reset, and after it the reset, flush, test enable, descriptors
+and every other input are free. The clock gates keep their latch model, with a
+proof clock that toggles on every step. Two parts are cut out, because the
+solver cannot show two copies of a wide datapath equal. The combining datapath
+is replaced by free results that both copies share, which is sound because
+both copies start it in the same state and, as the proof shows, feed it the
+same inputs. The wide products of the gain and of both scalers are also
+freed, and the copies' products are tied together whenever their operands
+agree. The proof is unbounded, by k-induction over two clock cycles, with
+helper invariants saying that every register but the combining scaler's
+decisions is equal, that the scaler's run lines follow the call lines, and
+that the decisions of a call differ only on lanes that its modulation drops.
+A cover task shows the copies' decisions part. A third task runs SFBC 16-QAM
+jobs with no flush and the test enable low, compares the decisions of a call
+ahead of the mask, and must fail. It does at step 19, the tenth clock edge,
+where a pair takes a minimum outside the grid and the copies' decisions differ
+on lane 4 or 5, which 16-QAM drops. ``make mutants`` runs all three tasks in
+about 160 seconds. The equivalence checker, given a netlist of ``lcw_llr``,
+ran out of its 1200-second budget without an answer. ``top_r4_mods`` stays the
+row's test.
+
 Not covered
 -----------
 
