@@ -1202,6 +1202,35 @@ CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
 
+Mutant m05, in the pipeline controller, adds the offset of the tap before
+where ``fifo_depth`` should subtract it, so every tap FIFO after the first is
+deeper: 5, 13, 22, 30, 38 and 60 records in place of 3, 5, 4, 4, 4 and 18. A
+FIFO never holds more records than its window of the valid line, which with
+admissions a slot apart is at most the unchanged depth, so the deeper FIFOs
+hand out the same records in the same cycles. ``dv/mutants/m05.sby`` proves
+this with a miter of ``lcw_ctrl`` and the copy that ``dv/mutants/equiv.sh``
+makes from the table's row, at the package's tap offsets. Both copies leave the
+same power-up state through a reset (the FIFO entries and pointers excepted),
+see the same inputs, and may be reset or flushed again in any cycle. The one
+assumption is the aligner's rule that the controller's own proof also makes: an
+admission record arrives only in phase 1 of the slot grid that both run from
+reset. Every other input is free, and every output is asserted equal in every
+cycle. The helper invariants say that the valid line holds one bit per
+admission on the grid, that each FIFO holds the records of its window, and that
+each used slot of the mutant is paired with the slot of the unchanged FIFO that
+was written with it and holds the same record. The proof is unbounded, by
+k-induction at depth 2. A single task on every invariant was stopped unfinished
+after ten minutes, so there are two. ``prove_control`` shows the pointers, the
+valid bits and the pairing of one slot that the run holds but otherwise leaves
+free, so the pairing holds for every slot. ``prove_records`` takes the pairing
+of all slots as given and shows the records, the taps and the outputs. A cover
+task reaches, at step 21, a record at the top stage's tap after the read
+pointers of the two FIFOs behind it have parted. A fourth task lets admissions
+come two cycles apart and must find a difference, and it does at step 14: the
+unchanged FIFO of the top stage's tap overflows, and that tap shows a later
+record than the mutant's. ``make mutants`` runs all four tasks, in about four
+and a half minutes. ``top_rate`` stays the row's test.
+
 Not covered
 -----------
 
