@@ -1326,6 +1326,67 @@ CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
 
+Mutant m05, in the pipeline controller, adds the offset of the tap before
+where ``fifo_depth`` should subtract it, so every tap FIFO after the first is
+deeper: 5, 13, 22, 30, 38 and 60 records in place of 3, 5, 4, 4, 4 and 18. A
+FIFO never holds more records than its window of the valid line, which with
+admissions a slot apart is at most the unchanged depth, so the deeper FIFOs
+hand out the same records in the same cycles. ``dv/mutants/m05.sby`` proves
+this with a miter of ``lcw_ctrl`` and the copy that ``dv/mutants/equiv.sh``
+makes from the table's row, at the package's tap offsets. Both copies leave the
+same power-up state through a reset (the FIFO entries and pointers excepted),
+see the same inputs, and may be reset or flushed again in any cycle. The one
+assumption is the aligner's rule that the controller's own proof also makes: an
+admission record arrives only in phase 1 of the slot grid that both run from
+reset. Every other input is free, and every output is asserted equal in every
+cycle. The helper invariants say that the valid line holds one bit per
+admission on the grid, that each FIFO holds the records of its window, and that
+each used slot of the mutant is paired with the slot of the unchanged FIFO that
+was written with it and holds the same record. The proof is unbounded, by
+k-induction at depth 2. A single task on every invariant was stopped unfinished
+after ten minutes, so there are two. ``prove_control`` shows the pointers, the
+valid bits and the pairing of one slot that the run holds but otherwise leaves
+free, so the pairing holds for every slot. ``prove_records`` takes the pairing
+of all slots as given and shows the records, the taps and the outputs. A cover
+task reaches, at step 21, a record at the top stage's tap after the read
+pointers of the two FIFOs behind it have parted. A fourth task lets admissions
+come two cycles apart and must find a difference, and it does at step 14: the
+unchanged FIFO of the top stage's tap overflows, and that tap shows a later
+record than the mutant's. ``make mutants`` runs all four tasks, in about four
+and a half minutes. ``top_rate`` stays the row's test.
+
+Mutant m21, in the LLR unit, lets the loop that fills the constant label table
+run one step further for QPSK to 256-QAM. The extra entry is label bit
+mod + 1 (bit 1 for QPSK up to bit 4 for 256-QAM), and it is set only on slots
+outside the modulation's grid, for example on every slot but 15 and 16 for
+QPSK. Only the combining path reads the table, and it puts label bit k of each
+dimension on LLR lanes 2k and 2k + 1. The extra bit therefore lands on lanes
+2(mod + 1) and 2(mod + 1) + 1, which lie past the modulation's Qm, and the
+unit sends those lanes as zero. The minimum trees also never pick a slot
+outside the grid, but the proof does not rely on that. ``dv/mutants/m21.sby``
+proves the mutant equivalent with a miter of ``lcw_llr`` and the copy that
+``dv/mutants/equiv.sh`` makes at run time. Both copies leave the same power-up
+state through a reset, and after it the reset, flush, test enable, descriptors
+and every other input are free. The clock gates keep their latch model, with a
+proof clock that toggles on every step. Two parts are cut out, because the
+solver cannot show two copies of a wide datapath equal. The combining datapath
+is replaced by free results that both copies share, which is sound because
+both copies start it in the same state and, as the proof shows, feed it the
+same inputs. The wide products of the gain and of both scalers are also
+freed, and the copies' products are tied together whenever their operands
+agree. The proof is unbounded, by k-induction over two clock cycles, with
+helper invariants saying that every register but the combining scaler's
+decisions is equal, that the scaler's run lines follow the call lines, and
+that the decisions of a call differ only on lanes that its modulation drops.
+A cover task shows the copies' decisions part. A third task runs SFBC 16-QAM
+jobs with no flush and the test enable low, compares the decisions of a call
+ahead of the mask, and must fail. It does at step 19, the tenth clock edge,
+where a pair takes a minimum outside the grid and the copies' decisions differ
+on lane 4 or 5, which 16-QAM drops. ``make mutants`` runs all three tasks in
+about 160 seconds. The equivalence checker, given a netlist of ``lcw_llr``,
+ran out of its 1200-second budget without an answer. ``top_r4_mods`` stays the
+row's test.
+
 Mutant m43, in the RX receiver, resets ``y_hold_pend_r`` to one instead of
 zero. The register only chooses between the held first beat and the port's
 beat for the received vector, so the mutant changes ``o_adm_y`` of
@@ -1378,67 +1439,6 @@ the second check runs and can fail. A time-out fails a row too. With
 ``PROOF_BUDGET=1`` the script stopped itself after 3 seconds, with
 ``PROOF_BUDGET=8`` the checker gave up on m06 without an answer, and
 ``PROOF_TIMEOUT=5`` stopped every task of m04.
-
-Mutant m21, in the LLR unit, lets the loop that fills the constant label table
-run one step further for QPSK to 256-QAM. The extra entry is label bit
-mod + 1 (bit 1 for QPSK up to bit 4 for 256-QAM), and it is set only on slots
-outside the modulation's grid, for example on every slot but 15 and 16 for
-QPSK. Only the combining path reads the table, and it puts label bit k of each
-dimension on LLR lanes 2k and 2k + 1. The extra bit therefore lands on lanes
-2(mod + 1) and 2(mod + 1) + 1, which lie past the modulation's Qm, and the
-unit sends those lanes as zero. The minimum trees also never pick a slot
-outside the grid, but the proof does not rely on that. ``dv/mutants/m21.sby``
-proves the mutant equivalent with a miter of ``lcw_llr`` and the copy that
-``dv/mutants/equiv.sh`` makes at run time. Both copies leave the same power-up
-state through a reset, and after it the reset, flush, test enable, descriptors
-and every other input are free. The clock gates keep their latch model, with a
-proof clock that toggles on every step. Two parts are cut out, because the
-solver cannot show two copies of a wide datapath equal. The combining datapath
-is replaced by free results that both copies share, which is sound because
-both copies start it in the same state and, as the proof shows, feed it the
-same inputs. The wide products of the gain and of both scalers are also
-freed, and the copies' products are tied together whenever their operands
-agree. The proof is unbounded, by k-induction over two clock cycles, with
-helper invariants saying that every register but the combining scaler's
-decisions is equal, that the scaler's run lines follow the call lines, and
-that the decisions of a call differ only on lanes that its modulation drops.
-A cover task shows the copies' decisions part. A third task runs SFBC 16-QAM
-jobs with no flush and the test enable low, compares the decisions of a call
-ahead of the mask, and must fail. It does at step 19, the tenth clock edge,
-where a pair takes a minimum outside the grid and the copies' decisions differ
-on lane 4 or 5, which 16-QAM drops. ``make mutants`` runs all three tasks in
-about 160 seconds. The equivalence checker, given a netlist of ``lcw_llr``,
-ran out of its 1200-second budget without an answer. ``top_r4_mods`` stays the
-row's test.
-
-Mutant m05, in the pipeline controller, adds the offset of the tap before
-where ``fifo_depth`` should subtract it, so every tap FIFO after the first is
-deeper: 5, 13, 22, 30, 38 and 60 records in place of 3, 5, 4, 4, 4 and 18. A
-FIFO never holds more records than its window of the valid line, which with
-admissions a slot apart is at most the unchanged depth, so the deeper FIFOs
-hand out the same records in the same cycles. ``dv/mutants/m05.sby`` proves
-this with a miter of ``lcw_ctrl`` and the copy that ``dv/mutants/equiv.sh``
-makes from the table's row, at the package's tap offsets. Both copies leave the
-same power-up state through a reset (the FIFO entries and pointers excepted),
-see the same inputs, and may be reset or flushed again in any cycle. The one
-assumption is the aligner's rule that the controller's own proof also makes: an
-admission record arrives only in phase 1 of the slot grid that both run from
-reset. Every other input is free, and every output is asserted equal in every
-cycle. The helper invariants say that the valid line holds one bit per
-admission on the grid, that each FIFO holds the records of its window, and that
-each used slot of the mutant is paired with the slot of the unchanged FIFO that
-was written with it and holds the same record. The proof is unbounded, by
-k-induction at depth 2. A single task on every invariant was stopped unfinished
-after ten minutes, so there are two. ``prove_control`` shows the pointers, the
-valid bits and the pairing of one slot that the run holds but otherwise leaves
-free, so the pairing holds for every slot. ``prove_records`` takes the pairing
-of all slots as given and shows the records, the taps and the outputs. A cover
-task reaches, at step 21, a record at the top stage's tap after the read
-pointers of the two FIFOs behind it have parted. A fourth task lets admissions
-come two cycles apart and must find a difference, and it does at step 14: the
-unchanged FIFO of the top stage's tap overflows, and that tap shows a later
-record than the mutant's. ``make mutants`` runs all four tasks, in about four
-and a half minutes. ``top_rate`` stays the row's test.
 
 Not covered
 -----------
