@@ -187,7 +187,7 @@ touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
 | Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (46 one-line faults, twelve of them over lines that 1.2 changed) | killed, proved equivalent, or at most two waived | 38 killed, 4 proved equivalent (m04 by its own miter under the AXI4-Stream rules), 2 waived, 2 open (m43 and m50, known issues) | `make mutants` |
+| Mutants (53 one-line faults: 46 drawn, twelve of them over lines that 1.2 changed, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 45 killed, 7 proved equivalent (m04, m05, m21 and m43 by miters of their own), none waived, 1 open (m50, known issue) | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 34 s | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 12 s | `make netlist-reset` |
@@ -417,11 +417,18 @@ job's time excludes that rerun.
   can be committed until software flushes (stated in `doc/interface.rst`). The
   block keeps answering on every port and raises RX_START or CH_START, so this
   is a stall that the documented recovery ends, not a hang.
-- The two allowed mutant waivers are used by m05 and m21. Mutants m38 and m28
-  left the table because their lines are gone (the controller's credit bit at
-  a lag count of 0, and the flip block's unsaturated sum of two PEDs), and no
-  row replaced them. The draw over the lines of the accuracy change found no
-  changed line of a control unit, so its six rows are all datapath rows.
+- Seven mutant rows had left the table in earlier releases because their
+  lines were gone (m14 in 1.0, m02, m22, m26 and m30 in 1.1, m38 and m28 in
+  1.2). Their faults are back as rows m54 to m60, on the lines that now do the
+  same jobs, and every one is killed by the test of the row it brings back.
+  Rows now follow their faults to new lines instead of leaving
+  (`doc/test_plan.rst`, Mutants). m56 has the same line and fault as m40,
+  because the odd RE's imaginary x2 distance that m22 changed is now that
+  line, so the table holds 52 distinct faults. m58 and m60 are hand-written
+  faults (the saturating sum replaced by a plain difference, and a negated
+  lag compare) under the operator names of the rows they bring back. The
+  draw over the lines of the accuracy change found no changed line of a
+  control unit, so its six rows are all datapath rows.
 - Mutant m50 (`dv/mutants/table.tsv`, the top stage's distance saturation)
   survives and is open. It turns the saturated value -(2^19-1) into
   +(2^19-1), and the distance only reaches a square, so it is believed
@@ -431,15 +438,12 @@ job's time excludes that rerun.
   without the unreset registers chosen after it, because it finds no relation
   between distance registers that hold -(2^19-1) in one design and 2^19-1 in
   the other.
-- Mutant m43 (`dv/mutants/table.tsv`, the reset value of the aligner's
-  `y_hold_pend_r`) survives and is open. The earlier eqy proof counted it as
-  equivalent, but the equivalence checker shows that `o_adm_y` of
-  `lcw_align_rx` changes after a reset or flush, in a cycle without an
-  admission, and a bounded check of eqy's own partition of that register
-  fails, so that proof was unsound and the mutant flow no longer uses eqy.
-  The rotation unit reads the vector only with a valid tap, so the mutant is
-  believed equivalent at the block's ports. Only `lcw_top_mimo` holds both
-  ends, and it is too large for the mutant flow.
+- The RX receiver reads `i_credit_ok[cur.beats - 1]`, which is past the
+  port's three bits while the head context has never been committed (beats 0).
+  That context's active bit is low then, so the term cannot change the
+  admission decision, and an assertion checks that no admission is decided
+  with beats 0. The proof of mutant m43 takes the value of such a read as zero
+  in both copies, and the equivalence checker takes it as any value.
 - Some edges of the accuracy change are reached by no test. A distance of
   exactly 2^19 saturates to 2^19 - 1, and the 256 units that this takes off
   its PED cannot show in an LLR. Ties of the common-scale norms are directed
