@@ -1202,6 +1202,39 @@ CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
 
+Mutant m50, in the top stage's ranking, saturates a distance below
+``-(2^19-1)`` to ``+(2^19-1)`` instead. The distance only reaches a lane
+through a one-hot choice and then a square, so no output of ``lcw_top`` can
+change. ``dv/mutants/m50.sby`` proves this with a miter of ``lcw_top`` and a
+copy whose ranking is the mutant, both made by ``equiv.sh`` at run time
+(``dv/mutants/scopes.tsv`` names ``lcw_top`` as the row's scope). Both copies
+leave the same power-up state through a reset, and the environment keeps
+only two rules that the block guarantees: taps at least three cycles apart,
+none in reset, and a non-negative R diagonal on every tap. The clock gates
+become clock enables (yosys ``formalff -declockgate``). The helper invariants
+say that every register but the distances is equal, that each ranking
+distance of the mutant equals the unchanged one or is ``+(2^19-1)`` where that
+is ``-(2^19-1)``, and that a lane stage's distance, square and metric agree
+whenever the stage carries a candidate. They are proved unbounded by
+k-induction at depth 2 in five tasks, one per group of invariants, each
+assuming all groups two cycles back only, so the tasks together form one
+induction. The induction assumes two lemmas that other tasks prove. The
+``ranks`` task shows on the unchanged stage that a searching RE's allowed
+values have distinct ranks (k-induction at depth 6, with invariants on the
+selection store and ranking stages 3 and 4), and ``choices`` that a lane
+with a candidate then chooses one value at most. The two ``square`` tasks
+show, from any state, that a square stage loading equal distances, or
+``-(2^19-1)`` and ``+(2^19-1)``, loads equal squares, because each square
+register reads only its own distance. The prove tasks cut the squarers and
+use this lemma in their place, because no solver here (Bitwuzla, Yices,
+Boolector, Z3) settles ``sq(f(x)) == sq(x)`` for a 20-bit ``x`` within a
+minute, while each of its two cases takes milliseconds. The ``withdraw``
+task drops the R rule and must find a difference within 18 cycles. Each
+proof task passed when run on its own, taking from 30 seconds to 4 minutes
+and about 14 minutes of processor time together, so the row's proof runs
+past the 5-minute aim of a CI row. Until ``equiv.sh`` has run all ten
+tasks in one pass and ``withdraw`` has been seen to fail, the row stays open.
+
 Not covered
 -----------
 

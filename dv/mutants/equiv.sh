@@ -42,7 +42,9 @@ NEW_LINE=$indent$new awk -v number="$line" 'FNR == number { print ENVIRON["NEW_L
 sed "s#^rtl/#$dir/rtl/#" rtl/lcw.f > "$dir/lcw.f"
 
 # A row with a miter of its own (dv/mutants/ID.sby) is proved against the unchanged module, with
-# the copy renamed MODULE_mutant, and every task of the miter must end with status 0
+# the copy renamed MODULE_mutant, and every task of the miter must end with status 0. When the
+# scopes file names an enclosing module, that module gets a copy too, SCOPE_mutant, which
+# instantiates MODULE_mutant in place of MODULE.
 if [ -f "dv/mutants/$id.sby" ]; then
   module=$(basename "$file" .sv)
   proof=$(cd "$dir" && pwd)
@@ -51,6 +53,17 @@ if [ -f "dv/mutants/$id.sby" ]; then
     echo "equiv: no module $module in $file"
     exit 1
   fi
+  scope_file=
+  if [ "$scope" != "$module" ]; then
+    scope_file=$proof/${scope}_mutant.sv
+    sed -E "s/^module $scope\b/module ${scope}_mutant/; s/^([[:space:]]*)$module([[:space:]])/\1${module}_mutant\2/" \
+      "rtl/$scope.sv" > "$scope_file"
+    if ! grep -q "^module ${scope}_mutant\b" "$scope_file" ||
+      ! grep -Eq "^[[:space:]]*${module}_mutant[[:space:]]" "$scope_file"; then
+      echo "equiv: no module $scope instantiating $module in rtl/$scope.sv"
+      exit 1
+    fi
+  fi
   tasks=$(cd dv/mutants && sby --dumptasks "$id.sby")
   if [ -z "$tasks" ]; then
     echo "equiv: dv/mutants/$id.sby names no tasks"
@@ -58,8 +71,9 @@ if [ -f "dv/mutants/$id.sby" ]; then
   fi
   status=0
   for task in $tasks; do
-    if (cd dv/mutants && MUTANT_FILE=$proof/${module}_mutant.sv timeout "${PROOF_TIMEOUT:-300}" \
-      sby -f -d "$proof/$task" "$id.sby" "$task") > "$proof/$task.log" 2>&1 &&
+    if (cd dv/mutants && MUTANT_FILE=$proof/${module}_mutant.sv SCOPE_FILE=$scope_file \
+      timeout "${PROOF_TIMEOUT:-300}" sby -f -d "$proof/$task" "$id.sby" "$task") \
+      > "$proof/$task.log" 2>&1 &&
       grep -Eq 'DONE \((PASS|FAIL), rc=0\)' "$proof/$task.log"; then
       echo "$id $task: $(grep -Eo 'DONE \(.*\)' "$proof/$task.log" | tail -1)"
     else
