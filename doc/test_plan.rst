@@ -1048,6 +1048,131 @@ chyp    rank2 ... rank4      An RE of each rank at the unit's input
 chyp    qam256_on_top        An RE with 256-QAM at the top position
 ======  ===================  ===================================================
 
+Mutants
+-------
+
+``make mutants`` runs the one-line faults of ``dv/mutants/table.tsv``. Each row
+names a line of the RTL, its old and new text and a test, and
+``dv/mutants/run.sh`` applies the row to a copy of ``rtl/`` and runs that test on
+its seeds. A row is killed when some seed fails. A row whose waiver column
+starts with ``equivalent:`` passes only when its proof runs again and closes,
+either by a miter of its own (``dv/mutants/ID.sby``) or by the equivalence
+checker on a netlist of its module, or of the enclosing module that
+``dv/mutants/scopes.tsv`` names (``dv/mutants/equiv.sh``). At most two rows may
+be waived on argument. A row whose waiver column starts with ``open:`` is
+believed equivalent but has no closed proof, and the README lists it as a
+known issue.
+
+``dv/mutants/draw.py`` drew the table once, with seed 1729, as 15 control and 15
+datapath rows, and it has never been redrawn. Later draws only append rows
+(``draw.py --changed``), taken from the lines that a release changed. When a
+line moves or is rewritten, its row follows the fault to the line that now does
+the same job and stays in the table, and the row's old and new text change
+with it. Before that rule, a row whose line was gone left the table. Seven rows
+left that way, and each is kept as a comment line. In release 1.2 rows m54 to
+m60 were written by hand to bring their faults back on the lines that now do
+those jobs, and each is killed by the test of the row it brings back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Release
+     - Rows added
+     - Lines
+   * - 1.0
+     - m01 to m30
+     - The first draw, 15 rows per pool
+   * - 1.0
+     - m31
+     - One control row, drawn when m14 left
+   * - 1.1
+     - m32 to m35
+     - One control and three datapath rows, drawn when m02, m22, m26 and m30
+       left
+   * - 1.1
+     - m36 to m41
+     - Three rows per pool over the lines of the 1024-QAM change
+   * - 1.2
+     - m42 to m47
+     - Three rows per pool over the lines of the eight-antenna change
+   * - 1.2
+     - m48 to m53
+     - Six datapath rows over the lines of the accuracy closure, which changed
+       no line of a control unit
+   * - 1.2
+     - m54 to m60
+     - Written by hand, one for each row that had left
+
+The table below lists every row whose fault text or test changed and every row
+that left and came back. Rows that only moved to another line number are not
+listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 74 18
+
+   * - Row
+     - Change
+     - Release
+   * - m12
+     - The test ``top_err_s1`` was replaced by ``top_err_stray``, the stray-beat
+       case that kills it
+     - 1.0
+   * - m04
+     - Open in 1.0. In 1.1 the test ``top_err_tag`` was replaced by
+       ``top_err_ch_cut_stray``, which killed it, and the row was open again
+       once every job start cleared silent dropping. Proved equivalent by the
+       miter of ``dv/mutants/m04.sby`` in 1.2
+     - 1.0, 1.1, 1.2
+   * - m14
+     - Left when the controller's flush counter moved to the register unit,
+       and m31 was drawn. Back as m55, on the register unit's reset branch
+       that clears the flush counter
+     - Left 1.0, back 1.2
+   * - m02
+     - Left when the packer's TKEEP became one compare against the beat's lane
+       offset. Back as m54 on that compare
+     - Left 1.1, back 1.2
+   * - m22
+     - Left when the odd RE's imaginary x2 distance in the SFBC combining moved
+       onto the shared level products. Back as m56 on that distance, which is
+       the line and the fault of m40, drawn over the 1024-QAM change, so m56
+       repeats m40
+     - Left 1.1, back 1.2
+   * - m26
+     - Left when the counter-hypothesis unit's R(k,k) select for the low flips
+       moved a cycle ahead of the level products. Back as m57 on that select
+     - Left 1.1, back 1.2
+   * - m30
+     - Left when the SFBC combining's test against a lower slot came to read
+       the shared order bits (``low_first``). Back as m59, which turns the
+       ``&&`` between the grid bit and the order bit into ``||`` as m30 did
+     - Left 1.1, back 1.2
+   * - m18
+     - The old and new text followed the rotation unit to its banked datapath
+       (``PROD_N`` became ``BANK_PROD_N``)
+     - 1.2
+   * - m38
+     - Drawn in 1.1. Left when the controller's credit bit from a lag count of
+       zero became one bit per beat count, because the lag count now credits
+       free beat cycles. Back as m60, which turns that bit's ``<=`` into ``>``,
+       the same negation that m38 made of ``==``
+     - Left 1.2, back 1.2
+   * - m28
+     - Left when the flip block's sum of M's two PEDs came to saturate through
+       ``sat_add``. Back as m58, which puts the plain difference of the two
+       PEDs in place of the saturating sum
+     - Left 1.2, back 1.2
+
+The waiver column changed as proofs were made. Rows m06, m19 and m25 have been
+equivalent since 1.0, proved by eqy until 1.2 and since then by the equivalence
+checker on a netlist. Row m43 was recorded as equivalent by eqy in 1.2 and set
+back to open in the same release, because a bounded check of eqy's
+partition of its register failed one cycle after a reset, and the equivalence
+checker found ``o_adm_y`` of ``lcw_align_rx`` changed. The text of m50 gives the
+equivalence checker's attempts over ``lcw_top``.
+
 Formal proofs
 -------------
 
@@ -1170,10 +1295,9 @@ with both.
      - 462
 
 The bounded proofs still reach real faults: applied to a copy of the RTL,
-the fault of the former mutant m02 (release 1.0's TKEEP compare, whose line
-release 1.1 rewrote) fails the packer's ``a_group_keep`` at cycle 10, and
-mutants m03 and
-m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
+mutant m54 (the fault of the former m02, on the TKEEP compare that release
+1.1 rewrote) fails the packer's ``a_group_keep`` at step 10 of the
+``prove_watch`` task, and mutants m03 and m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
 above, m03 and m07 fail those two at step 13, m36 fails the packer's
 ``a_stall_report`` at step 9, and m11 fails the controller's ``prove_taps`` and
 ``prove_state`` tasks.
@@ -1201,6 +1325,43 @@ beat and offers one without a start flag, and only the unchanged module raises
 CH_START. ``make mutants`` runs all three tasks, in about 90 seconds.
 ``top_err_ch_cut_stray`` stays the row's test, as it killed the mutant before
 every job start cleared silent dropping.
+
+Mutant m43, in the RX receiver, resets ``y_hold_pend_r`` to one instead of
+zero. The register only chooses between the held first beat and the port's
+beat for the received vector, so the mutant changes ``o_adm_y`` of
+``lcw_align_rx`` in the slot after a reset or flush. That slot never holds an
+admission, and the rotation unit reads the vector only with a valid tap, so no
+port of the block can change. ``dv/mutants/m43.sby`` proves this in two
+unbounded lemmas. ``prove_align`` runs ``lcw_align_rx`` and the copy that
+``dv/mutants/equiv.sh`` makes from the table's row, beside ``lcw_ctrl`` with
+the parameters ``lcw_top_mimo`` gives it, fed by the unchanged receiver. Every
+other output of the receiver is equal in every cycle, and ``o_adm_y`` is equal
+in every cycle in which ``o_tap_rot`` is valid. Its helper invariants say that
+only the hold select and the vector's delay line differ, the select only while
+no slot is pending, and each stage of the line only where the controller's
+valid line is empty. ``prove_rot`` runs two copies of ``lcw_rot`` whose
+received vectors may differ in any cycle without a valid tap, and shows every
+output equal, with the helper invariant that every register is equal. The two
+lemmas cover the block, because ``o_adm_y`` reaches only the rotation unit's
+``i_y``, so every other unit sees the inputs it sees without the mutant.
+
+Both lemmas start from one power-up state of the two copies and leave every
+input free, resets and flushes included. The receiver's and the controller's
+own inputs are not tied to each other, which only adds behaviour. For the
+single clock of the proof, the rotation unit's clock gates become load enables
+of the registers behind them (Yosys ``formalff -declockgate``), which keeps
+their behaviour. An index past the end of a vector reads X, which the tool
+would make a separate free value in each copy, so we take it as zero in both,
+since the copies share that text and read it with equal operands.
+``prove_align`` closes by k-induction at depth 2. ``prove_rot`` closes at
+depth 1 with immediate properties, because with clocked ones the induction
+step starts from values sampled a cycle earlier and the solver did not finish
+comparing the two units' multipliers in 15 minutes. A cover task shows the
+vectors part after a reset and a tap reads the vector later. Two tasks must
+fail, and do: ``always`` compares the vector in every cycle and fails at step
+5, and ``rot_read`` lets the vectors differ at a valid tap and fails at step 8.
+``make mutants`` runs all five tasks in about three and a half minutes, most
+of it in ``rot_read``. ``top_a8_flush_half`` stays the row's test.
 
 Mutant m50, in the top stage's ranking, saturates a distance below
 ``-(2^19-1)`` to ``+(2^19-1)`` instead. The distance only reaches a lane
@@ -1234,6 +1395,22 @@ proof task passed when run on its own, taking from 30 seconds to 4 minutes
 and about 14 minutes of processor time together, so the row's proof runs
 past the 5-minute aim of a CI row. Until ``equiv.sh`` has run all ten
 tasks in one pass and ``withdraw`` has been seen to fail, the row stays open.
+
+Both proof paths were run on faults that are known not to be equivalent, from a
+copy of the table in which killed rows were marked equivalent, and
+``dv/mutants/equiv.sh`` failed every one. The equivalence checker reported a
+difference in its check against the unchanged RTL for m07 and m12 in
+``lcw_align_rx``, m17 in ``lcw_qr_scale`` and m53 in ``lcw_llr_min``. The m04
+miter, run on m08 and m31 of ``lcw_align_ch``, passed its cover and withdraw
+tasks and failed its prove task at the induction step. A bounded run of the same
+miter under the source rules finds a real difference in the outputs, at step 2
+for m08 and, with the helper invariants left out, at step 5 for m31. When
+synthesis was handed the unchanged RTL in place of the copy, m07 passed the
+check against the unchanged RTL and failed the one against the mutated RTL, so
+the second check runs and can fail. A time-out fails a row too. With
+``PROOF_BUDGET=1`` the script stopped itself after 3 seconds, with
+``PROOF_BUDGET=8`` the checker gave up on m06 without an answer, and
+``PROOF_TIMEOUT=5`` stopped every task of m04.
 
 Not covered
 -----------
