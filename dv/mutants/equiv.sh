@@ -2,7 +2,7 @@
 # Equivalence proof of one mutant against the unchanged RTL, through a miter of its own or a
 # netlist of its scope
 # Usage: equiv.sh ID   with TABLE, PROOF_DIR, PROOF_BUDGET, PROOF_TIMEOUT (seconds per miter task)
-# and JOBS taken from the environment
+# and JOBS (miter tasks at once, 2 unless set) taken from the environment
 set -euo pipefail
 table=${TABLE:-dv/mutants/table.tsv}
 scopes=dv/mutants/scopes.tsv
@@ -69,16 +69,37 @@ if [ -f "dv/mutants/$id.sby" ]; then
     echo "equiv: dv/mutants/$id.sby names no tasks"
     exit 1
   fi
-  status=0
-  for task in $tasks; do
+  # Tasks run JOBS at a time, each under its own time-out, and report in the order of the file
+  run_task() {
+    local task=$1
     if (cd dv/mutants && MUTANT_FILE=$proof/${module}_mutant.sv SCOPE_FILE=$scope_file \
       timeout "${PROOF_TIMEOUT:-300}" sby -f -d "$proof/$task" "$id.sby" "$task") \
       > "$proof/$task.log" 2>&1 &&
       grep -Eq 'DONE \((PASS|FAIL), rc=0\)' "$proof/$task.log"; then
-      echo "$id $task: $(grep -Eo 'DONE \(.*\)' "$proof/$task.log" | tail -1)"
+      echo "$id $task: $(grep -Eo 'DONE \(.*\)' "$proof/$task.log" | tail -1)" > "$proof/$task.passed"
     else
-      tail -20 "$proof/$task.log"
-      echo "$id $task did not pass, see $proof/$task.log"
+      {
+        tail -20 "$proof/$task.log"
+        echo "$id $task did not pass, see $proof/$task.log"
+      } > "$proof/$task.failed"
+    fi
+  }
+  for task in $tasks; do
+    while [ "$(jobs -pr | wc -l)" -ge "${JOBS:-2}" ]; do
+      wait -n || true
+    done
+    run_task "$task" &
+  done
+  wait
+  status=0
+  for task in $tasks; do
+    if [ -f "$proof/$task.passed" ]; then
+      cat "$proof/$task.passed"
+    elif [ -f "$proof/$task.failed" ]; then
+      cat "$proof/$task.failed"
+      status=1
+    else
+      echo "$id $task gave no result"
       status=1
     fi
   done
