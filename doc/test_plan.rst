@@ -1170,8 +1170,9 @@ equivalent since 1.0, proved by eqy until 1.2 and since then by the equivalence
 checker on a netlist. Row m43 was recorded as equivalent by eqy in 1.2 and set
 back to open in the same release, because a bounded check of eqy's
 partition of its register failed one cycle after a reset, and the equivalence
-checker found ``o_adm_y`` of ``lcw_align_rx`` changed. The text of m50 gives the
-equivalence checker's attempts over ``lcw_top``.
+checker found ``o_adm_y`` of ``lcw_align_rx`` changed. Row m50 stayed open while the
+equivalence checker gave no answer over ``lcw_top``, after 19 minutes in its
+default mode and twice at a 25-minute budget, until its own miter closed it.
 
 Formal proofs
 -------------
@@ -1365,36 +1366,71 @@ of it in ``rot_read``. ``top_a8_flush_half`` stays the row's test.
 
 Mutant m50, in the top stage's ranking, saturates a distance below
 ``-(2^19-1)`` to ``+(2^19-1)`` instead. The distance only reaches a lane
-through a one-hot choice and then a square, so no output of ``lcw_top`` can
-change. ``dv/mutants/m50.sby`` proves this with a miter of ``lcw_top`` and a
-copy whose ranking is the mutant, both made by ``equiv.sh`` at run time
-(``dv/mutants/scopes.tsv`` names ``lcw_top`` as the row's scope). Both copies
-leave the same power-up state through a reset, and the environment keeps
-only two rules that the block guarantees: taps at least three cycles apart,
-none in reset, and a non-negative R diagonal on every tap. The clock gates
-become clock enables (yosys ``formalff -declockgate``). The helper invariants
-say that every register but the distances is equal, that each ranking
-distance of the mutant equals the unchanged one or is ``+(2^19-1)`` where that
-is ``-(2^19-1)``, and that a lane stage's distance, square and metric agree
-whenever the stage carries a candidate. They are proved unbounded by
-k-induction at depth 2 in five tasks, one per group of invariants, each
-assuming all groups two cycles back only, so the tasks together form one
-induction. The induction assumes two lemmas that other tasks prove. The
-``ranks`` task shows on the unchanged stage that a searching RE's allowed
-values have distinct ranks (k-induction at depth 6, with invariants on the
-selection store and ranking stages 3 and 4), and ``choices`` that a lane
-with a candidate then chooses one value at most. The two ``square`` tasks
-show, from any state, that a square stage loading equal distances, or
-``-(2^19-1)`` and ``+(2^19-1)``, loads equal squares, because each square
-register reads only its own distance. The prove tasks cut the squarers and
-use this lemma in their place, because no solver here (Bitwuzla, Yices,
-Boolector, Z3) settles ``sq(f(x)) == sq(x)`` for a 20-bit ``x`` within a
-minute, while each of its two cases takes milliseconds. The ``withdraw``
-task drops the R rule and must find a difference within 18 cycles. Each
-proof task passed when run on its own, taking from 30 seconds to 4 minutes
-and about 14 minutes of processor time together, so the row's proof runs
-past the 5-minute aim of a CI row. Until ``equiv.sh`` has run all ten
-tasks in one pass and ``withdraw`` has been seen to fail, the row stays open.
+through a one-hot choice and then a square, and the two values have the same
+square, so no output of ``lcw_top`` can change. ``dv/mutants/m50.sby`` proves
+this with a miter of ``lcw_top`` and a copy whose ranking is the mutant, both
+made by ``dv/mutants/equiv.sh`` at run time (``dv/mutants/scopes.tsv`` names
+``lcw_top`` as the row's scope). The two copies start from one power-up state
+and leave it through a reset. Every input is free except for two rules, which
+``lcw_top`` sees in the block:
+
+* Taps are at least three cycles apart out of reset. The controller passes
+  every admission to each tap at a fixed offset (``a_taps_follow_admission``
+  in ``lcw_ctrl``), and admissions fall on the slot grid
+  (``a_admission_spacing`` and ``a_admission_grid``, and the schedule in
+  ``doc/design.rst``).
+* Every tap carries a non-negative R diagonal. ``doc/detection.rst`` shows why
+  ``R(k,k)`` is never negative, the QR unit asserts it for every record it
+  writes (``a_diag_non_negative`` in ``lcw_qr``), an RE is admitted only once
+  its group's record is loaded (``doc/design.rst``), and the rotation unit
+  only reorders the diagonal.
+
+The reset, ``i_test_en`` and the job contexts are free, and so is a tap in
+reset, because the controller's tap register still holds one in the first
+cycle of a reset. For the single clock of the proof the clock gates become
+clock enables (Yosys ``formalff -declockgate``), which keeps their behaviour.
+
+The helper invariants say that every register but the distances is equal,
+that each ranking distance of the mutant equals the unchanged one or is
+``+(2^19-1)`` where that is ``-(2^19-1)``, and that a lane stage's distance,
+square and metric agree whenever the stage carries a candidate. They are
+proved unbounded by k-induction at depth 2 in six tasks, one per group of
+invariants. Each task proves its own group from all groups two cycles back,
+so the six together form one induction. They assume two lemmas, which other
+tasks prove:
+
+* A lane with a candidate chooses one value at most. ``ranks`` shows on the
+  unchanged stage that a searching RE's allowed values have distinct ranks
+  (k-induction at depth 6, with invariants on the selection store and ranking
+  stages 3 and 4), and ``choices`` that one value at most follows in any
+  state with distinct ranks.
+* A square stage that loads equal distances, or ``-(2^19-1)`` and
+  ``+(2^19-1)``, loads equal squares. ``square_lemma`` cuts every register of
+  the two copies but the squares, so each cycle starts from any state, and
+  takes one lane and dimension per cycle with all the others free.
+
+The prove tasks cut the squarers and use the square lemma in their place,
+because no solver here settles ``sq(f(x)) == sq(x)`` for a 20-bit ``x`` within
+a minute, while each of its two cases takes seconds. The square lemma takes a
+fixed lane and dimension per cycle for the same reason. With a free index,
+Bitwuzla, Yices, Boolector and Z3 each left the equal case open after a
+minute or more.
+
+Two tasks must fail, and do. ``square_differ`` pairs ``-(2^19-1)`` with
+``2^19-2``, whose squares differ, and fails the square lemma at the first
+lane it takes in that case. ``parted`` runs from reset under the prove tasks'
+own environment, lemmas and cut squarers, asserts that the two rankings give
+equal distances, and fails at step 12, once a tap has saturated a distance.
+It shows that the assumptions of the proof leave the mutated line reachable.
+An earlier control that dropped the R rule and compared the outputs gave no
+answer within three minutes at step 16 and was replaced by these two.
+``equiv.sh`` runs the eleven tasks two at a time (``JOBS``). Two full passes
+took 10 minutes 22 seconds and 9 minutes 16 seconds, the second through
+``dv/mutants/run.sh --one m50``, and the longest task just over 3 minutes. That
+is more than the 5 minutes aimed at for one row in CI, because every task
+elaborates both copies of ``lcw_top`` again, about 45 seconds each, and the
+solver spends 1 to 2 minutes on each of the larger prove tasks and on
+``choices``. ``top_acc_dist_limit`` stays the row's test.
 
 Both proof paths were run on faults that are known not to be equivalent, from a
 copy of the table in which killed rows were marked equivalent, and

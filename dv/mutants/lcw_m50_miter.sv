@@ -18,9 +18,16 @@ module lcw_m50_miter
 
   typedef logic signed [DIST_SAT_W-1:0] dist_t;
 
-  // The two saturated values: the unchanged ranking gives LOW, the mutant HIGH
+  // The two saturated values: the unchanged ranking gives LOW, the mutant HIGH.
+  // The differ task relates LOW to HIGH - 1 instead, a pair whose squares are
+  // not equal, and its square lemma must fail.
   localparam dist_t HIGH = dist_t'(2 ** (DIST_SAT_W - 1) - 1);
   localparam dist_t LOW = -HIGH;
+`ifdef LCW_M50_DIFFER
+  localparam dist_t PAIRED = HIGH - 1'b1;
+`else
+  localparam dist_t PAIRED = HIGH;
+`endif
 
   typedef struct packed {
     lcw_sb_t                sb;
@@ -53,9 +60,9 @@ module lcw_m50_miter
   );
 
   // A distance of the mutant stands for the same distance of the unchanged
-  // copy, or is HIGH where that one is LOW
+  // copy, or is PAIRED where that one is LOW
   function automatic logic related(dist_t golden, dist_t changed);
-    return changed == golden || (golden == LOW && changed == HIGH);
+    return changed == golden || (golden == LOW && changed == PAIRED);
   endfunction
 
   // The allowed values of one dimension have distinct ranks
@@ -184,7 +191,7 @@ module lcw_m50_miter
       assign choose_equal[l][d] =
           u_gold.g_lane[l].choose_dist_r[d] == u_mutant.g_lane[l].choose_dist_r[d];
       assign choose_saturated[l][d] =
-          u_gold.g_lane[l].choose_dist_r[d] == LOW && u_mutant.g_lane[l].choose_dist_r[d] == HIGH;
+          u_gold.g_lane[l].choose_dist_r[d] == LOW && u_mutant.g_lane[l].choose_dist_r[d] == PAIRED;
       assign square_same[l][d] = u_gold.g_lane[l].square_r[d] == u_mutant.g_lane[l].square_r[d];
     end
   end
@@ -206,19 +213,16 @@ module lcw_m50_miter
     end
   end
 
-  // Environment: the tap rules of the pipeline controller and the QR unit's
-  // non-negative R diagonal. Every other input is free.
-  m_tap_quiet_in_reset :
-  assume property (@(posedge i_clk) i_rst_n || !i_tap.valid);
-
+  // Environment: taps at least a slot apart out of reset, and the QR unit's
+  // non-negative R diagonal. Every other input is free, and a tap may come in
+  // reset, as the controller's tap register still holds one in the first
+  // cycle of a reset.
   m_tap_spacing :
   assume property (@(posedge i_clk) !started_r || !(|u_gold.valid_d[2:1]) || !i_tap.valid);
 
-`ifndef LCW_M50_ANY_DIAGONAL
   m_diag_non_negative :
   assume property (@(posedge i_clk) !i_tap.valid || (!i_sb.r_diag[0][R_W-1] &&
     !i_sb.r_diag[1][R_W-1] && !i_sb.r_diag[2][R_W-1] && !i_sb.r_diag[3][R_W-1]));
-`endif
 
   // Values each lane chooses, formed as the stage forms them. A lane with a
   // candidate chooses one value at most in each dimension. The ranks task
@@ -271,24 +275,58 @@ module lcw_m50_miter
   assign square_lemma = ~{LANE_N * DIM_N{started_r}} | ~square_loads_related_r | square_same;
 
 `ifdef LCW_M50_SQUARE
-  // Square tasks: from any state, one case of related() in every lane
-`ifdef LCW_M50_SATURATED
+  // Square task. The script cuts every register of the two copies but the
+  // squares, so each cycle starts from any state. Cycle t takes one lane and
+  // dimension alone, equal distances in the first 16 cycles and the
+  // saturated pair in the next 16, and the lemma is checked there a cycle
+  // later, with every other lane and dimension free. A fixed element per
+  // cycle keeps the solver's equalities at top level, where a free index
+  // left the equal case open after minutes.
+  localparam int unsigned ELEMENT_N = LANE_N * DIM_N;
+  localparam int unsigned STEP_N = 2 * ELEMENT_N;
+  localparam int unsigned STEP_W = $clog2(STEP_N) + 1;
+  localparam int unsigned ELEMENT_W = $clog2(ELEMENT_N);
+
+  /* verilator lint_off PROCASSINIT */
+  logic [STEP_W-1:0] step_r = '0;
+  logic [STEP_W-1:0] step_d = STEP_W'(STEP_N);
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    if (step_r != STEP_W'(STEP_N)) begin
+      step_r <= step_r + 1'b1;
+    end
+    step_d <= step_r;
+  end
+
+  logic [ELEMENT_N-1:0] equal_flat;
+  logic [ELEMENT_N-1:0] saturated_flat;
+  logic [ELEMENT_N-1:0] lemma_flat;
+  logic [ELEMENT_W-1:0] element;
+  logic [ELEMENT_W-1:0] element_d;
+
+  assign equal_flat = choose_equal;
+  assign saturated_flat = choose_saturated;
+  assign lemma_flat = square_lemma;
+  assign element = step_r[ELEMENT_W-1:0];
+  assign element_d = step_d[ELEMENT_W-1:0];
+
   m_square_case :
-  assume property (@(posedge i_clk) started_r || &choose_saturated);
-`else
-  m_square_case :
-  assume property (@(posedge i_clk) started_r || &choose_equal);
-`endif
+  assume property (@(posedge i_clk) step_r == STEP_W'(STEP_N) ||
+    (step_r < STEP_W'(ELEMENT_N) ? equal_flat[element] : saturated_flat[element]));
 
   a_square_lemma :
-  assert property (@(posedge i_clk) &square_lemma);
+  assert property (@(posedge i_clk) step_d == STEP_W'(STEP_N) || lemma_flat[element_d]);
 `elsif LCW_M50_CHOICES
-  // Choices task: from any state in which the ranks task's invariants hold
-  m_ranks :
-  assume property (@(posedge i_clk) ranks_ok && (u_gold.lane_run_r == '0 || u_gold.search_r));
+  // Choices task: in any state in which the ranks task's invariants hold.
+  // The checks are immediate, so the solver sees one state and no step.
+  always_comb begin
+    m_ranks : assume (ranks_ok && (u_gold.lane_run_r == '0 || u_gold.search_r));
+  end
 
-  a_choices :
-  assert property (@(posedge i_clk) !started_r || choices_hold);
+  always_comb begin
+    a_choices : assert (choices_hold);
+  end
 `else
   // Every other task starts in reset
   m_start_in_reset :
@@ -404,9 +442,9 @@ module lcw_m50_miter
 `endif
 
 `ifdef LCW_M50_PROVE
-  // Prove task: the ranks and square tasks give its two assumptions
+  // Prove tasks: the choices and square tasks give their two assumptions
   m_choices :
-  assume property (@(posedge i_clk) choices_hold);
+  assume property (@(posedge i_clk) !started_r || choices_hold);
 
   m_square_lemma :
   assume property (@(posedge i_clk) &square_lemma);
@@ -426,6 +464,7 @@ module lcw_m50_miter
 
   typedef enum int unsigned {
     GROUP_RANKING,
+    GROUP_DISTANCES,
     GROUP_STORES,
     GROUP_CONTROL,
     GROUP_CHOOSE,
@@ -434,13 +473,14 @@ module lcw_m50_miter
   } group_e;
 
   logic [GROUP_N-1:0] groups_hold;
-  assign groups_hold[GROUP_RANKING] = ranking_same && &stage_related && &out_related;
+  assign groups_hold[GROUP_RANKING] = ranking_same;
+  assign groups_hold[GROUP_DISTANCES] = &stage_related && &out_related;
   assign groups_hold[GROUP_STORES] = stores_same && slot_map_same;
   assign groups_hold[GROUP_CONTROL] = control_same && lanes_same && gold == mutant;
   assign groups_hold[GROUP_CHOOSE] = &choose_ok;
   assign groups_hold[GROUP_SQUARE] = &square_ok && &metric_ok;
 
-  // The helpers are split into five groups, one task each. A task proves
+  // The helpers are split into six groups, one task each. A task proves
   // its group in a cycle from its own group one cycle earlier and all the
   // groups two cycles earlier, so the tasks together are one induction over
   // time and no task leans on another's claim for the same cycle. The
@@ -457,14 +497,20 @@ module lcw_m50_miter
   m_groups_before :
   assume property (@(posedge i_clk) !started_d || groups_hold_d[2]);
 
+`ifdef LCW_M50_GROUP
   a_group :
   assert property (@(posedge i_clk) groups_hold[`LCW_M50_GROUP]);
-`endif
+`else
+  // Parted task: under the same assumptions the two rankings must come to
+  // give different distances, so the mutated line is reached. Power-up
+  // distances are taken equal here, because related ones would part at once.
+  m_power_up_equal :
+  assume property (@(posedge i_clk) started_r || (u_gold.u_rank.o_dist == u_mutant.u_rank.o_dist &&
+    u_gold.u_rank.dist_r4 == u_mutant.u_rank.dist_r4));
 
-`ifdef LCW_M50_ANY_DIAGONAL
-  // Every output equal in every cycle
-  a_same_outputs :
-  assert property (@(posedge i_clk) gold == mutant);
+  a_dist_equal :
+  assert property (@(posedge i_clk) u_gold.u_rank.o_dist == u_mutant.u_rank.o_dist);
+`endif
 `endif
 
 endmodule
