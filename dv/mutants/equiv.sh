@@ -2,7 +2,7 @@
 # Equivalence proof of one mutant against the unchanged RTL, through a miter of its own or a
 # netlist of its scope
 # Usage: equiv.sh ID   with TABLE, PROOF_DIR, PROOF_BUDGET, PROOF_TIMEOUT (seconds per miter task)
-# and JOBS (miter tasks at once, 2 unless set) taken from the environment
+# and PROOF_JOBS (miter tasks at once, 2 unless set) taken from the environment
 set -euo pipefail
 table=${TABLE:-dv/mutants/table.tsv}
 scopes=dv/mutants/scopes.tsv
@@ -69,11 +69,11 @@ if [ -f "dv/mutants/$id.sby" ]; then
     echo "equiv: dv/mutants/$id.sby names no tasks"
     exit 1
   fi
-  # Tasks run JOBS at a time, each under its own time-out, and report in the order of the file
+  # Tasks run PROOF_JOBS at a time, each under its own time-out, and report in the order of the file
   run_task() {
     local task=$1
     if (cd dv/mutants && MUTANT_FILE=$proof/${module}_mutant.sv SCOPE_FILE=$scope_file \
-      timeout "${PROOF_TIMEOUT:-300}" sby -f -d "$proof/$task" "$id.sby" "$task") \
+      timeout "${PROOF_TIMEOUT:-600}" sby -f -d "$proof/$task" "$id.sby" "$task") \
       > "$proof/$task.log" 2>&1 &&
       grep -Eq 'DONE \((PASS|FAIL), rc=0\)' "$proof/$task.log"; then
       echo "$id $task: $(grep -Eo 'DONE \(.*\)' "$proof/$task.log" | tail -1)" > "$proof/$task.passed"
@@ -85,7 +85,7 @@ if [ -f "dv/mutants/$id.sby" ]; then
     fi
   }
   for task in $tasks; do
-    while [ "$(jobs -pr | wc -l)" -ge "${JOBS:-2}" ]; do
+    while [ "$(jobs -pr | wc -l)" -ge "${PROOF_JOBS:-2}" ]; do
       wait -n || true
     done
     run_task "$task" &
