@@ -1485,7 +1485,7 @@ equal distances, and fails at step 12, once a tap has saturated a distance.
 It shows that the assumptions of the proof leave the mutated line reachable.
 An earlier control that dropped the R rule and compared the outputs gave no
 answer within three minutes at step 16 and was replaced by these two.
-``equiv.sh`` runs the eleven tasks two at a time (``JOBS``). Two full passes
+``equiv.sh`` runs the eleven tasks two at a time (``PROOF_JOBS``). Two full passes
 took 10 minutes 22 seconds and 9 minutes 16 seconds, the second through
 ``dv/mutants/run.sh --one m50``, and the longest task just over 3 minutes. That
 is more than the 5 minutes aimed at for one row in CI, because every task

@@ -187,7 +187,7 @@ touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
 | Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (53 one-line faults: 46 drawn, twelve of them over lines that 1.2 changed, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 45 killed, 7 proved equivalent (m04, m05, m21 and m43 by miters of their own), none waived, 1 open (m50, known issue) | `make mutants` |
+| Mutants (53 one-line faults: 46 drawn, twelve of them over lines that 1.2 changed, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 45 killed, 8 proved equivalent (m04, m05, m21, m43 and m50 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, none open | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 34 s | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 12 s | `make netlist-reset` |
@@ -429,15 +429,16 @@ job's time excludes that rerun.
   lag compare) under the operator names of the rows they bring back. The
   draw over the lines of the accuracy change found no changed line of a
   control unit, so its six rows are all datapath rows.
-- Mutant m50 (`dv/mutants/table.tsv`, the top stage's distance saturation)
-  survives and is open. It turns the saturated value -(2^19-1) into
-  +(2^19-1), and the distance only reaches a square, so it is believed
-  equivalent at every output of `lcw_top`. Within `lcw_top_rank` the changed
-  `o_dist` port differs. Over `lcw_top` the equivalence checker gave no answer
-  after 19 minutes, nor within 25 minutes with the reset named, with or
-  without the unreset registers chosen after it, because it finds no relation
-  between distance registers that hold -(2^19-1) in one design and 2^19-1 in
-  the other.
+- The mutant proofs by miter assume what the block's other units guarantee at
+  the miter's inputs, each checked by an assertion in simulation and named in
+  the row's text: admissions only in phase 1 of the slot grid (m05), taps at
+  least three cycles apart and a non-negative R diagonal (m50). The proofs of
+  m43 and m50 take the clock gates as clock enables, and the m21 and m50
+  proofs replace wide products or squares by values whose relation
+  another task or a stated argument supplies (`doc/test_plan.rst`, Formal
+  proofs). The proof of m50 takes 9 to 10 minutes with two tasks at a time,
+  above the 5 minutes aimed at for one row, because each of its eleven tasks
+  elaborates both copies of `lcw_top` again.
 - The RX receiver reads `i_credit_ok[cur.beats - 1]`, which is past the
   port's three bits while the head context has never been committed (beats 0).
   That context's active bit is low then, so the term cannot change the
