@@ -2,12 +2,12 @@
 module lcw_m50_miter
   import lcw_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_test_en,
-    input lcw_desc_t [CTX_N-1:0]  i_ctx,
-    input lcw_slot_t              i_tap,
-    input lcw_sb_t                i_sb
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_test_en,
+    input lcw_desc_t [CTX_N-1:0] i_ctx,
+    input lcw_slot_t             i_tap,
+    input lcw_sb_t               i_sb
 );
 
   localparam int unsigned GRID_N = 2 ** (SYM_W - 1);
@@ -207,9 +207,7 @@ module lcw_m50_miter
       assign stage_related[d][b] = related(
           u_gold.u_rank.dist_r4[d][b], u_mutant.u_rank.dist_r4[d][b]
       );
-      assign out_related[d][b] = related(
-          u_gold.u_rank.o_dist[d][b], u_mutant.u_rank.o_dist[d][b]
-      );
+      assign out_related[d][b] = related(u_gold.u_rank.o_dist[d][b], u_mutant.u_rank.o_dist[d][b]);
     end
   end
 
@@ -385,7 +383,7 @@ module lcw_m50_miter
     logic address;
     logic parity;
     store_ok = u_gold.sel_wr_ptr_r == (u_gold.sel_rd_ptr_r ^ (^u_gold.valid_d[SEL_WAIT:1]));
-    parity = 1'b0;
+    parity   = 1'b0;
     for (int unsigned i = SEL_WAIT; i >= 1; i--) begin
       address = u_gold.sel_rd_ptr_r ^ parity;
       store_ok = store_ok && (!u_gold.valid_d[i] ||
