@@ -1170,9 +1170,12 @@ equivalent since 1.0, proved by eqy until 1.2 and since then by the equivalence
 checker on a netlist. Row m43 was recorded as equivalent by eqy in 1.2 and set
 back to open in the same release, because a bounded check of eqy's
 partition of its register failed one cycle after a reset, and the equivalence
-checker found ``o_adm_y`` of ``lcw_align_rx`` changed. Row m50 stayed open while the
-equivalence checker gave no answer over ``lcw_top``, after 19 minutes in its
-default mode and twice at a 25-minute budget, until its own miter closed it.
+checker found ``o_adm_y`` of ``lcw_align_rx`` changed, until its own miter
+proved it at the block's ports. Row m50 stayed open while the equivalence
+checker gave no answer over ``lcw_top``, after 19 minutes in its default mode
+and twice at a 25-minute budget, until its own miter closed it. Rows m05 and
+m21 were waived on argument from 1.0 until their miters proved them in 1.2, so
+no row is waived now. m04 was open or killed in turn until its miter proved it.
 
 Formal proofs
 -------------

@@ -145,9 +145,11 @@ STAGE=1, `lcw_top`, `lcw_chyp_flip`, `lcw_chyp_redetect` and `lcw_llr_min`)
 equal to its RTL of bdfd3f3, through `tools/mutant_equiv.sh`, so the synthesis
 and layout figures of bdfd3f3 stand for it. Later commits add tests and
 accuracy mixes, move the mutant proofs to the equivalence checker and the
-bounded proofs to Bitwuzla, and change scripts and documentation. `.ci/run`
-ran with an empty HOME in a fresh clone of 7f2557b and passed in 24 minutes:
-lint, 443 test runs, elab, coverage, formal and mutants. `make synth`, `make
+bounded proofs to Bitwuzla, bring back seven mutant rows, prove every
+surviving mutant with a miter or the equivalence checker, and change scripts
+and documentation. `.ci/run` ran with an empty HOME in a fresh clone of
+cb48cb9 and passed in 36 minutes: lint, 443 test runs, elab, coverage, formal
+and mutants (53 rows, 45 killed and 8 proved equivalent). `make synth`, `make
 boundary`, `make netlist-test` and `make netlist-reset` ran on the RTL of
 bdfd3f3, and so did `make pnr` for the eight units that the accuracy change
 touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
