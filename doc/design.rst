@@ -529,9 +529,16 @@ within its bound (zero for a fill RE).
 Contexts and credits
 --------------------
 
-The controller copies a committed descriptor into one of eight contexts and
+The controller copies a committed descriptor into one of twelve contexts and
 announces it on ``o_alloc_valid``/``o_alloc_ctx``, in commit order. A context
 is retired when the packer writes its job's last group into the output buffer.
+A context tag is 4 bits (``CTX_W``), and every unit reads a context's fields
+by the tag of its record or sideband, so tags 12 to 15 never name a context.
+The aligner keeps the committed jobs in a ring of 16 entries (``RING_N``, the
+tag's whole range), indexed by the low four bits of a six-bit job sequence
+number, so the ring wraps without a modulo-12 count. At most 13 jobs are
+queued in it at once (``CTX_N + 1``, a job whose context has just been retired
+while the channel side still owes its end), which leaves three entries unused.
 The controller holds 64 credits, one per output buffer entry. Admission takes
 one, and the packer returns one when a group's last beat leaves. The credits
 are reloaded from the packer's free count in every flush cycle, and the count

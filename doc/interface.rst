@@ -361,12 +361,12 @@ The block runs at one RE per slot, with ``i_llr_tready`` held high, at every
 antenna count when three conditions hold:
 
 * the average group size is at least six REs, so that the QR rate keeps up,
-* the jobs are at least 12 REs long, or 13 at eight antennas, so that the
-  eight job contexts keep up (a context lives about ``110 + 3N + LAT`` cycles
-  for a job of ``N`` REs, and eight contexts cover ``24N`` cycles of
-  back-to-back jobs). The two extra channel beats of an eight-antenna group
-  make its context live a few cycles longer, and back-to-back eight-antenna
-  jobs of 12 REs lose about one slot in every twelve jobs,
+* the jobs are at least 12 REs long, so that the twelve job contexts keep up.
+  A context lives from its copy until its job's last group is written to the
+  output buffer, about ``112 + 3N + LAT`` cycles for a job of ``N`` REs at
+  eight antennas and two cycles less at two and four, and twelve contexts
+  cover ``36N`` cycles of back-to-back jobs. At ``N = 12`` that leaves about
+  140 cycles to spare, so the figure also holds for a ``LAT`` of up to 160,
 * no two groups of one RE follow each other, so that the records load in time.
 
 The last condition comes from the factorization store, whose read port moves
@@ -442,7 +442,7 @@ Address    Name             Access  Contents
 0x004      VERSION          RO      0x00010200
 0x008      CTRL             RW      [0] FLUSH: write 1 to flush, reads 1 until done
 0x00C      STATUS           RO      [0] SHADOW_PENDING, [1] FLUSHING, [2] BUSY,
-                                    [7:4] contexts in use
+                                    [7:4] contexts in use, 0 to 12
 0x010      IRQ_STATUS       W1C     [0] JOB_DONE, [1] SHADOW_FREE, [2] ERROR,
                                     [3] FLUSH_DONE
 0x014      IRQ_ENABLE       RW      Same bits as IRQ_STATUS, reset 0
@@ -546,6 +546,9 @@ error.
 
 A context is freed when its job's last LLR group is written to the output
 buffer. That sets JOB_DONE, updates DONE_JOB and copies a pending descriptor.
+There are twelve contexts. While all twelve hold jobs, an accepted descriptor
+stays in the shadow with SHADOW_PENDING set, so the next descriptor write gets
+SLVERR and the BUSY error, until a job is done and frees a context.
 
 Requests that meet
 ------------------

@@ -47,7 +47,7 @@ module lcw_align
   } rec_entry_t;
 
   // Job ring
-  logic       [    CTX_N-1:0][CTX_W-1:0] ring_r;
+  logic       [   RING_N-1:0][CTX_W-1:0] ring_r;
   logic       [    JOB_W-1:0]            job_tail_r;
 
   // Record queue

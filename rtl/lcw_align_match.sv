@@ -5,7 +5,7 @@ module lcw_align_match
     parameter int unsigned JOB_W = 4
 ) (
     input  lcw_desc_t [CTX_N-1:0]            i_ctx,
-    input  logic      [CTX_N-1:0][CTX_W-1:0] i_ring,
+    input  logic      [RING_N-1:0][CTX_W-1:0] i_ring,
     input  logic      [JOB_W-1:0]            i_head,
     input  logic      [JOB_W-1:0]            i_tail,
     input  logic      [TAG_W-1:0]            i_tag,
@@ -15,7 +15,7 @@ module lcw_align_match
     output logic                             o_hit_head
 );
 
-  localparam int unsigned RING_W = $clog2(CTX_N);
+  localparam int unsigned RING_W = CTX_W;
 
   logic [JOB_W-1:0] count;
   logic [CTX_N-1:0] match;

@@ -23,7 +23,7 @@ module lcw_align_rx
     input  logic                                  i_rx_tlast,
     input  lcw_desc_t [     CTX_N-1:0]            i_ctx,
     input  logic      [     CTX_N-1:0]            i_ctx_active,
-    input  logic      [     CTX_N-1:0][CTX_W-1:0] i_ring,
+    input  logic      [    RING_N-1:0][CTX_W-1:0] i_ring,
     input  logic      [     JOB_W-1:0]            i_job_tail,
     input  logic                                  i_job_alloc,
     input  logic      [     CTX_W-1:0]            i_alloc_ctx,

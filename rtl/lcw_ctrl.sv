@@ -34,7 +34,7 @@ module lcw_ctrl
     output logic      [     CTX_N-1:0] o_ctx_active,
     output logic                       o_alloc_valid,
     output logic      [     CTX_W-1:0] o_alloc_ctx,
-    output logic      [       CTX_W:0] o_ctx_used,
+    output logic      [ CTX_CNT_W-1:0] o_ctx_used,
     output logic                       o_busy,
     // Admission, credits and output stalls
     input  lcw_slot_t                  i_adm,
@@ -113,8 +113,8 @@ module lcw_ctrl
   logic                       free_any;
   logic                       alloc_valid_r;
   logic      [     CTX_W-1:0] alloc_ctx_r;
-  logic      [       CTX_W:0] ctx_used_r;
-  logic      [       CTX_W:0] ctx_used_nxt;
+  logic      [ CTX_CNT_W-1:0] ctx_used_r;
+  logic      [ CTX_CNT_W-1:0] ctx_used_nxt;
   logic                       retire;
   logic                       job_done_r;
   logic      [     TAG_W-1:0] job_done_tag_r;
@@ -175,7 +175,7 @@ module lcw_ctrl
 
     ctx_used_nxt = '0;
     for (int c = 0; c < CTX_N; c++) begin
-      ctx_used_nxt = ctx_used_nxt + (CTX_W + 1)'(ctx_active_nxt[c]);
+      ctx_used_nxt = ctx_used_nxt + CTX_CNT_W'(ctx_active_nxt[c]);
     end
   end
 

@@ -23,8 +23,10 @@ package lcw_pkg;
   localparam int unsigned OFF_N = 6;
 
   // Job contexts, factorization records and output credits
-  localparam int unsigned CTX_N = 8;
+  localparam int unsigned CTX_N = 12;
   localparam int unsigned CTX_W = $clog2(CTX_N);
+  localparam int unsigned CTX_CNT_W = $clog2(CTX_N + 1);
+  localparam int unsigned RING_N = 2 ** CTX_W;
   localparam int unsigned REC_N = 16;
   localparam int unsigned REC_PTR_W = $clog2(REC_N) + 1;
   localparam int unsigned REC_WORDS = 3;

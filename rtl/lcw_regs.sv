@@ -38,7 +38,7 @@ module lcw_regs
     input  logic      [        TAG_W-1:0] i_job_done_tag,
     input  logic      [        ERR_N-1:0] i_err_set,
     input  logic      [        TAG_W-1:0] i_err_tag,
-    input  logic      [          CTX_W:0] i_ctx_used,
+    input  logic      [      CTX_CNT_W-1:0] i_ctx_used,
     input  logic                          i_busy,
     output logic                          o_irq
 );
@@ -713,7 +713,7 @@ module lcw_regs
         rd_data[0] = pending_r;
         rd_data[1] = flushing;
         rd_data[2] = i_busy;
-        rd_data[4+:CTX_W+1] = i_ctx_used;
+        rd_data[4+:CTX_CNT_W] = i_ctx_used;
       end
       SEL_IRQ_STATUS: rd_data[IRQ_N-1:0] = irq_status_r;
       SEL_IRQ_ENABLE: rd_data[IRQ_N-1:0] = irq_enable_r;
