@@ -38,7 +38,7 @@ module lcw_regs
     input  logic      [        TAG_W-1:0] i_job_done_tag,
     input  logic      [        ERR_N-1:0] i_err_set,
     input  logic      [        TAG_W-1:0] i_err_tag,
-    input  logic      [      CTX_CNT_W-1:0] i_ctx_used,
+    input  logic      [    CTX_CNT_W-1:0] i_ctx_used,
     input  logic                          i_busy,
     output logic                          o_irq
 );
