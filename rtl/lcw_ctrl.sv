@@ -1,6 +1,6 @@
 // Pipeline controller
-// It keeps the eight job contexts, the output credits and the slot line, and clears them while the
-// register unit's flush window is high.
+// It keeps the job contexts, the output credits and the slot line, and clears them while the
+// register unit's flush window is high. A descriptor goes into the lowest free context.
 // The slot line is a one-bit valid line per cycle plus, between two taps, a short FIFO of slot
 // records. A tap pops its FIFO when the valid line says an admission is due there and pushes
 // the record into the next tap's FIFO, so every admitted RE shows up once at every tap, in order.
@@ -19,7 +19,8 @@ module lcw_ctrl
     parameter int unsigned TAP_CHYP  = OFS_CHYP,
     parameter int unsigned TAP_LLR   = OFS_LLR,
     parameter int unsigned FLUSH_LEN = lcw_pkg::FLUSH_CYCLES,
-    parameter int unsigned CREDITS   = OUTBUF_N
+    parameter int unsigned CREDITS   = OUTBUF_N,
+    parameter int unsigned CONTEXTS  = CTX_N
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -106,11 +107,15 @@ module lcw_ctrl
   // Contexts
   logic                       desc_take;
   logic                       desc_ready_r;
-  lcw_desc_t [     CTX_N-1:0] ctx_r;
-  logic      [     CTX_N-1:0] ctx_active_r;
-  logic      [     CTX_N-1:0] ctx_active_nxt;
+  lcw_desc_t [  CONTEXTS-1:0] ctx_r;
+  logic      [  CONTEXTS-1:0] ctx_active_r;
+  logic      [  CONTEXTS-1:0] ctx_active_nxt;
   logic      [     CTX_W-1:0] free_ctx;
   logic                       free_any;
+  logic      [  CONTEXTS-1:0] alloc_hit;
+  logic      [  CONTEXTS-1:0] retire_hit;
+  logic      [  CONTEXTS-1:0] adm_hit;
+  logic      [     TAG_W-1:0] retire_tag;
   logic                       alloc_valid_r;
   logic      [     CTX_W-1:0] alloc_ctx_r;
   logic      [ CTX_CNT_W-1:0] ctx_used_r;
@@ -148,7 +153,7 @@ module lcw_ctrl
   always_comb begin
     free_any = 1'b0;
     free_ctx = '0;
-    for (int c = CTX_N - 1; c >= 0; c--) begin
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (!ctx_active_r[c]) begin
         free_any = 1'b1;
         free_ctx = CTX_W'(c);
@@ -161,20 +166,28 @@ module lcw_ctrl
   assign desc_take = i_desc_valid && desc_ready_r && !flush;
   assign retire = i_grp_written && i_grp_written_last && !flush;
 
+  // Tag decodes. A tag at or above CONTEXTS hits no context, so no read by tag passes the end of
+  // an array.
   always_comb begin
-    ctx_active_nxt = ctx_active_r;
-    if (retire) begin
-      ctx_active_nxt[i_grp_written_ctx] = 1'b0;
+    retire_tag = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      alloc_hit[c]  = desc_take && 32'(free_ctx) == c;
+      retire_hit[c] = retire && 32'(i_grp_written_ctx) == c;
+      adm_hit[c]    = 32'(i_adm.ctx) == c;
+      if (32'(i_grp_written_ctx) == c) begin
+        retire_tag = ctx_r[c].tag;
+      end
     end
-    if (desc_take) begin
-      ctx_active_nxt[free_ctx] = 1'b1;
-    end
+  end
+
+  always_comb begin
+    ctx_active_nxt = (ctx_active_r & ~retire_hit) | alloc_hit;
     if (flush) begin
       ctx_active_nxt = '0;
     end
 
     ctx_used_nxt = '0;
-    for (int c = 0; c < CTX_N; c++) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
       ctx_used_nxt = ctx_used_nxt + CTX_CNT_W'(ctx_active_nxt[c]);
     end
   end
@@ -199,7 +212,7 @@ module lcw_ctrl
       ctx_used_r <= ctx_used_nxt;
       job_done_r <= retire;
       if (retire) begin
-        job_done_tag_r <= ctx_r[i_grp_written_ctx].tag;
+        job_done_tag_r <= retire_tag;
       end
       busy_r <= ctx_active_nxt != '0 || line_r != '0 || adm_take;
     end
@@ -207,23 +220,46 @@ module lcw_ctrl
 
   // Beats of each context's LLR groups, kept beside the context so that the lag count reads two
   // bits by the admitted record's context and not the whole descriptor
-  logic [CTX_N-1:0][BEATS_W-1:0] ctx_beats_r;
+  logic [CONTEXTS-1:0][BEATS_W-1:0] ctx_beats_r;
+  logic [ BEATS_W-1:0]              adm_ctx_beats;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_r <= '0;
       ctx_beats_r <= '0;
-    end else if (desc_take) begin
-      ctx_r[free_ctx] <= i_desc;
-      ctx_beats_r[free_ctx] <= BEATS_W'(job_beats(i_desc));
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (alloc_hit[c]) begin
+          ctx_r[c] <= i_desc;
+          ctx_beats_r[c] <= BEATS_W'(job_beats(i_desc));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    adm_ctx_beats = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (adm_hit[c]) begin
+        adm_ctx_beats = ctx_beats_r[c];
+      end
     end
   end
 
   // In the first flush cycle these still show the state from before it, and a context allocated
   // in the cycle before the flush. Every receiver gives the flush priority.
   assign o_desc_ready = desc_ready_r;
-  assign o_ctx = ctx_r;
-  assign o_ctx_active = ctx_active_r;
+
+  for (genvar c = 0; c < CTX_N; c++) begin : g_ctx_out
+    if (c < CONTEXTS) begin : g_used
+      assign o_ctx[c] = ctx_r[c];
+      assign o_ctx_active[c] = ctx_active_r[c];
+    end else begin : g_unused
+      assign o_ctx[c] = '0;
+      assign o_ctx_active[c] = 1'b0;
+    end
+  end
+
   assign o_alloc_valid = alloc_valid_r;
   assign o_alloc_ctx = alloc_ctx_r;
   assign o_ctx_used = ctx_used_r;
@@ -261,7 +297,7 @@ module lcw_ctrl
 
   // Lag count in beat cycles, never below zero. A fill RE's record counts with its job's beats.
   assign slot_end  = grid_r == ADM_PHASE;
-  assign adm_beats = i_adm.valid ? ctx_beats_r[i_adm.ctx] : '0;
+  assign adm_beats = i_adm.valid ? adm_ctx_beats : '0;
   assign slot_free = SLOT_LAG - (LAG_W + 1)'(adm_beats);
   assign lag_sum   = (LAG_W + 1)'(lag_r) + (LAG_W + 1)'(i_llr_stall);
 
@@ -412,6 +448,10 @@ module lcw_ctrl
     a_offsets :
     assert (offsets_ok())
     else $error("tap offsets closer than the slot line can serve");
+
+    a_contexts :
+    assert (CONTEXTS >= 1 && CONTEXTS <= CTX_N)
+    else $error("context count outside 1 to CTX_N");
   end
 
   // Length of the last flush
@@ -450,16 +490,25 @@ module lcw_ctrl
     !(i_credit_return && !flush && !adm_take) || credit_r < CREDIT_W'(CREDITS));
 
   a_alloc_free_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !desc_take || !ctx_active_r[free_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !desc_take || (alloc_hit != '0 && (alloc_hit & ctx_active_r) == '0));
 
   a_ready_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_ready_r == free_any);
 
   a_retire_active_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire || ctx_active_r[i_grp_written_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire || (retire_hit & ctx_active_r) != '0);
 
   a_admission_active_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || ctx_active_r[i_adm.ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !adm_take || (adm_hit & ctx_active_r) != '0);
+
+  a_context_tag_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!alloc_valid_r || 32'(alloc_ctx_r) < CONTEXTS) && (!adm_take || 32'(i_adm.ctx) < CONTEXTS) &&
+      (!retire || 32'(i_grp_written_ctx) < CONTEXTS));
+
+  a_ctx_used_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ctx_used_r) <= CONTEXTS);
 
   a_flush_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush || flush_run_r == 0 || flush_run_r == FLUSH_LEN);
