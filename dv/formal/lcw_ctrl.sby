@@ -1,9 +1,12 @@
 # Pipeline controller at reduced size: taps at 3, 5, 10, 12, 14, 21 and 23 cycles (two tap FIFOs
-# of two entries), a four-cycle flush, three credits, the package's eight contexts and the full
-# lag count, with jobs of one, two and three beats. The prove tasks are unbounded. k-induction
-# does not close here, because states that no run reaches (tap FIFO pointers out of step with the
-# valid line) stay consistent for any number of idle cycles. PDR finds the strengthening
-# invariants itself and proves every assertion, the controller's own included, at any depth.
+# of two entries), a four-cycle flush, three credits, three contexts and the full lag count, with
+# jobs of one, two and three beats. The tags keep the package's four bits, so tags 3 to 15 name
+# no context. Three contexts are the fewest that reach a free context below a held one and above
+# another, and the cover task also reaches all of them held with a descriptor waiting, and a
+# retirement and a copy in one cycle. The prove tasks are unbounded. k-induction does not close
+# here, because states that no run reaches (tap FIFO pointers out of step with the valid line)
+# stay consistent for any number of idle cycles. PDR finds the strengthening invariants itself
+# and proves every assertion, the controller's own included, at any depth.
 [tasks]
 prove_taps prove
 prove_order prove

@@ -13,7 +13,8 @@ module lcw_ctrl_formal
     parameter int unsigned TAP_CHYP  = 21,
     parameter int unsigned TAP_LLR   = 23,
     parameter int unsigned FLUSH_LEN = 4,
-    parameter int unsigned CREDITS   = 3
+    parameter int unsigned CREDITS   = 3,
+    parameter int unsigned CONTEXTS  = 3
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
@@ -94,7 +95,7 @@ module lcw_ctrl_formal
   logic      [     CTX_N-1:0] ctx_active;
   logic                       alloc_valid;
   logic      [     CTX_W-1:0] alloc_ctx;
-  logic      [       CTX_W:0] ctx_used;
+  logic      [ CTX_CNT_W-1:0] ctx_used;
   logic                       busy;
   logic      [LLR_BEAT_N-1:0] credit_ok;
   lcw_slot_t                  tap_rot;
@@ -114,7 +115,8 @@ module lcw_ctrl_formal
       .TAP_CHYP (TAP_CHYP),
       .TAP_LLR  (TAP_LLR),
       .FLUSH_LEN(FLUSH_LEN),
-      .CREDITS  (CREDITS)
+      .CREDITS  (CREDITS),
+      .CONTEXTS (CONTEXTS)
   ) u_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -220,29 +222,56 @@ module lcw_ctrl_formal
     end
   end
 
-  // Contexts, as announced by allocations and ended by retirements
-  logic                            retire;
-  logic [  CTX_N-1:0]              alloc_onehot;
-  logic [  CTX_N-1:0]              owned_r;
-  logic [  CTX_N-1:0]              owned_now;
-  logic [    CTX_W:0]              owned_count;
-  logic [  TAG_W-1:0]              desc_tag_r;
-  logic [  TAG_W-1:0]              tag_r        [CTX_N];
-  logic [BEATS_W-1:0]              desc_beats_r;
-  logic [  CTX_N-1:0][BEATS_W-1:0] beats_r;
-  logic [BEATS_W-1:0]              adm_beats;
-  logic                            retire_r;
-  logic [  TAG_W-1:0]              retire_tag_r;
+  // Contexts, as announced by allocations and ended by retirements. Tags are decoded over the
+  // allocated contexts, so a tag past them owns nothing.
+  logic                              retire;
+  logic [ CONTEXTS-1:0]              alloc_onehot;
+  logic [ CONTEXTS-1:0]              retire_onehot;
+  logic [ CONTEXTS-1:0]              adm_onehot;
+  logic [ CONTEXTS-1:0]              owned_r;
+  logic [ CONTEXTS-1:0]              owned_now;
+  logic [ CONTEXTS-1:0]              owned_before_r;
+  logic [CTX_CNT_W-1:0]              owned_count;
+  logic [    TAG_W-1:0]              desc_tag_r;
+  logic [    TAG_W-1:0]              tag_r          [CONTEXTS];
+  logic [    TAG_W-1:0]              alloc_tag;
+  logic [  BEATS_W-1:0]              desc_beats_r;
+  logic [ CONTEXTS-1:0][BEATS_W-1:0] beats_r;
+  logic [  BEATS_W-1:0]              adm_ctx_beats;
+  logic [  BEATS_W-1:0]              adm_beats;
+  logic [    TAG_W-1:0]              retire_ctx_tag;
+  logic                              retire_r;
+  logic [    TAG_W-1:0]              retire_tag_r;
 
   assign desc_take = i_desc_valid && desc_ready && !flush_model;
   assign retire = i_grp_written && i_grp_written_last && !flush_model;
-  assign alloc_onehot = alloc_valid ? CTX_N'(1) << alloc_ctx : '0;
+
+  always_comb begin
+    alloc_tag = '0;
+    adm_ctx_beats = '0;
+    retire_ctx_tag = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      alloc_onehot[c]  = alloc_valid && 32'(alloc_ctx) == c;
+      retire_onehot[c] = retire && 32'(i_grp_written_ctx) == c;
+      adm_onehot[c]    = 32'(i_adm.ctx) == c;
+      if (32'(alloc_ctx) == c) begin
+        alloc_tag = ctx[c].tag;
+      end
+      if (adm_onehot[c]) begin
+        adm_ctx_beats = beats_r[c];
+      end
+      if (32'(i_grp_written_ctx) == c) begin
+        retire_ctx_tag = tag_r[c];
+      end
+    end
+  end
+
   assign owned_now = owned_r | alloc_onehot;
 
   always_comb begin
     owned_count = '0;
-    for (int c = 0; c < CTX_N; c++) begin
-      owned_count = owned_count + (CTX_W + 1)'(owned_now[c]);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      owned_count = owned_count + CTX_CNT_W'(owned_now[c]);
     end
   end
 
@@ -250,8 +279,13 @@ module lcw_ctrl_formal
     if (!i_rst_n || flush_model) begin
       owned_r <= '0;
     end else begin
-      owned_r <= owned_now & ~(retire ? CTX_N'(1) << i_grp_written_ctx : '0);
+      owned_r <= owned_now & ~retire_onehot;
     end
+  end
+
+  // Contexts held when the descriptor was taken, before that cycle's retirement
+  always_ff @(posedge i_clk) begin
+    owned_before_r <= owned_now;
   end
 
   always_ff @(posedge i_clk) begin
@@ -263,7 +297,7 @@ module lcw_ctrl_formal
   end
 
   // Beats of each context's job, from the descriptor taken for it
-  assign adm_beats = (alloc_valid && alloc_ctx == i_adm.ctx) ? desc_beats_r : beats_r[i_adm.ctx];
+  assign adm_beats = (alloc_valid && alloc_ctx == i_adm.ctx) ? desc_beats_r : adm_ctx_beats;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,8 +307,10 @@ module lcw_ctrl_formal
       if (desc_take) begin
         desc_beats_r <= desc_beats(i_desc);
       end
-      if (alloc_valid) begin
-        beats_r[alloc_ctx] <= desc_beats_r;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (alloc_onehot[c]) begin
+          beats_r[c] <= desc_beats_r;
+        end
       end
     end
   end
@@ -283,12 +319,13 @@ module lcw_ctrl_formal
     if (desc_take) begin
       desc_tag_r <= i_desc.tag;
     end
-    if (alloc_valid) begin
-      tag_r[alloc_ctx] <= desc_tag_r;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (alloc_onehot[c]) begin
+        tag_r[c] <= desc_tag_r;
+      end
     end
     if (retire) begin
-      retire_tag_r <= (alloc_valid && alloc_ctx == i_grp_written_ctx) ?
-          desc_tag_r : tag_r[i_grp_written_ctx];
+      retire_tag_r <= (alloc_valid && alloc_ctx == i_grp_written_ctx) ? desc_tag_r : retire_ctx_tag;
     end
   end
 
@@ -387,7 +424,7 @@ module lcw_ctrl_formal
 
   m_admission_context :
   assume property (@(posedge i_clk)
-    !i_rst_n || !i_adm.valid || flush_model || owned_now[i_adm.ctx]);
+    !i_rst_n || !i_adm.valid || flush_model || (owned_now & adm_onehot) != '0);
 
   m_return_held :
   assume property (@(posedge i_clk) !i_rst_n || !i_credit_return || flush_model || held_r != '0);
@@ -397,7 +434,7 @@ module lcw_ctrl_formal
     (free_now <= (CREDIT_W + 1)'(CREDITS) && free_now >= (CREDIT_W + 1)'(CREDITS - held_r)));
 
   m_retire_owned :
-  assume property (@(posedge i_clk) !i_rst_n || !retire || owned_now[i_grp_written_ctx]);
+  assume property (@(posedge i_clk) !i_rst_n || !retire || (owned_now & retire_onehot) != '0);
 
   // A new request only once the last flush has ended, so that each flush lasts FLUSH_LEN cycles
   m_flush_apart :
@@ -418,17 +455,23 @@ module lcw_ctrl_formal
 
   // Contexts
   a_context_active :
-  assert property (@(posedge i_clk) !i_rst_n || !started_r || flush_model || ctx_active == owned_now);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !started_r || flush_model || ctx_active == CTX_N'(owned_now));
 
   a_desc_ready :
   assert property (@(posedge i_clk)
     !i_rst_n || !started_r || flush_model || desc_ready == (owned_now != '1));
 
   a_alloc_fresh :
-  assert property (@(posedge i_clk) !i_rst_n || !alloc_valid || !owned_r[alloc_ctx]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !alloc_valid || (alloc_onehot != '0 && (owned_r & alloc_onehot) == '0));
+
+  a_alloc_lowest :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !alloc_valid || (owned_before_r & (alloc_onehot - 1'b1)) == (alloc_onehot - 1'b1));
 
   a_alloc_taken_in_order :
-  assert property (@(posedge i_clk) !i_rst_n || !alloc_valid || ctx[alloc_ctx].tag == desc_tag_r);
+  assert property (@(posedge i_clk) !i_rst_n || !alloc_valid || alloc_tag == desc_tag_r);
 
   a_context_count :
   assert property (@(posedge i_clk) !i_rst_n || !started_r || flush_model || ctx_used == owned_count);
@@ -482,7 +525,18 @@ module lcw_ctrl_formal
   cover property (@(posedge i_clk) i_rst_n && retire_r && alloc_valid && tap_chyp.valid);
 
   c_all_contexts :
-  cover property (@(posedge i_clk) i_rst_n && ctx_used == (CTX_W + 1)'(CTX_N));
+  cover property (@(posedge i_clk) i_rst_n && ctx_used == CTX_CNT_W'(CONTEXTS));
+
+  c_lower_context_reused :
+  cover property (@(posedge i_clk)
+    i_rst_n && alloc_valid && alloc_onehot[0] && owned_r[CONTEXTS-1]);
+
+  c_context_between_held :
+  cover property (@(posedge i_clk) i_rst_n && alloc_valid && !alloc_onehot[0] &&
+    !alloc_onehot[CONTEXTS-1] && owned_r[0] && owned_r[CONTEXTS-1]);
+
+  c_descriptor_waits :
+  cover property (@(posedge i_clk) i_rst_n && i_desc_valid && !desc_ready && !flush_model);
 
   c_credits_used_up :
   cover property (@(posedge i_clk) i_rst_n && started_r && credit_ok == '0 && tap_top.valid);

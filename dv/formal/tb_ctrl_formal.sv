@@ -2,7 +2,9 @@
 module tb_ctrl_formal;
   import lcw_pkg::*;
 
+  // The proof's three credits, but every context of the package, which the proof reduces
   localparam int unsigned CREDITS = 3;
+  localparam int unsigned CONTEXTS = CTX_N;
   localparam int unsigned CYCLES = 20000;
 
   logic                       i_clk = 1'b0;
@@ -28,7 +30,8 @@ module tb_ctrl_formal;
   int unsigned                stall_left;
 
   lcw_ctrl_formal #(
-      .CREDITS(CREDITS)
+      .CREDITS (CREDITS),
+      .CONTEXTS(CONTEXTS)
   ) u_harness (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -79,15 +82,15 @@ module tb_ctrl_formal;
   // A random context among those held, or none. For an admission, only a context whose beat
   // count the credit-ok bits allowed two cycles back.
   function automatic logic pick_owned(output logic [CTX_W-1:0] ctx, input logic for_admission);
-    logic [CTX_N-1:0] owned;
+    logic [CONTEXTS-1:0] owned;
     logic [CTX_W-1:0] pick;
     int unsigned start;
     int unsigned beats;
     owned = u_harness.owned_now;
-    start = $urandom_range(CTX_N - 1);
+    start = $urandom_range(CONTEXTS - 1);
     ctx   = '0;
-    for (int step = 0; step < CTX_N; step++) begin
-      pick  = CTX_W'((start + step) % CTX_N);
+    for (int step = 0; step < CONTEXTS; step++) begin
+      pick  = CTX_W'((start + step) % CONTEXTS);
       beats = owned_beats(pick);
       if (owned[pick] && (!for_admission || (beats != 0 && u_harness.credit_ok_r2[beats-1]))) begin
         ctx = pick;
