@@ -54,8 +54,8 @@ module lcw_m05_miter
     window_high = tap_ofs(tap) - 3;
   endfunction
 
-  // FIFO depths of the unchanged controller and of the mutant, whose line 100 adds the offset of
-  // the tap before. A wrong depth here can only fail the helper invariants, never pass the proof.
+  // FIFO depths of the unchanged controller and of the mutant, whose span adds the offset of the
+  // tap before. A wrong depth here can only fail the helper invariants, never pass the proof.
   function automatic int unsigned gold_depth(int unsigned tap);
     int unsigned span;
     span = (tap == 0) ? tap_ofs(0) - 2 : tap_ofs(tap) - tap_ofs(tap - 1) - 1;
@@ -74,7 +74,7 @@ module lcw_m05_miter
     logic [CTX_N-1:0]      ctx_active;
     logic                  alloc_valid;
     logic [CTX_W-1:0]      alloc_ctx;
-    logic [CTX_W:0]        ctx_used;
+    logic [CTX_CNT_W-1:0]  ctx_used;
     logic                  busy;
     logic [LLR_BEAT_N-1:0] credit_ok;
     lcw_slot_t             tap_rot;
