@@ -35,6 +35,8 @@
 #define LCW_STATUS_BUSY           (1u << 2)
 #define LCW_STATUS_CTX_USED_SHIFT 4
 #define LCW_STATUS_CTX_USED_MASK  (0xFu << LCW_STATUS_CTX_USED_SHIFT)
+/* Job contexts, the most that STATUS can count in use */
+#define LCW_CONTEXTS 12u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define LCW_IRQ_JOB_DONE    (1u << 0)
