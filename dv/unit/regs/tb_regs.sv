@@ -28,7 +28,7 @@ module tb_regs;
   localparam int OKAY = 0;
   localparam int SLVERR = 2;
   localparam int FLUSH_LEN = 8;
-  localparam int CONTEXTS = 8;
+  localparam int CONTEXTS = 12;
   localparam int CREDIT_MAX = 64;
   localparam int TAPS = 7;
   localparam int TAP_OFFSET[TAPS] = '{3, 13, 27, 39, 51, 63, 117};
@@ -98,7 +98,7 @@ module tb_regs;
   logic [CTX_N-1:0] ctx_active;
   logic alloc_valid;
   logic [CTX_W-1:0] alloc_ctx;
-  logic [CTX_W:0] ctx_used;
+  logic [CTX_CNT_W-1:0] ctx_used;
   logic busy;
   logic job_done;
   logic [TAG_W-1:0] job_done_tag;
@@ -269,6 +269,7 @@ module tb_regs;
         '{"STATUS", "BUSY", "LCW_STATUS_BUSY", 32'h0000_0004},
         '{"STATUS", "contexts in use", "LCW_STATUS_CTX_USED_SHIFT", 4},
         '{"STATUS", "contexts in use", "LCW_STATUS_CTX_USED_MASK", 32'h0000_00F0},
+        '{"STATUS", "contexts", "LCW_CONTEXTS", 32'(CONTEXTS)},
         '{"IRQ_STATUS", "JOB_DONE", "LCW_IRQ_JOB_DONE", 32'(1 << IRQ_JOB)},
         '{"IRQ_STATUS", "SHADOW_FREE", "LCW_IRQ_SHADOW_FREE", 32'(1 << IRQ_FREE)},
         '{"IRQ_STATUS", "ERROR", "LCW_IRQ_ERROR", 32'(1 << IRQ_ERR)},
@@ -1703,10 +1704,10 @@ module tb_regs;
       expect_write(A_COMMIT, 32'h1, OKAY, "commit into a free context");
     end
     repeat (3) @(negedge clk);
-    expect_read(header_address("STATUS"), 32'h0000_0084, OKAY, "eight contexts in use");
+    expect_read(header_address("STATUS"), 32'h0000_00C4, OKAY, "twelve contexts in use");
     expect_write(A_DESC_CFG, 32'h0000_2A00, OKAY, "tag");
     expect_write(A_COMMIT, 32'h1, OKAY, "commit with no free context");
-    expect_read(A_STATUS, 32'h0000_0085, OKAY, "SHADOW_PENDING");
+    expect_read(A_STATUS, 32'h0000_00C5, OKAY, "SHADOW_PENDING");
     expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     expect_write(A_COMMIT, 32'h1, SLVERR, "commit while pending");
     expect_write(A_COMMIT, 32'h0, SLVERR, "COMMIT write of 0 while pending");
@@ -1732,7 +1733,8 @@ module tb_regs;
     expect_read(A_ERR_STATUS, 32'h0000_000A, OKAY, "BUSY and RX_LONG");
     expect_read(A_ERR_JOB, 32'h8000_002A, OKAY, "tag of the lower error bit");
 
-    // Job done and commit in one cycle: the freed context takes the copy in the next cycle
+    // A job's end while the commit is held: the freed context takes the copy in the next cycle
+    expect_read(A_STATUS, 32'h0000_00C5, OKAY, "twelve contexts in use and the commit held");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
     @(negedge clk);
     grp_written = 1'b1;
@@ -1765,6 +1767,7 @@ module tb_regs;
       expect_write(A_COMMIT, 32'h1, OKAY, "fill");
     end
     repeat (3) @(negedge clk);
+    expect_read(A_STATUS, 32'h0000_00C4, OKAY, "twelve contexts in use before the commit");
     settle();
     id = write_nb(A_COMMIT, 32'h1, 4'hF, 0, 0);
     wait (awvalid && wvalid);
@@ -1781,7 +1784,7 @@ module tb_regs;
     check(resp == OKAY, "commit in the job's last cycle");
     check(exec_cycle[id] == set_cycle, "commit was not in the job's last cycle");
     repeat (4) @(negedge clk);
-    expect_read(A_STATUS, 32'h0000_0084, OKAY, "freed context reused, nothing pending");
+    expect_read(A_STATUS, 32'h0000_00C4, OKAY, "freed context reused, nothing pending");
     retire_all();
   endtask
 
@@ -1904,8 +1907,8 @@ module tb_regs;
     wait_write(wid, resp);
     check(aw_cycle[wid] == mark && w_cycle[wid] == mark && ar_cycle[rid] == mark,
           "FLUSH write, STATUS read and the job's last group were not in one cycle");
-    check(data == 32'h0000_0076, $sformatf(
-          "STATUS read with the FLUSH write got %08h, expected 7 contexts, BUSY and FLUSHING", data
+    check(data == 32'h0000_00B6, $sformatf(
+          "STATUS read with the FLUSH write got %08h, expected 11 contexts, BUSY and FLUSHING", data
           ));
     settle();
     repeat (2) @(negedge clk);
@@ -2271,7 +2274,7 @@ module tb_regs;
   irq_raised :
   cover property (@(posedge clk) rst_n && !irq ##1 rst_n && irq);
   contexts_full :
-  cover property (@(posedge clk) rst_n && ctx_used == (CTX_W + 1)'(CTX_N));
+  cover property (@(posedge clk) rst_n && ctx_used == CTX_CNT_W'(CONTEXTS));
 `endif
 
 endmodule
