@@ -529,11 +529,24 @@ within its bound (zero for a fill RE).
 Contexts and credits
 --------------------
 
-The controller copies a committed descriptor into one of twelve contexts and
-announces it on ``o_alloc_valid``/``o_alloc_ctx``, in commit order. A context
-is retired when the packer writes its job's last group into the output buffer.
-A context tag is 4 bits (``CTX_W``), and every unit reads a context's fields
-by the tag of its record or sideband, so tags 12 to 15 never name a context.
+The controller copies a committed descriptor into the lowest free one of twelve
+contexts and announces it on ``o_alloc_valid``/``o_alloc_ctx``, in commit
+order. A context is retired when the packer writes its job's last group into
+the output buffer. A context tag is 4 bits (``CTX_W``), and every unit reads a
+context's fields by the tag of its record or sideband, so tags 12 to 15 never
+name a context. The controller reads by tag only through a decode over its
+contexts (the beats of an admitted record, the tag of a retired job and the
+active bit that a retirement clears), so a tag of 12 to 15 reads as an empty
+context instead of past the end of an array. Such a tag in an allocation, an
+admission or a retirement fails ``a_context_tag_range``. The contexts-in-use
+count ``o_ctx_used`` runs from 0 to 12 on ``CTX_CNT_W`` (4) bits and is read
+in STATUS[7:4].
+
+The number of contexts is the ``CONTEXTS`` parameter of ``lcw_ctrl``, which
+defaults to ``CTX_N``. The ports keep their ``CTX_N`` width, and contexts from
+``CONTEXTS`` up read as empty and inactive there, so the controller's proof can
+run at three contexts with the block's tags.
+
 The aligner keeps the committed jobs in a ring of 16 entries (``RING_N``, the
 tag's whole range), indexed by the low four bits of a six-bit job sequence
 number, so the ring wraps without a modulo-12 count. At most 13 jobs are
@@ -596,6 +609,16 @@ controller drives ``o_desc_ready``, which is high when a context will be free in
 that cycle. We don't send the transfer across. Each unit forms it from the same
 three registers, as valid and ready high and the flush line low, so the copy
 happens in the same cycle as when the controller decided it alone.
+
+While all twelve contexts hold jobs, ``o_desc_ready`` is low and a committed
+descriptor stays in the shadow with SHADOW_PENDING set. For example, take
+twelve jobs in flight and a commit pending. The packer writes a job's last
+group in cycle ``t``, which clears that context's active bit, so
+``o_desc_ready`` rises in ``t + 1`` and the descriptor is copied into the freed
+context in ``t + 1``. JOB_DONE and SHADOW_FREE are set at the end of that cycle,
+and the allocation is announced in ``t + 2``. A commit that takes effect in
+cycle ``t`` itself is copied in ``t + 1`` as well, because the pending flag and
+the ready both rise there.
 
 The register unit also owns the flush. It decodes the FLUSH write at the port
 in the cycle of its last handshake and drives ``o_flush`` from a register for

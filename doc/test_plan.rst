@@ -274,12 +274,14 @@ ram     tb_ram       RAM wrappers in flop and macro builds against reference
 regs    tb_regs      ``lcw_regs`` and ``lcw_ctrl`` against a register model:
                      reset values, unmapped addresses, WSTRB, AW and W in every
                      order, read and write in one cycle, W1C meeting a set, every
-                     commit check, shadow pending and BUSY, commit meeting a job's
-                     end, flush, the FLUSH write meeting a STATUS read and a
-                     job's end, reset under traffic, the slot line and credits,
-                     the lag count with jobs of one, two and three beats, ANT8,
-                     the ANT2 and ANT8 refusal, RX_HALF, random traffic, and the
-                     software register header
+                     commit check, shadow pending and BUSY with all twelve
+                     contexts held, the held descriptor copied in the cycle
+                     after a job's end, a commit meeting a job's end with twelve
+                     contexts held, flush, the FLUSH write meeting a STATUS read
+                     and a job's end, reset under traffic, the slot line and
+                     credits, the lag count with jobs of one, two and three
+                     beats, ANT8, the ANT2 and ANT8 refusal, RX_HALF, random
+                     traffic, and the software register header
 qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt`` and
                      ``qr8.txt``, two-, four- and eight-antenna groups mixed in
                      both directions with the test enable toggled at random:
@@ -296,9 +298,9 @@ chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with ga
 ``tb_regs`` also checks the software header ``sw/lcw_regs.h``. The C file
 ``dv/unit/regs/tb_regs_header.c`` includes the header and returns its values by
 macro name through DPI-C, so the header is compiled with the bench in both
-simulators. Every address, field position and width, ID and VERSION value and
-descriptor reset value is compared with the bench's own constants from the
-register map, and a difference prints ``TEST FAILED`` with the register and
+simulators. Every address, field position and width, ID and VERSION value, the
+context count and every descriptor reset value is compared with the bench's own
+constants from the register map, and a difference prints ``TEST FAILED`` with the register and
 field. Each register is also accessed at least once at the header's address
 (the reset reads, a write and read-back of every writable register, and the
 directed CTRL, STATUS, IRQ_STATUS, ERR_STATUS, ERR_JOB, DONE_JOB and COMMIT
@@ -1036,7 +1038,7 @@ regs    write_slverr,        A write and a read answered with SLVERR
         read_slverr
 regs    busy_error_read      ERR_STATUS read back with BUSY set
 regs    irq_raised           ``o_irq`` rising
-regs    contexts_full        All eight job contexts in use
+regs    contexts_full        All twelve job contexts in use
 qr      rank1_taken ...      A group taken for a job of each rank
         rank4_taken
 qr      two_antennas_taken   A group taken for a two-antenna job
@@ -1189,9 +1191,12 @@ the same text. A proof that fails, times out or ends undecided fails the target,
 and so does a cover point that is not reached.
 
 Sizes are reduced through the units' parameters where they have them and
-otherwise through the environment. The packer and the aligner have no size
-parameters, and their buffers and the eight job contexts are package constants,
-so those proofs run the full-size units with a small environment.
+otherwise through the environment. The controller's context count is its
+``CONTEXTS`` parameter, so its proof runs at three contexts with the block's
+4-bit tags, and its simulation harness at the full twelve. The packer and the
+aligner have no size parameters, and their buffers and the job contexts are
+package constants, so those proofs run the full-size units with a small
+environment.
 
 .. list-table::
    :header-rows: 1
@@ -1202,13 +1207,15 @@ so those proofs run the full-size units with a small environment.
      - What it shows
      - What it leaves out
    * - ``lcw_ctrl_formal``
-     - Taps at 3 to 23 cycles, a four-cycle flush, three credits, the eight
-       contexts. Unbounded (PDR, in three tasks)
+     - Taps at 3 to 23 cycles, a four-cycle flush, three credits, three
+       contexts (tags 3 to 15 name none). Unbounded (PDR, in three tasks)
      - Every admitted RE once at every tap, in order, at the tap's offset, and
-       nothing from before a flush. Contexts, the descriptor ready, credits,
-       the lag count and its credit bit for each beat count, and everything
-       cleared from the second flush cycle on
-     - The real offsets and the 64 credits
+       nothing from before a flush. Contexts, each copy into the lowest free
+       one, the descriptor ready, no tag past the contexts allocated, admitted
+       or retired, credits, the lag count and its credit bit for each beat
+       count, and everything cleared from the second flush cycle on
+     - The real offsets, the 64 credits and the twelve contexts, which the
+       simulation harness runs
    * - ``lcw_pack_formal``
      - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
        reset, and 18 cycles for the TDATA checks (``data`` task)
@@ -1294,8 +1301,8 @@ with both.
      - 158
    * - ``lcw_ctrl.prove_taps``, ``prove_order``, ``prove_state``
      - ABC PDR
-     - 43, 34, 42
-     - ABC PDR, one task
+     - 28, 24, 7
+     - ABC PDR, one task, eight contexts
      - 462
 
 The bounded proofs still reach real faults: applied to a copy of the RTL,
@@ -1304,7 +1311,10 @@ mutant m54 (the fault of the former m02, on the TKEEP compare that release
 ``prove_watch`` task, and mutants m03 and m07 fail the aligner's ``a_pair_group`` and ``a_pair_loaded``. With the engines
 above, m03 and m07 fail those two at step 13, m36 fails the packer's
 ``a_stall_report`` at step 9, and m11 fails the controller's ``prove_taps`` and
-``prove_state`` tasks.
+``prove_state`` tasks. At three contexts, copies of the controller that take the
+highest free context in place of the lowest, that read a retired job's tag by
+the admission record's context, or that leave the last context out of the count
+each fail ``prove_state``.
 
 Each harness follows every group, record or job by one free index that the
 proof holds constant (``i_watch``), so the proof covers every position and the
@@ -1524,7 +1534,7 @@ Not covered
 * The BUSY error and a SLVERR read response are reached only in the register
   unit's test, since no top-level case writes a descriptor while the shadow is
   pending or reads an unmapped address.
-* All eight contexts in use is a cover point of the register unit's test only,
+* All twelve contexts in use is a cover point of the register unit's test only,
   since the top-level testbench does not watch STATUS. No test loses the start
   beats of a job in every context, the state from which only a flush recovers.
 * The synthesized netlist runs one top-level case (``make netlist-test``), not
