@@ -119,7 +119,9 @@ module lcw_qr
 
   // Job fields from the group's context
   always_comb begin
-    desc = i_ctx[i_grp.ctx];
+    // A tag past the last context reads as zeros, because an index past the
+    // array is X in simulation and left open in synthesis
+    desc = (32'(i_grp.ctx) < CTX_N) ? i_ctx[i_grp.ctx] : '0;
     qpsk_sum = '0;
     for (int i = 0; i < 2; i++) begin
       qpsk_sum = qpsk_sum + (LVAL_W + 2)'(desc.lvec.qpsk[i]);
@@ -297,7 +299,13 @@ module lcw_qr
     read_take = i_st_rd_en && !i_flush;
     ram_en = write_r || read_take;
     ram_addr = write_r ? {rec_wr_r[REC_IDX_W-1:0], word_r} : i_st_rd_addr;
-    ram_wr_data = rec_words[word_r*WORD_W+:WORD_W];
+    // The unused word index reads zeros, not past the end of the record
+    ram_wr_data = '0;
+    for (int w = 0; w < REC_WORDS; w++) begin
+      if (word_r == WORD_IDX_W'(w)) begin
+        ram_wr_data = rec_words[w*WORD_W+:WORD_W];
+      end
+    end
   end
 
   lcw_ram_1p #(
@@ -330,6 +338,11 @@ module lcw_qr
 
   assign o_st_rd_valid = read_valid_r;
   assign o_st_rd_data  = read_data_r;
+
+  // The record must fit its store words
+  if (REC_W > REC_WORDS * WORD_W) begin : g_record_check
+    $error("factorization record wider than its store words");
+  end
 
 `ifndef SYNTHESIS
   logic [GAP_W:0] since_take_r;
@@ -383,6 +396,10 @@ module lcw_qr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_rd_valid |-> !$isunknown(
       o_st_rd_data
   ));
+
+  // A group names one of the contexts
+  a_group_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_valid |-> 32'(i_grp.ctx) < CTX_N);
 
   a_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_r |-> word_r < WORD_IDX_W'(REC_WORDS));
