@@ -196,7 +196,9 @@ module lcw_rot
     meta_in.odd = i_tap.parity;
     meta_in.ant2 = tap_rec.ant2;
     meta_in.ant8 = tap_rec.ant8;
-    meta_in.rank_m1 = i_ctx[i_tap.ctx].rank_m1;
+    // A tag past the last context reads as zeros, because an index past the
+    // array is X in simulation and left open in synthesis
+    meta_in.rank_m1 = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx].rank_m1 : '0;
     meta_in.shift = (tap_rec.gsh == '0) ? '0 : tap_rec.gsh - 1'b1;
     meta_in.buffer = buf_hit;
 
@@ -566,6 +568,10 @@ module lcw_rot
       i_tap.valid |-> tap_rec.ctx == i_tap.ctx);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_tap.valid && tap_rec.err |-> i_tap.err);
+
+  // A valid slot names one of the contexts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
 
   // The bound a slot takes at stage 6 is that of its own record
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -242,6 +242,10 @@ module lcw_rot_buf
   // have moved on by the time the bound is written.
   assign bound_take = take && (ret_word_r == '0);
 
+  // verilator lint_off UNUSEDSIGNAL
+  lcw_desc_t first_desc;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_comb begin
     first_data = '0;
     for (int unsigned b = 0; b < BUF_N; b++) begin
@@ -250,8 +254,11 @@ module lcw_rot_buf
       end
     end
     first_word    = lcw_rec_t'(REC_W'(first_data));
-    first_sfbc    = i_ctx[first_word.ctx].mode == MODE_SFBC;
-    first_rank_m1 = i_ctx[first_word.ctx].rank_m1;
+    // A tag past the last context reads as zeros, because an index past the
+    // array is X in simulation and left open in synthesis
+    first_desc    = (32'(first_word.ctx) < CTX_N) ? i_ctx[first_word.ctx] : '0;
+    first_sfbc    = first_desc.mode == MODE_SFBC;
+    first_rank_m1 = first_desc.rank_m1;
     pair_used     = '0;
     for (int unsigned k = 0; k < POS_N; k++) begin
       pam_shift[k] = pam_bits(first_word.mods[k]);
@@ -366,6 +373,10 @@ module lcw_rot_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) release_now |-> (seq_r[$clog2(
       rel_buf_r
   )] == rd_r));
+
+  // A record names one of the contexts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      bound_buf_r[0] != '0 |-> 32'(first_word.ctx) < CTX_N);
 
   // R(k,k) is never negative, so its sign bit is left out of the bound
   for (genvar k = 0; k < POS_N; k++) begin : g_diag_sign
