@@ -81,17 +81,22 @@ module lcw_chyp
     end
   end
 
-  // Sent bits and active positions
+  // Sent bits and active positions. A tag past the last context reads as zeros,
+  // because an index past the array is X in simulation and left open in synthesis.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lcw_desc_t desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] rank_m1;
   ctl_t ctl;
 
-  assign rank_m1 = i_ctx[i_tap.ctx].rank_m1;
+  assign desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
+  assign rank_m1 = desc.rank_m1;
 
   always_comb begin
     for (int unsigned k = 0; k < POS_N; k++) begin
       ctl.active[k] = k <= int'(rank_m1);
     end
-    ctl.sent = i_tap.valid ? lcw_gate_pkg::sent_bits(i_ctx[i_tap.ctx], i_sb.mods) : '0;
+    ctl.sent = i_tap.valid ? lcw_gate_pkg::sent_bits(desc, i_sb.mods) : '0;
   end
 
   // Sideband line
@@ -644,6 +649,10 @@ module lcw_chyp
 
   a_tap_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_tap.valid));
+
+  // A valid slot names one of the contexts
+  a_tap_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
 `endif
 
 endmodule

@@ -50,7 +50,9 @@ module lcw_lower
   lcw_mod_e mod_nxt;
 
   always_comb begin
-    desc = i_ctx[i_tap.ctx];
+    // A tag past the last context reads as zeros, because an index past the
+    // array is X in simulation and left open in synthesis
+    desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
     active_nxt = lcw_gate_pkg::stage_active(desc, STAGE);
     pos_nxt = desc.rank_m1 - pos_t'(STAGE);
     z_nxt = i_sb.z[pos_nxt];
@@ -343,6 +345,10 @@ module lcw_lower
   // Slots are at least one slot apart, which bounds the sideband store
   a_tap_spacing :
   assert property (i_tap.valid |=> !i_tap.valid ##1 !i_tap.valid);
+
+  // A valid slot names one of the contexts
+  a_tap_context :
+  assert property (i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
 
   // Candidates run only in the three phases of a slot
   a_lane_phase :

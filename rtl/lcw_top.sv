@@ -84,7 +84,9 @@ module lcw_top
   slot_sel_t sel_nxt;
 
   always_comb begin
-    desc = i_ctx[i_tap.ctx];
+    // A tag past the last context reads as zeros, because an index past the
+    // array is X in simulation and left open in synthesis
+    desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
     search_nxt = i_tap.valid && lcw_gate_pkg::searches(desc);
     sel_nxt.top = desc.rank_m1;
     top_mod = i_sb.mods[desc.rank_m1];
@@ -411,6 +413,10 @@ module lcw_top
   // Slots are at least one slot apart, which bounds the sideband store
   a_tap_spacing :
   assert property (i_tap.valid |=> !i_tap.valid ##1 !i_tap.valid);
+
+  // A valid slot names one of the contexts
+  a_tap_context :
+  assert property (i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
 
   // Candidates leave only in the three phases of a slot
   a_lane_phase :
