@@ -124,7 +124,9 @@ module lcw_llr
   job_t job_r;
   logic comb_in_r;
 
-  assign early_desc = i_ctx[i_tap.ctx];
+  // A tag past the last context reads as zeros, because an index past the
+  // array is X in simulation and left open in synthesis
+  assign early_desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
 
   always_comb begin
     early_job.sfbc = early_desc.mode == MODE_SFBC;
@@ -703,6 +705,10 @@ module lcw_llr
     assert (T_OFFSET + 2 ** NVI_E_W - 1 < 2 ** (SHIFT_W - 1) &&
         T_OFFSET - 2 * (2 ** GSH_W - 1) >= -(2 ** (SHIFT_W - 1)));
   end
+
+  // A valid slot names one of the contexts
+  a_tap_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
 
   // An odd RE always finds its even RE in the store
   a_odd_has_even :

@@ -90,7 +90,9 @@ module lcw_pack
   logic [BEATS_W-1:0] beats_r1;
   logic [CTX_W-1:0] ctx_r1;
 
-  assign desc = i_ctx[i_tap.ctx];
+  // A tag past the last context reads as zeros, because an index past the
+  // array is X in simulation and left open in synthesis
+  assign desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
 
   // The lowest position that carries the layer
   always_comb begin
@@ -507,6 +509,10 @@ module lcw_pack
   assign o_llr_stall = stall_r;
 
 `ifndef SYNTHESIS
+  // A valid slot names one of the contexts
+  a_tap_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
+
   // A presented beat holds until it is taken
   a_stream_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
