@@ -57,7 +57,7 @@ module lcw_top_mimo
   logic      [       CTX_N-1:0]             ctx_active;
   logic                                     alloc_valid;
   logic      [       CTX_W-1:0]             alloc_ctx;
-  logic      [     CTX_CNT_W-1:0]             ctx_used;
+  logic      [   CTX_CNT_W-1:0]             ctx_used;
   logic                                     busy;
   logic                                     job_done;
   logic      [       TAG_W-1:0]             job_done_tag;
