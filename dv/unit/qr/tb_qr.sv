@@ -36,6 +36,11 @@ module tb_qr;
   localparam int ANT4_N = 4;
   localparam int SLOT_W = $clog2(REC_N);
 
+  // Both case files hold the 3-bit context field of releases 1.1 and 1.2. We
+  // give every group a context of our own instead, round robin over all of
+  // them.
+  localparam int FILE_CTX_W = 3;
+
   typedef struct packed {
     lcw_mode_e mode;
     logic [1:0] rank_m1;
@@ -54,7 +59,7 @@ module tb_qr;
     lcw_h_t [LAYER_N-1:0][ANT4_N-1:0][DIM_N-1:0] h;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
-    logic [CTX_W-1:0] ctx;
+    logic [FILE_CTX_W-1:0] ctx;
     logic err;
   } grp4_t;
 
@@ -67,9 +72,33 @@ module tb_qr;
     logic [GSH_W-1:0] gsh;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
-    logic [CTX_W-1:0] ctx;
+    logic [FILE_CTX_W-1:0] ctx;
     logic err;
   } rec4_t;
+
+  // Case file layout of release 1.2
+  typedef struct packed {
+    lcw_h_t [LAYER_N-1:0][ANT_N-1:0][DIM_N-1:0] h;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+    logic [FILE_CTX_W-1:0] ctx;
+    logic err;
+  } grp8_t;
+
+  typedef struct packed {
+    logic ant2;
+    logic ant8;
+    lcw_q_t [POS_N-1:0][ANT_N-1:0][DIM_N-1:0] q;
+    lcw_r_t [POS_N-1:0] r_diag;
+    lcw_r_t [OFF_N-1:0][DIM_N-1:0] r_off;
+    logic [POS_N-1:0][1:0] layer;
+    lcw_mod_e [POS_N-1:0] mods;
+    logic [GSH_W-1:0] gsh;
+    logic [NVI_M_W-1:0] nvi_m;
+    logic [NVI_E_W-1:0] nvi_e;
+    logic [FILE_CTX_W-1:0] ctx;
+    logic err;
+  } rec8_t;
 
   logic                         clk;
   logic                         rst_n;
@@ -143,6 +172,7 @@ module tb_qr;
   int                        last_antennas;
   int                        test_en_takes         [     2];
   int                        seen_kind             [KIND_N];
+  int                        seen_ctx              [ CTX_N];
   logic      [REC_PTR_W-1:0] rec_wr_last;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -190,6 +220,8 @@ module tb_qr;
     desc4_t    desc4;
     grp4_t     group4;
     rec4_t     rec4;
+    grp8_t     group8;
+    rec8_t     rec8;
     lcw_desc_t desc;
     lcw_grp_t  group;
     lcw_rec_t  rec;
@@ -212,7 +244,9 @@ module tb_qr;
         group = widen_group(group4);
         rec = widen_record(rec4, desc4.ant2);
       end else begin
-        fields = $sscanf(line, "%h %h %h", desc, group, rec);
+        fields = $sscanf(line, "%h %h %h", desc, group8, rec8);
+        group = widen_group8(group8);
+        rec = widen_record8(rec8);
       end
       if (fields != 3) begin
         fail($sformatf("unparsed line %0d of %s", count + 1, path));
@@ -262,6 +296,10 @@ module tb_qr;
       case_grp[other] = group;
       case_rec[other] = rec;
     end
+    for (int i = 0; i < case_desc.size(); i++) begin
+      case_grp[i].ctx = CTX_W'(i % CTX_N);
+      case_rec[i].ctx = CTX_W'(i % CTX_N);
+    end
   endtask
 
   function automatic lcw_desc_t widen_desc(input desc4_t desc4);
@@ -291,7 +329,7 @@ module tb_qr;
     end
     group.nvi_m = group4.nvi_m;
     group.nvi_e = group4.nvi_e;
-    group.ctx   = group4.ctx;
+    group.ctx   = CTX_W'(group4.ctx);
     group.err   = group4.err;
     return group;
   endfunction
@@ -312,8 +350,35 @@ module tb_qr;
     rec.gsh    = rec4.gsh;
     rec.nvi_m  = rec4.nvi_m;
     rec.nvi_e  = rec4.nvi_e;
-    rec.ctx    = rec4.ctx;
+    rec.ctx    = CTX_W'(rec4.ctx);
     rec.err    = rec4.err;
+    return rec;
+  endfunction
+
+  function automatic lcw_grp_t widen_group8(input grp8_t group8);
+    lcw_grp_t group;
+    group.h     = group8.h;
+    group.nvi_m = group8.nvi_m;
+    group.nvi_e = group8.nvi_e;
+    group.ctx   = CTX_W'(group8.ctx);
+    group.err   = group8.err;
+    return group;
+  endfunction
+
+  function automatic lcw_rec_t widen_record8(input rec8_t rec8);
+    lcw_rec_t rec;
+    rec.ant2   = rec8.ant2;
+    rec.ant8   = rec8.ant8;
+    rec.q      = rec8.q;
+    rec.r_diag = rec8.r_diag;
+    rec.r_off  = rec8.r_off;
+    rec.layer  = rec8.layer;
+    rec.mods   = rec8.mods;
+    rec.gsh    = rec8.gsh;
+    rec.nvi_m  = rec8.nvi_m;
+    rec.nvi_e  = rec8.nvi_e;
+    rec.ctx    = CTX_W'(rec8.ctx);
+    rec.err    = rec8.err;
     return rec;
   endfunction
 
@@ -462,6 +527,7 @@ module tb_qr;
     int        shift_most;
 
     desc = case_desc[index];
+    seen_ctx[case_grp[index].ctx]++;
     seen_mode_rank[desc.mode][desc.rank_m1]++;
     seen_ant2[desc.ant2]++;
     seen_ant8[desc.ant8]++;
@@ -726,6 +792,7 @@ module tb_qr;
     antenna_changes = 0;
     last_antennas   = 0;
     foreach (seen_kind[i]) seen_kind[i] = 0;
+    foreach (seen_ctx[i]) seen_ctx[i] = 0;
 
     load_cases();
     repeat (5) @(posedge clk);
@@ -805,6 +872,10 @@ module tb_qr;
            test_en_takes[0],
            test_en_takes[1]
            ));
+    end
+
+    foreach (seen_ctx[c]) begin
+      if (seen_ctx[c] == 0) fail($sformatf("no group taken with context %0d", c));
     end
 
     if (read_deferred == 0 || store_full == 0) begin
