@@ -1190,7 +1190,7 @@ and so does a cover point that is not reached.
 
 Sizes are reduced through the units' parameters where they have them and
 otherwise through the environment. The packer and the aligner have no size
-parameters, and their buffers and the eight job contexts are package constants,
+parameters, and their buffers and the twelve job contexts are package constants,
 so those proofs run the full-size units with a small environment.
 
 .. list-table::
@@ -1210,8 +1210,9 @@ so those proofs run the full-size units with a small environment.
        cleared from the second flush cycle on
      - The real offsets and the 64 credits
    * - ``lcw_pack_formal``
-     - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
-       reset, and 18 cycles for the TDATA checks (``data`` task)
+     - The twelve contexts, at most four groups held, flushes of 8 cycles.
+       Bounded: 24 cycles from reset, and 18 cycles for the TDATA checks
+       (``data`` task)
      - Every group leaves once and in order, with its own tag, RE index, error
        flag, TKEEP and end-of-group, and TLAST on the last beat of a job's last
        group only. One tag per packet. After a flush, one closing beat with its
@@ -1225,7 +1226,7 @@ so those proofs run the full-size units with a small environment.
      - Anything past the depth: at most about six groups and one flush. More
        than four groups held, a full output buffer and the pointers' wrap,
        which the simulation harness reaches with all 64 credits and output
-       stalls of up to 300 cycles. At the top level the output schedule stops
+       stalls of up to 600 cycles. At the top level the output schedule stops
        admission first, so no top-level test fills the buffer
    * - ``lcw_align_formal``
      - Jobs of at most 4 REs in groups of at most 2, at most two jobs held,
@@ -1266,7 +1267,9 @@ Bitwuzla.
 
 The table gives wall-clock times in seconds, each measured beside the earlier
 engine on the same machine while other jobs were running. Every task passed
-with both.
+with both. The packer's times with the earlier engine were taken at eight
+contexts, and its Bitwuzla times at twelve, where the ``cover`` task took 38
+seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1279,12 +1282,12 @@ with both.
      - Time (s)
    * - ``lcw_pack.prove_packet``, ``prove_watch``, ``prove_rest``
      - Bitwuzla
-     - 131, 62, 49
+     - 147, 60, 45
      - ABC bmc3, one task
      - 580
    * - ``lcw_pack.data``
      - Bitwuzla
-     - 63
+     - 83
      - ABC bmc3
      - 197
    * - ``lcw_align.prove``

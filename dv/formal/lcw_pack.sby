@@ -1,4 +1,5 @@
-# Output packer with at most four groups held and a free watched group position.
+# Output packer with the twelve contexts of the package, at most four groups held and a free watched
+# group position.
 # The prove tasks are bounded at 24 cycles from reset, with TDATA left out so that the output
 # buffer's data words drop from the model; the data task adds the TDATA checks, bounded at
 # 18 cycles. PDR did not close either within the time of a CI run.

@@ -479,6 +479,9 @@ module lcw_pack_formal
   m_tap_job_together :
   assume property (@(posedge i_clk) !tap_take || !in_open_r || i_tap.ctx == in_ctx_r);
 
+  m_tap_context :
+  assume property (@(posedge i_clk) !i_tap.valid || 32'(i_tap.ctx) < CTX_N);
+
   m_tap_context_free :
   assume property (@(posedge i_clk) !tap_take || !closed_r[i_tap.ctx]);
 

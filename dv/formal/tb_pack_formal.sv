@@ -69,7 +69,7 @@ module tb_pack_formal;
           desc.mods[layer] = lcw_mod_e'($urandom_range(MOD_QAM1024, MOD_QAM256));
         end
       end
-      1: begin
+      2: begin
         desc.mode = MODE_MU;
         desc.rank_m1 = 2'($urandom_range(3, 1));
         desc.wanted = 2'($urandom_range(int'(desc.rank_m1)));
@@ -176,7 +176,7 @@ module tb_pack_formal;
       stall_left--;
       i_llr_tready = 1'b0;
     end else if ($urandom_range(999) == 0) begin
-      stall_left   = $urandom_range(300, 10);
+      stall_left   = $urandom_range(600, 10);
       i_llr_tready = 1'b0;
     end else begin
       i_llr_tready = $urandom_range(9) < 7;
