@@ -534,6 +534,10 @@ announces it on ``o_alloc_valid``/``o_alloc_ctx``, in commit order. A context
 is retired when the packer writes its job's last group into the output buffer.
 A context tag is 4 bits (``CTX_W``), and every unit reads a context's fields
 by the tag of its record or sideband, so tags 12 to 15 never name a context.
+Only an idle slot or an idle group input can carry such a tag, and the units
+from the QR unit to the packer then read a descriptor of zeros, so that no read
+passes the end of the context array. Each of them asserts that a valid slot or
+group carries a tag below 12.
 The aligner keeps the committed jobs in a ring of 16 entries (``RING_N``, the
 tag's whole range), indexed by the low four bits of a six-bit job sequence
 number, so the ring wraps without a modulo-12 count. At most 13 jobs are

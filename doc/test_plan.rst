@@ -285,9 +285,10 @@ qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt`` and
                      both directions with the test enable toggled at random:
                      records bit-exact, R diagonal, shift and reconstruction
                      bound, QR latency and rate, a full store, flush and reset
-                     in mid-traffic. It fails unless the cases hold groups
-                     whose largest column shift is 1 or 2 and groups where it
-                     is 3
+                     in mid-traffic. The groups take the twelve contexts in
+                     turn. It fails unless every context is taken and the
+                     cases hold groups whose largest column shift is 1 or 2
+                     and groups where it is 3
 chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with gaps
                      and through a reset, and the directed R3 case, which must
                      decide on a flip path
