@@ -538,9 +538,12 @@ name a context. The controller reads by tag only through a decode over its
 contexts (the beats of an admitted record, the tag of a retired job and the
 active bit that a retirement clears), so a tag of 12 to 15 reads as an empty
 context instead of past the end of an array. Such a tag in an allocation, an
-admission or a retirement fails ``a_context_tag_range``. The contexts-in-use
-count ``o_ctx_used`` runs from 0 to 12 on ``CTX_CNT_W`` (4) bits and is read
-in STATUS[7:4].
+admission or a retirement fails ``a_context_tag_range``. Only an idle slot or
+an idle group input can carry such a tag downstream, and the units from the QR
+unit to the packer then read a descriptor of zeros. Each of them asserts that
+a valid slot or group carries a tag below 12. The contexts-in-use count
+``o_ctx_used`` runs from 0 to 12 on ``CTX_CNT_W`` (4) bits and is read in
+STATUS[7:4].
 
 The number of contexts is the ``CONTEXTS`` parameter of ``lcw_ctrl``, which
 defaults to ``CTX_N``. The ports keep their ``CTX_N`` width, and contexts from

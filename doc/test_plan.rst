@@ -287,9 +287,10 @@ qr      tb_qr        ``lcw_qr`` against the model's records of ``qr.txt`` and
                      both directions with the test enable toggled at random:
                      records bit-exact, R diagonal, shift and reconstruction
                      bound, QR latency and rate, a full store, flush and reset
-                     in mid-traffic. It fails unless the cases hold groups
-                     whose largest column shift is 1 or 2 and groups where it
-                     is 3
+                     in mid-traffic. The groups take the twelve contexts in
+                     turn. It fails unless every context is taken and the
+                     cases hold groups whose largest column shift is 1 or 2
+                     and groups where it is 3
 chyp    tb_chyp      ``lcw_chyp`` against the model's REs: back to back, with gaps
                      and through a reset, and the directed R3 case, which must
                      decide on a flip path
@@ -1217,8 +1218,9 @@ environment.
      - The real offsets, the 64 credits and the twelve contexts, which the
        simulation harness runs
    * - ``lcw_pack_formal``
-     - At most four groups held, flushes of 8 cycles. Bounded: 24 cycles from
-       reset, and 18 cycles for the TDATA checks (``data`` task)
+     - The twelve contexts, at most four groups held, flushes of 8 cycles.
+       Bounded: 24 cycles from reset, and 18 cycles for the TDATA checks
+       (``data`` task)
      - Every group leaves once and in order, with its own tag, RE index, error
        flag, TKEEP and end-of-group, and TLAST on the last beat of a job's last
        group only. One tag per packet. After a flush, one closing beat with its
@@ -1232,7 +1234,7 @@ environment.
      - Anything past the depth: at most about six groups and one flush. More
        than four groups held, a full output buffer and the pointers' wrap,
        which the simulation harness reaches with all 64 credits and output
-       stalls of up to 300 cycles. At the top level the output schedule stops
+       stalls of up to 600 cycles. At the top level the output schedule stops
        admission first, so no top-level test fills the buffer
    * - ``lcw_align_formal``
      - Jobs of at most 4 REs in groups of at most 2, at most two jobs held,
@@ -1273,7 +1275,9 @@ Bitwuzla.
 
 The table gives wall-clock times in seconds, each measured beside the earlier
 engine on the same machine while other jobs were running. Every task passed
-with both.
+with both. The packer's times with the earlier engine were taken at eight
+contexts, and its Bitwuzla times at twelve, where the ``cover`` task took 38
+seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1286,12 +1290,12 @@ with both.
      - Time (s)
    * - ``lcw_pack.prove_packet``, ``prove_watch``, ``prove_rest``
      - Bitwuzla
-     - 131, 62, 49
+     - 147, 60, 45
      - ABC bmc3, one task
      - 580
    * - ``lcw_pack.data``
      - Bitwuzla
-     - 63
+     - 83
      - ABC bmc3
      - 197
    * - ``lcw_align.prove``
