@@ -142,18 +142,17 @@ module lcw_align_ch
   lcw_align_match #(
       .JOB_W(JOB_W)
   ) u_match (
-      .i_ctx     (i_ctx),
-      .i_ring    (i_ring),
-      .i_head    (queue_head),
-      .i_tail    (i_job_tail),
-      .i_tag     (i_ch_tuser[CH_USER_TAG+:TAG_W]),
-      .o_empty   (queue_empty),
-      .o_head_ctx(head_ctx),
-      .o_hit     (tag_hit),
-      .o_hit_head(tag_hit_head)
+      .i_ctx      (i_ctx),
+      .i_ring     (i_ring),
+      .i_head     (queue_head),
+      .i_tail     (i_job_tail),
+      .i_tag      (i_ch_tuser[CH_USER_TAG+:TAG_W]),
+      .o_empty    (queue_empty),
+      .o_head_ctx (head_ctx),
+      .o_head_desc(head_desc),
+      .o_hit      (tag_hit),
+      .o_hit_head (tag_hit_head)
   );
-
-  assign head_desc = i_ctx[head_ctx];
 
   // Job of the next group: the current one, or the oldest queued one when idle. A job's
   // start ends silent dropping, so a beat dropped inside the job raises CH_START again.

@@ -97,8 +97,16 @@ module lcw_align_rx
   logic                                             decide;
   logic                                             skip;
 
-  // LLR beats per RE of each context's job, set when the job is committed
+  // LLR beats per RE of each context's job, set when the job is committed and zero before
   logic      [     CTX_N-1:0][      1:0]            beats_r;
+
+  // Context state over every context number. Numbers from CTX_N up name no context and read
+  // zero, so no read goes past the end of an array.
+  // verilator lint_off UNUSEDSIGNAL
+  lcw_desc_t [    RING_N-1:0]                       ctx_padded;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [    RING_N-1:0]                       active_padded;
+  logic      [    RING_N-1:0][      1:0]            beats_padded;
 
   // Hold register for the first beat of an eight-antenna RE
   logic                                             hold_valid_r;
@@ -133,6 +141,7 @@ module lcw_align_rx
   logic                                             second_half;
   logic                                             last_re;
   logic                                             group_end;
+  logic      [  LLR_BEAT_N:0]                       credit_by_beats;
   logic      [ REC_PTR_W-1:0]                       rec_lead;
   logic                                             rec_ok;
   logic                                             rec_old;
@@ -153,22 +162,34 @@ module lcw_align_rx
   lcw_align_match #(
       .JOB_W(JOB_W)
   ) u_match (
-      .i_ctx     (i_ctx),
-      .i_ring    (i_ring),
-      .i_head    (queue_head),
-      .i_tail    (i_job_tail),
-      .i_tag     (beat_user[RX_USER_TAG+:TAG_W]),
-      .o_empty   (queue_empty),
-      .o_head_ctx(head_ctx),
-      .o_hit     (tag_hit),
-      .o_hit_head(tag_hit_head)
+      .i_ctx      (i_ctx),
+      .i_ring     (i_ring),
+      .i_head     (queue_head),
+      .i_tail     (i_job_tail),
+      .i_tag      (beat_user[RX_USER_TAG+:TAG_W]),
+      .o_empty    (queue_empty),
+      .o_head_ctx (head_ctx),
+      .o_head_desc(head_desc),
+      .o_hit      (tag_hit),
+      .o_hit_head (tag_hit_head)
   );
 
-  assign head_desc = i_ctx[head_ctx];
+  always_comb begin
+    ctx_padded    = '0;
+    active_padded = '0;
+    beats_padded  = '0;
+    for (int unsigned c = 0; c < CTX_N; c++) begin
+      ctx_padded[c]    = i_ctx[c];
+      active_padded[c] = i_ctx_active[c];
+      beats_padded[c]  = beats_r[c];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (i_job_alloc) begin
-      beats_r[i_alloc_ctx] <= job_beats(i_ctx[i_alloc_ctx]);
+    if (!i_rst_n) begin
+      beats_r <= '0;
+    end else if (i_job_alloc) begin
+      beats_r[i_alloc_ctx] <= job_beats(ctx_padded[i_alloc_ctx]);
     end
   end
 
@@ -183,7 +204,7 @@ module lcw_align_rx
       cur.sfbc       = (head_desc.mode == MODE_SFBC);
       cur.ant2       = head_desc.ant2;
       cur.ant8       = head_desc.ant8;
-      cur.beats      = beats_r[head_ctx];
+      cur.beats      = beats_padded[head_ctx];
       cur.index      = '0;
       cur.group_pos  = '0;
     end
@@ -208,8 +229,12 @@ module lcw_align_rx
   assign rec_ok     = i_rec_valid && (i_rec_job == state_r.job) && (rec_lead != '0) &&
       (rec_lead <= LOAD_LEAD_MAX);
   assign rec_old = i_rec_valid && (rec_age != '0) && (rec_age <= JOB_AGE_MAX);
-  assign slot_ok    = (grid_r == GRID_LAST) && i_credit_ok[cur.beats-1'b1] &&
-      i_ctx_active[cur.ctx] && rec_ok;
+
+  // A job of r LLR beats per RE needs credit bit r - 1. Beats 0, a context never committed,
+  // selects the zero below the port's bits.
+  assign credit_by_beats = {i_credit_ok, 1'b0};
+  assign slot_ok    = (grid_r == GRID_LAST) && credit_by_beats[cur.beats] &&
+      active_padded[cur.ctx] && rec_ok;
 
   assign exec = !i_flush && ((act_r == ACT_STEP) || (tready_r && i_rx_tvalid));
   assign decide = !i_flush && (act_r == ACT_NONE) && beat_valid;
@@ -461,9 +486,10 @@ module lcw_align_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_job_tail - queue_head) <= JOB_W'(CTX_N));
 
-  // Every job has one to three LLR beats per RE
+  // Every job whose record is at the queue head has one to three LLR beats per RE, so no slot is
+  // decided with beats 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      decide && slot_ok |-> cur.beats != '0);
+      decide && rec_ok |-> cur.beats != '0);
 `endif
 
 endmodule
