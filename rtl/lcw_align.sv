@@ -37,7 +37,8 @@ module lcw_align
     output logic      [     TAG_W-1:0]            o_err_tag
 );
 
-  // Job sequence numbers span twice the contexts, for age compares
+  // Job sequence numbers wrap at more than twice the CTX_N + 1 jobs queued at once, so that an
+  // age compare never mistakes a later job for an earlier one
   localparam int unsigned JOB_W = CTX_W + 2;
   localparam int unsigned RING_W = CTX_W;
 
@@ -81,13 +82,9 @@ module lcw_align
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       job_tail_r <= '0;
+      ring_r     <= '0;
     end else if (i_alloc_valid) begin
-      job_tail_r <= job_tail_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
+      job_tail_r                     <= job_tail_r + 1'b1;
       ring_r[job_tail_r[RING_W-1:0]] <= i_alloc_ctx;
     end
   end
@@ -199,6 +196,12 @@ module lcw_align
   assign o_err_tag = err_tag_r;
 
 `ifndef SYNTHESIS
+  // Every context number taken in or sent on names a context
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> 32'(i_alloc_ctx) < CTX_N);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grp_valid |-> 32'(o_grp.ctx) < CTX_N);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm.valid |-> 32'(o_adm.ctx) < CTX_N);
+
   // The ring holds every job that one of the inputs has not started
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (job_tail_r - rx_job) <= JOB_W'(CTX_N));
