@@ -1,7 +1,8 @@
 # Input aligner framing with jobs of at most four REs in groups of at most two, at two, four or
-# eight antennas, at most two jobs held, and a free watched record position. Both tasks are
-# bounded at 18 cycles from reset, which reaches the first REs of the first jobs, a two-beat RE
-# and an RX_HALF fill (cover steps 10 to 13). PDR did not close within the time of a CI run.
+# eight antennas, at most two jobs held in the package's twelve contexts, and a free watched record
+# position. Both tasks are bounded at 18 cycles from reset, which reaches the first REs of the first
+# jobs, a two-beat RE and an RX_HALF fill (cover steps 10 to 13). PDR did not close within the time
+# of a CI run.
 [tasks]
 prove
 cover

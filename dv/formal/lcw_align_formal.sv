@@ -37,7 +37,9 @@ module lcw_align_formal
     input logic      [ REC_PTR_W-1:0] i_watch
 );
 
-  localparam int unsigned JOB_ID_W = 4;
+  // Commit numbers wrap at more than twice the contexts, so that the order of two held jobs
+  // follows from their difference
+  localparam int unsigned JOB_ID_W = $clog2(2 * CTX_N);
   localparam int unsigned COUNT_W = $clog2(MAX_RES + 1) + 1;
   localparam int unsigned WAIT_W = 10;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
@@ -536,9 +538,11 @@ module lcw_align_formal
   assume property (@(posedge i_clk) !i_rst_n || !ch_stall_r ||
     (i_ch_tvalid && i_ch_tdata == ch_tdata_r && i_ch_tuser == ch_tuser_r && i_ch_tlast == ch_tlast_r));
 
+  // The controller's context numbers name contexts, and a new job takes the lowest free one
   m_alloc_lowest_free :
   assume property (@(posedge i_clk) !i_alloc_valid ||
-    (i_rst_n && !i_flush && !active_r[i_alloc_ctx] && !alloc_lower[i_alloc_ctx]));
+    (i_rst_n && !i_flush && 32'(i_alloc_ctx) < CTX_N && !active_r[i_alloc_ctx] &&
+     !alloc_lower[i_alloc_ctx]));
 
   m_alloc_limit :
   assume property (@(posedge i_clk) !i_alloc_valid || $countones(active_r) < MAX_JOBS);
@@ -557,7 +561,8 @@ module lcw_align_formal
   // out, because a group names its job only by context.
   m_retire_ended :
   assume property (@(posedge i_clk) !i_retire ||
-    (i_rst_n && !i_flush && active_r[i_retire_ctx] && ended_r[i_retire_ctx] &&
+    (i_rst_n && !i_flush && 32'(i_retire_ctx) < CTX_N && active_r[i_retire_ctx] &&
+     ended_r[i_retire_ctx] &&
      groups_r[i_retire_ctx] == group_count(
       ctx_view[i_retire_ctx]
   )));
@@ -591,7 +596,8 @@ module lcw_align_formal
 
   // Groups go to jobs that hold a context, no more than the job's count
   a_group_job :
-  assert property (@(posedge i_clk) clear || !grp_take || active_r[grp.ctx]);
+  assert property (@(posedge i_clk) clear || !grp_take ||
+    (32'(grp.ctx) < CTX_N && active_r[grp.ctx]));
 
   a_group_count :
   assert property (@(posedge i_clk) clear || !grp_take || groups_r[grp.ctx] < group_count(
@@ -600,7 +606,8 @@ module lcw_align_formal
 
   // REs go to jobs that hold a context, in order, within the count, and none after the last
   a_re_job :
-  assert property (@(posedge i_clk) clear || !adm.valid || (active_r[adm.ctx] && !ended_r[adm.ctx]));
+  assert property (@(posedge i_clk) clear || !adm.valid ||
+    (32'(adm.ctx) < CTX_N && active_r[adm.ctx] && !ended_r[adm.ctx]));
 
   a_re_order :
   assert property (@(posedge i_clk) clear || !adm.valid || adm.re_index == RE_W'(next_re_r[adm.ctx]));

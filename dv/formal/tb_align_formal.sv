@@ -4,7 +4,7 @@ module tb_align_formal;
 
   localparam int unsigned MAX_RES = 24;
   localparam int unsigned MAX_GROUP = 6;
-  localparam int unsigned CYCLES = 40000;
+  localparam int unsigned CYCLES = 60000;
 
   typedef struct {
     logic [CTX_W-1:0] ctx;
