@@ -13,7 +13,7 @@ module lcw_m43_align_miter
     input logic                                  i_rx_tlast,
     input lcw_desc_t [     CTX_N-1:0]            i_ctx,
     input logic      [     CTX_N-1:0]            i_ctx_active,
-    input logic      [     CTX_N-1:0][CTX_W-1:0] i_ring,
+    input logic      [    RING_N-1:0][CTX_W-1:0] i_ring,
     input logic      [     JOB_W-1:0]            i_job_tail,
     input logic                                  i_job_alloc,
     input logic      [     CTX_W-1:0]            i_alloc_ctx,
@@ -122,7 +122,7 @@ module lcw_m43_align_miter
   logic      [     CTX_N-1:0] ctrl_ctx_active;
   logic                       ctrl_alloc_valid;
   logic      [     CTX_W-1:0] ctrl_alloc_ctx;
-  logic      [       CTX_W:0] ctrl_ctx_used;
+  logic      [ CTX_CNT_W-1:0] ctrl_ctx_used;
   logic                       ctrl_busy;
   logic                       ctrl_desc_ready;
   logic      [LLR_BEAT_N-1:0] ctrl_credit_ok;

@@ -29,9 +29,11 @@ smtbmc bitwuzla
 
 # The rotation unit's clock gates become load enables of the registers behind them (declockgate),
 # which keeps their behaviour and lets the proof run on one clock. The pass knows the gate only
-# as an AND, so the one-bit logical ANDs are mapped first. An index past the end of a vector reads
-# X, which the proof tool would turn into a free value of its own in each copy. Both copies share
-# that text and read it with equal operands, so we take X as zero in both.
+# as an AND, so the one-bit logical ANDs are mapped first. The rotation unit reads a context by
+# the number in a tap and in a record word, and the free inputs can give numbers past the last
+# context. Such a read is X, which the proof tool would turn into a free value of its own in each
+# unit. The two units share that text and read it with equal operands, so we take X as zero in
+# both. The receivers need no such step, because they read no vector past its end.
 [script]
 exact: read_slang -D SYNTHESIS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
 always: read_slang -D SYNTHESIS -D LCW_READ_ALWAYS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
@@ -41,7 +43,7 @@ rot_read: read_slang -D SYNTHESIS -D LCW_VECTOR_AT_TAP --top lcw_m43_rot_miter l
 rot: prep -top lcw_m43_rot_miter
 rot: simplemap t:$logic_and
 rot: formalff -declockgate
-setundef -zero
+rot: setundef -zero
 
 [files]
 ../../rtl/lcw_pkg.sv
