@@ -350,8 +350,19 @@ over at once.
 
 Credits depend on the job. The RX receiver computes ``job_beats()`` of each
 descriptor as it is announced on ``o_alloc_valid`` and keeps it per context in
-``beats_r``. A slot of a job of ``r`` LLR beats needs bit ``r - 1`` of
-``i_credit_ok``, also for a fill RE.
+``beats_r``, which reset clears. A slot of a job of ``r`` LLR beats needs bit
+``r - 1`` of ``i_credit_ok``, also for a fill RE. The receiver takes that bit
+from ``{i_credit_ok, 1'b0}`` at index ``r``, so a context that has never held a
+job (``r = 0``) selects the zero and gets no slot.
+
+Context numbers are 4 bits, and only 0 to 11 name a context. Reset and flush
+clear the job ring, so every ring entry names a context even before it is first
+written. Where the aligner reads a context's descriptor, active bit or beat
+count by its number, it reads a copy padded with zeros to 16 entries. Numbers
+12 to 15 then read zero, and no read goes past the end of an array. For
+example, when no job is queued after reset, the head of the ring is entry 0,
+which names context 0, and its tag search matches nothing because the queue
+count is zero.
 
 Records and admission
 ---------------------

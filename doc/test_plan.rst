@@ -1182,15 +1182,15 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on three proof harnesses in ``dv/formal`` and
 runs each harness again in the simulator on random stimulus, three seeds of
-40,000 cycles for the packer and the aligner. A harness holds the unit, small
-reference models and the environment as assumptions. Every property is a
-clocked assertion of one expression, so the proof tool and the simulator check
-the same text. A proof that fails, times out or ends undecided fails the target,
-and so does a cover point that is not reached.
+40,000 cycles for the packer and of 60,000 for the aligner. A harness holds the
+unit, small reference models and the environment as assumptions. Every property
+is a clocked assertion of one expression, so the proof tool and the simulator
+check the same text. A proof that fails, times out or ends undecided fails the
+target, and so does a cover point that is not reached.
 
 Sizes are reduced through the units' parameters where they have them and
 otherwise through the environment. The packer and the aligner have no size
-parameters, and their buffers and the eight job contexts are package constants,
+parameters, and their buffers and the twelve job contexts are package constants,
 so those proofs run the full-size units with a small environment.
 
 .. list-table::
@@ -1228,8 +1228,9 @@ so those proofs run the full-size units with a small environment.
        stalls of up to 300 cycles. At the top level the output schedule stops
        admission first, so no top-level test fills the buffer
    * - ``lcw_align_formal``
-     - Jobs of at most 4 REs in groups of at most 2, at most two jobs held,
-       three record buffers, flushes of 8 cycles. Bounded: 18 cycles from reset
+     - Jobs of at most 4 REs in groups of at most 2, at most two jobs held in
+       the twelve contexts, three record buffers, flushes of 8 cycles. Bounded:
+       18 cycles from reset
      - No transfer on either input in reset, the cycle after or a flush.
        Groups only for jobs held and no more than ``ceil(RE_COUNT /
        GROUP_SIZE)`` per job. REs in order, within the count, the last one
@@ -1241,12 +1242,14 @@ so those proofs run the full-size units with a small environment.
        within 12 cycles in which the oldest queued job's first record is
        loaded and a credit is there
      - Anything past the depth, which reaches the first REs after reset. The
-       simulation harness, with all eight contexts held and jobs of up to 24
+       simulation harness, with all twelve contexts held and jobs of up to 24
        REs in groups of up to 6, reaches the rest. The two start bounds are
        longer than the depth allows, so only the simulation can break them
        (each run prints its longest waits). Reuse of a context while the
        channel receiver still owes groups of its old job is assumed away,
-       because a group names its job only by context
+       because a group names its job only by context. The simulation harness
+       therefore holds a context whose groups were dropped until the next
+       flush
 
 Each proof task runs the engine that was fastest on it. The bounded proofs of
 the packer and the aligner are run by yosys-smtbmc with Bitwuzla, which keeps
