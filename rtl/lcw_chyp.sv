@@ -81,15 +81,14 @@ module lcw_chyp
     end
   end
 
-  // Sent bits and active positions. A tag past the last context reads as zeros,
-  // because an index past the array is X in simulation and left open in synthesis.
+  // Sent bits and active positions
   /* verilator lint_off UNUSEDSIGNAL */
   lcw_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] rank_m1;
   ctl_t ctl;
 
-  assign desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
+  assign desc = ctx_desc(i_ctx, i_tap.ctx);
   assign rank_m1 = desc.rank_m1;
 
   always_comb begin

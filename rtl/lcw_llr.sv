@@ -124,9 +124,7 @@ module lcw_llr
   job_t job_r;
   logic comb_in_r;
 
-  // A tag past the last context reads as zeros, because an index past the
-  // array is X in simulation and left open in synthesis
-  assign early_desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
+  assign early_desc = ctx_desc(i_ctx, i_tap.ctx);
 
   always_comb begin
     early_job.sfbc = early_desc.mode == MODE_SFBC;

@@ -50,9 +50,7 @@ module lcw_lower
   lcw_mod_e mod_nxt;
 
   always_comb begin
-    // A tag past the last context reads as zeros, because an index past the
-    // array is X in simulation and left open in synthesis
-    desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
+    desc = ctx_desc(i_ctx, i_tap.ctx);
     active_nxt = lcw_gate_pkg::stage_active(desc, STAGE);
     pos_nxt = desc.rank_m1 - pos_t'(STAGE);
     z_nxt = i_sb.z[pos_nxt];

@@ -90,9 +90,7 @@ module lcw_pack
   logic [BEATS_W-1:0] beats_r1;
   logic [CTX_W-1:0] ctx_r1;
 
-  // A tag past the last context reads as zeros, because an index past the
-  // array is X in simulation and left open in synthesis
-  assign desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
+  assign desc = ctx_desc(i_ctx, i_tap.ctx);
 
   // The lowest position that carries the layer
   always_comb begin

@@ -345,6 +345,12 @@ package lcw_pkg;
     return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
   endfunction
 
+  // Context of a tag. Tags 12 to 15 name no context and read a descriptor of zeros, because an
+  // index past the array is X in simulation and left open in synthesis.
+  function automatic lcw_desc_t ctx_desc(lcw_desc_t [CTX_N-1:0] ctx, logic [CTX_W-1:0] tag);
+    return (32'(tag) < CTX_N) ? ctx[tag] : '0;
+  endfunction
+
   // LLR beats of every RE of a job, 1 to 3
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] job_beats(lcw_desc_t desc);

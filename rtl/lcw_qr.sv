@@ -119,9 +119,7 @@ module lcw_qr
 
   // Job fields from the group's context
   always_comb begin
-    // A tag past the last context reads as zeros, because an index past the
-    // array is X in simulation and left open in synthesis
-    desc = (32'(i_grp.ctx) < CTX_N) ? i_ctx[i_grp.ctx] : '0;
+    desc = ctx_desc(i_ctx, i_grp.ctx);
     qpsk_sum = '0;
     for (int i = 0; i < 2; i++) begin
       qpsk_sum = qpsk_sum + (LVAL_W + 2)'(desc.lvec.qpsk[i]);

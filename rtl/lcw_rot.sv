@@ -196,9 +196,7 @@ module lcw_rot
     meta_in.odd = i_tap.parity;
     meta_in.ant2 = tap_rec.ant2;
     meta_in.ant8 = tap_rec.ant8;
-    // A tag past the last context reads as zeros, because an index past the
-    // array is X in simulation and left open in synthesis
-    meta_in.rank_m1 = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx].rank_m1 : '0;
+    meta_in.rank_m1 = ctx_desc(i_ctx, i_tap.ctx).rank_m1;
     meta_in.shift = (tap_rec.gsh == '0) ? '0 : tap_rec.gsh - 1'b1;
     meta_in.buffer = buf_hit;
 

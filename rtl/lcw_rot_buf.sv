@@ -254,9 +254,7 @@ module lcw_rot_buf
       end
     end
     first_word    = lcw_rec_t'(REC_W'(first_data));
-    // A tag past the last context reads as zeros, because an index past the
-    // array is X in simulation and left open in synthesis
-    first_desc    = (32'(first_word.ctx) < CTX_N) ? i_ctx[first_word.ctx] : '0;
+    first_desc    = ctx_desc(i_ctx, first_word.ctx);
     first_sfbc    = first_desc.mode == MODE_SFBC;
     first_rank_m1 = first_desc.rank_m1;
     pair_used     = '0;

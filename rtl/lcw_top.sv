@@ -84,9 +84,7 @@ module lcw_top
   slot_sel_t sel_nxt;
 
   always_comb begin
-    // A tag past the last context reads as zeros, because an index past the
-    // array is X in simulation and left open in synthesis
-    desc = (32'(i_tap.ctx) < CTX_N) ? i_ctx[i_tap.ctx] : '0;
+    desc = ctx_desc(i_ctx, i_tap.ctx);
     search_nxt = i_tap.valid && lcw_gate_pkg::searches(desc);
     sel_nxt.top = desc.rank_m1;
     top_mod = i_sb.mods[desc.rank_m1];
