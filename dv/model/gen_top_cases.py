@@ -1887,10 +1887,19 @@ def reuse_tests():
             (job8(0x3C, 12, 6, rank=3, mods=(2, 1, 3, 0)), 18),
             (job(0x3D, 12, 4, dp.MU, 2, (1, 3, 0, 0), wanted=1), 24),
             (job(0x3E, 12, 6, mods=(3, 0, 0, 0)), 24),
-            (job(0x3F, 12, 6, rank=4, mods=(2, 2, 2, 2), lvec=L64_24), 22)]
-    return [Test("jobs_stall", "sixteen back-to-back jobs of 12 REs in mixed modes under"
-                 " 300-cycle output stalls, contexts reused while groups of the jobs that held"
-                 " them wait in the output buffer", [Spec(j, snr=snr) for j, snr in jobs], stall)]
+            (job(0x3F, 12, 6, rank=4, mods=(2, 2, 2, 2), lvec=L64_24), 22),
+            (job(0x40, 12, 6, rank=3, mods=(3, 1, 2, 0)), 26),
+            (qjob(0x41, 12, 6, dp.MU, 2, (M, 1, 0, 0), wanted=0), 36),
+            (job8(0x42, 12, 6, dp.SFBC, 2, (3, 0, 0, 0)), 20),
+            (job(0x43, 12, 4, rank=2, ant2=True, mods=(1, 2, 0, 0)), 22),
+            (job8(0x44, 12, 6, rank=4, mods=(1, 1, 2, 2)), 18),
+            (qjob(0x45, 12, 6, rank=2, mods=(M, 3, 0, 0)), 38),
+            (job(0x46, 12, 3, dp.MU, 4, (2, 0, 1, 3), wanted=3), 24),
+            (job(0x47, 12, 6, dp.SFBC, 2, (0, 0, 0, 0)), 10)]
+    return [Test("jobs_stall", "twenty-four back-to-back jobs of 12 REs in mixed modes under"
+                 " 300-cycle output stalls, each of the twelve contexts reused while groups of the"
+                 " job that held it wait in the output buffer",
+                 [Spec(j, snr=snr) for j, snr in jobs], stall)]
 
 
 def lag_tests():
