@@ -181,6 +181,18 @@ $(call add_test,top_test_en_a8_changes,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a
 $(call add_test,top_test_en_a8_changes_random,tb_top,dv/top/tb_top_twin.f,1 2 3,+lcw_case=a8_changes +lcw_valid=70 +lcw_ready=70 +lcw_test_en=1)
 $(call add_test,top_test_en_a8_jobs,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a8_jobs +lcw_test_en=1)
 $(call add_test,top_test_en_a8_reset_half,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a8_su +lcw_scenario=reset_half +lcw_test_en=1)
+# Twelve job contexts: back-to-back 12-RE jobs at two and four antennas, every context reused
+# at eight antennas, a commit held while every context holds a job, and a job still queued on
+# the channel input beside twelve others
+$(call add_test,top_jobs_x2,tb_top,dv/top/tb_top.f,1,+lcw_case=jobs_x2)
+$(call add_test,top_jobs_x2_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_x2 +lcw_valid=70 +lcw_ready=70)
+$(call add_test,top_jobs_x4,tb_top,dv/top/tb_top.f,1,+lcw_case=jobs_x4)
+$(call add_test,top_jobs_x4_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_x4 +lcw_valid=70 +lcw_ready=70)
+$(call add_test,top_a8_jobs72,tb_top,dv/top/tb_top.f,1,+lcw_case=a8_jobs72)
+$(call add_test,top_a8_jobs72_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_jobs72 +lcw_valid=70 +lcw_ready=70)
+$(call add_test,top_test_en_a8_jobs72,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a8_jobs72 +lcw_test_en=1)
+$(call add_test,top_contexts_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=contexts_full)
+$(call add_test,top_jobs_ring,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_ring)
 # Output lag count: one-, two- and three-beat groups under one fixed pattern of refused beats
 $(call add_test,top_lag_b1,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b1)
 $(call add_test,top_lag_b2,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b2)

@@ -20,6 +20,12 @@ from gen_qr_cases import full_scale_part
 # The random generator takes the register map from here too
 from regmap import COMMIT, DESC_CFG, DESC_L, DESC_LLR, DESC_SIZE, register_words  # noqa: F401
 
+# Status registers and their bits
+STATUS, IRQ_STATUS, ERR_STATUS, ERR_JOB, DONE_JOB = 0x00C, 0x010, 0x018, 0x01C, 0x020
+IRQ_JOB_DONE, IRQ_SHADOW_FREE = 1 << 0, 1 << 1
+# SHADOW_PENDING, FLUSHING and the contexts in use. BUSY is left out, as it follows traffic.
+STATUS_MASK = 0xF3
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "tests" / "cases" / "top"
 COMMAND = "build/model/venv/bin/python dv/model/gen_top_cases.py"
@@ -70,6 +76,9 @@ class Test:
     # A test placed among older ones draws from the seed of the one named here, so that the
     # tests behind it keep their seeds and their stimulus.
     seed_from: str = ""
+    regs: list = None       # register actions in place of regs_lines() of the jobs
+    reg_errors: tuple = ()  # error bits that those register actions raise
+    first_gate: int = 0     # the first job's first beats wait for this many accepted commits
 
 
 def job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), lvec=None, **kw):
@@ -473,8 +482,14 @@ def build(test, seed):
         if dp.QAM1024 in j.mods[:j.layers] and j.mode != dp.SFBC:
             counts = qam1024_positions(j, taken, out.groups[index])
             positions.append(f"{j.tag:02x} " + " ".join(f"{p}:{c}" for p, c in counts.items()))
-    return (regs_lines(jobs), [rx_line(b) for b in rx], [ch_line(b) for b in ch], expected,
-            out.error_bits(), positions, out)
+    out.errors.update(test.reg_errors)
+    rx_lines = [rx_line(b) for b in rx]
+    ch_lines = [ch_line(b) for b in ch]
+    if test.first_gate:
+        rx_lines[0] += f" {test.first_gate}"
+        ch_lines[0] += f" {test.first_gate}"
+    regs = regs_lines(jobs) if test.regs is None else test.regs
+    return regs, rx_lines, ch_lines, expected, out.error_bits(), positions, out
 
 
 def write(test, seed):
@@ -721,7 +736,7 @@ def tests():
                       Spec(replace(good, tag=0x5A), snr=20)],
                      busy, seed_from="err_tag"))
     return out + qam1024_tests() + late + ant8_tests() + acc_tests() + qr_rate_tests() + \
-        reuse_tests() + lag_tests()
+        reuse_tests() + lag_tests() + context_tests()
 
 
 # 1024-QAM
@@ -1910,6 +1925,163 @@ def lag_tests():
                  " output buffer fills and its credits hold admission back",
                  [Spec(qjob(0xB0, 12, 6, rank=4, mods=(4, 4, 4, 4)), snr=36),
                   Spec(job(0xB1, 600, 6), snr=6)], {"llr_every": 3})]
+
+
+# Twelve job contexts. Back-to-back jobs of 12 REs reuse every context at full rate, a commit
+# waits in the shadow while all twelve hold jobs, and a job whose context is retired while its
+# channel groups are still being discarded stays queued beside twelve others.
+
+CONTEXTS = 12
+
+# SNR by the highest modulation of a job's layers, two or four antennas, then eight
+SNR_X4 = (10, 16, 22, 30, 38)
+SNR_X8 = (6, 10, 14, 20, 24)
+
+
+def top_mod(j):
+    return max(j.layer_mod(l) for l in range(j.layers))
+
+
+def any_job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), **kw):
+    """A job, scaled as the 1024-QAM cases are when one of its layers carries 1024-QAM."""
+    j = job(tag, res, group, mode, rank, mods, **kw)
+    if top_mod(j) == M and "llr_scale" not in kw:
+        j = replace(j, llr_scale=Q1024_SCALE)
+    return j
+
+
+def snr_of(j):
+    return (SNR_X8 if j.ant8 else SNR_X4)[top_mod(j)]
+
+
+def context_regs(jobs, status_after):
+    """Twelve commits that fill the contexts, the thirteenth held in the shadow with a
+    descriptor write and a commit refused behind it, then the copy into the context that the
+    first job frees."""
+    first, held = jobs[0], jobs[CONTEXTS]
+    lines = regs_lines(jobs[:CONTEXTS]) + ["wait_shadow"]
+    lines += [f"{IRQ_STATUS:03x} {IRQ_JOB_DONE | IRQ_SHADOW_FREE:08x} 0",
+              f"read {STATUS:03x} {CONTEXTS << 4:08x} {STATUS_MASK:08x}"]
+    before = register_words(jobs[CONTEXTS - 1])
+    words = register_words(held)
+    lines += [f"{addr:03x} {data:08x} 0" for addr, data in words.items() if before[addr] != data]
+    lines += [f"{COMMIT:03x} 00000001 0",
+              f"read {STATUS:03x} {CONTEXTS << 4 | 1:08x} {STATUS_MASK:08x}",
+              f"read {IRQ_STATUS:03x} 00000000 {IRQ_JOB_DONE | IRQ_SHADOW_FREE:08x}",
+              f"{DESC_LLR:03x} {words[DESC_LLR] ^ 0x00050000:08x} 2",
+              f"{COMMIT:03x} 00000001 2",
+              f"read {ERR_STATUS:03x} {1 << fr.ERR['BUSY']:08x} ffffffff",
+              f"read {ERR_JOB:03x} {1 << 31 | held.tag:08x} ffffffff",
+              "wait_shadow",
+              f"read {DONE_JOB:03x} {1 << 16 | first.tag:08x} ffffffff",
+              f"read {IRQ_STATUS:03x} {IRQ_JOB_DONE | IRQ_SHADOW_FREE:08x}"
+              f" {IRQ_JOB_DONE | IRQ_SHADOW_FREE:08x}",
+              f"read {STATUS:03x} {status_after:08x} {STATUS_MASK:08x}"]
+    return lines
+
+
+def context_tests():
+    out = []
+
+    # Two antennas: every 2x2 mode, mixed modulations and 1024-QAM, groups of 6
+    x2 = [(dp.SU, 1, (0, 0, 0, 0), {}), (dp.SU, 2, (1, 2, 0, 0), {}),
+          (dp.MU, 2, (2, 1, 0, 0), dict(wanted=1)), (dp.SFBC, 2, (2, 0, 0, 0), {}),
+          (dp.SU, 2, (3, 0, 0, 0), {}), (dp.SU, 1, (M, 0, 0, 0), {}),
+          (dp.MU, 2, (0, 3, 0, 0), dict(wanted=0)), (dp.SU, 2, (M, 1, 0, 0), {}),
+          (dp.SFBC, 2, (M, 0, 0, 0), {}), (dp.SU, 2, (2, 2, 0, 0), dict(lvec=L64_24)),
+          (dp.MU, 2, (1, M, 0, 0), dict(wanted=1)), (dp.SU, 1, (3, 0, 0, 0), {}),
+          (dp.SFBC, 2, (0, 0, 0, 0), {}), (dp.SU, 2, (0, 1, 0, 0), dict(lvec=L_FULL)),
+          (dp.MU, 2, (M, M, 0, 0), dict(wanted=0)), (dp.SU, 2, (M, M, 0, 0), {}),
+          (dp.SU, 1, (1, 0, 0, 0), {}), (dp.MU, 2, (3, 2, 0, 0), dict(wanted=1)),
+          (dp.SFBC, 2, (3, 0, 0, 0), {}), (dp.SU, 2, (1, 3, 0, 0), dict(llr_clip=9)),
+          (dp.SU, 2, (2, M, 0, 0), {}), (dp.MU, 2, (2, 0, 0, 0), dict(wanted=0)),
+          (dp.SFBC, 2, (1, 0, 0, 0), {}), (dp.SU, 2, (3, 3, 0, 0), {})]
+    jobs = [any_job(0xC0 + i, 12, 6, mode, rank, mods, ant2=True, **kw)
+            for i, (mode, rank, mods, kw) in enumerate(x2)]
+    out.append(Test("jobs_x2", "twenty-four back-to-back two-antenna jobs of 12 REs in groups of"
+                    " 6, every mode with mixed modulations and 1024-QAM, at full rate",
+                    [Spec(j, snr=snr_of(j)) for j in jobs], {"measure": "lat,rate"}))
+
+    # Four antennas: every mode and rank, the same mixes
+    x4 = [(dp.SU, 1, (2, 0, 0, 0), {}), (dp.SU, 2, (1, 3, 0, 0), {}),
+          (dp.SU, 3, (0, 1, 2, 0), {}), (dp.SU, 4, (3, 2, 1, 0), {}),
+          (dp.MU, 2, (1, 2, 0, 0), dict(wanted=0)), (dp.MU, 3, (2, 0, 1, 0), dict(wanted=1)),
+          (dp.MU, 4, (0, 1, 3, 2), dict(wanted=3)), (dp.SFBC, 2, (1, 0, 0, 0), {}),
+          (dp.SU, 4, (M, M, M, M), {}), (dp.SU, 3, (M, 2, 0, 0), {}),
+          (dp.MU, 4, (1, M, 0, 2), dict(wanted=1)), (dp.SFBC, 2, (M, 0, 0, 0), {}),
+          (dp.SU, 2, (M, 1, 0, 0), {}), (dp.SU, 4, (1, 1, 1, 1), dict(lvec=L_FULL)),
+          (dp.MU, 3, (3, 3, 3, 0), dict(wanted=2)), (dp.SU, 1, (M, 0, 0, 0), {}),
+          (dp.SU, 3, (2, 2, 2, 0), dict(lvec=L64_24)), (dp.MU, 2, (M, 0, 0, 0), dict(wanted=0)),
+          (dp.SU, 4, (0, M, 3, M), {}), (dp.SFBC, 2, (3, 0, 0, 0), {}),
+          (dp.SU, 2, (2, 0, 0, 0), dict(llr_clip=20)), (dp.MU, 4, (M, 3, 2, 1), dict(wanted=0)),
+          (dp.SU, 4, (2, 2, 2, 2), dict(lvec=L64_24)), (dp.SFBC, 2, (0, 0, 0, 0), {})]
+    jobs = [any_job(0xD0 + i, 12, 6, mode, rank, mods, **kw)
+            for i, (mode, rank, mods, kw) in enumerate(x4)]
+    out.append(Test("jobs_x4", "twenty-four back-to-back four-antenna jobs of 12 REs in groups"
+                    " of 6, every mode and rank with mixed modulations and 1024-QAM, at full rate",
+                    [Spec(j, snr=snr_of(j)) for j in jobs], {"measure": "lat,rate"}))
+
+    # Eight antennas, six rounds of twelve modes with the modulations moved on each round, so
+    # that every context takes six jobs and the six-bit job sequence number wraps
+    x8 = [(dp.SU, 1, (0, 0, 0, 0), {}), (dp.SU, 2, (1, 2, 0, 0), {}),
+          (dp.MU, 3, (0, 1, 2, 0), dict(wanted=2)), (dp.SFBC, 2, (2, 0, 0, 0), {}),
+          (dp.SU, 4, (3, 3, 3, 3), {}), (dp.SU, 3, (1, 1, 1, 0), dict(lvec=L_FULL)),
+          (dp.SU, 4, (0, 1, 2, 3), dict(llr_clip=9)), (dp.MU, 4, (3, 2, 1, 0), dict(wanted=0)),
+          (dp.SU, 2, (2, 2, 0, 0), dict(lvec=L64_24)), (dp.SU, 4, (2, 2, 2, 2), dict(lvec=L64_24)),
+          (dp.MU, 2, (1, 3, 0, 0), dict(wanted=1)), (dp.SU, 4, (1, 1, 1, 1), dict(lvec=L_FULL))]
+    jobs = []
+    for rounds in range(6):
+        for mode, rank, mods, kw in x8:
+            moved = tuple((m + rounds) % dp.MOD_N for m in mods)
+            jobs.append(any_job(len(jobs), 12, 6, mode, rank, moved, ant8=True, **kw))
+    out.append(Test("a8_jobs72", "seventy-two back-to-back eight-antenna jobs of 12 REs in groups"
+                    " of 6, every mode, so that each of the twelve contexts takes six jobs while"
+                    " the jobs before it are in flight, at full rate",
+                    [Spec(j, snr=snr_of(j)) for j in jobs], {"measure": "lat,rate"}))
+
+    # Twelve jobs held by their data, the thirteenth commit held in the shadow. The second job
+    # is long, so that only the first is done when the copy is read back.
+    full = [any_job(0x60, 12, 6, rank=2, mods=(1, 2, 0, 0)),
+            any_job(0x61, 36, 6, rank=4, mods=(2, 1, 3, 0)),
+            any_job(0x62, 12, 6, dp.MU, 3, (0, 2, 1, 0), wanted=1),
+            any_job(0x63, 12, 6, dp.SFBC, 2, (3, 0, 0, 0)),
+            any_job(0x64, 12, 6, mods=(M, 0, 0, 0)),
+            any_job(0x65, 12, 6, rank=2, ant2=True, mods=(2, 3, 0, 0)),
+            any_job(0x66, 12, 6, rank=3, ant8=True, mods=(1, 0, 2, 0)),
+            any_job(0x67, 12, 6, rank=4, mods=(M, M, 3, 3)),
+            any_job(0x68, 12, 4, dp.MU, 2, (M, 1, 0, 0), wanted=0),
+            any_job(0x69, 12, 6, rank=2, mods=(0, 0, 0, 0)),
+            any_job(0x6A, 12, 6, dp.SFBC, 2, (1, 0, 0, 0), ant2=True),
+            any_job(0x6B, 12, 6, rank=4, mods=(2, 2, 2, 2), lvec=L64_24),
+            any_job(0x6C, 12, 6, rank=3, mods=(3, 1, 2, 0), llr_clip=40)]
+    out.append(Test("contexts_full", "twelve jobs committed with their data held back, a"
+                    " thirteenth commit held in the shadow with twelve contexts in use, a refused"
+                    " descriptor write and commit, then the copy when the first job is done",
+                    [Spec(j, snr=snr_of(j)) for j in full],
+                    {"measure": "lat", "done_job": f"{len(full) << 16 | full[-1].tag:08x}",
+                     "idle": 1},
+                    regs=context_regs(full, CONTEXTS << 4), reg_errors=("BUSY",),
+                    first_gate=CONTEXTS + 1))
+
+    # RX TLAST on RE 1 of a job of 120 groups retires its context while the channel input
+    # still discards the job's groups, so the job stays queued beside the twelve after it.
+    # Twenty jobs take the ring of 16 around while the contexts wrap at twelve.
+    ring = [Spec(any_job(0x70, 120, 1, rank=2, mods=(1, 1, 0, 0)), snr=16,
+                 rx_fault=(("short", 1),))]
+    modes = [(dp.SU, 1, (2, 0, 0, 0), {}), (dp.SU, 2, (1, 3, 0, 0), {}),
+             (dp.MU, 3, (2, 0, 1, 0), dict(wanted=1)), (dp.SFBC, 2, (1, 0, 0, 0), {}),
+             (dp.SU, 4, (3, 2, 1, 0), {}), (dp.SU, 2, (M, 1, 0, 0), dict(ant2=True)),
+             (dp.SU, 3, (1, 2, 0, 0), dict(ant8=True)), (dp.MU, 2, (0, 3, 0, 0), dict(wanted=1)),
+             (dp.SU, 4, (M, 2, 1, 0), {}), (dp.SFBC, 2, (2, 0, 0, 0), dict(ant8=True))]
+    for i in range(19):
+        mode, rank, mods, kw = modes[i % len(modes)]
+        j = any_job(0x71 + i, 12, 6, mode, rank, mods, **kw)
+        ring.append(Spec(j, snr=snr_of(j)))
+    out.append(Test("jobs_ring", "a 120-RE job in groups of 1 ended by RX TLAST on RE 1 while its"
+                    " channel groups are still being discarded, with eleven jobs queued behind it"
+                    " and the thirteenth copied into its context, then seven more",
+                    ring, {"measure": "lat"}))
+    return out
 
 
 def main():
