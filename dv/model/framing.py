@@ -66,8 +66,10 @@ class _Input:
     """Queue of committed jobs whose data this input has not started.
 
     Every job is taken as committed before its beats arrive. The generated cases
-    keep that true, because those with input errors have at most eight jobs and
-    the registers run ahead of the streams.
+    keep that true where it matters. A start that skips jobs or names no queued job
+    comes only in directed cases of at most twelve jobs, which the registers commit
+    ahead of the streams, and the random cases hold each job's first beats until its
+    descriptor has left the shadow.
     """
 
     def __init__(self, jobs, start_error):

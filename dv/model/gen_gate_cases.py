@@ -127,8 +127,9 @@ def tests():
                     {"measure": "lat,rate"}))
 
     # Back-to-back jobs at full rate whose L vectors and ranks change with every job, so that
-    # several contexts are in the pipeline at once. Eight jobs fit the contexts while the flush
-    # scenarios hold the first one open. The rank-4 job with 38 LLRs sends three beats an RE.
+    # several contexts are in the pipeline at once. The eight jobs fit in the twelve contexts
+    # while the flush scenarios hold the first one open. The rank-4 job with 38 LLRs sends three
+    # beats an RE.
     change = [job(0xA0, 36, 6, rank=4, mods=(2,) * 4, lvec=lvec(qam64=L64[24])),
               job(0xA1, 12, 6, rank=2, mods=(2,) * 4, lvec=lvec(qam64=L64[1])),
               job(0xA2, 12, 6, rank=3, mods=(2,) * 4, lvec=lvec(qam64=L64_GAPS)),
