@@ -347,6 +347,7 @@ module tb_top;
   int cover_beat_index;
   int cover_outstanding;
   int cover_pending;
+  int cover_open_jobs;
   int cover_sfbc_gaps;
   bit cover_half_held;
   logic [2:0] cover_half_form;
@@ -383,6 +384,7 @@ module tb_top;
     cover_beat_index = u_score.beat_index;
     cover_outstanding = u_score.rx_handshakes.size() - u_score.groups_seen;
     cover_pending = u_score.expected.size();
+    cover_open_jobs = u_score.jobs.size();
     cover_sfbc_gaps = u_score.lat_gap_count;
     cover_half_held = u_score.rx_half_held;
 
@@ -438,6 +440,7 @@ module tb_top;
       .i_beat_index    (cover_beat_index),
       .i_outstanding   (cover_outstanding),
       .i_pending       (cover_pending),
+      .i_open_jobs     (cover_open_jobs),
       .i_sfbc_gaps     (cover_sfbc_gaps),
       .i_half_held     (cover_half_held),
       .i_half_form     (cover_half_form),

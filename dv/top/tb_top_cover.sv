@@ -40,6 +40,8 @@ module tb_top_cover (
     input int                                  i_beat_index,
     input int                                  i_outstanding,
     input int                                  i_pending,
+    // Jobs committed and not yet closed at the output, the shadow's own included
+    input int                                  i_open_jobs,
     input int                                  i_sfbc_gaps,
     // Eight-antenna input events of the last edge: a first beat held, a wrong-length RE by
     // form (half flag on a first beat, second beat without it, first beat with TLAST), a
@@ -67,6 +69,10 @@ module tb_top_cover (
   // keep pace with the free beat cycles fill every one of the 64 output credits.
   localparam int OUTSTANDING_MOST = 46;
   localparam int CREDITS = 64;
+  // Twelve contexts and the shadow hold at most 13 jobs, so a 14th open job means that a job
+  // was retired and its context copied anew while its groups still wait in the output buffer.
+  localparam int CONTEXTS = 12;
+  localparam int REUSED_OPEN_JOBS = CONTEXTS + 2;
   localparam int QAM1024 = 4;
   localparam int EOG = 24;
   localparam int ERROR = 25;
@@ -605,6 +611,8 @@ module tb_top_cover (
   // ERR_STATUS bits read back set
   err_desc :
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[0]);
+  err_busy :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[1]);
   err_rx_short :
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[2]);
   err_rx_long :
@@ -641,6 +649,16 @@ module tb_top_cover (
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_STATUS && i_rdata[0]);
   irq_raised :
   cover property (@(posedge i_clk) i_rst_n && !i_irq ##1 i_irq);
+
+  // Job contexts
+  contexts_full_read :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_STATUS &&
+                  i_rdata[7:4] == 4'(CONTEXTS));
+  commit_held_read :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_STATUS && i_rdata[0] &&
+                  i_rdata[7:4] == 4'(CONTEXTS));
+  context_reused_buffered :
+  cover property (@(posedge i_clk) i_rst_n && i_open_jobs >= REUSED_OPEN_JOBS);
 
   // Flush
   flush_group_held :
