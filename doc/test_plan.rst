@@ -351,11 +351,12 @@ case.
      - The jobs case with input TVALID and output TREADY at 70% per cycle
        (``+lcw_valid=70 +lcw_ready=70``), without its latency and rate figures
    * - jobs_stall
-     - Sixteen back-to-back jobs of 12 REs in mixed modes (1024-QAM, two and
-       eight antennas among them) under 300-cycle output stalls. Each context
-       takes a second job while groups of its first still wait in the output
-       buffer, so each of those groups must keep its own tag (R10). r4_mods
-       and zero_jobs hold only eight jobs, as many as there are contexts
+     - Twenty-four back-to-back jobs of 12 REs in mixed modes (1024-QAM, two
+       and eight antennas among them) under 300-cycle output stalls. Each of
+       the twelve contexts takes a second job while groups of its first still
+       wait in the output buffer, so each of those groups must keep its own
+       tag (R10, cover point context_reused_buffered). r4_mods and zero_jobs
+       hold only eight jobs, fewer than there are contexts
    * - keep
      - Rank-4 jobs whose second beats hold 6, 10, 12 and 14 LLRs
    * - deficient
@@ -533,7 +534,7 @@ single-user cases.
        latency (R1)
    * - q1024_jobs
      - Sixteen back-to-back 1024-QAM jobs of 12 REs in every mode at full rate
-       and latency checked, so that all eight contexts are reused (D4)
+       and latency checked, so that four of the twelve contexts are reused (D4)
    * - q1024_jobs_random
      - The q1024_jobs case at 70% valid and ready
    * - q1024_stall
@@ -598,12 +599,11 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
    * - a8_jobs, a8_jobs_random
      - Twelve back-to-back eight-antenna jobs of 12 REs in every mode, held to
        3.000 cycles per RE with latency checked (D6), and the same case at 70%
-       valid and ready. a8_jobs and its twin test_en_a8_jobs are known failures
-       at 3.028 cycles per RE. The four-antenna figure is jobs and q1024_jobs
+       valid and ready. Each job has a context of its own, so a8_jobs72 below
+       is the run that reuses them
    * - a8_jobs13
-     - The same twelve jobs with 13 REs each (14 for the SFBC job), the
-       interface's full-rate job length at eight antennas, at 3.000 cycles per
-       RE with latency checked (D6)
+     - The same twelve jobs with 13 REs each (14 for the SFBC job), one group
+       each, at 3.000 cycles per RE with latency checked
    * - zero_a8_jobs_rate
      - Eight back-to-back eight-antenna jobs of 12 REs on all-zero channels at
        3.000 cycles per RE. With eight jobs each has a context of its own, so
@@ -658,6 +658,63 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
        the one-beat slots, so the lag count stays low, the output falls behind
        and all 64 output credits are taken (cover point outstanding_credits).
        Every beat is checked bit-exact with its tags (design review C1)
+
+The block holds twelve job contexts. A job holds one from its copy until its
+last group is written to the output buffer. The register actions of a case run
+ahead of the streams, so a case of back-to-back jobs fills all twelve at its
+start, and from the thirteenth job on each copy waits for a job to be done. The
+tests below reuse every context at full rate at each antenna count, hold a
+commit while all twelve are in use, and keep a job queued on the channel input
+while twelve others hold the contexts. The aligner's job ring has 16 entries,
+indexed by the low four bits of a six-bit job sequence number, so a case of
+more than 16 jobs takes the ring around while the contexts wrap at 12, and one
+of more than 64 wraps the sequence number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - jobs_x2, jobs_x2_random
+     - Twenty-four back-to-back two-antenna jobs of 12 REs in groups of 6, in
+       every 2x2 mode (single-user ranks 1 and 2, multi-user with either layer
+       wanted, SFBC) with mixed modulations and 1024-QAM, at 3.000 cycles per
+       RE in steady state with latency checked (D6), and the same case at 70%
+       valid and ready
+   * - jobs_x4, jobs_x4_random
+     - The same at four antennas, over single-user ranks 1 to 4, multi-user
+       ranks 2 to 4 and SFBC. jobs and q1024_jobs hold ten and sixteen jobs,
+       and only q1024_jobs reuses contexts, with 1024-QAM in every job
+   * - a8_jobs72, a8_jobs72_random, test_en_a8_jobs72
+     - Seventy-two back-to-back eight-antenna jobs of 12 REs in groups of 6,
+       twelve modes whose modulations move on by one code in each of six
+       rounds, so that each context takes six jobs while the jobs before it
+       are in flight. The steady state from RE 216 on must be 3.000 cycles per
+       RE with latency checked (D6). On the 1.2 design, with eight contexts,
+       the same case runs at 3.028. The ring and the sequence number both
+       wrap (D8). Then the case at 70% valid and ready, and beside the twin
+       block with ``+lcw_test_en=1``
+   * - contexts_full
+     - Twelve jobs committed with their first RX and channel beats held until
+       a thirteenth commit is accepted. That commit must leave SHADOW_PENDING
+       set with STATUS[7:4] reading 12 and JOB_DONE and SHADOW_FREE clear. A
+       DESC_LLR write and a COMMIT must then get SLVERR, ERR_STATUS must read
+       BUSY alone and ERR_JOB the held job's tag. Once SHADOW_PENDING clears,
+       DONE_JOB must count exactly one job with the first job's tag,
+       IRQ_STATUS must show JOB_DONE and SHADOW_FREE, and STATUS twelve
+       contexts again. The thirteenth job then runs bit-exact with the
+       descriptor of its accepted commit, and DONE_JOB counts 13 jobs at the
+       end. The second job has 36 REs, so that it cannot be done before those
+       reads
+   * - jobs_ring
+     - A 120-RE job in groups of 1 whose RX stream ends with TLAST on RE 1,
+       with eleven 12-RE jobs committed behind it. Its context is retired
+       while the channel input still frames and discards the rest of its 120
+       groups, so the thirteenth job is copied into that context while the
+       first is still queued on the channel input, and 13 jobs are queued at
+       once (D8). Seven more jobs follow, so that the ring wraps at 16 while
+       the contexts wrap at 12. RX_SHORT, and every later job bit-exact
 
 The accuracy cases below aim at the column shift of the QR, the bound on the
 rotated vector, the symmetric saturation of distances and the LLR shift. Their
@@ -942,13 +999,20 @@ the job at the output.
    * - fill_group
      - A group with the error flag and TLAST
    * - err_desc ... err_rx_half
-     - Each ERR_STATUS bit but BUSY read back set
+     - Each ERR_STATUS bit read back set
    * - aw_before_w, w_before_aw, aw_with_w
      - Write address before, after and with the write data
    * - write_slverr
      - A write answered with SLVERR
    * - shadow_pending_read
      - STATUS read with SHADOW_PENDING set
+   * - contexts_full_read, commit_held_read
+     - STATUS read with all twelve contexts in use, and the same with
+       SHADOW_PENDING set, a commit held until a job is done
+   * - context_reused_buffered
+     - 14 jobs committed and not yet closed at the output. The contexts and
+       the shadow hold at most 13, so at least one job was retired while its
+       groups still wait in the output buffer and its context was copied anew
    * - irq_raised
      - ``o_irq`` rising
    * - flush_group_held
@@ -1521,12 +1585,10 @@ Not covered
   a multi-user RE. A multi-user RE always searches, so top_search, chyp_obs,
   chyp_flip_shared and llr_search_scale are never closed for it.
 
-* The BUSY error and a SLVERR read response are reached only in the register
-  unit's test, since no top-level case writes a descriptor while the shadow is
-  pending or reads an unmapped address.
-* All eight contexts in use is a cover point of the register unit's test only,
-  since the top-level testbench does not watch STATUS. No test loses the start
-  beats of a job in every context, the state from which only a flush recovers.
+* A SLVERR read response is reached only in the register unit's test, since
+  no top-level case reads an unmapped address.
+* No test loses the start beats of a job in every context, the state from
+  which only a flush recovers.
 * The synthesized netlist runs one top-level case (``make netlist-test``), not
   the whole suite.
 * No netlist run raises ``i_test_en``, and no run changes it out of reset,
