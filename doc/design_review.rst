@@ -34,8 +34,9 @@ later, and their cases (A1, A2 and C1) are in the last section.
      - A context lives about ``110 + 3N + 137`` cycles, so four contexts needed
        jobs of 26 REs or more for full rate.
      - Medium
-     - Eight contexts allocated at commit, records carry the context tag, and
-       the specification states the minimum full-rate job length (12 REs).
+     - Eight contexts (twelve since D6) allocated at commit, records carry
+       the context tag, and the specification states the minimum full-rate
+       job length (12 REs).
      - ``top_jobs`` and ``top_zero_jobs_rate``: back-to-back jobs of 12 REs
        in mixed modes at 3.000 cycles per RE
    * - R3
@@ -102,11 +103,11 @@ later, and their cases (A1, A2 and C1) are in the last section.
        the old job's buffered words left with the new job's tag.
      - High
      - Each output buffer entry keeps its own tags.
-     - ``top_jobs_stall``: sixteen 12-RE jobs of mixed modes under long
-       output stalls, so that each of the eight contexts takes a second job
+     - ``top_jobs_stall``: twenty-four 12-RE jobs of mixed modes under long
+       output stalls, so that each of the twelve contexts takes a second job
        while groups of its first still wait in the output buffer, every TUSER
-       field checked. ``top_jobs`` and ``top_q1024_jobs`` reuse contexts the
-       same way at full rate.
+       field checked. ``top_q1024_jobs``, ``top_jobs_x2``, ``top_jobs_x4``
+       and ``top_a8_jobs72`` reuse contexts the same way at full rate.
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
      - Medium
@@ -330,9 +331,9 @@ Eight receive antennas
 ----------------------
 
 The eight-antenna extension had the same review, from the requirements, the
-documents and the plan of the extension, and its cases are D5 to D7. Every
-test named in this table passes in ``make test``, except ``top_a8_jobs`` and
-its twin, which stay in the suite as known failures (D6).
+documents and the plan of the extension, and its cases are D5 to D7. Case D8
+belongs to the change to twelve job contexts that closes D6. Every test named
+in this table passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -371,21 +372,23 @@ its twin, which stay in the suite as known failures (D6).
        adder level more in each QR step and one more in the rotation added
        about 11 cycles, so 12-RE jobs would have run below one RE per slot.
      - Medium
-     - The QR unit does each eight-antenna sum in one stage with a
-       carry-save tree, so its latency went from 107 to 106 cycles, and the
-       rotation unit rounds by the last bit shifted out, which keeps LAT at
-       137. The channel-group latency at the ports is 112 cycles at eight
-       antennas and 110 at four. That leaves the context a few cycles short at
-       ``N = 12``. Ten contexts were tried on a copy of the design, where the
-       eight-antenna jobs case, the register test and the controller and
-       aligner proofs failed, so the count stays at eight. The interface
-       states 13 REs as the full-rate job length at eight antennas, and the
-       12-RE figure is a known issue.
-     - ``top_a8_jobs13``: back-to-back eight-antenna jobs of 13 REs at 3.000
-       cycles per RE. ``top_a8_jobs``: the same with 12 REs, 3.028 (known
-       failure). ``top_a8_rate``: rank 4, groups of 6, L total 24, 3.000.
-       ``top_jobs`` and ``top_q1024_jobs``: 12-RE jobs at four antennas,
-       3.000
+     - Twelve contexts with a 4-bit context tag. A context lives about
+       ``112 + 3N + LAT`` cycles at eight antennas and twelve cover ``36N``,
+       which leaves about 140 cycles at ``N = 12``, so the figure also holds
+       for a ``LAT`` of up to 160. The QR unit's carry-save sums and the
+       rotation unit's rounding keep ``LAT`` at 137. The interface states 12
+       REs as the full-rate job length at every antenna count, and the job
+       ring that the larger count needs is D8.
+     - ``top_a8_jobs`` and ``top_test_en_a8_jobs``: twelve back-to-back
+       eight-antenna jobs of 12 REs at 3.000 cycles per RE.
+       ``top_a8_jobs72``: 72 such jobs, each context taking six, at 3.000
+       (3.028 on the eight-context design), also at random valid and ready
+       and beside the twin block. ``top_jobs_x2`` and ``top_jobs_x4``: 24
+       back-to-back 12-RE jobs in every mode at two and four antennas, at
+       3.000. ``top_jobs_stall``: every context reused under output stalls.
+       ``top_contexts_full``: a commit held with all twelve contexts in use,
+       the BUSY error behind it, and its copy when the first job is done.
+       ``top_a8_jobs13`` and ``top_a8_rate``: 3.000
    * - D7
      - An eight-antenna job of 12 REs whose source sends RE 3 as one beat and
        RE 7 as three. Paired by count, REs 3 to 7 were formed from halves of
@@ -404,6 +407,28 @@ its twin, which stay in the suite as known failures (D6).
        ``top_a8_flush_half`` and ``top_a8_reset_half``: a first beat held
        when a flush or reset comes. ``top_a8_err_rx`` and ``top_a8_err_ch``:
        RX and channel packets of the wrong length
+   * - D8
+     - Twelve contexts and a job ring of twelve entries. A 120-RE job in
+       groups of 1 ends with RX TLAST on RE 1 while eleven jobs are
+       committed behind it. Its context is retired once RE 1's group is
+       written, about 270 cycles after its first channel beat, while the
+       channel input, at one beat every two cycles, still frames and discards
+       its groups for about 450 cycles more. The thirteenth job is copied into
+       the freed context and needs an entry while the first job still holds
+       its own, so 13 jobs are queued. A ring of twelve overwrites the first
+       job's entry, and the channel input frames the rest of its groups
+       against the thirteenth job. Indexed by the low bits of a job count, a
+       ring of twelve also needs that count to wrap at 12.
+     - High
+     - The ring has 16 entries (``RING_N``, the tag's whole range), indexed
+       by the low four bits of a six-bit job sequence number, so it wraps
+       without a modulo-12 count and holds the 13 jobs (``CTX_N + 1``) with
+       three entries to spare.
+     - ``top_jobs_ring``: this case, then seven more jobs, so that the ring
+       wraps at 16 while the contexts wrap at 12, bit-exact with RX_SHORT.
+       ``top_a8_jobs72``: the ring wraps four times and the sequence number
+       once. Four of the ten random seeds of ``make test`` hold more than 64
+       jobs
 
 Accuracy closure and output lag count
 -------------------------------------
