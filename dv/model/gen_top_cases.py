@@ -1910,10 +1910,24 @@ def reuse_tests():
             (job8(0x44, 12, 6, rank=4, mods=(1, 1, 2, 2)), 18),
             (qjob(0x45, 12, 6, rank=2, mods=(M, 3, 0, 0)), 38),
             (job(0x46, 12, 3, dp.MU, 4, (2, 0, 1, 3), wanted=3), 24),
-            (job(0x47, 12, 6, dp.SFBC, 2, (0, 0, 0, 0)), 10)]
-    return [Test("jobs_stall", "twenty-four back-to-back jobs of 12 REs in mixed modes under"
-                 " 300-cycle output stalls, each of the twelve contexts reused while groups of the"
-                 " job that held it wait in the output buffer",
+            (job(0x47, 12, 6, dp.SFBC, 2, (0, 0, 0, 0)), 10),
+            (job(0x48, 12, 6, rank=2, mods=(2, 3, 0, 0)), 28),
+            (job8(0x49, 12, 6, dp.MU, 4, (1, 3, 2, 0), wanted=1), 18),
+            (qjob(0x4A, 12, 6, rank=3, mods=(1, M, 2, 0)), 38),
+            (job(0x4B, 12, 6, dp.SFBC, 2, (1, 0, 0, 0), ant2=True), 14),
+            (job(0x4C, 12, 6, rank=4, mods=(0, 0, 1, 1), lvec=L_FULL), 16),
+            (job8(0x4D, 12, 6, mods=(3, 0, 0, 0)), 16),
+            (job(0x4E, 12, 6, dp.MU, 2, (3, 2, 0, 0), ant2=True, wanted=0), 28),
+            (qjob(0x4F, 12, 6, rank=4, mods=(M, 2, M, 1)), 38),
+            (job(0x50, 12, 4, rank=2, mods=(0, 2, 0, 0), llr_clip=30), 20),
+            (job8(0x51, 12, 6, rank=2, mods=(2, 2, 0, 0), lvec=L64_24), 14),
+            (job(0x52, 12, 6, dp.MU, 3, (0, 1, 3, 0), wanted=2), 24),
+            (job(0x53, 12, 6, rank=3, mods=(2, 2, 2, 0)), 22)]
+    # The first 300-cycle stall starts at reset, before the first LLR beat, and the next one
+    # within 900 cycles, while later jobs still wait for a context
+    return [Test("jobs_stall", "thirty-six back-to-back jobs of 12 REs in mixed modes under"
+                 " 300-cycle output stalls, contexts reused while groups of the jobs that held"
+                 " them wait in the output buffer",
                  [Spec(j, snr=snr) for j, snr in jobs], stall)]
 
 
