@@ -103,10 +103,9 @@ later, and their cases (A1, A2 and C1) are in the last section.
        the old job's buffered words left with the new job's tag.
      - High
      - Each output buffer entry keeps its own tags.
-     - ``top_jobs_stall``: twenty-four 12-RE jobs of mixed modes under long
-       output stalls, so that each of the twelve contexts takes a second job
-       while groups of its first still wait in the output buffer, every TUSER
-       field checked. ``top_q1024_jobs``, ``top_jobs_x2``, ``top_jobs_x4``
+     - ``top_jobs_stall``: thirty-six 12-RE jobs of mixed modes under long
+       output stalls, so that contexts take new jobs while groups of their
+       old ones still wait in the output buffer, every TUSER field checked. ``top_q1024_jobs``, ``top_jobs_x2``, ``top_jobs_x4``
        and ``top_a8_jobs72`` reuse contexts the same way at full rate.
    * - R11
      - The SFBC path needed about 13 stages against the 10 budgeted.
@@ -385,7 +384,7 @@ in this table passes in ``make test``.
        (3.028 on the eight-context design), also at random valid and ready
        and beside the twin block. ``top_jobs_x2`` and ``top_jobs_x4``: 24
        back-to-back 12-RE jobs in every mode at two and four antennas, at
-       3.000. ``top_jobs_stall``: every context reused under output stalls.
+       3.000. ``top_jobs_stall``: contexts reused under output stalls.
        ``top_contexts_full``: a commit held with all twelve contexts in use,
        the BUSY error behind it, and its copy when the first job is done.
        ``top_a8_jobs13`` and ``top_a8_rate``: 3.000

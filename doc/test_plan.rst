@@ -351,12 +351,13 @@ case.
      - The jobs case with input TVALID and output TREADY at 70% per cycle
        (``+lcw_valid=70 +lcw_ready=70``), without its latency and rate figures
    * - jobs_stall
-     - Twenty-four back-to-back jobs of 12 REs in mixed modes (1024-QAM, two
-       and eight antennas among them) under 300-cycle output stalls. Each of
-       the twelve contexts takes a second job while groups of its first still
-       wait in the output buffer, so each of those groups must keep its own
-       tag (R10, cover point context_reused_buffered). r4_mods and zero_jobs
-       hold only eight jobs, fewer than there are contexts
+     - Thirty-six back-to-back jobs of 12 REs in mixed modes (1024-QAM, two
+       and eight antennas among them) under 300-cycle output stalls. The
+       second stall comes while later jobs still wait for a context, so
+       contexts take new jobs while groups of their old ones wait in the
+       output buffer, and each of those groups must keep its own tag (R10,
+       cover point context_reused_buffered). r4_mods and zero_jobs hold only
+       eight jobs, fewer than there are contexts
    * - keep
      - Rank-4 jobs whose second beats hold 6, 10, 12 and 14 LLRs
    * - deficient
