@@ -895,6 +895,13 @@ when its first beat arrives, as the model assumes. The first job never loses
 its start, because dropping is silent after reset and a flush. No two jobs in a
 row wait for a later start to end, so the contexts never fill with them.
 
+The register actions still run ahead of the streams, so the twelve contexts
+fill with jobs that wait for their data, and the next commit waits in the
+shadow until a job is done. In the Verilator runs every one of the ten seeds of
+``make test`` reads STATUS with all twelve contexts in use and a commit held
+(cover points contexts_full_read and commit_held_read), and seeds 5 and 28 also
+reach context_reused_buffered.
+
 ``flush_random`` runs a first pass over the first one to four jobs with the RX
 stream cut at a random beat, the channel stream cut at a random beat from the
 first group of the job that RX stops in to the end of that job, and the flush
