@@ -518,7 +518,8 @@ def ant8_register_and_record_layout():
     assert records.desc(job, records.LAYOUT_12).width == records.desc(job).width + 1
     rec = dp.factorize(job, np.zeros((1, 4, 8, 2), dtype=np.int64), 0, 0, arith.FIXED)
     bits = records.rec(rec, 0, 5, 1, job)
-    assert bits.width == 2 + 4 * 8 * 2 * 16 + 4 * 16 + 12 * 16 + 8 + 12 + 5 + 16 + 6 + 3 + 1
+    assert records.CTX_BITS == 4
+    assert bits.width == 2 + 4 * 8 * 2 * 16 + 4 * 16 + 12 * 16 + 8 + 12 + 5 + 16 + 6 + 4 + 1
     assert bits.value >> (bits.width - 2) == 1
 
 

@@ -124,6 +124,8 @@ def case_line(rng, job, kind, worst, layout):
     h = channel(rng, kind, job, antennas)
     nvi_m = int(rng.integers(0, 1 << 16))
     nvi_e = int(rng.integers(0, 64))
+    # Contexts 0 to 7 of the twelve. The draw is the one of eight contexts, so that every group
+    # keeps its channel and noise weight.
     ctx = int(rng.integers(0, 8))
     err = int(rng.random() < 0.1)
     record = dp.factorize(job, h[None], nvi_m, nvi_e, arith.FIXED)

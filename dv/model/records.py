@@ -1,5 +1,8 @@
 """Packed SystemVerilog structs of rtl/lcw_pkg.sv as hex, MSB first."""
 
+import pathlib
+import re
+
 import numpy as np
 
 import datapath as dp
@@ -9,6 +12,16 @@ MOD_BITS = 3
 SYM_BITS = 6
 MET_BITS = 26
 LVEC_LEN = {dp.QPSK: 2, dp.QAM16: 4, dp.QAM64: 8, dp.QAM256: 16, dp.QAM1024: 32}
+
+
+def _ctx_bits():
+    """CTX_W of the package, $clog2(CTX_N), so that the tag follows the context count."""
+    text = (pathlib.Path(__file__).resolve().parents[2] / "rtl" / "lcw_pkg.sv").read_text()
+    count = int(re.search(r"localparam int unsigned CTX_N = (\d+);", text).group(1))
+    return (count - 1).bit_length()
+
+
+CTX_BITS = _ctx_bits()
 
 # The 1.1 layout has four antennas and no ant8 bit. Its case files stay as they
 # were written, so it is kept beside the current one.
@@ -66,7 +79,7 @@ def grp(h, nvi_m, nvi_e, ctx, err):
     """h is [layer][antenna][part], eight antennas in the 1.2 layout."""
     bits = Bits()
     put_nested(bits, h, 16)
-    return bits.put(nvi_m, 16).put(nvi_e, 6).put(ctx, 3).put(err, 1)
+    return bits.put(nvi_m, 16).put(nvi_e, 6).put(ctx, CTX_BITS).put(err, 1)
 
 
 def rec(record, index, ctx, err, job=None):
@@ -81,7 +94,7 @@ def rec(record, index, ctx, err, job=None):
     bits.array(record.layer[index], 2)
     bits.array(record.mods[index], MOD_BITS)
     bits.put(record.gsh[index], 5).put(record.nvi_m[index], 16).put(record.nvi_e[index], 6)
-    return bits.put(ctx, 3).put(err, 1)
+    return bits.put(ctx, CTX_BITS).put(err, 1)
 
 
 def sideband(sb, index):
