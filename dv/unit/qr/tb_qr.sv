@@ -36,10 +36,9 @@ module tb_qr;
   localparam int ANT4_N = 4;
   localparam int SLOT_W = $clog2(REC_N);
 
-  // Both case files hold the 3-bit context field of releases 1.1 and 1.2. We
-  // give every group a context of our own instead, round robin over all of
-  // them.
-  localparam int FILE_CTX_W = 3;
+  // We give every group a context of our own instead of the case file's, round
+  // robin over all twelve, so that every context is used
+  localparam int FILE_CTX_W = CTX_W;
 
   typedef struct packed {
     lcw_mode_e mode;
