@@ -12,7 +12,7 @@ module lcw_m04_miter
     input logic      [CH_USER_W-1:0]            i_ch_tuser,
     input logic                                 i_ch_tlast,
     input lcw_desc_t [    CTX_N-1:0]            i_ctx,
-    input logic      [    CTX_N-1:0][CTX_W-1:0] i_ring,
+    input logic      [   RING_N-1:0][CTX_W-1:0] i_ring,
     input logic      [    JOB_W-1:0]            i_job_tail,
     input logic                                 i_job_alloc,
     input logic      [    JOB_W-1:0]            i_rx_job,
