@@ -1106,6 +1106,13 @@ those jobs, and each is killed by the test of the row it brings back.
    * - 1.2
      - m54 to m60
      - Written by hand, one for each row that had left
+   * - 1.2
+     - m61 to m65
+     - Three control and two datapath rows over the lines of the
+       twelve-context change. Most of that change in the datapath units
+       reads a context through ``ctx_desc`` or adds assertions, which leaves
+       only two lines that an operator can change, so the datapath pool got
+       two rows
 
 The table below lists every row whose fault text or test changed and every row
 that left and came back. Rows that only moved to another line number are not
@@ -1179,6 +1186,77 @@ checker gave no answer over ``lcw_top``, after 19 minutes in its default mode
 and twice at a 25-minute budget, until its own miter closed it. Rows m05 and
 m21 were waived on argument from 1.0 until their miters proved them in 1.2, so
 no row is waived now. m04 was open or killed in turn until its miter proved it.
+
+The twelve-context change rewrote none of the table's lines, but it moved 19 of
+them, so those rows kept their old and new text and took new line numbers. The
+padded context reads in the aligner's receivers and the tag decodes in the
+controller come before most of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Rows
+     - File
+     - Lines
+   * - m03, m06, m07, m12, m43, m44
+     - ``lcw_align_rx.sv``
+     - 25 lines down
+   * - m04, m08, m13, m15, m31, m32, m42
+     - ``lcw_align_ch.sv``
+     - One line up
+   * - m05, m11, m60
+     - ``lcw_ctrl.sv``
+     - 100 to 101, 236 to 272, 281 to 317
+   * - m48, m49
+     - ``lcw_rot_buf.sv``
+     - 5 lines down
+   * - m57
+     - ``lcw_chyp.sv``
+     - 4 lines down
+
+Every row on a file that the change touched ran again on the new RTL against
+its own test, and so did m50, whose proof takes ``lcw_top`` as its scope. All
+of them were killed or proved again. The m04 miter now takes the job ring over
+all sixteen entries, because the channel receiver reads the ring by a 4-bit
+number. With the old twelve-entry port the top four entries were tied to zero.
+
+The five new rows and the tests that kill them are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 20 26
+
+   * - Row
+     - Fault
+     - Test
+     - First failure
+   * - m61
+     - ``lcw_align_rx``: the last term of ``slot_ok`` joined by ``||``, so a
+       loaded record admits an RE off the grid and without credit
+     - ``top_r1_qpsk``
+     - Assertion that a slot's record is loaded
+   * - m62
+     - ``lcw_align_rx``: the grid term of ``slot_ok`` inverted, so REs are
+       admitted in the two wrong phases
+     - ``top_r1_qpsk``
+     - The receiver's slot grid assertion and the controller's
+       ``a_admission_grid``
+   * - m63
+     - ``lcw_ctrl``: the retire decode joined by ``||``, so the context that
+       the packer last reported is freed in every cycle
+     - ``top_jobs``
+     - RX admissions off the slot grid
+   * - m64
+     - ``lcw_rot_buf``: the SFBC flag of the bound's first word inverted, so
+       the bound sums the other mode's off-diagonal terms
+     - ``top_acc_bound_x4``
+     - LLR beats that differ from the model
+   * - m65
+     - ``lcw_qr``: the store word select inverted, so a record is written
+       with its words in the wrong places
+     - ``qr``
+     - Padding bits of a record read back from the store, which must be zero
 
 Formal proofs
 -------------
