@@ -18,13 +18,18 @@ bound on the rotated vector and 20-bit distances (`doc/detection.rst`). These ch
 of every mode at every antenna count, within the accuracy and BER targets. No
 port changes width, and software and wiring made for 1.0 or 1.1 keep working,
 with one exception: a driver that wrote 1 to the unused bit 5 of DESC_CFG now
-selects eight antennas. The results table gives the figures of the release's
-sign-off runs, each with the make target that measured it, and the known
-issues at the end list what those runs did not show or missed. Two targets
-are still missed: the full rate of back-to-back eight-antenna jobs of 12 REs,
-which run at 3.028 cycles per RE, and the accuracy of a multi-user 1024-QAM
-wanted layer 6 dB or more below its QPSK interferers (2.82% of the clip at
-6 dB).
+selects eight antennas.
+
+Since the release, the job contexts have grown from eight to twelve, so
+back-to-back jobs of 12 REs run at one RE every three cycles at every antenna
+count, eight included, which release 1.2 missed. STATUS[7:4] counts up to 12
+contexts in use, in the same field. VERSION still reads 0x00010200, and
+release 1.3 will carry the change. The results table gives the figures of the
+release's sign-off runs and of the runs made on the twelve-context RTL, each
+with the make target that measured it, and the known issues at the end list
+what those runs did not show or missed. One target is still missed: the
+accuracy of a multi-user 1024-QAM wanted layer 6 dB or more below its QPSK
+interferers (2.82% of the clip at 6 dB).
 
 ```
  s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
@@ -70,7 +75,7 @@ wanted layer 6 dB or more below its QPSK interferers (2.82% of the clip at
   jobs lose no admission slot to sparse refusals, a three-beat job loses at
   most one per refused beat, and every RE admitted three or more cycles after
   the last refused beat leaves at LAT (`doc/interface.rst`, Output schedule).
-- Eight job contexts, framing by count, and recovery from malformed, short and
+- Twelve job contexts, framing by count, and recovery from malformed, short and
   long jobs on both inputs without hanging.
 - Software flush, and per-entry tags in the 64-entry output buffer.
 - Clock gating of every candidate lane, re-detection lane, flip path, idle
@@ -156,12 +161,27 @@ touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
 7689e3d, both on the model alone. `make regress` ran on commit 41a70b4.
 `make pnr-block` was not run for 1.2.
 
+The twelve-context change (from commit 5ac4d70 on) touches every unit's
+context input and the RTL of the register unit, the controller, the aligner
+and the reads by context tag of every other unit. Its figures come from runs
+on the RTL of commit e6d6ce7, which later commits leave unchanged: `make
+synth`, `make boundary`, `make netlist-test` and `make netlist-reset`, and
+`make pnr` for the register unit, the controller, the aligner, the packer,
+the top stage, the rotation unit, the three lower stages and the LLR unit
+(Layout). The QR and counter-hypothesis units, whose only change is the
+guarded context read, keep their layouts of bdfd3f3. The rate, latency and
+test figures below come from the twelve-context RTL, and the model's figures
+(`make ber`, `make accuracy`) are unchanged, because the change alters no
+arithmetic.
+
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Admission rate, rank 4, groups of 6, L total 24 | 3 cycles per RE | 3.000 at four and at eight antennas | `make test` (`top_rate`, `top_a8_rate`) |
 | Admission rate, rank 4 with 1024-QAM on every layer, groups of 6, L total 24 | 3 cycles per RE | 3.000 | `make test` (`top_q1024_rate`) |
 | Admission rate, back-to-back jobs of 12 REs at four antennas, mixed and 1024-QAM | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_jobs`, `top_q1024_jobs`) |
-| Admission rate, twelve back-to-back eight-antenna jobs of 12 REs in every mode | 3 cycles per RE | 3.028 (known issues) | `make test` (`top_a8_jobs`) |
+| Admission rate, twelve back-to-back eight-antenna jobs of 12 REs in every mode | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs`) |
+| Admission rate, back-to-back jobs of 12 REs in every mode with mixed modulations and 1024-QAM, at two and at four antennas | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_jobs_x2`, `top_jobs_x4`) |
+| Admission rate, 72 back-to-back eight-antenna jobs of 12 REs, every context used six times | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs72`) |
 | Admission rate, the same with 13 REs a job | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs13`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
@@ -186,16 +206,16 @@ touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
 | Line and branch coverage of the RTL | 90% | 97.4% and 96.8%, 330 of 330 cover points | `make coverage` |
-| Controller ordering, output schedule and lag count proof at small sizes | proved | unbounded proof passes | `make formal` |
-| Packer order, framing, hold, schedule and credit proof at small sizes | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
-| Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (53 one-line faults: 46 drawn, twelve of them over lines that 1.2 changed, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 45 killed, 8 proved equivalent (m04, m05, m21, m43 and m50 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, none open | `make mutants` |
+| Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
+| Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
+| Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
+| Mutants (58 one-line faults: 51 drawn, twelve of them over lines that 1.2 changed and five over lines of the twelve-context change, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 50 killed, 8 proved equivalent (m04, m05, m21, m43 and m50 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, none open | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
-| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 34 s | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 12 s | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +4.0 ps, 1,390,854 cells, 206,552 um2, 812 clock gates | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -324.2 ps, every negative path inside one unit | `make synth` |
-| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change (table below) | `make pnr` |
+| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 14 s | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 5 s | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +61.0 ps, 1,392,418 cells, 207,117 um2, 812 clock gates | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -258.9 ps, every negative path inside one unit or from a port into the aligner | `make synth` |
+| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change. On the twelve-context RTL LAYOUT_COUNT (table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run for 1.2 (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -204,48 +224,46 @@ includes the aligner and the record load, and exceeds the plan's internal
 budget of 110 cycles at eight antennas by the two extra channel beats.
 
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
-nets. Every negative path in it lies inside one unit, and that unit's layout
-meets setup there: the LLR unit's x1 minimum trees and combining path (-324.2
-and -223.8 ps in the netlist, +196.7 ps in the `lcw_llr` layout), the QR
-unit's projection rows and pivot (-224.0 and -129.6, +106.5 in `lcw_qr`), a
-lower stage's lane pipeline (-104.1, +485.3 in `lcw_lower:STAGE=3`), the
-counter-hypothesis unit's redetection banks (-87.3, +215.2 in `lcw_chyp`), the
-rotation unit (-64.9, +264.6 in `lcw_rot`) and the aligner's RX side (-57.3,
-+174.8 in `lcw_align`). No path crosses from one unit into another.
+nets. Every negative path in it lies inside one unit, or runs from a block
+input into the aligner, and that unit's layout meets setup there, on the
+twelve-context RTL: the counter-hypothesis unit's redetection banks (-258.9 ps
+in the netlist, +215.2 ps in the `lcw_chyp` layout of bdfd3f3), the aligner's
+RX side from the RX stream's inputs (-207.4 and -119.7, LAYOUT_ALIGN in
+`lcw_align`), the QR unit's projection rows and pivot (-206.0 and -148.5,
++106.5 in `lcw_qr` of bdfd3f3), the LLR unit's x1 minimum trees and combining
+path (-180.0 and -92.5, LAYOUT_LLR in `lcw_llr`), the rotation unit's banks
+(-69.8, LAYOUT_ROT in `lcw_rot`) and a lower stage's lane pipeline (-58.3,
+LAYOUT_LOW3 in `lcw_lower:STAGE=3`). No path crosses from one unit into
+another.
 
 ### Area per unit
 
-Each unit synthesized alone by `make boundary`, at the slow corner, against
-the same run on release 1.1 (commit 1ac1481). The register unit, the
-controller, the aligner and the packer keep the 1.2 RTL of the eight-antenna
-change, and the packer's small difference from 1.1 comes from synthesis of the
-shared package.
+Each unit synthesized alone by `make boundary`, at the slow corner, on the
+twelve-context RTL (commit e6d6ce7), against the same run on release 1.2
+(the RTL of bdfd3f3 for the eight units of the accuracy change, 9f42a93 for
+the register unit, the controller and the aligner, 1.1 for the packer).
 
-| Unit | Cells | 1.1 cells | Area (um2) | 1.1 area (um2) | Change of area |
+| Unit | Cells | 1.2 cells | Area (um2) | 1.2 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| `lcw_regs` | 3,664 | 3,699 | 498 | 500 | -0.3% |
-| `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 2,202 | 2,180 | +1.0% |
-| `lcw_align` | 12,585 | 7,791 | 1,858 | 1,120 | +65.9% |
-| `lcw_qr` | 252,201 | 134,366 | 37,929 | 20,301 | +86.8% |
-| `lcw_rot` | 77,840 | 40,174 | 11,625 | 6,067 | +91.6% |
-| `lcw_top` | 60,453 | 58,282 | 8,921 | 8,545 | +4.4% |
-| `lcw_lower:STAGE=1` | 92,273 | 90,430 | 13,259 | 13,045 | +1.6% |
-| `lcw_lower:STAGE=2` | 92,275 | 90,523 | 13,258 | 13,047 | +1.6% |
-| `lcw_lower:STAGE=3` | 92,398 | 90,693 | 13,268 | 13,060 | +1.6% |
-| `lcw_chyp` | 451,531 | 445,496 | 65,220 | 64,436 | +1.2% |
-| `lcw_llr` | 256,814 | 233,758 | 35,261 | 32,326 | +9.1% |
-| `lcw_pack` | 14,050 | 14,027 | 3,207 | 3,205 | +0.1% |
-| Sum of the units | | | 206,506 | 177,832 | +16.1% |
+| `lcw_regs` | 3,664 | 3,664 | 498 | 498 | +0.1% |
+| `lcw_ctrl:TAP_LLR=116` | 19,681 | 14,797 | 2,935 | 2,202 | +33.3% |
+| `lcw_align` | 13,532 | 12,585 | 1,958 | 1,858 | +5.4% |
+| `lcw_qr` | 253,597 | 252,201 | 38,047 | 37,929 | +0.3% |
+| `lcw_rot` | 77,634 | 77,840 | 11,611 | 11,625 | -0.1% |
+| `lcw_top` | 61,068 | 60,453 | 9,006 | 8,921 | +1.0% |
+| `lcw_lower:STAGE=1` | 92,424 | 92,273 | 13,269 | 13,259 | +0.1% |
+| `lcw_lower:STAGE=2` | 92,450 | 92,275 | 13,265 | 13,258 | +0.0% |
+| `lcw_lower:STAGE=3` | 92,439 | 92,398 | 13,268 | 13,268 | -0.0% |
+| `lcw_chyp` | 453,061 | 451,531 | 65,332 | 65,220 | +0.2% |
+| `lcw_llr` | 258,494 | 256,814 | 35,450 | 35,261 | +0.5% |
+| `lcw_pack` | 14,094 | 14,050 | 3,215 | 3,207 | +0.3% |
+| Sum of the units | | | 207,854 | 206,506 | +0.7% |
 
-The QR and rotation units double their row-parallel datapaths for eight
-antennas. The aligner grows by its hold register, the four held channel beats
-of a five-beat group and the eight-antenna received vector. The accuracy
-change costs 6,297 um2 (+3.1%) against the eight-antenna RTL before it (commit
-566831b, 200,209 um2): the LLR unit +9.0%, the rotation unit +8.6%, the top
-stage +4.7%, the QR unit +1.7%, each lower stage +1.6% and the
-counter-hypothesis unit +1.3%. The distances and squares widen from 18 to 20
-bits in every unit of the search, and the rotation unit adds the bound of
-every position of its three record buffers.
+The controller holds four more descriptors of 385 bits each, which is most
+of its growth. The aligner's job ring grows from 8 to 16 entries of 4 bits,
+its per-context beat counts and tag compares from 8 to 12, and its ring is
+now reset. Every other unit takes twelve descriptors on its context input
+and reads the one its tag names, so each grows by a wider multiplexer.
 
 ### Clock gating
 
@@ -335,16 +353,6 @@ job's time excludes that rerun.
   the model a PED shift of 10 with two more metric bits gives 0.93% and 4.44%,
   and a column shift capped at 6 gives 1.78% and 6.73%. Neither meets the
   target at 12 dB, and neither is built.
-- Back-to-back eight-antenna jobs of 12 REs run at 3.028 cycles per RE
-  (`top_a8_jobs` and its twin `top_test_en_a8_jobs`, listed as known failures
-  in `dv/known_failures.txt`), against the 3.000 target of design review D6.
-  The two extra channel beats make an eight-antenna context live a few cycles
-  longer than eight contexts cover at 12 REs, and about one slot is lost in
-  twelve jobs. The QR latency was cut from 107 to 106 cycles, and ten
-  contexts were tried on a copy of the design, where the eight-antenna jobs
-  case, the register test and both unit proofs failed. Jobs of 13 REs run at
-  3.000 (`top_a8_jobs13`), and `doc/interface.rst` states 13 REs as the
-  full-rate job length at eight antennas.
 - The aligner takes the first beat of an eight-antenna RE into its hold
   register before it sees it, so that a pair can be judged in one slot. A
   start beat can therefore land in the register when a start cuts or skips an
@@ -441,21 +449,16 @@ job's time excludes that rerun.
   proofs). The proof of m50 takes 9 to 10 minutes with two tasks at a time,
   above the 5 minutes aimed at for one row, because each of its eleven tasks
   elaborates both copies of `lcw_top` again.
-- The RX receiver reads `i_credit_ok[cur.beats - 1]`, which is past the
-  port's three bits while the head context has never been committed (beats 0).
-  That context's active bit is low then, so the term cannot change the
-  admission decision, and an assertion checks that no admission is decided
-  with beats 0. The proof of mutant m43 takes the value of such a read as zero
-  in both copies, and the equivalence checker takes it as any value.
 - Some edges of the accuracy change are reached by no test. A distance of
   exactly 2^19 saturates to 2^19 - 1, and the 256 units that this takes off
   its PED cannot show in an LLR. Ties of the common-scale norms are directed
   only at the first QR step. Between a T of about 42 and the top of its range
   every magnitude is 1, so the shift is seen there only through the clip.
 - The formal proof of the controller runs at reduced tap offsets, credits and
-  flush length. The eight contexts cannot be reduced, because their count is a
-  package constant. The proof assumes modulation codes of 0 to 4, which only
-  the register unit's commit check guarantees.
+  flush length, and at three contexts through the controller's `CONTEXTS`
+  parameter. Its simulation harness runs the twelve. The proof assumes
+  modulation codes of 0 to 4, which only the register unit's commit check
+  guarantees.
 - The packer and aligner proofs are bounded (24 and 18 cycles from reset),
   because PDR did not close on them within a CI run. They reach a few groups
   and one flush in the packer and the first REs in the aligner, now with
