@@ -38,7 +38,7 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
-# Pins. Every unit takes the eight job contexts, and most pass the sideband or eight lanes on,
+# Pins. Every unit takes the twelve job contexts, and most pass the sideband or eight lanes on,
 # so the smaller dies carry several thousand port bits. Pins take two layers on each side and
 # may sit one track apart.
 export IO_PLACER_H = M4 M6

@@ -228,7 +228,7 @@ nets. Every negative path in it lies inside one unit, or runs from a block
 input into the aligner, and that unit's layout meets setup there, on the
 twelve-context RTL: the counter-hypothesis unit's redetection banks (-258.9 ps
 in the netlist, +215.2 ps in the `lcw_chyp` layout of bdfd3f3), the aligner's
-RX side from the RX stream's inputs (-207.4 and -119.7, LAYOUT_ALIGN in
+RX side from the RX stream's inputs (-207.4 and -119.7, +160.3 in
 `lcw_align`), the QR unit's projection rows and pivot (-206.0 and -148.5,
 +106.5 in `lcw_qr` of bdfd3f3), the LLR unit's x1 minimum trees and combining
 path (-180.0 and -92.5, LAYOUT_LLR in `lcw_llr`), the rotation unit's banks
