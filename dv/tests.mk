@@ -193,6 +193,9 @@ $(call add_test,top_a8_jobs72_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=a8_j
 $(call add_test,top_test_en_a8_jobs72,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a8_jobs72 +lcw_test_en=1)
 $(call add_test,top_contexts_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=contexts_full)
 $(call add_test,top_jobs_ring,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_ring)
+# Eleven of twelve queued jobs skipped by the twelfth job's start, a thirteenth commit held
+$(call add_test,top_jobs_skip12,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_skip12)
+$(call add_test,top_jobs_skip12_x4,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_skip12_x4)
 # Output lag count: one-, two- and three-beat groups under one fixed pattern of refused beats
 $(call add_test,top_lag_b1,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b1)
 $(call add_test,top_lag_b2,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b2)
