@@ -719,6 +719,19 @@ of more than 64 wraps the sequence number.
        first is still queued on the channel input, and 13 jobs are queued at
        once (D8). Seven more jobs follow, so that the ring wraps at 16 while
        the contexts wrap at 12. RX_SHORT, and every later job bit-exact
+   * - jobs_skip12
+     - Twelve jobs committed, the first eleven sent without their start
+       flags on either input, so that the twelfth job's start skips all
+       eleven while every context is held and a thirteenth commit waits in
+       the shadow. The thirteenth job takes the second job's tag while that
+       job is still queued. Two of the skipped jobs have eight antennas, so
+       the block takes the twelfth start into the hold register once the first
+       of them is the oldest job and admits its RE 0 from there. Each skipped
+       job ends with one flagged fill RE, RX_START and CH_START are set, and
+       the last two jobs run bit-exact. A known failure (design review D9)
+   * - jobs_skip12_x4
+     - The jobs_skip12 case with two- and four-antenna jobs only, so the
+       twelfth start stays on the port until its job is the oldest
 
 The accuracy cases below aim at the column shift of the QR, the bound on the
 rotated vector, the symmetric saturation of distances and the LLR shift. Their
