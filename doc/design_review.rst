@@ -331,8 +331,9 @@ Eight receive antennas
 
 The eight-antenna extension had the same review, from the requirements, the
 documents and the plan of the extension, and its cases are D5 to D7. Case D8
-belongs to the change to twelve job contexts that closes D6. Every test named
-in this table passes in ``make test``.
+belongs to the change to twelve job contexts that closes D6, and D9 came from
+the review of that change. Every test named in this table passes in ``make
+test``, except ``top_jobs_skip12`` of D9, which is in the known failures.
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +429,24 @@ in this table passes in ``make test``.
        ``top_a8_jobs72``: the ring wraps four times and the sequence number
        once. Four of the ten random seeds of ``make test`` hold more than 64
        jobs
+   * - D9
+     - Twelve jobs committed and a thirteenth held in the shadow. Jobs 0x80
+       to 0x8A lose their start beats on both inputs, and 0x86 and 0x89 have
+       eight antennas. The start of 0x8B, a four-antenna job, skips 0x80 to
+       0x85 from the port. Once 0x86 is the oldest job the block takes the
+       start into the hold register, as the interface states, and admits RE 0
+       of 0x8B from there after the last skip. The scoreboard and the gating
+       monitor judge a start by the job that was oldest before any skip, so
+       they took the hold-register take in cycle 568 as RE 0's handshake. They
+       reported a latency of 351, RE 1 off the slot grid and gates open for a
+       slot with no RE, although every LLR was bit-exact.
+     - Low
+     - None in the design, which follows the interface. The testbench must
+       treat a start as held when a job that it skips has eight antennas.
+       Until it does, the test stays in the known failures.
+     - ``top_jobs_skip12``: this case, a known failure. ``top_jobs_skip12_x4``:
+       the same skips of eleven jobs with two and four antennas only, the
+       thirteenth job taking a queued job's tag, bit-exact
 
 Accuracy closure and output lag count
 -------------------------------------
