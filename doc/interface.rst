@@ -364,7 +364,7 @@ antenna count when three conditions hold:
 * the jobs are at least 12 REs long, so that the twelve job contexts keep up.
   A context lives from its copy until its job's last group is written to the
   output buffer, about ``112 + 3N + LAT`` cycles for a job of ``N`` REs at
-  eight antennas and two cycles less at two and four, and twelve contexts
+  eight antennas and a few cycles less at two and four, and twelve contexts
   cover ``36N`` cycles of back-to-back jobs. At ``N = 12`` that leaves about
   140 cycles to spare, so the figure also holds for a ``LAT`` of up to 160,
 * no two groups of one RE follow each other, so that the records load in time.

@@ -158,7 +158,7 @@ and mutants (53 rows, 45 killed and 8 proved equivalent). `make synth`, `make
 boundary`, `make netlist-test` and `make netlist-reset` ran on the RTL of
 bdfd3f3, and so did `make pnr` for the eight units that the accuracy change
 touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
-7689e3d, both on the model alone. `make regress` ran on commit 41a70b4.
+7689e3d, both on the model alone. `make regress` ran on commit f11e018, on the twelve-context RTL.
 `make pnr-block` was not run for 1.2.
 
 The twelve-context change (from commit 5ac4d70 on) touches every unit's
