@@ -36,10 +36,6 @@ module tb_qr;
   localparam int ANT4_N = 4;
   localparam int SLOT_W = $clog2(REC_N);
 
-  // We give every group a context of our own instead of the case file's, round
-  // robin over all twelve, so that every context is used
-  localparam int FILE_CTX_W = CTX_W;
-
   typedef struct packed {
     lcw_mode_e mode;
     logic [1:0] rank_m1;
@@ -58,7 +54,7 @@ module tb_qr;
     lcw_h_t [LAYER_N-1:0][ANT4_N-1:0][DIM_N-1:0] h;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
-    logic [FILE_CTX_W-1:0] ctx;
+    logic [CTX_W-1:0] ctx;
     logic err;
   } grp4_t;
 
@@ -71,33 +67,9 @@ module tb_qr;
     logic [GSH_W-1:0] gsh;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
-    logic [FILE_CTX_W-1:0] ctx;
+    logic [CTX_W-1:0] ctx;
     logic err;
   } rec4_t;
-
-  // Case file layout of release 1.2
-  typedef struct packed {
-    lcw_h_t [LAYER_N-1:0][ANT_N-1:0][DIM_N-1:0] h;
-    logic [NVI_M_W-1:0] nvi_m;
-    logic [NVI_E_W-1:0] nvi_e;
-    logic [FILE_CTX_W-1:0] ctx;
-    logic err;
-  } grp8_t;
-
-  typedef struct packed {
-    logic ant2;
-    logic ant8;
-    lcw_q_t [POS_N-1:0][ANT_N-1:0][DIM_N-1:0] q;
-    lcw_r_t [POS_N-1:0] r_diag;
-    lcw_r_t [OFF_N-1:0][DIM_N-1:0] r_off;
-    logic [POS_N-1:0][1:0] layer;
-    lcw_mod_e [POS_N-1:0] mods;
-    logic [GSH_W-1:0] gsh;
-    logic [NVI_M_W-1:0] nvi_m;
-    logic [NVI_E_W-1:0] nvi_e;
-    logic [FILE_CTX_W-1:0] ctx;
-    logic err;
-  } rec8_t;
 
   logic                         clk;
   logic                         rst_n;
@@ -219,8 +191,6 @@ module tb_qr;
     desc4_t    desc4;
     grp4_t     group4;
     rec4_t     rec4;
-    grp8_t     group8;
-    rec8_t     rec8;
     lcw_desc_t desc;
     lcw_grp_t  group;
     lcw_rec_t  rec;
@@ -243,9 +213,7 @@ module tb_qr;
         group = widen_group(group4);
         rec = widen_record(rec4, desc4.ant2);
       end else begin
-        fields = $sscanf(line, "%h %h %h", desc, group8, rec8);
-        group = widen_group8(group8);
-        rec = widen_record8(rec8);
+        fields = $sscanf(line, "%h %h %h", desc, group, rec);
       end
       if (fields != 3) begin
         fail($sformatf("unparsed line %0d of %s", count + 1, path));
@@ -296,6 +264,7 @@ module tb_qr;
       case_rec[other] = rec;
     end
     for (int i = 0; i < case_desc.size(); i++) begin
+      // Contexts round robin over all twelve, in place of the file's
       case_grp[i].ctx = CTX_W'(i % CTX_N);
       case_rec[i].ctx = CTX_W'(i % CTX_N);
     end
@@ -354,32 +323,6 @@ module tb_qr;
     return rec;
   endfunction
 
-  function automatic lcw_grp_t widen_group8(input grp8_t group8);
-    lcw_grp_t group;
-    group.h     = group8.h;
-    group.nvi_m = group8.nvi_m;
-    group.nvi_e = group8.nvi_e;
-    group.ctx   = CTX_W'(group8.ctx);
-    group.err   = group8.err;
-    return group;
-  endfunction
-
-  function automatic lcw_rec_t widen_record8(input rec8_t rec8);
-    lcw_rec_t rec;
-    rec.ant2   = rec8.ant2;
-    rec.ant8   = rec8.ant8;
-    rec.q      = rec8.q;
-    rec.r_diag = rec8.r_diag;
-    rec.r_off  = rec8.r_off;
-    rec.layer  = rec8.layer;
-    rec.mods   = rec8.mods;
-    rec.gsh    = rec8.gsh;
-    rec.nvi_m  = rec8.nvi_m;
-    rec.nvi_e  = rec8.nvi_e;
-    rec.ctx    = CTX_W'(rec8.ctx);
-    rec.err    = rec8.err;
-    return rec;
-  endfunction
 
   // min(20, max(1, msb(m) - 12)), and 1 for m = 0
   function automatic int shift_of(input longint largest);
