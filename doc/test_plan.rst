@@ -1275,7 +1275,8 @@ no row is waived now. m04 was open or killed in turn until its miter proved it.
 The twelve-context change rewrote none of the table's lines, but it moved 19 of
 them, so those rows kept their old and new text and took new line numbers. The
 padded context reads in the aligner's receivers and the tag decodes in the
-controller come before most of them.
+controller come before most of them. The new rows m61 and m62 moved five lines
+up when the aligner's descriptor reads went to the package's ``ctx_desc``.
 
 .. list-table::
    :header-rows: 1
@@ -1286,7 +1287,7 @@ controller come before most of them.
      - Lines
    * - m03, m06, m07, m12, m43, m44
      - ``lcw_align_rx.sv``
-     - 25 lines down
+     - 20 lines down
    * - m04, m08, m13, m15, m31, m32, m42
      - ``lcw_align_ch.sv``
      - One line up

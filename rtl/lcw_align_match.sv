@@ -18,20 +18,17 @@ module lcw_align_match
 
   localparam int unsigned RING_W = CTX_W;
 
-  logic      [ JOB_W-1:0] count;
-  logic      [ CTX_N-1:0] match;
+  logic [ JOB_W-1:0] count;
+  logic [ CTX_N-1:0] match;
 
-  // Fields of every context number the ring can hold. Numbers from CTX_N up name no context and
-  // read zero, so no read goes past the end of i_ctx.
-  lcw_desc_t [RING_N-1:0] ctx_padded;
-  logic      [RING_N-1:0] tag_equal;
+  // Tag compares of every context number the ring can hold. Numbers from CTX_N up name no
+  // context and compare false.
+  logic [RING_N-1:0] tag_equal;
 
   always_comb begin
-    ctx_padded = '0;
-    tag_equal  = '0;
+    tag_equal = '0;
     for (int unsigned c = 0; c < CTX_N; c++) begin
-      ctx_padded[c] = i_ctx[c];
-      tag_equal[c]  = (i_ctx[c].tag == i_tag);
+      tag_equal[c] = (i_ctx[c].tag == i_tag);
     end
   end
 
@@ -47,7 +44,7 @@ module lcw_align_match
 
   assign o_empty     = (count == '0);
   assign o_head_ctx  = i_ring[i_head[RING_W-1:0]];
-  assign o_head_desc = ctx_padded[o_head_ctx];
+  assign o_head_desc = ctx_desc(i_ctx, o_head_ctx);
   assign o_hit       = |match;
   assign o_hit_head  = match[0];
 

@@ -102,9 +102,6 @@ module lcw_align_rx
 
   // Context state over every context number. Numbers from CTX_N up name no context and read
   // zero, so no read goes past the end of an array.
-  // verilator lint_off UNUSEDSIGNAL
-  lcw_desc_t [    RING_N-1:0]                       ctx_padded;
-  // verilator lint_on UNUSEDSIGNAL
   logic      [    RING_N-1:0]                       active_padded;
   logic      [    RING_N-1:0][      1:0]            beats_padded;
 
@@ -175,11 +172,9 @@ module lcw_align_rx
   );
 
   always_comb begin
-    ctx_padded    = '0;
     active_padded = '0;
     beats_padded  = '0;
     for (int unsigned c = 0; c < CTX_N; c++) begin
-      ctx_padded[c]    = i_ctx[c];
       active_padded[c] = i_ctx_active[c];
       beats_padded[c]  = beats_r[c];
     end
@@ -189,7 +184,7 @@ module lcw_align_rx
     if (!i_rst_n) begin
       beats_r <= '0;
     end else if (i_job_alloc) begin
-      beats_r[i_alloc_ctx] <= job_beats(ctx_padded[i_alloc_ctx]);
+      beats_r[i_alloc_ctx] <= job_beats(ctx_desc(i_ctx, i_alloc_ctx));
     end
   end
 

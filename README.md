@@ -164,12 +164,14 @@ touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
 The twelve-context change (from commit 5ac4d70 on) touches every unit's
 context input and the RTL of the register unit, the controller, the aligner
 and the reads by context tag of every other unit. Its figures come from runs
-on the RTL of commit e6d6ce7, which later commits leave unchanged: `make
-synth`, `make boundary`, `make netlist-test` and `make netlist-reset`, and
+on the RTL of commit e6d6ce7: `make synth`, `make boundary`, `make netlist-test` and `make netlist-reset`, and
 `make pnr` for the register unit, the controller, the aligner, the packer,
 the top stage, the rotation unit, the three lower stages and the LLR unit
 (Layout). The QR and counter-hypothesis units, whose only change is the
-guarded context read, keep their layouts of bdfd3f3. The rate, latency and
+guarded context read, keep their layouts of bdfd3f3. The one later RTL
+change reads the aligner's descriptors through the package's `ctx_desc`, and
+the equivalence checker proved `lcw_align` of that change equal to its RTL of
+e6d6ce7 through `tools/mutant_equiv.sh`, so the figures stand for it. The rate, latency and
 test figures below come from the twelve-context RTL, and the model's figures
 (`make ber`, `make accuracy`) are unchanged, because the change alters no
 arithmetic.
