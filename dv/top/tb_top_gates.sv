@@ -91,7 +91,7 @@ module tb_top_gates
   bit rx_in_job;
   bit rx_half_held;
   bit eight_antennas[int];
-  int rx_queue[$];
+  tb_top_pkg::rx_job_t rx_queue[$];
   int early_gate[$];
   int early_cycle[$];
 
@@ -494,11 +494,11 @@ module tb_top_gates
         if (i_rx_tuser[0]) begin
           bit held;
           bit queued;
-          held   = hold_due();
-          queued = int'(i_rx_tuser[8:1]) inside {rx_queue};
-          while (rx_queue.size() > 0 && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
-            if (rx_queue.pop_front() == int'(i_rx_tuser[8:1])) break;
-          end
+          bit first_due;
+          first_due = rx_in_job && !rx_half_held && eight_antennas.exists(rx_tag);
+          queued = tb_top_pkg::rx_queued(rx_queue, int'(i_rx_tuser[8:1]));
+          held = 0;
+          if (queued) held = tb_top_pkg::rx_start(rx_queue, int'(i_rx_tuser[8:1]), first_due);
           rx_in_job = queued;
           rx_tag = int'(i_rx_tuser[8:1]);
           rx_re = 0;
@@ -539,7 +539,7 @@ module tb_top_gates
           rx_in_job = 0;
           rx_half_held = 0;
           rx_queue.delete();
-            end
+        end
         aw_done = 0;
         w_done  = 0;
       end
@@ -557,7 +557,7 @@ module tb_top_gates
   function automatic void add_job(int tag, bit ant8);
     if (ant8) eight_antennas[tag] = 1;
     else eight_antennas.delete(tag);
-    rx_queue.push_back(tag);
+    rx_queue.push_back('{tag: tag, ant8: ant8});
   endfunction
 
   // A group's rows follow the antenna bits of the context it names, read at the take, so
@@ -651,14 +651,6 @@ module tb_top_gates
     qr_expect.delete(take);
     qr_seen.delete(take);
     qr_tag.delete(take);
-  endfunction
-
-  // The RX input takes a beat into its hold register whenever the first beat of an
-  // eight-antenna RE is due and none is held
-  function automatic bit hold_due();
-    if (rx_half_held) return 0;
-    if (rx_in_job) return eight_antennas.exists(rx_tag);
-    return rx_queue.size() > 0 && eight_antennas.exists(rx_queue[0]);
   endfunction
 
   function automatic bit opens_any(re_ctx_t re);

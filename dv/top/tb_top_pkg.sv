@@ -113,6 +113,35 @@ package tb_top_pkg;
     int clip;
   } job_t;
 
+  // A committed job whose data the RX input has not started
+  typedef struct {
+    int tag;
+    bit ant8;
+  } rx_job_t;
+
+  function automatic bit rx_queued(rx_job_t queue[$], int tag);
+    foreach (queue[i]) if (queue[i].tag == tag) return 1;
+    return 0;
+  endfunction
+
+  // Start of a queued job on the RX input. The jobs ahead of it leave the queue, and the result
+  // is set when the beat goes into the hold register. With FIRST_DUE (an eight-antenna job in
+  // progress and no first beat held) the beat is taken unseen at once. Any other start is judged
+  // on the port, ends the job in progress and skips queued jobs one at a time until an
+  // eight-antenna job is the oldest, whose first-beat ready then takes it. We therefore count it
+  // as held whenever an eight-antenna job is queued ahead of the one it names.
+  function automatic bit rx_start(ref rx_job_t queue[$], input int tag, input bit first_due);
+    rx_job_t job;
+    bit held;
+    held = first_due;
+    while (queue.size() > 0) begin
+      job = queue.pop_front();
+      if (job.tag == tag) break;
+      if (job.ant8) held = 1;
+    end
+    return held;
+  endfunction
+
   // Settings of meta.txt
   typedef struct {
     int rx_valid;

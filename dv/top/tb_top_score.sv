@@ -70,7 +70,7 @@ module tb_top_score
   // Latency bookkeeping by tag and RE index
   int rx_time[int][$];
   int held_start[int];
-  int rx_queue[$];
+  rx_job_t rx_queue[$];
   int rx_handshakes[$];
   int rx_handshake_tags[$];
   int rx_tag;
@@ -227,7 +227,7 @@ module tb_top_score
     tag_re_count[int'(job.tag)]   = job.re_count;
     tag_antennas[int'(job.tag)]   = job.ant8 ? 8 : job.ant2 ? 2 : 4;
     tag_beats[int'(job.tag)]      = job.beats;
-    rx_queue.push_back(int'(job.tag));
+    rx_queue.push_back('{tag: int'(job.tag), ant8: job.ant8});
   endfunction
 
   // Flush: a beat held on the bus may still leave, then the open packet is closed once
@@ -561,12 +561,11 @@ module tb_top_score
     if (i_rx_tvalid && rx_valid_since < 0) rx_valid_since = i_cycle;
     if (i_rx_tvalid && i_rx_tready) begin
       admitted = 0;
-      if (i_rx_tuser[0] && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
+      if (i_rx_tuser[0] && rx_queued(rx_queue, int'(i_rx_tuser[8:1]))) begin
         bit held;
-        held = hold_due();
-        while (rx_queue.size() > 0 && int'(i_rx_tuser[8:1]) inside {rx_queue}) begin
-          if (rx_queue.pop_front() == int'(i_rx_tuser[8:1])) break;
-        end
+        bit first_due;
+        first_due = rx_in_job && !rx_half_held && tag_antennas[rx_tag] == 8;
+        held = rx_start(rx_queue, int'(i_rx_tuser[8:1]), first_due);
         if (tag_antennas[int'(i_rx_tuser[8:1])] != antennas_last && antennas_last != 0 &&
             rx_handshakes.size() > groups_seen) begin
           antenna_change = 10 * antennas_last + tag_antennas[int'(i_rx_tuser[8:1])];
@@ -665,14 +664,6 @@ module tb_top_score
       end
     end
   end
-
-  // The RX input takes a beat into its hold register, unseen, whenever the first beat of an
-  // eight-antenna RE is due and none is held
-  function automatic bit hold_due();
-    if (rx_half_held) return 0;
-    if (rx_in_job) return tag_antennas[rx_tag] == 8;
-    return rx_queue.size() > 0 && tag_antennas[rx_queue[0]] == 8;
-  endfunction
 
   // A start of a two- or four-antenna job taken into the hold register admits its RE 0 in a
   // later slot, so its latency and grid phase are checked when its group leaves
