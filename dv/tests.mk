@@ -196,6 +196,8 @@ $(call add_test,top_jobs_ring,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_ring)
 # Eleven of twelve queued jobs skipped by the twelfth job's start, a thirteenth commit held
 $(call add_test,top_jobs_skip12,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_skip12)
 $(call add_test,top_jobs_skip12_x4,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_skip12_x4)
+# Starts that cut a job and name a job queued behind an eight-antenna one
+$(call add_test,top_jobs_cut_hold,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=jobs_cut_hold)
 # Output lag count: one-, two- and three-beat groups under one fixed pattern of refused beats
 $(call add_test,top_lag_b1,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b1)
 $(call add_test,top_lag_b2,tb_top,dv/top/tb_top.f,1,+lcw_case=zero_lag_b2)

@@ -2125,6 +2125,30 @@ def context_tests():
     skip4.append(Spec(again, snr=snr_of(again)))
     out.append(Test("jobs_skip12_x4", "the jobs_skip12 case with two- and four-antenna jobs only",
                     skip4, {"measure": "lat"}))
+
+    # Starts that cut a job and name a job queued behind an eight-antenna one. The block takes
+    # each into the hold register once the eight-antenna job is the oldest. The skipped jobs
+    # send no RX beats. A four-antenna job is cut in the first two rounds, the second with a
+    # four-antenna job skipped as well, and an eight-antenna job in the third, where the start
+    # takes the place of a second beat.
+    nothing = (("cut", 0),)
+    held = [(any_job(0xA0, 12, 6, rank=2, mods=(1, 3, 0, 0)), (("cut", 5),)),
+            (any_job(0xA1, 12, 6, rank=3, mods=(1, 2, 0, 0), ant8=True), nothing),
+            (any_job(0xA2, 12, 6, rank=2, mods=(1, 2, 0, 0)), ()),
+            (any_job(0xA3, 12, 6, dp.MU, 3, (2, 0, 1, 0), wanted=1), (("cut", 4),)),
+            (any_job(0xA4, 12, 6, rank=4, mods=(3, 2, 1, 0)), nothing),
+            (any_job(0xA5, 12, 6, dp.SFBC, 2, (2, 0, 0, 0), ant8=True), nothing),
+            (any_job(0xA6, 12, 6, dp.SFBC, 2, (1, 0, 0, 0)), ()),
+            (any_job(0xA7, 12, 6, rank=2, mods=(1, 2, 0, 0), ant8=True),
+             (("cut", 6), ("half_drop", 5, 1, False))),
+            (any_job(0xA8, 12, 6, rank=4, mods=(1, 1, 1, 1), ant8=True), nothing),
+            (any_job(0xA9, 12, 6, rank=2, mods=(2, 3, 0, 0), ant2=True), ())]
+    out.append(Test("jobs_cut_hold", "starts that cut a job and name a job queued behind an"
+                    " eight-antenna one, after a four-antenna job, after a four-antenna job and"
+                    " a skipped four-antenna job, and after an eight-antenna job in place of a"
+                    " second beat",
+                    [Spec(j, snr=snr_of(j), rx_fault=lost) for j, lost in held],
+                    {"measure": "lat"}))
     return out
 
 
