@@ -728,10 +728,20 @@ of more than 64 wraps the sequence number.
        the block takes the twelfth start into the hold register once the first
        of them is the oldest job and admits its RE 0 from there. Each skipped
        job ends with one flagged fill RE, RX_START and CH_START are set, and
-       the last two jobs run bit-exact. A known failure (design review D9)
+       the last two jobs run bit-exact (design review D9)
    * - jobs_skip12_x4
      - The jobs_skip12 case with two- and four-antenna jobs only, so the
        twelfth start stays on the port until its job is the oldest
+   * - jobs_cut_hold
+     - Three rounds in which a start cuts the job in progress and names a job
+       queued behind an eight-antenna job that sends no RX beats. The block
+       must take the start into the hold register once the eight-antenna job
+       is the oldest and admit RE 0 from there, with its last beat ``LAT``
+       after its slot. The cut job has four antennas in the first round. In
+       the second it has four as well, and a four-antenna job is skipped
+       ahead of the eight-antenna one. In the third it has eight, and the
+       start comes in place of a second beat. RX_START and JOB_CUT are set,
+       and every group is bit-exact with its fill REs (design review D9)
 
 The accuracy cases below aim at the column shift of the QR, the bound on the
 rotated vector, the symmetric saturation of distances and the LLR shift. Their
