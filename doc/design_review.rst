@@ -333,7 +333,7 @@ The eight-antenna extension had the same review, from the requirements, the
 documents and the plan of the extension, and its cases are D5 to D7. Case D8
 belongs to the change to twelve job contexts that closes D6, and D9 came from
 the review of that change. Every test named in this table passes in ``make
-test``, except ``top_jobs_skip12`` of D9, which is in the known failures.
+test``.
 
 .. list-table::
    :header-rows: 1
@@ -439,14 +439,23 @@ test``, except ``top_jobs_skip12`` of D9, which is in the known failures.
        monitor judge a start by the job that was oldest before any skip, so
        they took the hold-register take in cycle 568 as RE 0's handshake. They
        reported a latency of 351, RE 1 off the slot grid and gates open for a
-       slot with no RE, although every LLR was bit-exact.
+       slot with no RE, although every LLR was bit-exact. A start that cuts
+       a four-antenna job and names a job queued behind an eight-antenna one
+       was misjudged in the same way.
      - Low
-     - None in the design, which follows the interface. The testbench must
-       treat a start as held when a job that it skips has eight antennas.
-       Until it does, the test stays in the known failures.
-     - ``top_jobs_skip12``: this case, a known failure. ``top_jobs_skip12_x4``:
-       the same skips of eleven jobs with two and four antennas only, the
-       thirteenth job taking a queued job's tag, bit-exact
+     - None in the design, which follows the interface. The scoreboard and
+       the gating monitor now take one rule from the testbench package. A
+       start is held when an eight-antenna job is in progress with no first
+       beat held, or when an eight-antenna job is queued ahead of the job
+       that it names, whether the start first cuts a job or not.
+     - ``top_jobs_skip12``: this case, with RE 0 of 0x8B at ``LAT`` from its
+       slot. ``top_jobs_skip12_x4``: the same skips of eleven jobs with two
+       and four antennas only, the thirteenth job taking a queued job's tag.
+       ``top_jobs_cut_hold``: a start that cuts a four-antenna job, the same
+       with a four-antenna job skipped as well, and one that comes in place
+       of an eight-antenna job's second beat, each naming a job behind an
+       eight-antenna one. Each is bit-exact, and the testbench without the
+       rule failed ``top_jobs_cut_hold`` on the first of them
 
 Accuracy closure and output lag count
 -------------------------------------
