@@ -641,14 +641,40 @@ module tb_top;
         (addr >= ADDR_DESC_L_QAM1024 && addr <= ADDR_DESC_L_QAM1024_LAST);
   endfunction
 
-  // An accepted commit opens a job at the output and lets its first beats go
-  function automatic void commit_seen();
-    job_t job;
-    job = committed_job();
+  // COMMIT write that the case expects to be accepted, and its handshakes so far
+  bit          commit_armed;
+  bit          commit_queued;
+  job_t        commit_job;
+  bit          commit_aw;
+  bit          commit_w;
+  logic [11:0] commit_addr;
+  logic [31:0] commit_data;
+  logic [ 3:0] commit_strb;
+
+  // A committed job enters the queues of both inputs and opens a job at the output
+  function automatic void queue_job(job_t job);
     u_score.add_job(job);
 `ifndef LCW_NETLIST
     u_gates.add_job(int'(job.tag), job.ant8);
 `endif
+  endfunction
+
+  // Arm the queueing of a COMMIT write that the case expects to be accepted. The block can
+  // take the job's start as soon as the descriptor is copied, which comes before the write
+  // response when BREADY is low, so the job is queued at the write's last handshake.
+  function automatic void commit_arm(logic [11:0] addr, logic [31:0] data, logic [1:0] want);
+    commit_armed  = !u_host.abort && addr == ADDR_COMMIT && data[0] && want === OKAY;
+    commit_queued = 0;
+    if (commit_armed) commit_job = committed_job();
+  endfunction
+
+  // An accepted commit lets the job's first beats go
+  function automatic void commit_seen();
+    job_t job;
+    job = committed_job();
+    if (!commit_queued) queue_job(job);
+    commit_armed  = 0;
+    commit_queued = 0;
     if (meta.gate_shadow) shadow_tags.push_back(int'(job.tag));
     else begin
       u_rx.allow_start(int'(job.tag));
@@ -687,8 +713,12 @@ module tb_top;
   // Register actions of regs.txt
   task automatic host_write(logic [11:0] addr, logic [31:0] data, logic [1:0] want, int line);
     logic [1:0] resp;
+    commit_arm(addr, data, want);
     u_host.write(addr, data, resp);
-    if (u_host.abort) return;
+    if (u_host.abort) begin
+      commit_armed = 0;
+      return;
+    end
     if (resp !== want)
       fail($sformatf(
            "regs.txt:%0d: write %h to %h got BRESP %0d, expected %0d", line, data, addr, resp, want
@@ -853,6 +883,7 @@ module tb_top;
     logic [1:0] resp;
     consumed = 0;
     if (ops.size() > 0 && ops[0].kind == OP_WRITE) begin
+      commit_arm(ops[0].addr, ops[0].data, ops[0].resp);
       u_host.write_strobe(ops[0].addr, ops[0].data, 4'hF, 1, resp);
       if (resp !== ops[0].resp)
         fail($sformatf("first write after reset got BRESP %0d, expected %0d", resp, ops[0].resp));
@@ -1314,6 +1345,33 @@ module tb_top;
     if ((awvalid && awready) || (wvalid && wready)) write_cycle <= cycle;
     if (llr_tvalid && !llr_tvalid_q && first_present < 0) first_present <= cycle;
     llr_tvalid_q <= llr_tvalid && rst_n;
+
+    // Armed COMMIT queued at its last handshake
+    if (!rst_n) begin
+      commit_armed = 0;
+      commit_aw = 0;
+      commit_w = 0;
+    end else begin
+      if (awvalid && awready) begin
+        commit_aw   = 1;
+        commit_addr = awaddr;
+      end
+      if (wvalid && wready) begin
+        commit_w    = 1;
+        commit_data = wdata;
+        commit_strb = wstrb;
+      end
+      if (commit_aw && commit_w) begin
+        if (commit_armed && commit_addr[11:2] == ADDR_COMMIT[11:2] && commit_strb[0] &&
+            commit_data[0]) begin
+          queue_job(commit_job);
+          commit_armed  = 0;
+          commit_queued = 1;
+        end
+        commit_aw = 0;
+        commit_w  = 0;
+      end
+    end
   end
 
 endmodule
