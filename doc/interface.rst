@@ -213,9 +213,11 @@ job start.
 
 A job's descriptor must have left the shadow (SHADOW_PENDING clear after its
 commit) before its first beat is presented on either input. A start that comes
-earlier matches no queued job and is dropped while another job is queued. If
-every context holds a job whose start beats were lost, no further job can be
-committed and only a flush recovers.
+earlier matches no queued job and is dropped while another job is queued. A
+start that waits on an input with the queue empty is taken once its job is
+copied into a context, which can be before the COMMIT write's response is
+handshaken. If every context holds a job whose start beats were lost, no
+further job can be committed and only a flush recovers.
 
 RX_START and CH_START are raised on the first dropped beat, and dropping is then
 silent up to the next start. Dropping is silent from the start after reset, a

@@ -480,6 +480,17 @@ job's time excludes that rerun.
 - The synthesized netlist runs one top-level case (`make netlist-test`), not the
   whole suite, with the test enable low and without the clock-gating monitor,
   which binds into `lcw_clock_gate`.
+- The top-level testbench keeps a job's antenna count and RE count by its job
+  tag. A tag reused with another antenna count while the older job with that
+  tag is still queued would be misjudged there, though the rule for a start
+  held in the hold register reads each queued job's own count. No case reuses
+  a tag that way.
+- No test flushes while all twelve contexts hold jobs and a descriptor is
+  pending. The interface's flush rules cover it, and the review of the
+  twelve-context change worked the case through by reading only.
+- When the controller proof's `prove_state` task finds a real fault, the
+  proof tool reports the failure and then ends with an error while writing
+  the trace, so no trace is left. The target fails as it must.
 - The top-level testbench draws its random choices per process, so a new
   process or static initializer in `dv/top/tb_top.sv` changes which cycle
   alignments a seed reaches. The flush-edge tests (`top_flush_edge_*`) pin the
