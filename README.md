@@ -164,17 +164,14 @@ touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
 The twelve-context change (from commit 5ac4d70 on) touches every unit's
 context input and the RTL of the register unit, the controller, the aligner
 and the reads by context tag of every other unit. Its figures come from runs
-on the RTL of commit e6d6ce7: `make synth`, `make boundary`, `make netlist-test` and `make netlist-reset`, and
-`make pnr` for the register unit, the controller, the aligner, the packer,
-the top stage, the rotation unit, the three lower stages and the LLR unit
-(Layout). The QR and counter-hypothesis units, whose only change is the
-guarded context read, keep their layouts of bdfd3f3. The one later RTL
-change reads the aligner's descriptors through the package's `ctx_desc`, and
-the equivalence checker proved `lcw_align` of that change equal to its RTL of
-e6d6ce7 through `tools/mutant_equiv.sh`, so the figures stand for it. The rate, latency and
-test figures below come from the twelve-context RTL, and the model's figures
-(`make ber`, `make accuracy`) are unchanged, because the change alters no
-arithmetic.
+on the RTL of commit e6d6ce7: `make synth`, `make boundary`, `make
+netlist-test`, `make netlist-reset` and `make pnr` of all twelve jobs
+(Layout). The one later RTL change reads the aligner's descriptors through the
+package's `ctx_desc`, and the equivalence checker proved `lcw_align` of that
+change equal to its RTL of e6d6ce7 through `tools/mutant_equiv.sh`, so the
+figures stand for it. The rate, latency and test figures below come from the
+twelve-context RTL, and the model's figures (`make ber`, `make accuracy`) are
+unchanged, because the change alters no arithmetic.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -217,7 +214,7 @@ arithmetic.
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 5 s | `make netlist-reset` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +61.0 ps, 1,392,418 cells, 207,117 um2, 812 clock gates | `make synth` |
 | Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -258.9 ps, every negative path inside one unit or from a port into the aligner | `make synth` |
-| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change. On the twelve-context RTL LAYOUT_COUNT (table below) | `make pnr` |
+| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change. On the twelve-context RTL, 12 of 12 jobs pass (table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run for 1.2 (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -229,13 +226,13 @@ The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, or runs from a block
 input into the aligner, and that unit's layout meets setup there, on the
 twelve-context RTL: the counter-hypothesis unit's redetection banks (-258.9 ps
-in the netlist, +215.2 ps in the `lcw_chyp` layout of bdfd3f3), the aligner's
+in the netlist, +87.3 ps in the `lcw_chyp` layout), the aligner's
 RX side from the RX stream's inputs (-207.4 and -119.7, +160.3 in
 `lcw_align`), the QR unit's projection rows and pivot (-206.0 and -148.5,
-+106.5 in `lcw_qr` of bdfd3f3), the LLR unit's x1 minimum trees and combining
-path (-180.0 and -92.5, LAYOUT_LLR in `lcw_llr`), the rotation unit's banks
-(-69.8, LAYOUT_ROT in `lcw_rot`) and a lower stage's lane pipeline (-58.3,
-LAYOUT_LOW3 in `lcw_lower:STAGE=3`). No path crosses from one unit into
++114.1 in `lcw_qr`), the LLR unit's x1 minimum trees and combining
+path (-180.0 and -92.5, +107.4 in `lcw_llr`), the rotation unit's banks
+(-69.8, +245.4 in `lcw_rot`) and a lower stage's lane pipeline (-58.3,
++304.0 in `lcw_lower:STAGE=3`). No path crosses from one unit into
 another.
 
 ### Area per unit
@@ -303,40 +300,35 @@ the current RTL. Slacks are in ps at 2,500 ps, at the slow (WC) and fast (BC)
 corners. Time is the wall time of the whole job (synthesis, layout, checks and
 equivalence), and memory is the peak of its largest process.
 
-For release 1.2 every unit whose RTL changed was laid out again, each with
-`make pnr JOB=...` on three cores, two jobs at a time beside other runs. The
-eight units that the accuracy change touched ran on the RTL of commit bdfd3f3,
-which is the release's RTL, and the aligner, the controller and the register
-unit on that of commit 9f42a93, whose RTL of those three units is the same.
-The packer's RTL is that of 1.1, and its row is that of the 1.1 sign-off run.
-The Run column gives the commit of each row, and the 1.1 column each job's
-cell count in release 1.1.
+The twelve-context RTL (commit e6d6ce7) was laid out unit by unit with `make
+pnr JOB=...`, each job on two or three cores beside other runs, and every job
+passed. The 1.2 columns give each job's cells and setup slack at WC in the
+release 1.2 sign-off runs (bdfd3f3 for the eight units of the accuracy
+change, 9f42a93 for the register unit, the controller and the aligner, and
+1.1 for the packer). The slack of the counter-hypothesis and LLR units at WC fell by
+128 and 89 ps against 1.2, and both still meet setup. We have not looked at
+which paths moved.
 
-| Job | Cells | 1.1 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | Run |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | --- |
-| `lcw_chyp` | 451,531 | 445,496 | 215.2 | 33.2 | 918.5 | 16.2 | 0 | pass | 6,225 | 10,321 | bdfd3f3 |
-| `lcw_qr` | 252,201 | 134,366 | 106.5 | 53.0 | 853.2 | 13.5 | 0 | pass | 4,466 | 8,214 | bdfd3f3 |
-| `lcw_llr` | 256,814 | 233,758 | 196.7 | 35.5 | 910.9 | 17.1 | 0 | pass | 1,824 | 10,435 | bdfd3f3 |
-| `lcw_lower:STAGE=1` | 92,273 | 90,430 | 518.2 | 27.3 | 1039.5 | 12.1 | 0 | pass | 1,120 | 3,826 | bdfd3f3 |
-| `lcw_lower:STAGE=2` | 92,275 | 90,523 | 252.1 | 33.2 | 941.3 | 12.9 | 0 | pass | 452 | 3,657 | bdfd3f3 |
-| `lcw_lower:STAGE=3` | 92,398 | 90,693 | 485.3 | 26.1 | 1045.5 | 9.5 | 0 | pass | 628 | 3,867 | bdfd3f3 |
-| `lcw_top` | 60,453 | 58,282 | 251.2 | 31.3 | 916.8 | 13.9 | 0 | pass | 488 | 2,196 | bdfd3f3 |
-| `lcw_rot` | 77,840 | 40,174 | 264.6 | 58.0 | 941.0 | 16.9 | 0 | pass | 389 | 2,876 | bdfd3f3 |
-| `lcw_align` | 12,585 | 7,791 | 174.8 | 49.3 | 348.3 | 18.6 | 0 | pass | 189 | 1,202 | 9f42a93 |
-| `lcw_pack` | 14,027 | 14,027 | 104.7 | 55.6 | 190.2 | 24.8 | 0 | pass | 143 | 683 | 1.1 |
-| `lcw_ctrl:TAP_LLR=116` | 14,797 | 14,616 | 463.1 | 56.6 | 825.5 | 23.8 | 0 | pass | 131 | 557 | 9f42a93 |
-| `lcw_regs` | 3,664 | 3,699 | 285.6 | 64.2 | 400.2 | 21.6 | 0 | pass | 90 | 398 | 9f42a93 |
+| Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | ---: |
+| `lcw_chyp` | 453,061 | 451,531 | 87.3 | 33.6 | 861.4 | 15.6 | 0 | pass | 1,281 | 10,544 | 215.2 |
+| `lcw_qr` | 253,597 | 252,201 | 114.1 | 55.8 | 867.1 | 18.6 | 0 | pass | 594 | 8,827 | 106.5 |
+| `lcw_llr` | 258,494 | 256,814 | 107.4 | 32.6 | 893.1 | 14.0 | 0 | pass | 1,033 | 10,414 | 196.7 |
+| `lcw_lower:STAGE=1` | 92,424 | 92,273 | 341.8 | 30.1 | 962.0 | 11.8 | 0 | pass | 269 | 3,778 | 518.2 |
+| `lcw_lower:STAGE=2` | 92,450 | 92,275 | 507.6 | 26.0 | 1044.6 | 8.7 | 0 | pass | 229 | 3,649 | 252.1 |
+| `lcw_lower:STAGE=3` | 92,439 | 92,398 | 304.0 | 29.8 | 978.7 | 10.7 | 0 | pass | 548 | 3,649 | 485.3 |
+| `lcw_top` | 61,068 | 60,453 | 339.3 | 38.5 | 955.6 | 13.9 | 0 | pass | 261 | 2,835 | 251.2 |
+| `lcw_rot` | 77,634 | 77,840 | 245.3 | 66.5 | 930.0 | 21.9 | 0 | pass | 215 | 2,795 | 264.6 |
+| `lcw_align` | 13,532 | 12,585 | 160.3 | 47.2 | 335.6 | 21.0 | 0 | pass | 77 | 790 | 174.8 |
+| `lcw_pack` | 14,094 | 14,050 | 116.0 | 53.2 | 191.4 | 21.2 | 0 | pass | 106 | 839 | 104.7 |
+| `lcw_ctrl:TAP_LLR=116` | 19,681 | 14,797 | 491.3 | 63.9 | 814.5 | 28.2 | 0 | pass | 56 | 603 | 463.1 |
+| `lcw_regs` | 3,664 | 3,664 | 285.6 | 64.2 | 400.2 | 21.6 | 0 | pass | 54 | 398 | 285.6 |
 
 Every job routes every net with no DRC violation and meets setup and hold at
 both corners. The top's own wiring between the units is laid out only by
 `make pnr-block` (see the known issues), so the report names it as not laid
 out. The units compose because every output between units is a register
 output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
-The controller job ran twice, once on a working copy and once on the committed
-RTL, and both passed. The table gives the second run. The equivalence check of
-the `lcw_llr` job stopped when the disk filled up during the job, and was then
-run again alone on the same routed netlist, where it passed in 409 s. The
-job's time excludes that rerun.
 
 ## Known issues
 
@@ -375,16 +367,16 @@ job's time excludes that rerun.
   add) and the rotation unit's adds of 33 to 36 bits exceed the design's stage
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
-  timing misses by 224.0 ps there. The `lcw_qr` layout meets setup by 106.5 ps.
-- The whole-block synthesis meets the clock by 4.0 ps at the layout estimate,
-  on a QR projection sum. The LLR unit's x1 minimum trees are the worst path
-  of the netlist's own timing (-324.2 ps), and its layout meets setup by
-  196.7 ps.
-- `make pnr-block` was not run for 1.1 or 1.2. Its one try on release 1.0
+  timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
+- The whole-block synthesis meets the clock by 61.0 ps at the layout
+  estimate. The counter-hypothesis unit's redetection lanes are the worst
+  path of the netlist's own timing (-258.9 ps), and its layout meets setup by
+  87.3 ps.
+- `make pnr-block` was not run for 1.1, 1.2 or the twelve contexts. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
   5,614 s into the job, with -597 ps of hold left on the aligner's input
-  registers. The 1.2 block is 1,390,854 cells. So the wiring between the units
+  registers. The twelve-context block is 1,392,418 cells. So the wiring between the units
   is not laid out, and no whole-block layout figure exists. The unit layouts
   and the registered unit boundaries stand in for it.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
@@ -397,7 +389,7 @@ job's time excludes that rerun.
 - The LLR unit's x2 decision compares two sums of two PEDs and ORs in a
   saturation flag in one stage, against the design's timing rules
   (`doc/design.rst`, stage timing). The `lcw_llr` layout meets setup by
-  196.7 ps.
+  107.4 ps.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
