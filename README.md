@@ -169,9 +169,12 @@ netlist-test`, `make netlist-reset` and `make pnr` of all twelve jobs
 (Layout). The one later RTL change reads the aligner's descriptors through the
 package's `ctx_desc`, and the equivalence checker proved `lcw_align` of that
 change equal to its RTL of e6d6ce7 through `tools/mutant_equiv.sh`, so the
-figures stand for it. The rate, latency and test figures below come from the
-twelve-context RTL, and the model's figures (`make ber`, `make accuracy`) are
-unchanged, because the change alters no arithmetic.
+figures stand for it. `.ci/run` ran with an empty HOME in a fresh clone of
+6de6b40 and passed in 17 minutes: lint, 471 test runs, elab, coverage, formal
+and mutants (58 rows, 50 killed and 8 proved equivalent). The rate, latency
+and test figures below come from that run on the twelve-context RTL, and the
+model's figures (`make ber`, `make accuracy`) are unchanged, because the
+change alters no arithmetic.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -199,12 +202,12 @@ unchanged, because the change alters no arithmetic.
 | Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas and saturated 256-QAM | 2% of clip | 0.04% to 0.89%, 12 of 12 mixes, 0.89% for multi-user 4x4 with three QPSK interferers and for 2x2 1024-QAM with samples saturated at 8 times full scale | `make accuracy` |
 | Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.11% to 0.57%, 11 of 11 mixes | `make accuracy` |
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers | 2% of clip | 2.82% and 9.84%, 0 of 2 mixes (known issues) | `make accuracy` |
-| Top-level and unit tests | all pass | 443 runs: 441 pass, and the 2 known failures of `dv/known_failures.txt` (D6) | `make test` |
+| Top-level and unit tests | all pass | 471 of 471 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
-| Line and branch coverage of the RTL | 90% | 97.4% and 96.8%, 330 of 330 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 97.5% and 96.9%, 334 of 334 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
