@@ -142,7 +142,7 @@ three cores each.
 
 ## Measured results
 
-The figures come from the sign-off runs of release 1.2. Its RTL is that of
+The figures of release 1.2 come from its sign-off runs. Its RTL is that of
 commit bdfd3f3, except that commit 7f2557b keeps the saturating metric add and
 the PED sum once in `lcw_pkg` in place of five copies. The equivalence checker
 proved every module that this commit changed (`lcw_lane_pos`, `lcw_lower` at
@@ -187,7 +187,7 @@ change alters no arithmetic.
 | Admission rate, the same with 13 REs a job | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs13`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
-| Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 130 runs that measure it | `make test` |
+| Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 149 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
 | Output credits when refused beats keep pace with the free beat cycles (TREADY high one cycle in three) | every beat bit-exact with its tags | pass, all 64 credits taken | `make test` (`top_lag_fill`) |
 | Channel-group latency at the ports | at most 200 | 110 at two and four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`, `top_qr_x2`) |
