@@ -48,6 +48,8 @@ package lcw_pkg;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned RX_USER_W = 1 + TAG_W;
   localparam int unsigned CH_USER_W = 2 + TAG_W;
+  localparam int unsigned APR_DATA_W = 128;
+  localparam int unsigned APR_USER_W = 1 + TAG_W;
   localparam int unsigned RE_W = 16;
   localparam int unsigned LLR_USER_W = TAG_W + RE_W + 3;
   localparam int unsigned GS_W = 8;
@@ -59,6 +61,8 @@ package lcw_pkg;
   localparam int unsigned CH_USER_START = 0;
   localparam int unsigned CH_USER_END = 1;
   localparam int unsigned CH_USER_TAG = 2;
+  localparam int unsigned APR_USER_START = 0;
+  localparam int unsigned APR_USER_TAG = 1;
   localparam int unsigned LLR_USER_TAG = 0;
   localparam int unsigned LLR_USER_RE = TAG_W;
   localparam int unsigned LLR_USER_EOG = TAG_W + RE_W;
@@ -75,13 +79,20 @@ package lcw_pkg;
   localparam int unsigned Y_W = 16;
   localparam int unsigned H_W = 16;
   localparam int unsigned Q_W = 16;
-  localparam int unsigned R_W = 16;
-  localparam int unsigned Z_W = 22;
+  localparam int unsigned R_W = 17;
+  localparam int unsigned Z_W = 23;
   localparam int unsigned SYM_W = 6;
   localparam int unsigned E_W = 26;
-  localparam int unsigned MET_W = 26;
-  localparam int unsigned PED_SHIFT = 12;
-  localparam int unsigned DIST_SAT_W = 20;
+  localparam int unsigned MET_W = 28;
+  localparam int unsigned DIST_SAT_W = 21;
+  localparam int unsigned SQ_W = 2 * (DIST_SAT_W - 1);
+  localparam int unsigned DIFF_W = 32;
+  localparam int unsigned PSH_W = 5;
+  localparam int unsigned PSH_K = 2;
+  localparam int unsigned PSH_MAX = 31;
+  localparam int unsigned LLR_T_BASE = 26;
+  localparam int unsigned COL_SHIFT_MAX = 7;
+  localparam int unsigned COL_SHIFT_W = 3;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned CLIP_W = 7;
   localparam int unsigned SCALE_W = 16;
@@ -91,6 +102,21 @@ package lcw_pkg;
   localparam int unsigned LVAL_W = 5;
   localparam int unsigned LSUM_MAX = 24;
   localparam logic [MET_W-1:0] MET_MAX = '1;
+
+  // A priori LLRs and their conversion to metric units
+  localparam int unsigned APR_BEAT_N = 3;
+  localparam int unsigned APR_BUF_GROUPS = 3;
+  localparam int unsigned PRIOR_W = 8;
+  localparam int unsigned PRIOR_MAX = 127;
+  localparam int unsigned PEN_W = 14;
+  localparam int unsigned PENV_W = PEN_W + 3;
+  localparam int unsigned DIM_BIT_N = BIT_N / DIM_N;
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned WY_W = 16;
+  localparam int unsigned WSH_W = 5;
+  localparam int unsigned RECIP_FRAC = 14;
+  localparam int unsigned RECIP_SEED_N = 64;
+  localparam int unsigned WEIGHT_CAP_E = 7;
 
   // Modulation scaling onto the odd-integer grid, round(2^16 / sqrt(E))
   localparam int unsigned CSCALE_W = 16;
@@ -145,7 +171,7 @@ package lcw_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_DESC_L_QAM1024 = 12'h080;
 
   // Error status bits
-  localparam int unsigned ERR_N = 13;
+  localparam int unsigned ERR_N = 17;
   localparam int unsigned ERR_DESC = 0;
   localparam int unsigned ERR_BUSY = 1;
   localparam int unsigned ERR_RX_SHORT = 2;
@@ -159,6 +185,10 @@ package lcw_pkg;
   localparam int unsigned ERR_SFBC_LONE = 10;
   localparam int unsigned ERR_JOB_CUT = 11;
   localparam int unsigned ERR_RX_HALF = 12;
+  localparam int unsigned ERR_APR_SHORT = 13;
+  localparam int unsigned ERR_APR_LONG = 14;
+  localparam int unsigned ERR_APR_START = 15;
+  localparam int unsigned ERR_APR_CUT = 16;
 
   // Interrupt bits
   localparam int unsigned IRQ_N = 4;
@@ -192,6 +222,11 @@ package lcw_pkg;
   typedef logic [MET_W-1:0] lcw_met_t;
   typedef logic signed [LLR_W-1:0] lcw_llr_t;
   typedef logic [LVAL_W-1:0] lcw_lval_t;
+  typedef logic signed [DIST_SAT_W-1:0] lcw_dist_t;
+  typedef logic [PSH_W-1:0] lcw_psh_t;
+  typedef logic signed [PRIOR_W-1:0] lcw_prior_t;
+  typedef logic [PEN_W-1:0] lcw_pen_t;
+  typedef logic [PENV_W-1:0] lcw_penv_t;
 
   // R(k,k) times the PAM magnitudes, formed once per position and shared by the lanes
   localparam int unsigned RPROD_W = R_W + 5;
@@ -210,6 +245,7 @@ package lcw_pkg;
 
   // Job descriptor, as committed and as held in a context
   typedef struct packed {
+    logic apr;
     lcw_mode_e mode;
     logic [1:0] rank_m1;
     logic ant2;
@@ -256,6 +292,9 @@ package lcw_pkg;
     logic [POS_N-1:0][1:0] layer;
     lcw_mod_e [POS_N-1:0] mods;
     logic [GSH_W-1:0] gsh;
+    lcw_psh_t pshift;
+    logic [WY_W-1:0] wy;
+    logic [WSH_W-1:0] wsh;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
     logic [CTX_W-1:0] ctx;
@@ -272,9 +311,20 @@ package lcw_pkg;
     logic [POS_N-1:0][1:0] layer;
     lcw_mod_e [POS_N-1:0] mods;
     logic [GSH_W-1:0] gsh;
+    lcw_psh_t pshift;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
   } lcw_sb_t;
+
+  // One RE's prior group as received, in the order of its LLR group, zero past the group's end
+  typedef lcw_prior_t [LLR_N-1:0] lcw_apr_grp_t;
+
+  // One RE's converted priors in position order, bit b of a position as in its LLR order
+  typedef struct packed {
+    logic [POS_N-1:0][BIT_N-1:0] nz;
+    logic [POS_N-1:0][BIT_N-1:0] neg;
+    lcw_pen_t [POS_N-1:0][BIT_N-1:0] pen;
+  } lcw_apr_t;
 
   // One candidate on one lane
   typedef struct packed {
@@ -336,13 +386,52 @@ package lcw_pkg;
     return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
   endfunction
 
-  // PED of one candidate from the squared distances of its two dimensions. Each
-  // dimension's PED is below 2^26, but the sum of both can pass MET_MAX.
-  function automatic lcw_met_t ped_sum(logic [2*DIST_SAT_W-1:0] square_re,
-                                       logic [2*DIST_SAT_W-1:0] square_im);
-    logic [MET_W:0] sum;
-    sum = (MET_W + 1)'(square_re >> PED_SHIFT) + (MET_W + 1)'(square_im >> PED_SHIFT);
-    return sum[MET_W] ? MET_MAX : sum[MET_W-1:0];
+  // Distance saturated symmetrically, so that its square stays below 2^SQ_W
+  function automatic lcw_dist_t dist_sat(logic signed [DIFF_W-1:0] d);
+    localparam logic signed [DIFF_W-1:0] DistMax = DIFF_W'(2 ** (DIST_SAT_W - 1) - 1);
+    if (d > DistMax) return lcw_dist_t'(DistMax);
+    if (d < -DistMax) return lcw_dist_t'(-DistMax);
+    return lcw_dist_t'(d);
+  endfunction
+
+  // PED of one dimension from the square of a saturated distance and the group's PED shift
+  function automatic lcw_met_t ped_scale(logic [SQ_W-1:0] square, lcw_psh_t shift);
+    logic [SQ_W-1:0] scaled;
+    scaled = square >> shift;
+    return (scaled > SQ_W'(MET_MAX)) ? MET_MAX : lcw_met_t'(scaled);
+  endfunction
+
+  // Label bits c0 to c4 of a PAM value, 38.211 section 5.1, zero above the modulation's bits
+  function automatic logic [DIM_BIT_N-1:0] pam_label(lcw_mod_e mod, lcw_sym_t value);
+    logic [DIM_BIT_N-1:0] label;
+    int unsigned nbits;
+    int signed rest;
+    nbits = int'(mod) + 1;
+    label = '0;
+    label[0] = value[SYM_W-1];
+    rest = (value < 0) ? -int'(value) : int'(value);
+    for (int unsigned i = 1; i < DIM_BIT_N; i++) begin
+      if (i < nbits) begin
+        label[i] = rest > (1 <<< (nbits - i));
+        rest = label[i] ? rest - (1 <<< (nbits - i)) : (1 <<< (nbits - i)) - rest;
+      end
+    end
+    return label;
+  endfunction
+
+  // Prior penalty of a PAM value in one dimension: the converted priors of its label bits that
+  // disagree with their priors' signs
+  function automatic lcw_penv_t pam_penalty(lcw_mod_e mod, lcw_sym_t value,
+                                            logic [DIM_BIT_N-1:0] neg,
+                                            lcw_pen_t [DIM_BIT_N-1:0] pen);
+    logic [DIM_BIT_N-1:0] label;
+    lcw_penv_t sum;
+    label = pam_label(mod, value);
+    sum = '0;
+    for (int unsigned i = 0; i < DIM_BIT_N; i++) begin
+      if (label[i] != neg[i]) sum += lcw_penv_t'(pen[i]);
+    end
+    return sum;
   endfunction
 
   // Context of a tag. Tags 12 to 15 name no context and read a descriptor of zeros, because an
