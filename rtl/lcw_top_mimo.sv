@@ -35,6 +35,12 @@ module lcw_top_mimo
     input  logic [    CH_DATA_W-1:0] i_ch_tdata,
     input  logic [    CH_USER_W-1:0] i_ch_tuser,
     input  logic                     i_ch_tlast,
+    // A priori LLR groups
+    input  logic                     i_apr_tvalid,
+    output logic                     o_apr_tready,
+    input  logic [   APR_DATA_W-1:0] i_apr_tdata,
+    input  logic [   APR_USER_W-1:0] i_apr_tuser,
+    input  logic                     i_apr_tlast,
     // LLR groups
     output logic                     o_llr_tvalid,
     input  logic                     i_llr_tready,
@@ -106,6 +112,9 @@ module lcw_top_mimo
   lcw_lane_t [             2:0][LANE_N-1:0] lane_low;
   lcw_soft_t                                chyp_soft;
   lcw_llrs_t                                llrs;
+
+  // Prior stream, not yet taken
+  assign o_apr_tready = 1'b0;
 
   lcw_regs u_regs (
       .i_clk         (i_clk),
