@@ -3,7 +3,9 @@ Interface
 
 Longclaw-MIMO takes received vectors and channel groups on two AXI4-Stream
 inputs, detects one resource element (RE) per slot of three cycles, and sends
-8-bit max-log LLRs on one AXI4-Stream output. Software configures it through an
+8-bit max-log LLRs on one AXI4-Stream output. For iterative detection a job
+can also take a priori LLRs from the channel decoder on a third input and then
+sends extrinsic LLRs. Software configures it through an
 AXI4-Lite port. Everything runs on one clock, ``i_clk``, with one synchronous
 active-low reset, ``i_rst_n``. The arithmetic behind the LLRs is in
 ``detection.rst``.
@@ -13,7 +15,8 @@ four or eight antennas, as the job's descriptor chooses. A channel group is one
 channel estimate and one inverse noise variance shared by a run of consecutive
 REs of a job (the group size). Software commits a descriptor, then sends the
 job's channel groups and REs on the two inputs, which may run independently of
-each other.
+each other. A job with priors also sends one prior group per RE on the prior
+input.
 
 Ports
 -----
@@ -51,6 +54,11 @@ o_ch_tready         out    1
 i_ch_tdata          in     256
 i_ch_tuser          in     10
 i_ch_tlast          in     1
+i_apr_tvalid        in     1      Prior stream (a priori LLRs)
+o_apr_tready        out    1
+i_apr_tdata         in     128
+i_apr_tuser         in     9
+i_apr_tlast         in     1
 o_llr_tvalid        out    1      LLR stream
 i_llr_tready        in     1
 o_llr_tdata         out    128
@@ -136,6 +144,41 @@ A job's packet length (three or five beats) and its RE length (one or two
 beats) follow from its antenna count. A packet or an RE of another length is
 malformed and takes the error path of the Errors table.
 
+Prior groups
+------------
+
+A job whose descriptor sets APR takes one prior group per RE on the prior
+stream, in RE order, and sends extrinsic LLRs (``detection.rst``, LLRs). A
+prior group is laid out exactly as the LLR group that the block sends for that
+RE in that job (LLR groups below): the same count and order of LLRs, one
+signed byte each, LLR ``i`` in byte ``i mod 16`` of beat ``floor(i / 16)``, in
+one to three beats. The channel decoder's output for a job can therefore be
+fed back as it is. Bytes past the group's LLRs are ignored, and so is TKEEP,
+which the port does not have. A byte of -128 counts as -127.
+
+========  =========  ===================================================
+TUSER     Bits       Meaning
+========  =========  ===================================================
+start     [0]        First beat of a job
+tag       [8:1]      Job tag, checked when start is set
+========  =========  ===================================================
+
+TLAST marks the last beat of the job's last group. Jobs without priors send
+nothing on this stream and never wait on it, so an integration that ties
+``i_apr_tvalid`` low keeps the behaviour of release 1.2.
+
+A prior group of an SFBC job holds the priors of the symbol that the RE sends
+(``x1`` on even REs, ``x2`` on odd REs). A multi-user group holds the wanted
+layer's. An RE whose received vector is taken waits for its whole prior group,
+so ``LAT`` still counts from the RX handshake. The aligner holds up to three
+prior groups ahead of the RE that uses them, which sustains three beats per
+RE at full rate from a source that presents a beat every cycle. When those
+groups are held, the prior input waits for admission, and admission waits for
+the output, so a prior source must never hold ``i_llr_tready`` low while it
+waits for its own prior beats to be taken. A decoder that feeds its output
+back as priors must therefore drain its LLR input independently of its prior
+output, or the two streams wait on each other (design review P5).
+
 LLR groups
 ----------
 
@@ -185,11 +228,13 @@ order they were committed.
 Jobs and framing
 ----------------
 
-A job is framed by count: ``RE_COUNT`` REs on the RX stream and
-``ceil(RE_COUNT / GROUP_SIZE)`` groups on the channel stream. RE ``i`` uses group
-``floor(i / GROUP_SIZE)``. The start flag, the tag, TLAST and the end flag are
-checks. Each input holds a queue of the committed jobs whose data it has not
-started, in commit order.
+A job is framed by count: ``RE_COUNT`` REs on the RX stream,
+``ceil(RE_COUNT / GROUP_SIZE)`` groups on the channel stream and, for a job
+with priors, ``RE_COUNT`` prior groups on the prior stream. RE ``i`` uses
+channel group ``floor(i / GROUP_SIZE)`` and prior group ``i``. The start flag,
+the tag, TLAST and the end flag are checks. Each input holds a queue of the
+committed jobs whose data it has not started, in commit order. The prior
+input's queue holds only the jobs with priors.
 
 An input that expects a job start treats a beat as follows.
 
@@ -272,13 +317,29 @@ as a start inside a job. Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING
 set no other error bit. A fill RE at an even position of an SFBC job is detected
 alone and flagged, without SFBC_LONE.
 
+The prior input frames and checks its stream as the channel input does, with
+a group of one to three beats in place of a packet. It decides each group of
+a job in RE order: taken whole, or replaced by zero priors and flagged. A
+group is replaced when the stream ended the job early (TLAST before the job's
+last beat, APR_SHORT), when a start cut the job (APR_CUT) or when a start named
+a later job and so skipped this one (APR_START). A group replaced this way sets
+the error flag of its RE's LLR group. A job without its TLAST on its last beat
+keeps every group and drops the beats that follow up to the next start
+(APR_LONG). APR_START is raised on the first dropped beat as CH_START is, and
+dropping is silent from the start after reset, a flush and APR_LONG. When the
+RX stream ends a job with priors early, the job's remaining prior beats are
+framed, checked and discarded up to its last beat or the next start, as the
+channel input discards its packets, and only the prior errors that they show
+are raised. A fill RE has zero priors. The prior input takes at most one beat
+per cycle.
+
 Errors
 ------
 
 Every row sets its bit in ``ERR_STATUS``. The beats and groups named as flagged
 carry the error flag on the output: a fill RE's group, the group of an RE whose
-channel group was flagged, the last RE of a job whose RX stream ended early, and
-a lone SFBC RE.
+channel group was flagged, the last RE of a job whose RX stream ended early, a
+lone SFBC RE, and an RE whose prior group was replaced by zeros.
 
 =============================  =================================================  ============
 Case                           Action                                             Bit
@@ -307,6 +368,14 @@ SFBC job ends on an even RE    That RE is detected alone, its group flagged     
 Eight-antenna RE of the wrong  The job ends with a fill RE at that RE's index.    RX_HALF
 length (see below)             The RE's beats are dropped, and later beats
                                silently up to the next job start
+Prior TLAST before the job's   The group in progress and the job's later groups   APR_SHORT
+last beat                      are zero priors, flagged
+No prior TLAST on the job's    Later beats dropped up to the next job start       APR_LONG
+last beat
+Prior start missing, or tag    See the framing table. Jobs skipped get zero       APR_START
+of no queued job               priors, flagged
+Prior start inside a job       The group in progress and the job's later groups   APR_CUT
+                               are zero priors, flagged
 =============================  =================================================  ============
 
 In an eight-antenna job the RX input reads the half flag on every beat without
@@ -334,8 +403,9 @@ Admission and latency
 
 The block takes at most one RE per slot of three cycles. It raises
 ``o_rx_tready`` for one cycle when the RE's group is factored and loaded for
-rotation, its job is active, an output buffer entry is free and the output is
-on schedule (see Output schedule). The RX handshake is the admission, and for
+rotation, its job is active, an output buffer entry is free, the output is
+on schedule (see Output schedule) and, in a job with priors, the RE's whole
+prior group is held or has been replaced by zeros. The RX handshake is the admission, and for
 an eight-antenna RE it is the handshake of the second beat. Both input
 readies are registered inside the block and then gated at the port with the
 reset and the flush, so neither is high in a flush cycle, the first one
@@ -369,7 +439,10 @@ antenna count when three conditions hold:
   eight antennas and a few cycles less at two and four, and twelve contexts
   cover ``36N`` cycles of back-to-back jobs. At ``N = 12`` that leaves about
   140 cycles to spare, so the figure also holds for a ``LAT`` of up to 160,
-* no two groups of one RE follow each other, so that the records load in time.
+* no two groups of one RE follow each other, so that the records load in time,
+* in a job with priors, the prior source presents its beats at least as fast
+  as the RE's LLR beats leave, one to three per slot. Three beats per slot
+  need a beat in every cycle.
 
 The last condition comes from the factorization store, whose read port moves
 one 512-bit word per cycle. A record is three words, so the rotation unit can
@@ -441,7 +514,7 @@ reads of it return 0. Fields not in the table read 0 and ignore writes.
 Address    Name             Access  Contents
 =========  ===============  ======  ================================================
 0x000      ID               RO      0x4C435731
-0x004      VERSION          RO      0x00010200
+0x004      VERSION          RO      0x00010300
 0x008      CTRL             RW      [0] FLUSH: write 1 to flush, reads 1 until done
 0x00C      STATUS           RO      [0] SHADOW_PENDING, [1] FLUSHING, [2] BUSY,
                                     [7:4] contexts in use, 0 to 12
@@ -484,6 +557,8 @@ MOD0 to MOD3   [23:16]  0             Bits 1 and 0 of each layer's modulation
                                       code, two bits per layer, layer 0 lowest
 MODX           [27:24]  0             Bit 2 of the modulation code, bit
                                       ``24 + n`` for layer ``n``
+APR            [28]     0             1: the job takes priors and sends
+                                      extrinsic LLRs
 =============  =======  ============  ===========================================
 
 Layer ``n``'s modulation code is ``{MODX[n], MOD[n]}``. MODX resets to 0, so
@@ -519,6 +594,10 @@ CH_END_MISSING  9
 SFBC_LONE       10
 JOB_CUT         11
 RX_HALF         12
+APR_SHORT       13
+APR_LONG        14
+APR_START       15
+APR_CUT         16
 ==============  =====
 
 Commit
@@ -662,4 +741,5 @@ taken. After a reset or a flush each input drops beats up to the next job
 start, as in the framing table. An eight-antenna RE whose first beat was taken
 before the reset or the flush is dropped whole, and its second beat, which has
 no start flag, is dropped with the rest. A start beat held in the register is
-dropped as well.
+dropped as well. A prior group of which some beats were taken is
+dropped whole, together with the groups held for later REs.
