@@ -2,31 +2,35 @@
 //
 // We cancel the interference of the positions above from the rotated value,
 // slice both dimensions on the position's PAM grid and form the position's
-// PED. R(k,k) times the levels and the odd magnitudes comes from outside,
-// formed once per position and shared by the lanes. The pipeline takes a new
-// candidate every cycle. Each stage runs on its own gated clock, opened only
-// while the stage before holds a candidate, and the outputs read as zero in
-// every cycle that delivers none.
+// PED, with the prior penalties of the sliced values added. R(k,k) times the
+// levels and the odd magnitudes comes from outside, formed once per position
+// and shared by the lanes. The pipeline takes a new candidate every cycle.
+// Each stage runs on its own gated clock, opened only while the stage before
+// holds a candidate, and the outputs read as zero in every cycle that
+// delivers none.
 module lcw_lane_pos
   import lcw_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_test_en,
-    input  logic                             i_run,
-    input  lcw_z_t    [DIM_N-1:0]            i_z,
-    input  lcw_r_t    [POS_N-1:0][DIM_N-1:0] i_r_row,
-    input  lcw_sym_t  [POS_N-1:0][DIM_N-1:0] i_sym,
-    input  lcw_mod_e                         i_mod,
-    input  lcw_rlvl_t                        i_lvl,
-    input  lcw_rodd_t                        i_odd,
-    output lcw_e_t    [DIM_N-1:0]            o_e,
-    output lcw_sym_t  [DIM_N-1:0]            o_sym,
-    output lcw_met_t                         o_ped,
-    output logic                             o_run
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_test_en,
+    input  logic                                 i_run,
+    input  lcw_z_t    [DIM_N-1:0]                i_z,
+    input  lcw_r_t    [POS_N-1:0][    DIM_N-1:0] i_r_row,
+    input  lcw_sym_t  [POS_N-1:0][    DIM_N-1:0] i_sym,
+    input  lcw_mod_e                             i_mod,
+    input  lcw_rlvl_t                            i_lvl,
+    input  lcw_rodd_t                            i_odd,
+    input  lcw_psh_t                             i_pshift,
+    input  logic      [DIM_N-1:0][DIM_BIT_N-1:0] i_neg,
+    input  lcw_pen_t  [DIM_N-1:0][DIM_BIT_N-1:0] i_pen,
+    output lcw_e_t    [DIM_N-1:0]                o_e,
+    output lcw_sym_t  [DIM_N-1:0]                o_sym,
+    output lcw_met_t                             o_ped,
+    output logic                                 o_run
 );
 
-  // R times a PAM value stays below 2^20 in magnitude, and e below 2^24
+  // R times a PAM value stays below 2^21 in magnitude, and e below 2^25
   localparam int unsigned PROD_W = R_W + SYM_W - 1;
   localparam int unsigned SUM_W = PROD_W + 4;
   localparam int unsigned TERM_N = 2 * POS_N;
@@ -35,16 +39,18 @@ module lcw_lane_pos
   localparam int unsigned THR_N = PAM_MAX - 1;
   localparam int unsigned INDEX_W = $clog2(PAM_MAX);
   localparam int unsigned ODD_W = INDEX_W - 1;
-  localparam int unsigned SQ_W = 2 * DIST_SAT_W;
+  localparam int unsigned PEN_SUM_W = PENV_W + 1;
+  localparam int unsigned MET_SUM_W = MET_W + 2;
 
   // Cancellation sign of every product, set where the term is subtracted
   localparam logic [DIM_N-1:0][TERM_N-1:0] TERM_NEG = {8'hff, 8'h55};
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [DIST_SAT_W-1:0] dist_t;
   typedef logic [SQ_W-1:0] sq_t;
-  typedef logic signed [SQ_W-1:0] sq_signed_t;
+  typedef logic signed [2*DIST_SAT_W-1:0] sq_signed_t;
+  typedef logic [PEN_SUM_W-1:0] pen_sum_t;
+  typedef logic [MET_SUM_W-1:0] met_sum_t;
 
   // Signed R times a signed symbol, one shifted copy of R per symbol bit
   function automatic prod_t pam_mul(lcw_r_t r, lcw_sym_t s);
@@ -61,16 +67,6 @@ module lcw_lane_pos
       sum = sum - (r_wide <<< (SYM_W - 1));
     end
     return sum;
-  endfunction
-
-  // Symmetric, so that one PED stays below 2^26 and fits a metric
-  function automatic dist_t saturate(sum_t d);
-    if (d > sum_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
-      return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -sum_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
-    end
-    return dist_t'(d);
   endfunction
 
   // Threshold i sits at 2 (i - 15) R. On a grid of P values only the middle
@@ -175,6 +171,7 @@ module lcw_lane_pos
   logic [DIM_N-1:0][THR_N-1:0] above;
   logic [DIM_N-1:0][THR_N-1:0] passed_r;
   sum_t [DIM_N-1:0] e_r4;
+  lcw_mod_e mod_r4;
 
   always_comb begin
     force_passed = forced_passed(mod_r3);
@@ -192,7 +189,8 @@ module lcw_lane_pos
     for (int unsigned d = 0; d < DIM_N; d++) begin
       passed_r[d] <= force_passed | (above[d] & active);
     end
-    e_r4 <= e_r3;
+    e_r4   <= e_r3;
+    mod_r4 <= mod_r3;
   end
 
   // Stage 5: the sliced value 2b - 31 sits where the thermometer ends, at
@@ -204,6 +202,8 @@ module lcw_lane_pos
   lcw_sym_t [DIM_N-1:0] sym_r5;
   lcw_rprod_t [DIM_N-1:0] slice_r5;
   sum_t [DIM_N-1:0] e_r5;
+  lcw_mod_e mod_r5;
+  lcw_psh_t pshift_r5;
 
   always_comb begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
@@ -222,46 +222,114 @@ module lcw_lane_pos
       sym_r5[d]   <= sym[d];
       slice_r5[d] <= i_odd[odd_index[d]];
     end
-    e_r5 <= e_r4;
+    e_r5      <= e_r4;
+    mod_r5    <= mod_r4;
+    pshift_r5 <= i_pshift;
+  end
+
+  // Penalty gates and their flag line
+  // The flag rides the free clock and masks the penalty at the last add, so
+  // a closed gate's stale priors never reach o_ped.
+  logic [7:5] pen_on_r;
+  logic [7:5] pen_en;
+  logic [7:5] pen_clk;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pen_on_r <= '0;
+    end else begin
+      pen_on_r <= {pen_on_r[6:5], run_r[4] && (i_pen != '0)};
+    end
+  end
+
+  assign pen_en = {run_r[6] && pen_on_r[6], run_r[5] && pen_on_r[5], run_r[4] && (i_pen != '0)};
+
+  for (genvar s = 5; s <= 7; s++) begin : g_pen_stage
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (pen_en[s]),
+        .i_test_en(i_test_en),
+        .o_gclk   (pen_clk[s])
+    );
+  end
+
+  // Stage 5: priors of the position
+  logic [DIM_N-1:0][DIM_BIT_N-1:0] neg_r5;
+  lcw_pen_t [DIM_N-1:0][DIM_BIT_N-1:0] pen_r5;
+
+  always_ff @(posedge pen_clk[5]) begin
+    neg_r5 <= i_neg;
+    pen_r5 <= i_pen;
   end
 
   // Stage 6: distance to the sliced point
-  dist_t [DIM_N-1:0] dist_r6;
+  lcw_dist_t [DIM_N-1:0] dist_r6;
   lcw_sym_t [DIM_N-1:0] sym_r6;
   sum_t [DIM_N-1:0] e_r6;
+  lcw_psh_t pshift_r6;
 
   always_ff @(posedge stage_clk[6]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       if (sym_r5[d][SYM_W-1]) begin
-        dist_r6[d] <= saturate(e_r5[d] + sum_t'(slice_r5[d]));
+        dist_r6[d] <= dist_sat(DIFF_W'(e_r5[d] + sum_t'(slice_r5[d])));
       end else begin
-        dist_r6[d] <= saturate(e_r5[d] - sum_t'(slice_r5[d]));
+        dist_r6[d] <= dist_sat(DIFF_W'(e_r5[d] - sum_t'(slice_r5[d])));
       end
     end
-    sym_r6 <= sym_r5;
-    e_r6   <= e_r5;
+    sym_r6    <= sym_r5;
+    e_r6      <= e_r5;
+    pshift_r6 <= pshift_r5;
+  end
+
+  // Stage 6: penalty of each sliced value
+  lcw_penv_t [DIM_N-1:0] pen_dim_r6;
+
+  always_ff @(posedge pen_clk[6]) begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      pen_dim_r6[d] <= pam_penalty(mod_r5, sym_r5[d], neg_r5[d], pen_r5[d]);
+    end
   end
 
   // Stage 7: squares
   sq_t [DIM_N-1:0] square_r7;
   lcw_sym_t [DIM_N-1:0] sym_r7;
   sum_t [DIM_N-1:0] e_r7;
+  lcw_psh_t pshift_r7;
 
   always_ff @(posedge stage_clk[7]) begin
     for (int unsigned d = 0; d < DIM_N; d++) begin
       square_r7[d] <= sq_t'(sq_signed_t'(dist_r6[d]) * sq_signed_t'(dist_r6[d]));
     end
-    sym_r7 <= sym_r6;
-    e_r7   <= e_r6;
+    sym_r7    <= sym_r6;
+    e_r7      <= e_r6;
+    pshift_r7 <= pshift_r6;
   end
 
-  // Stage 8: PED of both dimensions
+  // Stage 7: penalty of the position
+  pen_sum_t pen_sum_r7;
+
+  always_ff @(posedge pen_clk[7]) begin
+    pen_sum_r7 <= pen_sum_t'(pen_dim_r6[0]) + pen_sum_t'(pen_dim_r6[1]);
+  end
+
+  // Stage 8: PED of both dimensions plus the penalty
+  lcw_met_t [DIM_N-1:0] ped_dim;
+  pen_sum_t pen_used;
+  met_sum_t ped_total;
   lcw_e_t [DIM_N-1:0] e_r8;
   lcw_sym_t [DIM_N-1:0] sym_r8;
   lcw_met_t ped_r8;
 
+  always_comb begin
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      ped_dim[d] = ped_scale(square_r7[d], pshift_r7);
+    end
+    pen_used  = pen_on_r[7] ? pen_sum_r7 : '0;
+    ped_total = met_sum_t'(ped_dim[0]) + met_sum_t'(ped_dim[1]) + met_sum_t'(pen_used);
+  end
+
   always_ff @(posedge stage_clk[8]) begin
-    ped_r8 <= ped_sum(square_r7[0], square_r7[1]);
+    ped_r8 <= (ped_total > met_sum_t'(MET_MAX)) ? MET_MAX : lcw_met_t'(ped_total);
     sym_r8 <= sym_r7;
     for (int unsigned d = 0; d < DIM_N; d++) begin
       e_r8[d] <= lcw_e_t'(e_r7[d]);
@@ -285,11 +353,26 @@ module lcw_lane_pos
   a_sym_odd :
   assert property (o_run |-> o_sym[0][0] && o_sym[1][0]);
 
-  // One dimension's PED stays below 2^26, so only the sum saturates
-  for (genvar d = 0; d < DIM_N; d++) begin : g_square_checks
-    a_square_range :
-    assert property (run_r[7] |-> (square_r7[d] >> PED_SHIFT) < sq_t'(MET_MAX));
-  end
+  // Distance-only PED of the candidate in stage 8, for the checks below
+  met_sum_t dist_ped;
+  assign dist_ped = met_sum_t'(ped_dim[0]) + met_sum_t'(ped_dim[1]);
+
+  // Zero priors add nothing, and a penalty never lowers the PED
+  a_pen_zero :
+  assert property (run_r[4] && i_pen == '0 |-> ##4 o_ped == (($past(
+      dist_ped
+  ) > met_sum_t'(MET_MAX)) ? MET_MAX : lcw_met_t'($past(
+      dist_ped
+  ))));
+
+  a_pen_floor :
+  assert property (run_r[7] && dist_ped <= met_sum_t'(MET_MAX) |=> ped_r8 >= lcw_met_t'($past(
+      dist_ped
+  )));
+
+  // Ten converted priors of at most 127 x 2^14 / 2^7 each
+  a_pen_bound :
+  assert property (run_r[7] && pen_on_r[7] |-> pen_sum_r7 <= pen_sum_t'(2 * DIM_BIT_N * 16256));
 
   // R(k,k) is never negative, so the passed levels form a thermometer code
   for (genvar d = 0; d < DIM_N; d++) begin : g_dim_checks
