@@ -24,21 +24,10 @@ module lcw_top_rank
 
   localparam int unsigned HALF_N = GRID_N / 2;
   localparam int unsigned THR_N = GRID_N - 1;
-  localparam int unsigned DIFF_W = Z_W + 1;
+  localparam int unsigned OBS_DIFF_W = Z_W + 1;
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [DIST_SAT_W-1:0] dist_t;
+  typedef logic signed [OBS_DIFF_W-1:0] diff_t;
   typedef logic [RANK_W-1:0] index_t;
-
-  // Symmetric, as in the lanes, so that the PED of one dimension fits a metric
-  function automatic dist_t saturate(diff_t d);
-    if (d > diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
-      return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -diff_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
-    end
-    return dist_t'(d);
-  endfunction
 
   // Shift that takes 2j to its odd factor
   function automatic int unsigned even_shift(int unsigned value);
@@ -180,7 +169,7 @@ module lcw_top_rank
   logic [DIM_N-1:0] right_first;
   index_t [DIM_N-1:0] slice_r4;
   logic [DIM_N-1:0] right_first_r4;
-  dist_t [DIM_N-1:0][GRID_N-1:0] dist_r4;
+  lcw_dist_t [DIM_N-1:0][GRID_N-1:0] dist_r4;
   index_t first_r4;
   index_t last_r4;
 
@@ -200,7 +189,7 @@ module lcw_top_rank
     right_first_r4 <= right_first;
     for (int unsigned d = 0; d < DIM_N; d++) begin
       for (int unsigned b = 0; b < GRID_N; b++) begin
-        dist_r4[d][b] <= saturate(diff_r3[d][b]);
+        dist_r4[d][b] <= dist_sat(DIFF_W'(diff_r3[d][b]));
       end
     end
     first_r4 <= first_index(mod_r3);
