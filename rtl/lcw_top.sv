@@ -4,10 +4,11 @@
 // the rotated value, and the slot map of the top modulation's L vector pairs
 // parent ranks (real part) with child ranks (imaginary part). Slot i leaves on
 // lane i mod 8 in phase i / 8 with its symbol at the top position and the
-// PEDs of both dimensions as its metric. Rank-1 and SFBC jobs do not search,
-// so their lanes stay invalid while the sideband passes on. The ranking and
-// the slot map run on gated clocks only for REs that search, and each lane
-// stage only for a lane that carries a candidate.
+// PEDs and prior penalties of both dimensions as its metric, while the ranking
+// stays distance-only. Rank-1 and SFBC jobs do not search, so their lanes stay
+// invalid while the sideband and the priors pass on. The ranking and the slot
+// map run on gated clocks only for REs that search, and each lane stage only
+// for a lane that carries a candidate.
 module lcw_top
   import lcw_pkg::*;
 (
@@ -20,7 +21,9 @@ module lcw_top
     input  lcw_slot_t              i_tap,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lcw_sb_t                i_sb,
+    input  lcw_apr_t               i_apr,
     output lcw_sb_t                o_sb,
+    output lcw_apr_t               o_apr,
     output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
@@ -35,20 +38,29 @@ module lcw_top
   localparam int unsigned SEL_PTR_W = $clog2(SEL_DEPTH);
   localparam int unsigned SB_READ_AT = LAT_TOP - 2;
   localparam int unsigned SB_DEPTH = (SB_READ_AT + PHASE_N - 1) / PHASE_N;
-  localparam int unsigned SQ_W = 2 * DIST_SAT_W;
+  localparam int unsigned PRI_DEPTH = PHASE_AT / PHASE_N + 1;
+  localparam int unsigned PRI_PTR_W = $clog2(PRI_DEPTH);
+  localparam int unsigned MET_SUM_W = MET_W + 2;
 
   typedef logic [$clog2(POS_N)-1:0] pos_t;
-  typedef logic signed [DIST_SAT_W-1:0] dist_t;
   typedef logic [SQ_W-1:0] sq_t;
-  typedef logic signed [SQ_W-1:0] sq_signed_t;
+  typedef logic signed [2*DIST_SAT_W-1:0] sq_signed_t;
+  typedef logic [MET_SUM_W-1:0] met_sum_t;
 
   typedef struct packed {
     pos_t top;
     lcw_z_t [DIM_N-1:0] obs;
     lcw_r_t r_diag;
     lcw_mod_e mod;
+    lcw_psh_t pshift;
     lcw_lval_t [GRID_N-1:0] lvec;
   } slot_sel_t;
+
+  // Priors of the top position, per dimension and label bit
+  typedef struct packed {
+    logic [DIM_N-1:0][DIM_BIT_N-1:0] neg;
+    lcw_pen_t [DIM_N-1:0][DIM_BIT_N-1:0] pen;
+  } top_pri_t;
 
   // L vector of a modulation, padded with zeros to the full grid
   function automatic lcw_lval_t [GRID_N-1:0] grid_lvec(lcw_lvec_t lvec, lcw_mod_e mod);
@@ -81,17 +93,27 @@ module lcw_top
   /* verilator lint_on UNUSEDSIGNAL */
   lcw_mod_e top_mod;
   logic search_nxt;
+  logic apr_nxt;
   slot_sel_t sel_nxt;
+  top_pri_t pri_nxt;
 
   always_comb begin
     desc = ctx_desc(i_ctx, i_tap.ctx);
     search_nxt = i_tap.valid && lcw_gate_pkg::searches(desc);
+    apr_nxt = i_tap.valid && desc.apr;
     sel_nxt.top = desc.rank_m1;
     top_mod = i_sb.mods[desc.rank_m1];
     sel_nxt.obs = i_sb.z[desc.rank_m1];
     sel_nxt.r_diag = i_sb.r_diag[desc.rank_m1];
     sel_nxt.mod = top_mod;
+    sel_nxt.pshift = i_sb.pshift;
     sel_nxt.lvec = grid_lvec(desc.lvec, top_mod);
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned i = 0; i < DIM_BIT_N; i++) begin
+        pri_nxt.neg[d][i] = i_apr.neg[desc.rank_m1][DIM_N*i+d];
+        pri_nxt.pen[d][i] = i_apr.pen[desc.rank_m1][DIM_N*i+d];
+      end
+    end
   end
 
   // Valid line from the tap
@@ -147,7 +169,7 @@ module lcw_top
 
   // Ranks of both dimensions and the slot map
   logic [DIM_N-1:0][GRID_N-1:0][RANK_W-1:0] rank;
-  dist_t [DIM_N-1:0][GRID_N-1:0] rank_dist;
+  lcw_dist_t [DIM_N-1:0][GRID_N-1:0] rank_dist;
   logic [SLOT_N-1:0][RANK_W-1:0] slot_parent;
   lcw_lval_t [SLOT_N-1:0] slot_child;
   logic [SLOT_N-1:0] slot_valid;
@@ -180,8 +202,11 @@ module lcw_top
   logic [HOLD_DELAY:1] hold_search_d;
   pos_t [HOLD_DELAY:1] hold_top_d;
   lcw_mod_e [HOLD_DELAY:1] hold_mod_d;
+  lcw_psh_t [HOLD_DELAY:1] hold_pshift_d;
   logic search_r;
   pos_t top_r;
+  lcw_mod_e mod_r;
+  lcw_psh_t pshift_r;
   logic [GRID_N-1:0] level_ok_r;
 
   always_ff @(posedge i_clk) begin
@@ -199,9 +224,85 @@ module lcw_top
   always_ff @(posedge i_clk) begin
     hold_top_d <= {hold_top_d[HOLD_DELAY-1:1], sel.top};
     hold_mod_d <= {hold_mod_d[HOLD_DELAY-1:1], sel.mod};
+    hold_pshift_d <= {hold_pshift_d[HOLD_DELAY-1:1], sel.pshift};
     if (valid_d[LOAD_AT]) begin
       top_r      <= hold_top_d[HOLD_DELAY];
+      mod_r      <= hold_mod_d[HOLD_DELAY];
+      pshift_r   <= hold_pshift_d[HOLD_DELAY];
       level_ok_r <= grid_levels(hold_mod_d[HOLD_DELAY]);
+    end
+  end
+
+  // Priors of the top position wait in gated entries from the tap until the
+  // first phase. An entry opens only for an RE of a prior job that searches,
+  // and its ungated flag stands for the priors of every other RE as zero.
+  logic [PRI_PTR_W-1:0] pri_wr_ptr_r;
+  logic [PRI_PTR_W-1:0] pri_rd_ptr_r;
+  logic [PRI_DEPTH-1:0] pri_entry_on_r;
+  top_pri_t [PRI_DEPTH-1:0] pri_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pri_wr_ptr_r   <= '0;
+      pri_rd_ptr_r   <= '0;
+      pri_entry_on_r <= '0;
+    end else begin
+      if (i_tap.valid) begin
+        pri_wr_ptr_r <= (pri_wr_ptr_r == PRI_PTR_W'(PRI_DEPTH - 1)) ? '0 : pri_wr_ptr_r + 1'b1;
+        pri_entry_on_r[pri_wr_ptr_r] <= search_nxt && apr_nxt;
+      end
+      if (valid_d[PHASE_AT]) begin
+        pri_rd_ptr_r <= (pri_rd_ptr_r == PRI_PTR_W'(PRI_DEPTH - 1)) ? '0 : pri_rd_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < PRI_DEPTH; e++) begin : g_pri_entry
+    logic entry_clk;
+    logic write;
+    top_pri_t pri_r;
+
+    assign write = i_tap.valid && (pri_wr_ptr_r == PRI_PTR_W'(e));
+
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (write && search_nxt && apr_nxt),
+        .i_test_en(i_test_en),
+        .o_gclk   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      if (write) begin
+        pri_r <= pri_nxt;
+      end
+    end
+
+    assign pri_entry[e] = pri_r;
+  end
+
+  // Priors held for the square stage of the three phases
+  logic pen_on_r;
+  logic pri_hold_clk;
+  top_pri_t pri_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pen_on_r <= 1'b0;
+    end else if (valid_d[PHASE_AT]) begin
+      pen_on_r <= pri_entry_on_r[pri_rd_ptr_r];
+    end
+  end
+
+  lcw_clock_gate u_pri_hold_gate (
+      .i_clk    (i_clk),
+      .i_en     (valid_d[PHASE_AT] && pri_entry_on_r[pri_rd_ptr_r]),
+      .i_test_en(i_test_en),
+      .o_gclk   (pri_hold_clk)
+  );
+
+  always_ff @(posedge pri_hold_clk) begin
+    if (valid_d[PHASE_AT]) begin
+      pri_hold_r <= pri_entry[pri_rd_ptr_r];
     end
   end
 
@@ -224,7 +325,7 @@ module lcw_top
   logic [PHASE_N-1:0] phase;
   logic [LANE_N-1:0] choose_valid;
   lcw_sym_t [LANE_N-1:0][DIM_N-1:0] choose_sym;
-  dist_t [LANE_N-1:0][DIM_N-1:0] choose_dist;
+  lcw_dist_t [LANE_N-1:0][DIM_N-1:0] choose_dist;
 
   assign phase = valid_d[PHASE_AT+PHASE_N-1:PHASE_AT];
 
@@ -275,8 +376,11 @@ module lcw_top
   // before it.
   logic [LANE_N-1:0] choose_valid_r;
   pos_t choose_top_r;
+  lcw_mod_e choose_mod_r;
+  lcw_psh_t choose_pshift_r;
   logic [LANE_N-1:0] square_valid_r;
   pos_t square_top_r;
+  lcw_psh_t square_pshift_r;
   logic [LANE_N-1:0] lane_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -292,18 +396,27 @@ module lcw_top
   end
 
   always_ff @(posedge i_clk) begin
-    choose_top_r <= top_r;
-    square_top_r <= choose_top_r;
+    choose_top_r    <= top_r;
+    choose_mod_r    <= mod_r;
+    choose_pshift_r <= pshift_r;
+    square_top_r    <= choose_top_r;
+    square_pshift_r <= choose_pshift_r;
   end
 
   for (genvar l = 0; l < LANE_N; l++) begin : g_lane
     logic choose_clk;
     logic square_clk;
     logic out_clk;
+    logic pen_clk;
+    logic pen_lane_r;
     lcw_sym_t [DIM_N-1:0] choose_sym_r;
-    dist_t [DIM_N-1:0] choose_dist_r;
+    lcw_dist_t [DIM_N-1:0] choose_dist_r;
     lcw_sym_t [DIM_N-1:0] square_sym_r;
     sq_t [DIM_N-1:0] square_r;
+    lcw_penv_t [DIM_N-1:0] pen_r;
+    lcw_penv_t [DIM_N-1:0] pen_used;
+    lcw_met_t [DIM_N-1:0] ped;
+    met_sum_t metric_sum;
     lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_nxt;
     lcw_sym_t [POS_N-1:0][DIM_N-1:0] sym_r;
     lcw_met_t metric_r;
@@ -343,14 +456,48 @@ module lcw_top
       end
     end
 
+    // Penalties of the chosen values, beside the squares
+    lcw_clock_gate u_pen_gate (
+        .i_clk    (i_clk),
+        .i_en     (choose_valid_r[l] && pen_on_r),
+        .i_test_en(i_test_en),
+        .o_gclk   (pen_clk)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pen_lane_r <= 1'b0;
+      end else begin
+        pen_lane_r <= choose_valid_r[l] && pen_on_r;
+      end
+    end
+
+    always_ff @(posedge pen_clk) begin
+      for (int unsigned d = 0; d < DIM_N; d++) begin
+        pen_r[d] <=
+            pam_penalty(choose_mod_r, choose_sym_r[d], pri_hold_r.neg[d], pri_hold_r.pen[d]);
+      end
+    end
+
     always_comb begin
       sym_nxt = '0;
       sym_nxt[square_top_r] = square_sym_r;
     end
 
+    // Both PEDs and both penalties
+    always_comb begin
+      for (int unsigned d = 0; d < DIM_N; d++) begin
+        ped[d] = ped_scale(square_r[d], square_pshift_r);
+      end
+      // The ungated flag masks the operands, so a closed gate's stale penalty never counts
+      pen_used = pen_lane_r ? pen_r : '0;
+      metric_sum = met_sum_t'(ped[0]) + met_sum_t'(ped[1]) + met_sum_t'(pen_used[0]) +
+          met_sum_t'(pen_used[1]);
+    end
+
     always_ff @(posedge out_clk) begin
       sym_r    <= sym_nxt;
-      metric_r <= ped_sum(square_r[0], square_r[1]);
+      metric_r <= (metric_sum > met_sum_t'(MET_MAX)) ? MET_MAX : lcw_met_t'(metric_sum);
     end
 
     // The output register runs on the free clock and loads zeros for a lane
@@ -378,16 +525,23 @@ module lcw_top
   // Sideband store, read two cycles ahead of the output
   lcw_sb_t sb_rd_data;
   lcw_sb_t sb_r;
+  logic apr_rd_on;
+  lcw_apr_t apr_rd_data;
 
   lcw_sb_fifo #(
       .DEPTH(SB_DEPTH)
   ) u_sb_store (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_wr   (i_tap.valid),
-      .i_sb   (i_sb),
-      .i_rd   (valid_d[SB_READ_AT]),
-      .o_sb   (sb_rd_data)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_wr     (i_tap.valid),
+      .i_sb     (i_sb),
+      .i_apr_on (apr_nxt),
+      .i_apr    (i_apr),
+      .i_rd     (valid_d[SB_READ_AT]),
+      .o_sb     (sb_rd_data),
+      .o_apr_on (apr_rd_on),
+      .o_apr    (apr_rd_data)
   );
 
   always_ff @(posedge i_clk) begin
@@ -397,6 +551,34 @@ module lcw_top
   end
 
   assign o_sb = sb_r;
+
+  // Prior output register, gated like the store's entries
+  logic apr_out_on_r;
+  logic apr_out_clk;
+  lcw_apr_t apr_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apr_out_on_r <= 1'b0;
+    end else if (valid_d[SB_READ_AT+1]) begin
+      apr_out_on_r <= apr_rd_on;
+    end
+  end
+
+  lcw_clock_gate u_apr_out_gate (
+      .i_clk    (i_clk),
+      .i_en     (valid_d[SB_READ_AT+1] && apr_rd_on),
+      .i_test_en(i_test_en),
+      .o_gclk   (apr_out_clk)
+  );
+
+  always_ff @(posedge apr_out_clk) begin
+    if (valid_d[SB_READ_AT+1]) begin
+      apr_out_r <= apr_rd_data;
+    end
+  end
+
+  assign o_apr = apr_out_on_r ? apr_out_r : '0;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -438,9 +620,9 @@ module lcw_top
     return 1'b1;
   endfunction
 
-  function automatic logic dists_symmetric(dist_t [GRID_N-1:0] dists);
+  function automatic logic dists_symmetric(lcw_dist_t [GRID_N-1:0] dists);
     for (int unsigned b = 0; b < GRID_N; b++) begin
-      if (dists[b] == dist_t'(-(2 ** (DIST_SAT_W - 1)))) begin
+      if (dists[b] == lcw_dist_t'(-(2 ** (DIST_SAT_W - 1)))) begin
         return 1'b0;
       end
     end
@@ -464,13 +646,37 @@ module lcw_top
     ));
   end
 
-  // One dimension's PED stays below 2^26, so only the sum saturates
-  for (genvar l = 0; l < LANE_N; l++) begin : g_square_checks
-    for (genvar d = 0; d < DIM_N; d++) begin : g_dim
-      a_square_range :
-      assert property (square_valid_r[l] |-> (g_lane[l].square_r[d] >> PED_SHIFT) < sq_t'(MET_MAX));
-    end
+  // A lane without priors scores distance only, and a penalty never lowers
+  // the metric below the distance or lifts it past the ten largest priors
+  localparam int unsigned PEN_MAX = 2 * DIM_BIT_N * PRIOR_MAX * 2 ** (RECIP_FRAC - WEIGHT_CAP_E);
+
+  for (genvar l = 0; l < LANE_N; l++) begin : g_metric_checks
+    met_sum_t dist_metric;
+    lcw_met_t dist_sat_metric;
+
+    assign dist_metric = met_sum_t'(g_lane[l].ped[0]) + met_sum_t'(g_lane[l].ped[1]);
+    assign dist_sat_metric = (dist_metric > met_sum_t'(MET_MAX)) ? MET_MAX : lcw_met_t'(dist_metric);
+
+    a_pen_off :
+    assert property (square_valid_r[l] && !g_lane[l].pen_lane_r |=> g_lane[l].metric_r == $past(
+        dist_sat_metric
+    ));
+
+    a_pen_floor :
+    assert property (square_valid_r[l] |=> g_lane[l].metric_r >= $past(dist_sat_metric));
+
+    a_pen_range :
+    assert property (square_valid_r[l] && g_lane[l].pen_lane_r |->
+        32'(g_lane[l].pen_r[0]) + 32'(g_lane[l].pen_r[1]) <= PEN_MAX);
+
+    // Penalties only for REs of prior jobs
+    a_pen_job :
+    assert property (g_lane[l].pen_lane_r |-> $past(pen_on_r));
   end
+
+  // Priors and sideband leave together, and an RE without priors leaves with none
+  a_apr_zero :
+  assert property (valid_d[SB_READ_AT+1] && !apr_rd_on |=> o_apr == '0);
 
   // Filled slots run from slot 0 without a gap
   a_slot_prefix :
