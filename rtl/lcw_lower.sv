@@ -1,8 +1,8 @@
 // Lower search stage, one tree position
 //
 // Every candidate lane cancels the interference of its own symbols above
-// position rank-1-STAGE, slices both dimensions there and adds the PED to its
-// metric. Eight lane pipelines serve the three phases of a slot and share one
+// position rank-1-STAGE, slices both dimensions there and adds the PED and the
+// prior penalties of the sliced values to its metric. Eight lane pipelines serve the three phases of a slot and share one
 // set of R(k,k) products, formed once per slot. When the job's rank leaves no
 // position for this stage, or the job does not search (rank 1, SFBC), the
 // lanes pass through unchanged with the same latency.
@@ -20,8 +20,10 @@ module lcw_lower
     input  lcw_slot_t              i_tap,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lcw_sb_t                i_sb,
+    input  lcw_apr_t               i_apr,
     input  lcw_lane_t [LANE_N-1:0] i_lane,
     output lcw_sb_t                o_sb,
+    output lcw_apr_t               o_apr,
     output lcw_lane_t [LANE_N-1:0] o_lane
 );
 
@@ -38,11 +40,20 @@ module lcw_lower
     lcw_met_t metric;
   } cand_t;
 
+  // Priors of the stage's position, per dimension and label bit
+  typedef struct packed {
+    logic [DIM_N-1:0][DIM_BIT_N-1:0] neg;
+    lcw_pen_t [DIM_N-1:0][DIM_BIT_N-1:0] pen;
+  } pos_pri_t;
+
   // Position of this stage for the slot's job, from the context's mode and rank
   /* verilator lint_off UNUSEDSIGNAL */
   lcw_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic active_nxt;
+  logic apr_nxt;
+  logic pri_nxt_on;
+  pos_pri_t pri_nxt;
   pos_t pos_nxt;
   lcw_z_t [DIM_N-1:0] z_nxt;
   lcw_r_t r_diag_nxt;
@@ -56,6 +67,14 @@ module lcw_lower
     z_nxt = i_sb.z[pos_nxt];
     r_diag_nxt = i_sb.r_diag[pos_nxt];
     mod_nxt = i_sb.mods[pos_nxt];
+    apr_nxt = i_tap.valid && desc.apr;
+    pri_nxt_on = i_tap.valid && active_nxt && desc.apr;
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned i = 0; i < DIM_BIT_N; i++) begin
+        pri_nxt.neg[d][i] = i_apr.neg[pos_nxt][DIM_N*i+d];
+        pri_nxt.pen[d][i] = i_apr.pen[pos_nxt][DIM_N*i+d];
+      end
+    end
     for (int unsigned j = 0; j < POS_N; j++) begin
       r_row_nxt[j] = '0;
       if (j > 32'(pos_nxt)) begin
@@ -115,6 +134,88 @@ module lcw_lower
   end
 
   assign window = i_tap.valid || (|tap_hist_r);
+
+  // Tap line of the slot
+  logic [SB_DELAY:1] tap_d;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_d <= '0;
+    end else begin
+      tap_d <= {tap_d[SB_DELAY-1:1], i_tap.valid};
+    end
+  end
+
+  // PED shift and priors of the position, moved along so that the lanes
+  // read them four cycles after they start. Each copy loads before the next
+  // slot's tap overwrites the one ahead of it, and the prior copies sit
+  // behind gates that open only for REs of prior jobs with a position here.
+  // Their ungated flags zero the lane inputs of every other RE.
+  localparam int unsigned PRI_COPY_N = 3;
+
+  logic [PRI_COPY_N-1:0] pri_load;
+  logic [PRI_COPY_N-1:0] pri_on_r;
+  logic [PRI_COPY_N-1:0] pri_open;
+  pos_pri_t [PRI_COPY_N-1:0] pri_in;
+  pos_pri_t [PRI_COPY_N-1:0] pri_copy;
+  lcw_psh_t [PRI_COPY_N-1:0] pshift_r;
+
+  assign pri_load = {tap_d[4], tap_d[2], i_tap.valid};
+  assign pri_open = {tap_d[4] && pri_on_r[1], tap_d[2] && pri_on_r[0], pri_nxt_on};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pri_on_r <= '0;
+    end else begin
+      if (pri_load[0]) begin
+        pri_on_r[0] <= pri_nxt_on;
+      end
+      for (int unsigned c = 1; c < PRI_COPY_N; c++) begin
+        if (pri_load[c]) begin
+          pri_on_r[c] <= pri_on_r[c-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pri_load[0]) begin
+      pshift_r[0] <= i_sb.pshift;
+    end
+    for (int unsigned c = 1; c < PRI_COPY_N; c++) begin
+      if (pri_load[c]) begin
+        pshift_r[c] <= pshift_r[c-1];
+      end
+    end
+  end
+
+  assign pri_in = {pri_copy[PRI_COPY_N-2:0], pri_nxt};
+
+  for (genvar c = 0; c < PRI_COPY_N; c++) begin : g_pri_copy
+    logic copy_clk;
+    pos_pri_t copy_r;
+
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (pri_open[c]),
+        .i_test_en(i_test_en),
+        .o_gclk   (copy_clk)
+    );
+
+    always_ff @(posedge copy_clk) begin
+      if (pri_load[c]) begin
+        copy_r <= pri_in[c];
+      end
+    end
+
+    assign pri_copy[c] = copy_r;
+  end
+
+  logic [DIM_N-1:0][DIM_BIT_N-1:0] lane_neg;
+  lcw_pen_t [DIM_N-1:0][DIM_BIT_N-1:0] lane_pen;
+
+  assign lane_neg = pri_on_r[PRI_COPY_N-1] ? pri_copy[PRI_COPY_N-1].neg : '0;
+  assign lane_pen = pri_on_r[PRI_COPY_N-1] ? pri_copy[PRI_COPY_N-1].pen : '0;
 
   // Shared products of R(k,k). A lane reads the levels three cycles after it
   // starts and the odd products four, so the multiplier takes R a cycle after
@@ -256,6 +357,9 @@ module lcw_lower
         .i_mod    (mod_r),
         .i_lvl    (rmul_lvl),
         .i_odd    (odd_r),
+        .i_pshift (pshift_r[PRI_COPY_N-1]),
+        .i_neg    (lane_neg),
+        .i_pen    (lane_pen),
         .o_e      (),
         .o_sym    (pos_sym[l]),
         .o_ped    (pos_ped[l]),
@@ -313,27 +417,25 @@ module lcw_lower
     assign o_lane[l] = lane_r;
   end
 
-  // Sideband store, read one cycle ahead of the output
-  logic [SB_DELAY:1] tap_d;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tap_d <= '0;
-    end else begin
-      tap_d <= {tap_d[SB_DELAY-1:1], i_tap.valid};
-    end
-  end
-
+  // Sideband store, read one cycle ahead of the output. The stage passes the
+  // store's priors on as read, zeros included, so it needs no flag.
+  /* verilator lint_off PINCONNECTEMPTY */
   lcw_sb_fifo #(
       .DEPTH(SB_DEPTH)
   ) u_sb_store (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_wr   (i_tap.valid),
-      .i_sb   (i_sb),
-      .i_rd   (tap_d[SB_DELAY]),
-      .o_sb   (o_sb)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_wr     (i_tap.valid),
+      .i_sb     (i_sb),
+      .i_apr_on (apr_nxt),
+      .i_apr    (i_apr),
+      .i_rd     (tap_d[SB_DELAY]),
+      .o_sb     (o_sb),
+      .o_apr_on (),
+      .o_apr    (o_apr)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -347,6 +449,23 @@ module lcw_lower
   // A valid slot names one of the contexts
   a_tap_context :
   assert property (i_tap.valid |-> 32'(i_tap.ctx) < CTX_N);
+
+  // The lanes read the priors and PED shift of their own slot in the three
+  // cycles from the fifth after the tap, zeros for an RE without priors here
+  a_pri_slot :
+  assert property (tap_d[4] |=> lane_pen == $past(
+      pri_nxt_on ? pri_nxt.pen : '0, 5
+  ) && lane_neg == $past(
+      pri_nxt_on ? pri_nxt.neg : '0, 5
+  ) && pshift_r[PRI_COPY_N-1] == $past(
+      i_sb.pshift, 5
+  ) ##1 $stable(
+      lane_pen
+  ) [* 2]);
+
+  // Prior copies open only for REs of prior jobs
+  a_pri_job :
+  assert property (pri_open[0] |-> desc.apr && active_nxt);
 
   // Candidates run only in the three phases of a slot
   a_lane_phase :
