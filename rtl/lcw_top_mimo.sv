@@ -110,6 +110,9 @@ module lcw_top_mimo
   lcw_sb_t                                  sb_chyp;
   lcw_lane_t [      LANE_N-1:0]             lane_top;
   lcw_lane_t [             2:0][LANE_N-1:0] lane_low;
+  lcw_apr_t                                 apr_rot;
+  lcw_apr_t                                 apr_top;
+  lcw_apr_t  [             2:0]             apr_low;
   lcw_soft_t                                chyp_soft;
   lcw_llrs_t                                llrs;
 
@@ -257,7 +260,9 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_top),
       .i_sb   (sb_rot),
+      .i_apr  (apr_rot),
       .o_sb   (sb_top),
+      .o_apr  (apr_top),
       .o_lane (lane_top)
   );
 
@@ -270,8 +275,10 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_low[0]),
       .i_sb   (sb_top),
+      .i_apr  (apr_top),
       .i_lane (lane_top),
       .o_sb   (sb_low[0]),
+      .o_apr  (apr_low[0]),
       .o_lane (lane_low[0])
   );
 
@@ -284,8 +291,10 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_low[1]),
       .i_sb   (sb_low[0]),
+      .i_apr  (apr_low[0]),
       .i_lane (lane_low[0]),
       .o_sb   (sb_low[1]),
+      .o_apr  (apr_low[1]),
       .o_lane (lane_low[1])
   );
 
@@ -298,8 +307,10 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_low[2]),
       .i_sb   (sb_low[1]),
+      .i_apr  (apr_low[1]),
       .i_lane (lane_low[1]),
       .o_sb   (sb_low[2]),
+      .o_apr  (apr_low[2]),
       .o_lane (lane_low[2])
   );
 
