@@ -372,7 +372,7 @@ module lcw_lane_pos
 
   // Ten converted priors of at most 127 x 2^14 / 2^7 each
   a_pen_bound :
-  assert property (run_r[7] && pen_on_r[7] |-> pen_sum_r7 <= pen_sum_t'(2 * DIM_BIT_N * 16256));
+  assert property (run_r[7] && pen_on_r[7] |-> pen_sum_r7 <= pen_sum_t'(2 * DIM_BIT_N * PRIOR_MAX * 2 ** (RECIP_FRAC - WEIGHT_CAP_E)));
 
   // R(k,k) is never negative, so the passed levels form a thermometer code
   for (genvar d = 0; d < DIM_N; d++) begin : g_dim_checks

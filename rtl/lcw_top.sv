@@ -652,18 +652,15 @@ module lcw_top
 
   for (genvar l = 0; l < LANE_N; l++) begin : g_metric_checks
     met_sum_t dist_metric;
-    lcw_met_t dist_sat_metric;
 
     assign dist_metric = met_sum_t'(g_lane[l].ped[0]) + met_sum_t'(g_lane[l].ped[1]);
-    assign dist_sat_metric = (dist_metric > met_sum_t'(MET_MAX)) ? MET_MAX : lcw_met_t'(dist_metric);
 
     a_pen_off :
-    assert property (square_valid_r[l] && !g_lane[l].pen_lane_r |=> g_lane[l].metric_r == $past(
-        dist_sat_metric
-    ));
+    assert property (square_valid_r[l] && !g_lane[l].pen_lane_r |->
+        g_lane[l].metric_sum == dist_metric);
 
     a_pen_floor :
-    assert property (square_valid_r[l] |=> g_lane[l].metric_r >= $past(dist_sat_metric));
+    assert property (square_valid_r[l] |-> g_lane[l].metric_sum >= dist_metric);
 
     a_pen_range :
     assert property (square_valid_r[l] && g_lane[l].pen_lane_r |->
