@@ -227,22 +227,25 @@ module lcw_lane_pos
     pshift_r5 <= i_pshift;
   end
 
-  // Penalty gates and their flag line
-  // The flag rides the free clock and masks the penalty at the last add, so
-  // a closed gate's stale priors never reach o_ped.
+  // Penalty gates open only for a candidate with a non-zero prior. Their flag
+  // line rides the free clock and masks the penalty at the last add, so a
+  // closed gate's stale priors never reach o_ped.
+  logic pen_any;
   logic [7:5] pen_on_r;
   logic [7:5] pen_en;
   logic [7:5] pen_clk;
+
+  assign pen_any = run_r[4] && (i_pen != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pen_on_r <= '0;
     end else begin
-      pen_on_r <= {pen_on_r[6:5], run_r[4] && (i_pen != '0)};
+      pen_on_r <= {pen_on_r[6:5], pen_any};
     end
   end
 
-  assign pen_en = {run_r[6] && pen_on_r[6], run_r[5] && pen_on_r[5], run_r[4] && (i_pen != '0)};
+  assign pen_en = {pen_on_r[6:5], pen_any};
 
   for (genvar s = 5; s <= 7; s++) begin : g_pen_stage
     lcw_clock_gate u_gate (
