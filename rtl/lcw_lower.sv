@@ -515,6 +515,10 @@ module lcw_lower
       assert property (valid_d[s][l] |-> $past(valid_d[s-1][l]));
     end
 
+    // A position adds to the metric and never takes from it
+    a_metric_grows :
+    assert property (pos_run[l] |-> cand_upd[l].metric >= g_lane[l].cand_d[LAT_LANE_POS].metric);
+
     a_in_open :
     assert property (valid_in_r[l] |-> $past(i_lane[l].valid));
 
