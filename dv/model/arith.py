@@ -83,9 +83,22 @@ FLOAT = FloatArith()
 # FixedArith and as the same algorithm without rounding or saturation with
 # RealArith.
 
-MET_MAX = (1 << 26) - 1
-PED_SHIFT = 12
-DIST_SAT_BITS = 20
+MET_BITS = 28
+MET_MAX = (1 << MET_BITS) - 1
+DIST_SAT_BITS = 21
+
+# The PED shift of a group puts one output LLR unit between 2^PSH_K and
+# 2^(PSH_K + 1) metric units, within 0 to PSH_MAX.
+PSH_K = 2
+PSH_MAX = 31
+LLR_T_BASE = 26
+
+# Prior conversion weight Y 2^-u, Y with RECIP_FRAC fraction bits, capped at
+# 2^WEIGHT_CAP_E metric units per LLR unit
+PRIOR_MAX = 127
+PEN_BITS = 14
+RECIP_FRAC = 14
+WEIGHT_CAP_E = 7
 
 
 def _seed_table():
@@ -98,6 +111,15 @@ def _seed_table():
 
 
 SEED = _seed_table()
+
+
+def _recip_table():
+    # round half up of 2^21 / (64 + i + 0.5), the reciprocal at the middle of each interval
+    i = np.arange(64)
+    return np.floor((1 << 21) / (64 + i + 0.5) + 0.5).astype(np.int64)
+
+
+RECIP_SEED = _recip_table()
 
 
 def msb(x):
@@ -145,9 +167,9 @@ class FixedArith:
             y = (y * t) >> 15
         return np.where(n > 0, y, 0), e
 
-    def ped(self, d):
+    def ped(self, d, shift):
         d = self.ssat(d, DIST_SAT_BITS)
-        return (d * d) >> PED_SHIFT
+        return np.minimum((d * d) >> shift, MET_MAX)
 
     def madd(self, a, b):
         return np.minimum(a + b, MET_MAX)
@@ -155,15 +177,34 @@ class FixedArith:
     def gain(self, nvi_m, scale):
         return np.minimum(65535, self.rnd(np.asarray(nvi_m, dtype=np.int64) * scale, 16))
 
-    def llr_magnitude(self, delta, gain, t, clip):
-        """min(clip, max(1, v)) with v = rnd(delta G, T), or delta G 2^-T for T <= 0."""
+    def llr_magnitude(self, delta, gain, t, clip, floor=1):
+        """min(clip, max(floor, v)) with v = rnd(delta G, T), or delta G 2^-T for T <= 0."""
         prod = np.asarray(delta, dtype=np.int64) * gain
         t = np.broadcast_to(np.asarray(t, dtype=np.int64), prod.shape)
         down = self.rnd(prod, np.maximum(t, 0))
         # anything at 2^7 or above clips, so the left shift is bounded first
         up = np.where(prod >= (1 << 7), 1 << 7, prod << np.clip(-t, 0, 40))
         v = np.where(t >= 1, down, up)
-        return np.minimum(clip, np.maximum(1, v))
+        return np.minimum(clip, np.maximum(floor, v))
+
+    def weight(self, gain, t):
+        """Conversion weight (Y, u) of a group, Y 2^-u metric units per LLR unit."""
+        gain = np.asarray(gain, dtype=np.int64)
+        top = msb(gain)
+        norm = np.where(gain > 0, gain << np.maximum(15 - top, 0), 1 << 15)
+        y0 = RECIP_SEED[(norm >> 9) - 64]
+        step = (norm * y0) >> 16
+        y = (y0 * ((1 << 15) - step)) >> RECIP_FRAC
+        e = np.asarray(t, dtype=np.int64) - top - 1
+        cap = (gain == 0) | (e >= WEIGHT_CAP_E)
+        wy = np.where(cap, 1 << RECIP_FRAC, y)
+        wsh = np.where(cap, WEIGHT_CAP_E, np.minimum(PSH_MAX, RECIP_FRAC - e))
+        return wy.astype(np.int64), wsh.astype(np.int64)
+
+    def penalty(self, prior, wy, wsh):
+        """Converted prior rnd(min(|a|, 127) Y, u) of prior bytes a."""
+        magnitude = np.minimum(np.abs(np.asarray(prior, dtype=np.int64)), PRIOR_MAX)
+        return self.rnd(magnitude * wy, wsh)
 
 
 class RealArith:
@@ -192,8 +233,8 @@ class RealArith:
         y[positive] = np.power(2.0, 15 + e[positive]) / np.sqrt(n[positive])
         return y, e
 
-    def ped(self, d):
-        return d * d / (1 << PED_SHIFT)
+    def ped(self, d, shift):
+        return d * d / np.power(2.0, shift)
 
     def madd(self, a, b):
         return a + b
@@ -201,9 +242,30 @@ class RealArith:
     def gain(self, nvi_m, scale):
         return np.minimum(65535.0, np.asarray(nvi_m, dtype=np.float64) * scale / 65536.0)
 
-    def llr_magnitude(self, delta, gain, t, clip):
+    def llr_magnitude(self, delta, gain, t, clip, floor=1):
         return np.minimum(clip, delta * gain * np.power(2.0, -np.asarray(t, dtype=np.float64)))
+
+    def weight(self, gain, t):
+        """The exact weight 2^T / G with the same cap, as (W, 0)."""
+        gain = np.asarray(gain, dtype=np.float64)
+        w = np.power(2.0, np.asarray(t, dtype=np.float64)) / np.where(gain > 0, gain, 1.0)
+        w = np.where(gain > 0, np.minimum(w, 2.0 ** WEIGHT_CAP_E), 2.0 ** WEIGHT_CAP_E)
+        return w, np.zeros(np.shape(w), dtype=np.int64)
+
+    def penalty(self, prior, wy, wsh):
+        return np.minimum(np.abs(np.asarray(prior, dtype=np.float64)), PRIOR_MAX) * wy
 
 
 FIXED = FixedArith()
 REAL = RealArith()
+
+
+def ped_shift(nvi_m, scale, nvi_e, gsh):
+    """PED shift s of a group from its noise weight, the job's LLR scale and g.
+
+    The floating-point run takes the same shift, which the LLR shift T cancels.
+    """
+    gain = FIXED.gain(nvi_m, scale)
+    s = np.asarray(nvi_e, dtype=np.int64) + LLR_T_BASE - 2 * np.asarray(gsh, dtype=np.int64) \
+        - msb(gain) - 1 - PSH_K
+    return np.where(gain > 0, np.clip(s, 0, PSH_MAX), PSH_MAX).astype(np.int64)

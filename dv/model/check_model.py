@@ -297,7 +297,7 @@ def fixed_widths_hold():
         a, g, _ = dp.scale_channel(job, h, arith.FIXED)
         assert np.abs(a).max() <= 1 << (dp.SCALED_MSB + 1)
         rec = dp.factorize(job, h, q.nvi_m, q.nvi_e, arith.FIXED)
-        assert rec.r_diag.max() < 1 << 15 and (rec.r_diag >= 0).all()
+        assert rec.r_diag.max() < 1 << (dp.R_BITS - 1) and (rec.r_diag >= 0).all()
         sb = dp.rotate(job, rec, y, arith.FIXED)
         assert np.abs(sb.z).max() < 1 << (dp.Z_BITS - 1)
         paths = dp.search(job, sb, arith.FIXED)
@@ -432,7 +432,7 @@ def unused_antennas_read_as_zero():
 
 @check
 def full_scale_columns_saturate_r():
-    """Sixteen parts of 2^13 give a norm of 2^30, e = 15 and R(0,0) held at 2^15 - 1."""
+    """Sixteen parts of 2^13 give a norm of 2^30, e = 15 and R(0,0) held at 2^16 - 1."""
     import gen_qr_cases
     for mod in range(dp.MOD_N):
         job = dp.Job(mode=dp.SU, rank=1, mods=(mod,) * 4, ant8=True)
@@ -441,7 +441,7 @@ def full_scale_columns_saturate_r():
         a, _, _ = dp.scale_channel(job, h, arith.FIXED)
         assert (np.abs(a[:, 0]) == 1 << 13).all()
         rec = dp.factorize(job, h, 1 << 15, 20, arith.FIXED)
-        assert rec.r_diag[0, 0] == (1 << 15) - 1
+        assert rec.r_diag[0, 0] == (1 << 16) - 1
         assert gen_qr_cases.reconstruction_error(job, h[0], rec) <= 2.5
 
 
@@ -458,7 +458,7 @@ def eight_antenna_widths_and_signs():
             rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, ar)
             sb = dp.rotate(job, rec, q.y, ar)
             if name == "fixed":
-                assert (rec.r_diag >= 0).all() and rec.r_diag.max() < 1 << 15
+                assert (rec.r_diag >= 0).all() and rec.r_diag.max() < 1 << (dp.R_BITS - 1)
                 assert np.abs(sb.z).max() < 1 << (dp.Z_BITS - 1)
             llr[name] = dp.detect_job(job, sb, ar)
         assert (llr["fixed"] != 0).all() and (np.abs(llr["fixed"]) <= 90).all()
@@ -519,8 +519,12 @@ def ant8_register_and_record_layout():
     rec = dp.factorize(job, np.zeros((1, 4, 8, 2), dtype=np.int64), 0, 0, arith.FIXED)
     bits = records.rec(rec, 0, 5, 1, job)
     assert records.CTX_BITS == 4
-    assert bits.width == 2 + 4 * 8 * 2 * 16 + 4 * 16 + 12 * 16 + 8 + 12 + 5 + 16 + 6 + 4 + 1
+    assert bits.width == (2 + 4 * 8 * 2 * 16 + 4 * 17 + 12 * 17 + 8 + 12 + 5 + 5 + 16 + 5 + 16 + 6
+                          + 4 + 1)
     assert bits.value >> (bits.width - 2) == 1
+    # a zero noise weight takes the largest PED shift and the capped prior weight
+    assert (rec.pshift[0], rec.wy[0], rec.wsh[0]) == (31, 1 << 14, 7)
+    assert (bits.value >> 27) & ((1 << 26) - 1) == (31 << 21) | (1 << 19) | 7
 
 
 
@@ -554,8 +558,9 @@ def shift_case(seed, job, count, snr_db, spread=True):
 
 @check
 def column_shifts_and_r_entries():
-    """d_l lies in 0 to 3 and is 0 on inactive columns, A stays within 2^13, R of a column with
-    d = 0 equals its update coefficient c, and a weak column beside QPSK takes the full shift."""
+    """d_l lies in 0 to 7 and is 0 on inactive columns, A stays within 2^13, R of a column with
+    d = 1 equals its update coefficient c where c does not saturate, and a weak column beside QPSK
+    mostly takes a shift of 3 or more."""
     shifted = [0] * (dp.COL_SHIFT_MAX + 1)
     for index, job in enumerate(shift_jobs()):
         q = shift_case(40 + index, job, 300, 30)
@@ -566,17 +571,18 @@ def column_shifts_and_r_entries():
         for value in range(dp.COL_SHIFT_MAX + 1):
             shifted[value] += int(np.sum(d[:, :job.layers] == value))
         _, _, _, entries, update = dp._mgs(arith.FIXED, a, job.layers, False, d)
-        plain = np.broadcast_to((d == 0)[:, None, :, None], entries.shape)
+        plain = np.broadcast_to((d == 1)[:, None, :, None], entries.shape)
+        plain = plain & (np.abs(update) < (1 << 15) - 1)
         assert np.array_equal(entries[plain], update[plain])
         if job.mods[:2] == (0, 4) and job.mode == dp.SU:
-            assert (d[:, 1] == dp.COL_SHIFT_MAX).mean() > 0.5
+            assert (d[:, 1] >= 3).mean() > 0.5
     assert all(shifted), shifted
 
 
 @check
 def rotated_vector_within_bound():
     """|z_k| <= B_k on every part, B_k < 2^23, and the bound holds the samples that a symbol
-    could have produced: without noise it only acts where R(k,k) is below 64, so that the rounding
+    could have produced: without noise it only acts where R(k,k) is below 128, so that the rounding
     of y and H outweighs its margin of one step."""
     clamped = 0
     for index, job in enumerate(shift_jobs()):
@@ -593,35 +599,41 @@ def rotated_vector_within_bound():
             cut = np.abs(rotated_unclamped(job, rec, y)) > bound[:, :, None]
             clamped += int(cut.sum())
             if snr == 200:
-                assert not (cut & (rec.r_diag[:, :, None] >= 64)).any()
+                assert not (cut & (rec.r_diag[:, :, None] >= 128)).any()
     assert clamped > 0
 
 
 def rotated_unclamped(job, rec, y):
-    """sat(rnd(S_k, g - 1), 22) before the clamp, for the positions the job uses."""
+    """sat(rnd(S_k, g - 2), 23) before the clamp, for the positions the job uses."""
     y = np.array(y, dtype=np.int64)
     y[:, job.antennas:] = 0
     qr_, qi = rec.q[..., 0], rec.q[..., 1]
     yr, yi = y[:, None, :, 0], y[:, None, :, 1]
     s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2), np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
-    z = arith.FIXED.sat(arith.FIXED.rnd(s, rec.gsh[:, None, None] - 1), dp.Z_BITS)
+    z = dp.rotated_part(arith.FIXED, s, rec.gsh[:, None, None])
     if job.mode != dp.SFBC:
         z[:, job.rank:] = 0
     return z
 
 
 @check
-def one_ped_fits_the_metric():
-    """ssat is symmetric, one PED is at most 2^26 - 2^8, and the sum of two saturates."""
-    top = (1 << 26) - (1 << 8)
-    d = np.concatenate([np.arange(-(1 << 20), (1 << 20) + 1, 7),
-                        [-(1 << 40), -(1 << 19), (1 << 19) - 1, 1 << 19, 1 << 40]])
-    ped = arith.FIXED.ped(d)
-    assert np.array_equal(ped, arith.FIXED.ped(-d))
-    assert ped.max() == top and top < arith.MET_MAX
-    assert arith.FIXED.ped(np.array([-(1 << 19)]))[0] == top
+def ped_saturates_at_the_metric():
+    """ssat(d, 21) is symmetric, PED = min(ssat(d, 21)^2 >> s, MET_MAX) for every shift s, a
+    PED at s = 12 just fits the metric and below it saturates, and sums saturate at MET_MAX."""
+    d = np.concatenate([np.arange(-(1 << 21), (1 << 21) + 1, 7),
+                        [-(1 << 40), -(1 << 20), (1 << 20) - 1, 1 << 20, 1 << 40]])
+    far = ((1 << 20) - 1) ** 2
+    for s in range(32):
+        ped = arith.FIXED.ped(d, s)
+        assert np.array_equal(ped, arith.FIXED.ped(-d, s))
+        assert ped.max() == min(far >> s, arith.MET_MAX)
+        assert arith.FIXED.ped(np.array([-(1 << 40)]), s)[0] == ped.max()
+    assert arith.FIXED.ped(np.array([1 << 20]), 12)[0] == far >> 12 < arith.MET_MAX
+    assert arith.FIXED.ped(np.array([1 << 20]), 11)[0] == arith.MET_MAX
+    top = far >> 12
     assert arith.FIXED.madd(top, top) == arith.MET_MAX
-    assert arith.FIXED.madd(top, 255) == top + 255 and arith.FIXED.madd(top, 256) == arith.MET_MAX
+    gap = arith.MET_MAX - top
+    assert arith.FIXED.madd(top, gap) == arith.MET_MAX and arith.FIXED.madd(top, gap - 1) == top + gap - 1
 
 
 RECONSTRUCTION_BOUND = 2.5
@@ -631,13 +643,13 @@ RECONSTRUCTION_JOBS = 120
 
 @check
 def reconstruction_in_common_scale():
-    """Ac - Q R / 2^15 within 2.5 on every part, over the committed QR cases (which the generator
+    """Ac - Q R / 2^16 within 2.5 on every part, over the committed QR cases (which the generator
     must reproduce) and over random groups of every kind."""
     import gen_qr_cases as gqr
     committed = {}
     for name, seed, groups, plan, layout in (
             ("qr.txt", gqr.SEED, 600, gqr.plan4, records.LAYOUT_11),
-            ("qr8.txt", gqr.SEED8, 480, gqr.plan8, records.LAYOUT_12)):
+            ("qr8.txt", gqr.SEED8, 480, gqr.plan8, records.LAYOUT_13)):
         rng = np.random.default_rng(seed)
         worst = {}
         lines = [gqr.case_line(rng, job, kind, worst, layout) for job, kind in plan(rng, groups)]

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+import arith as arith_mod
 import constellation as cst
 
 SU, MU, SFBC = 0, 1, 2
@@ -14,16 +15,18 @@ ANT_N = 8
 BEAT_ANT_N = 4
 SLOT_N = 24
 BIT_N = 10
-Z_BITS = 22
+Z_BITS = 23
 Q_BITS = 16
-R_BITS = 16
+R_BITS = 17
+C_BITS = 16
 CSCALE = (46341, 20724, 10112, 5026, 2510)
 
 # The group shift leaves the scaled channel's parts below 2^(SCALED_MSB + 1)
 SCALED_MSB = 12
 GSH_MAX = 20
-COL_SHIFT_MAX = 3
-LLR_T_OFFSET = 12
+COL_SHIFT_MAX = 7
+# R carries one fraction bit more than the group's common scale of A
+R_FRACTION = 1
 OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 OFF_INDEX = {pair: index for index, pair in enumerate(OFF_PAIRS)}
 
@@ -57,6 +60,7 @@ class Job:
     group_size: int = 1
     llr_scale: int = 0x100
     llr_clip: int = 127
+    apr: bool = False
     lvec: dict = field(default_factory=lambda: dict(DEFAULT_L))
 
     def __post_init__(self):
@@ -108,6 +112,9 @@ class Record:
     gsh: np.ndarray     # (B,)
     nvi_m: np.ndarray   # (B,)
     nvi_e: np.ndarray   # (B,)
+    pshift: np.ndarray  # (B,) PED shift s
+    wy: np.ndarray      # (B,) prior conversion weight Y 2^-u
+    wsh: np.ndarray     # (B,) u
 
 
 @dataclass
@@ -120,9 +127,38 @@ class Sideband:
     gsh: np.ndarray
     nvi_m: np.ndarray
     nvi_e: np.ndarray
+    pshift: np.ndarray = None
+    # converted priors in position order as lcw_apr_t, all zero without priors
+    apr_nz: np.ndarray = None   # (B, position, bit)
+    apr_neg: np.ndarray = None  # (B, position, bit)
+    apr_pen: np.ndarray = None  # (B, position, bit)
+
+    def __post_init__(self):
+        shape = np.shape(self.gsh) + (POS_N, BIT_N)
+        if self.apr_nz is None:
+            self.apr_nz = np.zeros(shape, dtype=np.int64)
+            self.apr_neg = np.zeros(shape, dtype=np.int64)
+            self.apr_pen = np.zeros(shape, dtype=np.asarray(self.z).dtype)
 
     def take(self, index):
         return Sideband(*(getattr(self, f)[index] for f in self.__dataclass_fields__))
+
+    def has_priors(self):
+        return bool(np.any(self.apr_nz))
+
+    def shift(self, ndim):
+        """PED shift shaped to broadcast against (B, ...) of ndim axes."""
+        return np.asarray(self.pshift).reshape((-1,) + (1,) * (ndim - 1))
+
+    def penalty(self, k, d, values):
+        """pen_k,d of PAM values (B, ...) at position k and dimension d."""
+        nb = dim_bits(self.mods[:, k]).reshape((-1,) + (1,) * (values.ndim - 1))
+        labels = cst.LABELS[nb, cst.level_index(values, nb)]
+        extra = (slice(None),) + (None,) * (values.ndim - 1)
+        neg = self.apr_neg[:, k, d::2][extra]
+        pen = self.apr_pen[:, k, d::2][extra]
+        used = np.arange(cst.MAX_DIM_BITS) < nb[..., None]
+        return np.sum(np.where((labels != neg) & used, pen, 0), axis=-1)
 
 
 # channel scaling and QR
@@ -220,8 +256,8 @@ def _mgs(arith, cols, count, sort, shift, reserved=None):
         wr, wi = cols[..., 0], cols[..., 1]
         rho = np.stack([np.sum(qr_ * wr + qi * wi, axis=2),
                         np.sum(qr_ * wi - qi * wr, axis=2)], axis=-1)
-        r = arith.sat(arith.rnd(rho, 15 + shift[:, :, None]), R_BITS)
-        c = arith.sat(arith.rnd(rho, 15), R_BITS)
+        r = arith.sat(arith.rnd(rho, 15 - R_FRACTION + shift[:, :, None]), R_BITS)
+        c = arith.sat(arith.rnd(rho, 15), C_BITS)
         diag[:, k] = r[rows, chosen, 0]
         coef[:, k] = r
         update_coef[:, k] = c
@@ -275,9 +311,13 @@ def factorize(job, h, nvi_m, nvi_e, arith):
                 r_off[:, OFF_INDEX[(k, j)]] = coef[rows, k, order[:, j]]
         mods = np.array(job.mods)[layer]
 
+    nvi_m = np.asarray(nvi_m, dtype=np.int64) * np.ones(batch, dtype=np.int64)
+    nvi_e = np.asarray(nvi_e, dtype=np.int64) * np.ones(batch, dtype=np.int64)
+    pshift = arith_mod.ped_shift(nvi_m, job.llr_scale, nvi_e, g)
+    gain = arith.gain(nvi_m, job.llr_scale)
+    wy, wsh = arith.weight(gain, llr_shift(nvi_e, pshift, g))
     return Record(q=q, r_diag=diag, r_off=r_off, layer=layer, mods=mods, gsh=g,
-                  nvi_m=np.asarray(nvi_m, dtype=np.int64) * np.ones(batch, dtype=np.int64),
-                  nvi_e=np.asarray(nvi_e, dtype=np.int64) * np.ones(batch, dtype=np.int64))
+                  nvi_m=nvi_m, nvi_e=nvi_e, pshift=pshift, wy=wy, wsh=wsh)
 
 
 # rotation
@@ -298,6 +338,17 @@ def rotated_bound(job, rec):
     return bound
 
 
+def rotated_part(arith, s, gsh):
+    """sat(rnd(S, g - 2), 23), where g = 1 doubles S."""
+    shift = gsh - 1 - R_FRACTION
+    if arith.dtype == np.int64:
+        shift = np.broadcast_to(shift, np.shape(s))
+        s = np.where(shift >= 0, arith.rnd(s, np.maximum(shift, 0)), s << np.maximum(-shift, 0))
+    else:
+        s = arith.rnd(s, shift)
+    return arith.sat(s, Z_BITS)
+
+
 def rotate(job, rec, y, arith):
     """Sideband of each RE, y (B, antenna, 2) against the record of its group (B)."""
     y = np.array(y, dtype=arith.dtype)
@@ -306,7 +357,7 @@ def rotate(job, rec, y, arith):
     yr, yi = y[:, None, :, 0], y[:, None, :, 1]
     s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2),
                   np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
-    z = arith.sat(arith.rnd(s, rec.gsh[:, None, None] - 1), Z_BITS)
+    z = rotated_part(arith, s, rec.gsh[:, None, None])
 
     # the floating-point run clamps too, to its own bound
     bound = rotated_bound(job, rec)[:, :, None]
@@ -314,7 +365,7 @@ def rotate(job, rec, y, arith):
     if job.mode != SFBC:
         z[:, job.rank:] = 0
     return Sideband(z=z, r_diag=rec.r_diag, r_off=rec.r_off, layer=rec.layer, mods=rec.mods,
-                    gsh=rec.gsh, nvi_m=rec.nvi_m, nvi_e=rec.nvi_e)
+                    gsh=rec.gsh, nvi_m=rec.nvi_m, nvi_e=rec.nvi_e, pshift=rec.pshift)
 
 
 # search
@@ -380,9 +431,11 @@ def top_stage(job, sb, arith):
     sym[:, :, top, 0] = parents[rows[:, None], parent]
     sym[:, :, top, 1] = children[rows[:, None], child]
     ped = arith.zeros((batch, SLOT_N, POS_N))
+    sh = sb.shift(2)
     ped[:, :, top] = arith.madd(
-        arith.ped(sb.z[:, None, top, 0] - r[:, None] * sym[:, :, top, 0]),
-        arith.ped(sb.z[:, None, top, 1] - r[:, None] * sym[:, :, top, 1]))
+        arith.madd(arith.ped(sb.z[:, None, top, 0] - r[:, None] * sym[:, :, top, 0], sh),
+                   arith.ped(sb.z[:, None, top, 1] - r[:, None] * sym[:, :, top, 1], sh)),
+        position_penalty(sb, top, sym[:, :, top]))
     sym[~valid] = 0
     ped[~valid] = 0
     return Paths(sym=sym, ped=ped, metric=ped[:, :, top].copy(), valid=valid)
@@ -407,11 +460,20 @@ def lower_stages(job, sb, paths, start, arith):
         r = np.broadcast_to(sb.r_diag[:, None, k], e.shape[:2])
         nb = np.broadcast_to(dim_bits(sb.mods[:, None, k]), e.shape[:2])
         s = np.stack([slice_dim(e[..., d], r, nb) for d in range(2)], axis=-1)
-        ped = arith.madd(arith.ped(e[..., 0] - r * s[..., 0]), arith.ped(e[..., 1] - r * s[..., 1]))
+        sh = sb.shift(2)
+        ped = arith.madd(arith.ped(e[..., 0] - r * s[..., 0], sh), arith.ped(e[..., 1] - r * s[..., 1], sh))
+        ped = arith.madd(ped, position_penalty(sb, k, s))
         paths.sym[:, :, k] = np.where(paths.valid[..., None], s, 0)
         paths.ped[:, :, k] = ped
         paths.metric = np.where(paths.valid, arith.madd(paths.metric, ped), 0)
     return paths
+
+
+def position_penalty(sb, k, sym):
+    """pen_k,0 + pen_k,1 of symbols (B, K, 2) at position k, zero without priors."""
+    if not sb.has_priors():
+        return 0
+    return sb.penalty(k, 0, sym[..., 0]) + sb.penalty(k, 1, sym[..., 1])
 
 
 def search(job, sb, arith):
@@ -457,6 +519,9 @@ def flip_paths(job, sb, paths, arith):
         labels = cst.LABELS[nb]
         e = cancel(job, sb, sym_m[:, None], k)[:, 0]
         r = sb.r_diag[:, k]
+        sh = sb.shift(1)
+        priors = sb.has_priors()
+        bit_used = np.arange(cst.MAX_DIM_BITS)[None, :] < nb[:, None]
         for d in range(2):
             distance = np.abs(e[:, d, None] - r[:, None] * levels).astype(np.float64)
             own = labels[rows, cst.level_index(sym_m[:, k, d], nb)]
@@ -464,10 +529,23 @@ def flip_paths(job, sb, paths, arith):
                 allowed = ok & (labels[:, :, i] != own[:, i, None])
                 pick = np.argmin(np.where(allowed, distance, np.inf), axis=1)
                 f = d * cst.MAX_DIM_BITS + i
-                flips.sym[:, f, k, d] = levels[rows, pick]
+                value = levels[rows, pick]
+                if priors:
+                    # bit i flipped and the other bits on their priors' signs, kept only when
+                    # strictly cheaper, so zero priors keep the nearest value
+                    want = np.where(sb.apr_nz[:, k, d::2] != 0, sb.apr_neg[:, k, d::2], own)
+                    want[:, i] = 1 - own[:, i]
+                    match = np.all((labels == want[:, None, :]) | ~bit_used[:, None, :], axis=2) & ok
+                    other = levels[rows, np.argmax(match, axis=1)]
+                    cost = [arith.madd(arith.ped(e[:, d] - r * v, sh), sb.penalty(k, d, v))
+                            for v in (value, other)]
+                    value = np.where(cost[1] < cost[0], other, value)
+                flips.sym[:, f, k, d] = value
                 flips.valid[:, f] = (i < nb) & (job.mode != MU or k == job.rank - 1)
-        ped_k = arith.madd(arith.ped(e[:, None, 0] - r[:, None] * flips.sym[:, :, k, 0]),
-                           arith.ped(e[:, None, 1] - r[:, None] * flips.sym[:, :, k, 1]))
+        sh = sb.shift(2)
+        ped_k = arith.madd(arith.ped(e[:, None, 0] - r[:, None] * flips.sym[:, :, k, 0], sh),
+                           arith.ped(e[:, None, 1] - r[:, None] * flips.sym[:, :, k, 1], sh))
+        ped_k = arith.madd(ped_k, position_penalty(sb, k, flips.sym[:, :, k]))
         above = arith.zeros(batch)
         for j in range(job.rank - 1, k, -1):
             above = arith.madd(above, ped_m[:, j])
@@ -557,13 +635,23 @@ def _soft_from_dims(values, deltas, nb):
     return valid, np.where(valid, bits, 0), np.where(valid, delta, 0)
 
 
+def level_penalty(sb, k, d, nb):
+    """pen_k,d of every PAM value (B, MAX_LEVELS) of a grid, zero without priors."""
+    if not sb.has_priors():
+        return 0
+    levels, ok = _levels(nb)
+    return np.where(ok, sb.penalty(k, d, np.where(ok, levels, -1)), 0)
+
+
 def rank1(sb, arith):
     nb = dim_bits(sb.mods[:, 0])
     levels, _ = _levels(nb)
     r = sb.r_diag[:, 0, None]
+    sh = sb.shift(2)
     values, deltas = [], []
     for d in range(2):
-        metric = arith.ped(sb.z[:, 0, d, None] - r * levels)
+        metric = arith.madd(arith.ped(sb.z[:, 0, d, None] - r * levels, sh),
+                            level_penalty(sb, 0, d, nb))
         v, dl = _dim_soft(arith, metric, nb)
         values.append(v)
         deltas.append(dl)
@@ -583,13 +671,19 @@ def sfbc_pair(even, odd, arith):
     zo, q00, q11 = odd.z[:, 2:], odd.r_diag[:, 2, None], odd.r_diag[:, 3, None]
     q01 = odd.r_off[:, OFF_INDEX[(2, 3)]]
 
-    # x2 first
-    m_re = arith.madd(arith.ped(z[:, 1, 0, None] + r11 * levels),
-                      arith.ped(zo[:, 1, 0, None] - q11 * levels))
-    m_im = arith.madd(arith.ped(z[:, 1, 1, None] - r11 * levels),
-                      arith.ped(zo[:, 1, 1, None] - q11 * levels))
-    x2_re, d2_re = _dim_soft(arith, m_re, nb)
-    x2_im, d2_im = _dim_soft(arith, m_im, nb)
+    sh = even.shift(2)
+
+    # x2 first, decided for the cancellation without its prior
+    m_re = arith.madd(arith.ped(z[:, 1, 0, None] + r11 * levels, sh),
+                      arith.ped(zo[:, 1, 0, None] - q11 * levels, sh))
+    m_im = arith.madd(arith.ped(z[:, 1, 1, None] - r11 * levels, sh),
+                      arith.ped(zo[:, 1, 1, None] - q11 * levels, sh))
+    x2_re, _ = _dim_soft(arith, m_re, nb)
+    x2_im, _ = _dim_soft(arith, m_im, nb)
+
+    # the odd RE sends x2 decided again with its own priors
+    x2 = [_dim_soft(arith, arith.madd(m, level_penalty(odd, 0, d, nb)), nb)
+          for d, m in enumerate((m_re, m_im))]
 
     # cancel, u = z0 + R(0,1) conj(x2) and u' = z'0 - R'(0,1) x2
     u_re = z[:, 0, 0] + (r01[:, 0] * x2_re + r01[:, 1] * x2_im)
@@ -597,26 +691,88 @@ def sfbc_pair(even, odd, arith):
     v_re = zo[:, 0, 0] - (q01[:, 0] * x2_re - q01[:, 1] * x2_im)
     v_im = zo[:, 0, 1] - (q01[:, 0] * x2_im + q01[:, 1] * x2_re)
 
-    m_re = arith.madd(arith.ped(u_re[:, None] - r00 * levels),
-                      arith.ped(v_re[:, None] - q00 * levels))
-    m_im = arith.madd(arith.ped(u_im[:, None] - r00 * levels),
-                      arith.ped(v_im[:, None] + q00 * levels))
-    x1_re, d1_re = _dim_soft(arith, m_re, nb)
-    x1_im, d1_im = _dim_soft(arith, m_im, nb)
+    m_re = arith.madd(arith.ped(u_re[:, None] - r00 * levels, sh),
+                      arith.ped(v_re[:, None] - q00 * levels, sh))
+    m_im = arith.madd(arith.ped(u_im[:, None] - r00 * levels, sh),
+                      arith.ped(v_im[:, None] + q00 * levels, sh))
+    x1_re, d1_re = _dim_soft(arith, arith.madd(m_re, level_penalty(even, 0, 0, nb)), nb)
+    x1_im, d1_im = _dim_soft(arith, arith.madd(m_im, level_penalty(even, 0, 1, nb)), nb)
     return (_soft_from_dims([x1_re, x1_im], [d1_re, d1_im], nb),
-            _soft_from_dims([x2_re, x2_im], [d2_re, d2_im], nb))
+            _soft_from_dims([x2[0][0], x2[1][0]], [x2[0][1], x2[1][1]], nb))
 
 
 # LLRs
 
 
-def llr_values(job, sb, dec, delta, arith):
-    """Signed LLRs from decision bits and metric differences (B, ..., bit)."""
+def llr_shift(nvi_e, pshift, gsh):
+    """T = NVI_E + 26 - s - 2g, because a metric unit is 2^(s + 2g - 34) units of |y|^2."""
+    return np.asarray(nvi_e) + arith_mod.LLR_T_BASE - np.asarray(pshift) - 2 * np.asarray(gsh)
+
+
+def llr_t(sb):
+    return llr_shift(sb.nvi_e, sb.pshift, sb.gsh)
+
+
+def llr_values(job, sb, dec, delta, arith, nz=None, neg=None, pen=None):
+    """Signed LLRs from decision bits and metric differences (B, ..., bit).
+
+    A bit with a prior (nz, neg, pen in the shape of delta) sends its extrinsic
+    value: the signed converted prior is taken out of the signed metric
+    difference before scaling, and there is no floor of 1.
+    """
     extra = (1,) * (delta.ndim - 1)
     gain = arith.gain(sb.nvi_m, job.llr_scale).reshape((-1,) + extra)
-    t = (sb.nvi_e + LLR_T_OFFSET - 2 * sb.gsh).reshape((-1,) + extra)
+    t = llr_t(sb).reshape((-1,) + extra)
     magnitude = arith.llr_magnitude(delta, gain, t, job.llr_clip)
-    return np.where(dec == 1, -magnitude, magnitude)
+    post = np.where(dec == 1, -magnitude, magnitude)
+    if nz is None or not np.any(nz):
+        return post
+    x = np.where(dec == 1, -delta, delta) - np.where(neg == 1, -pen, pen)
+    ext = arith.llr_magnitude(np.abs(x), gain, t, job.llr_clip, floor=0)
+    return np.where(nz == 0, post, np.where(x < 0, -ext, ext))
+
+
+def prior_positions(job, sb, prior):
+    """Prior bytes (B, n) in LLR group order to (B, position, bit), by the layer map."""
+    batch = len(sb.gsh)
+    prior = np.asarray(prior, dtype=np.int64).reshape(batch, -1)
+    out = np.zeros((batch, POS_N, BIT_N), dtype=np.int64)
+    if job.mode == SFBC or job.rank == 1:
+        n = int(qm(job.mods[0]))
+        out[:, 0, :n] = prior[:, :n]
+    elif job.mode == MU:
+        n = int(qm(job.mods[job.wanted]))
+        out[:, job.rank - 1, :n] = prior[:, :n]
+    else:
+        rows = np.arange(batch)
+        start = 0
+        for layer in range(job.rank):
+            n = int(qm(job.mods[layer]))
+            pos = np.argmax(sb.layer[:, :job.rank] == layer, axis=1)
+            out[rows, pos, :n] = prior[:, start:start + n]
+            start += n
+    return out
+
+
+def attach_priors(job, sb, prior, arith):
+    """Sideband with the converted priors of prior (B, n), int bytes in LLR group order.
+
+    n is job.llr_count(). In SFBC each RE's group holds the priors of the
+    symbol that RE sends, which go to its position 0.
+    """
+    if np.shape(prior)[-1] != job.llr_count():
+        raise ValueError(f"prior groups of {np.shape(prior)[-1]} bytes, the job sends {job.llr_count()}")
+    placed = prior_positions(job, sb, prior)
+    gain = arith.gain(sb.nvi_m, job.llr_scale)
+    wy, wsh = arith.weight(gain, llr_t(sb))
+    pen = arith.penalty(placed, np.asarray(wy)[:, None, None], np.asarray(wsh)[:, None, None])
+    if arith.dtype == np.int64:
+        assert np.all(pen < 1 << arith_mod.PEN_BITS)
+    out = sb.take(np.arange(len(sb.gsh)))
+    out.apr_nz = (placed != 0).astype(np.int64)
+    out.apr_neg = (placed < 0).astype(np.int64)
+    out.apr_pen = np.where(placed != 0, pen, 0)
+    return out
 
 
 def layer_order(job, sb, llr):
@@ -632,21 +788,33 @@ def layer_order(job, sb, llr):
     return out
 
 
+def detect_job_bits(job, sb, arith, pair_sb=None):
+    """LLRs and decision bits per RE in transmitted order, as detect_job returns LLRs."""
+    if job.mode == SFBC:
+        n = job.llr_count()
+        (_, dec1, d1), (_, dec2, d2) = sfbc_pair(sb, pair_sb, arith)
+        x1 = llr_values(job, sb, dec1, d1, arith, sb.apr_nz[:, 0], sb.apr_neg[:, 0], sb.apr_pen[:, 0])
+        x2 = llr_values(job, sb, dec2, d2, arith, pair_sb.apr_nz[:, 0], pair_sb.apr_neg[:, 0],
+                        pair_sb.apr_pen[:, 0])
+        return (x1[:, :n], x2[:, :n]), (dec1[:, :n], dec2[:, :n])
+    if job.rank == 1:
+        n = job.llr_count()
+        _, dec, delta = rank1(sb, arith)
+        llr = llr_values(job, sb, dec, delta, arith, sb.apr_nz[:, 0], sb.apr_neg[:, 0], sb.apr_pen[:, 0])
+        return llr[:, :n], dec[:, :n]
+    paths = search(job, sb, arith)
+    soft = counter_hypotheses(job, sb, paths, arith)
+    llr = llr_values(job, sb, soft.dec, soft.delta, arith, sb.apr_nz, sb.apr_neg, sb.apr_pen)
+    order = [sb.take(b) for b in range(len(llr))]
+    return (np.array([layer_order(job, order[b], llr[b]) for b in range(len(llr))]),
+            np.array([layer_order(job, order[b], soft.dec[b]) for b in range(len(llr))]))
+
+
 def detect_job(job, sb, arith, pair_sb=None):
     """LLRs per RE in transmitted order, (B, n), for REs of one job.
 
     For SFBC, sb holds the even REs' sidebands and pair_sb the matching odd
     REs' (zero for a lone even RE); both halves are returned, even first.
+    The priors come with each sideband (attach_priors).
     """
-    if job.mode == SFBC:
-        (v1, dec1, d1), (v2, dec2, d2) = sfbc_pair(sb, pair_sb, arith)
-        n = job.llr_count()
-        return (llr_values(job, sb, dec1, d1, arith)[:, :n],
-                llr_values(job, sb, dec2, d2, arith)[:, :n])
-    if job.rank == 1:
-        _, dec, delta = rank1(sb, arith)
-        return llr_values(job, sb, dec, delta, arith)[:, :job.llr_count()]
-    paths = search(job, sb, arith)
-    soft = counter_hypotheses(job, sb, paths, arith)
-    llr = llr_values(job, sb, soft.dec, soft.delta, arith)
-    return np.array([layer_order(job, sb.take(b), llr[b]) for b in range(len(llr))])
+    return detect_job_bits(job, sb, arith, pair_sb)[0]

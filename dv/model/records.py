@@ -10,7 +10,11 @@ import datapath as dp
 LVAL_BITS = 5
 MOD_BITS = 3
 SYM_BITS = 6
-MET_BITS = 26
+MET_BITS = 28
+R_BITS = dp.R_BITS
+PRIOR_BITS = 8
+PEN_BITS = 14
+LLR_N = 40
 LVEC_LEN = {dp.QPSK: 2, dp.QAM16: 4, dp.QAM64: 8, dp.QAM256: 16, dp.QAM1024: 32}
 
 
@@ -23,10 +27,11 @@ def _ctx_bits():
 
 CTX_BITS = _ctx_bits()
 
-# The 1.1 layout has four antennas and no ant8 bit. Its case files stay as they
-# were written, so it is kept beside the current one.
+# The 1.1 layout has four antennas and no ant8 bit, and 1.2 no apr bit. The
+# four-antenna QR cases keep the 1.1 descriptor, so it is kept beside the current one.
 LAYOUT_11 = "1.1"
 LAYOUT_12 = "1.2"
+LAYOUT_13 = "1.3"
 
 
 class Bits:
@@ -63,8 +68,10 @@ def put_nested(bits, values, width):
 
 def desc(job, layout=LAYOUT_11):
     bits = Bits()
+    if layout == LAYOUT_13:
+        bits.put(job.apr, 1)
     bits.put(job.mode, 2).put(job.rank - 1, 2).put(job.ant2, 1)
-    if layout == LAYOUT_12:
+    if layout in (LAYOUT_12, LAYOUT_13):
         bits.put(job.ant8, 1)
     bits.put(job.wanted, 2)
     bits.array(job.mods, MOD_BITS)
@@ -83,28 +90,46 @@ def grp(h, nvi_m, nvi_e, ctx, err):
 
 
 def rec(record, index, ctx, err, job=None):
-    """The 1.2 layout, with the antenna flags on top, when the job is given."""
+    """lcw_rec_t, with the antenna flags on top when the job is given."""
     bits = Bits()
     if job is not None:
         assert record.q.shape[2] == dp.ANT_N
         bits.put(job.ant2, 1).put(job.ant8, 1)
     put_nested(bits, record.q[index], 16)
-    bits.array(record.r_diag[index], 16)
-    put_nested(bits, record.r_off[index], 16)
+    bits.array(record.r_diag[index], R_BITS)
+    put_nested(bits, record.r_off[index], R_BITS)
     bits.array(record.layer[index], 2)
     bits.array(record.mods[index], MOD_BITS)
-    bits.put(record.gsh[index], 5).put(record.nvi_m[index], 16).put(record.nvi_e[index], 6)
+    bits.put(record.gsh[index], 5).put(record.pshift[index], 5)
+    bits.put(record.wy[index], 16).put(record.wsh[index], 5)
+    bits.put(record.nvi_m[index], 16).put(record.nvi_e[index], 6)
     return bits.put(ctx, CTX_BITS).put(err, 1)
 
 
 def sideband(sb, index):
     bits = Bits()
     put_nested(bits, sb.z[index], dp.Z_BITS)
-    bits.array(sb.r_diag[index], 16)
-    put_nested(bits, sb.r_off[index], 16)
+    bits.array(sb.r_diag[index], R_BITS)
+    put_nested(bits, sb.r_off[index], R_BITS)
     bits.array(sb.layer[index], 2)
     bits.array(sb.mods[index], MOD_BITS)
-    return bits.put(sb.gsh[index], 5).put(sb.nvi_m[index], 16).put(sb.nvi_e[index], 6)
+    bits.put(sb.gsh[index], 5).put(sb.pshift[index], 5)
+    return bits.put(sb.nvi_m[index], 16).put(sb.nvi_e[index], 6)
+
+
+def apr(sb, index):
+    """lcw_apr_t of one RE: nz, neg and pen per position and bit."""
+    bits = Bits()
+    put_nested(bits, sb.apr_nz[index], 1)
+    put_nested(bits, sb.apr_neg[index], 1)
+    return put_nested(bits, sb.apr_pen[index], PEN_BITS)
+
+
+def apr_grp(prior):
+    """lcw_apr_grp_t of one RE's prior bytes in LLR group order, zero past the group."""
+    values = np.zeros(LLR_N, dtype=np.int64)
+    values[:len(prior)] = prior
+    return Bits().array(values, PRIOR_BITS)
 
 
 def lanes(paths, index):
