@@ -10,13 +10,14 @@ DESC_L = {dp.QPSK: (0x050,), dp.QAM16: (0x054,), dp.QAM64: (0x058, 0x05C),
 # DESC_CFG fields
 CFG_MOD = 16
 CFG_MODX = 24
+CFG_APR = 28
 L_ENTRY_MASK = 0x1F
 
 
 def register_words(job):
     """Every descriptor register of a job, in write order."""
     cfg = (job.mode | (job.rank - 1) << 2 | int(job.ant2) << 4 | int(job.ant8) << 5
-           | job.wanted << 6 | job.tag << 8)
+           | job.wanted << 6 | job.tag << 8 | int(job.apr) << CFG_APR)
     for layer, mod in enumerate(job.mods):
         cfg |= (mod & 3) << (CFG_MOD + 2 * layer) | (mod >> 2) << (CFG_MODX + layer)
     words = {DESC_CFG: cfg, DESC_SIZE: job.re_count | job.group_size << 16,
@@ -46,4 +47,5 @@ def job_from_words(words):
     return dp.Job(mode=cfg & 3, rank=((cfg >> 2) & 3) + 1, mods=mods,
                   ant2=bool(cfg >> 4 & 1), ant8=bool(cfg >> 5 & 1), wanted=(cfg >> 6) & 3, tag=(cfg >> 8) & 0xFF,
                   re_count=size & 0xFFFF, group_size=(size >> 16) & 0xFF,
-                  llr_scale=llr & 0xFFFF, llr_clip=(llr >> 16) & 0x7F, lvec=lvec)
+                  llr_scale=llr & 0xFFFF, llr_clip=(llr >> 16) & 0x7F, lvec=lvec,
+                  apr=bool(cfg >> CFG_APR & 1))
