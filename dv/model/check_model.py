@@ -12,6 +12,7 @@ import detector as det
 import framing as fr
 import gen_top_cases as gtc
 import maxlog_ml
+import priors
 import records
 import regmap
 import stimulus as st
@@ -26,11 +27,20 @@ PARTIAL_L = {
     10: [5, 4, 4, 3, 3, 2, 2, 1] + [0] * 24,
 }
 CHECKS = []
+KNOWN = {}
 
 
 def check(func):
     CHECKS.append(func)
     return func
+
+
+def known_failure(reason):
+    """Mark a check that fails with the specified algorithm; it still runs and reports."""
+    def mark(func):
+        KNOWN[func.__name__] = reason
+        return func
+    return mark
 
 
 def random_case(seed, count, antennas, mods, snr_db):
@@ -676,17 +686,265 @@ def reconstruction_in_common_scale():
     assert largest <= RECONSTRUCTION_BOUND
 
 
+@check
+def apr_register_and_descriptor():
+    """APR is DESC_CFG bit 28, a 1.2 job leaves it clear, and lcw_desc_t carries it on top."""
+    job = dp.Job(mode=dp.SU, rank=2, mods=(4, 4, 1, 0), apr=True, tag=3)
+    words = regmap.register_words(job)
+    assert words[regmap.DESC_CFG] >> 28 == 1 and regmap.job_from_words(words).apr
+    assert regmap.register_words(dp.Job())[regmap.DESC_CFG] >> 28 == 0
+    bits = records.desc(job, records.LAYOUT_13)
+    assert bits.width == records.desc(job, records.LAYOUT_12).width + 1
+    assert bits.value >> (bits.width - 1) == 1
+
+
+# Priors
+
+
+PRIOR_JOBS = {
+    "su-qpsk-2x2": dict(mode=dp.SU, rank=2, mods=(0, 0, 0, 0), ant2=True),
+    "su-16qam-2x2": dict(mode=dp.SU, rank=2, mods=(1, 1, 1, 1), ant2=True),
+    "su-256qam-2x2": dict(mode=dp.SU, rank=2, mods=(3, 3, 3, 3), ant2=True),
+    "su-16qam-4x4": dict(mode=dp.SU, rank=4, mods=(1, 1, 1, 1)),
+    "su-mixed-4x4": dict(mode=dp.SU, rank=4, mods=(2, 1, 3, 0)),
+    "su-1024qam-4x3": dict(mode=dp.SU, rank=3, mods=(4, 0, 2, 0)),
+    "mu-64qam-4x3": dict(mode=dp.MU, rank=3, mods=(0, 2, 0, 0), wanted=1),
+    "mu-1024qam-4x4": dict(mode=dp.MU, rank=4, mods=(4, 0, 0, 0), wanted=0),
+    "rank1-qpsk": dict(mode=dp.SU, rank=1, mods=(0, 0, 0, 0)),
+    "rank1-256qam": dict(mode=dp.SU, rank=1, mods=(3, 3, 3, 3)),
+    "rank1-1024qam": dict(mode=dp.SU, rank=1, mods=(4, 4, 4, 4)),
+    "sfbc-16qam": dict(mode=dp.SFBC, rank=2, mods=(1, 1, 1, 1), ant2=True),
+    "sfbc-1024qam": dict(mode=dp.SFBC, rank=2, mods=(4, 4, 4, 4), ant2=True),
+}
+# NVI_M 0x8000 at LLR scale 1.0: NVI_E 16 leaves the weight uncapped (8 metric units per LLR
+# unit at g = 1), NVI_E 30 caps it
+ZERO_CHANNEL_NVI_E = (16, 30)
+
+
+def zero_channel_case(name, nvi_e, count=200, seed=5):
+    """A prior job on an all-zero channel: LLRs and priors in group order."""
+    job = dp.Job(apr=True, **PRIOR_JOBS[name])
+    rng = np.random.default_rng([seed, nvi_e, len(name)])
+    n = job.llr_count()
+    prior = rng.integers(-128, 128, size=(count, n))
+    prior[rng.random((count, n)) < 0.2] = 0
+    h = np.zeros((count, 4, 4, 2), dtype=np.int64)
+    y = np.zeros((count, 4, 2), dtype=np.int64)
+    llr, dec = priors.detect(job, h, y, 0x8000, nvi_e, prior, arith.FIXED)
+    return job, prior, llr, dec
+
+
+def zero_channel_misses(names):
+    """Cases in which the extrinsic of a zero channel differs from the exact MAP's."""
+    misses = []
+    for nvi_e in ZERO_CHANNEL_NVI_E:
+        for name in names:
+            job, prior, llr, _ = zero_channel_case(name, nvi_e)
+            if job.mode == dp.SFBC:
+                # each symbol alone on a zero channel, whose MAP value is its own prior
+                expected = np.zeros(prior.shape)
+            else:
+                rank = job.rank
+                consts = [st.nr_constellation(int(dp.qm(m))) for m in job.mods[:rank]]
+                zero = np.zeros((len(prior), 4, rank), dtype=complex)
+                _, expected, _ = priors.exact_map(job, zero, np.zeros((len(prior), 4), dtype=complex),
+                                                  np.ones(len(prior)), consts, prior)
+            assert np.abs(expected).max() < 1e-9
+            # a bit without a prior keeps the floor of 1
+            with_prior = prior != 0
+            wrong = np.flatnonzero(np.any(np.where(with_prior, llr != 0, np.abs(llr) != 1), axis=1))
+            if len(wrong):
+                i = wrong[0]
+                misses.append(f"{name} NVI_E {nvi_e}: {len(wrong)} of {len(prior)} REs, e.g. priors "
+                              f"{prior[i].tolist()} expected 0 where non-zero and 1 in magnitude elsewhere, seen "
+                              f"{llr[i].tolist()}")
+    return misses
+
+
+@check
+def zero_channel_priors_rank1_and_sfbc():
+    """Rank 1 and SFBC on an all-zero channel send extrinsic 0 for every bit with a prior, as the
+    exact max-log MAP does, at an uncapped and a capped weight."""
+    misses = zero_channel_misses([n for n in PRIOR_JOBS if n.startswith(("rank1", "sfbc"))])
+    assert not misses, "; ".join(misses)
+
+
+@check
+@known_failure("The lower stages and re-detection slice by distance alone, so on a zero channel "
+               "they ignore the priors of the positions below the top and the list misses the "
+               "candidates that follow them.")
+def zero_channel_priors_search_modes():
+    """Single-user rank 2 to 4 and multi-user on an all-zero channel send extrinsic 0 for every bit
+    with a prior, as the exact max-log MAP does, at an uncapped and a capped weight."""
+    misses = zero_channel_misses([n for n in PRIOR_JOBS if n.startswith(("su", "mu"))])
+    for miss in misses:
+        print(f"  {miss}")
+    assert not misses, f"{len(misses)} cases differ"
+
+
+@check
+def p2_sibling_prior():
+    """2x2 16-QAM on a zero channel with priors +50 on b0 and -50 on b2 of the layer at position 0:
+    both bits send extrinsic 0 and the decision follows the priors."""
+    for nvi_e in ZERO_CHANNEL_NVI_E:
+        job = dp.Job(apr=True, **PRIOR_JOBS["su-16qam-2x2"])
+        h = np.zeros((1, 4, 4, 2), dtype=np.int64)
+        y = np.zeros((1, 4, 2), dtype=np.int64)
+        rec = dp.factorize(job, h, 0x8000, nvi_e, arith.FIXED)
+        start = 4 * int(rec.layer[0, 0])
+        prior = np.zeros((1, 8), dtype=np.int64)
+        prior[0, start], prior[0, start + 2] = 50, -50
+        llr, dec = priors.detect(job, h, y, 0x8000, nvi_e, prior, arith.FIXED)
+        assert llr[0, start] == 0 and llr[0, start + 2] == 0, (nvi_e, llr)
+        assert dec[0, start] == 0 and dec[0, start + 2] == 1, (nvi_e, dec)
+
+
+def weak_noise_misses(names, weights):
+    """Cases in which a zero or tiny noise weight with strong priors sends an extrinsic value."""
+    misses = []
+    for name in names:
+        kw = PRIOR_JOBS[name]
+        mods = kw["mods"][:2 if kw["mode"] == dp.SFBC else kw["rank"]]
+        job, q = fixed_case(31, 200, 2 if kw.get("ant2") else 4, mods, 20, kw["mode"],
+                            kw.get("wanted", 0))
+        job.ant2, job.apr = bool(kw.get("ant2")), True
+        rng = np.random.default_rng(32)
+        prior = rng.choice([-128, -127, -100, 100, 127, 0], size=(200, job.llr_count()))
+        for nvi_m, nvi_e in weights:
+            llr, _ = priors.detect(job, q.h, q.y, nvi_m, nvi_e, prior, arith.FIXED)
+            wrong = np.flatnonzero(np.any(np.where(prior != 0, llr != 0, np.abs(llr) != 1), axis=1))
+            if len(wrong):
+                i = wrong[0]
+                misses.append(f"{name} NVI_M {nvi_m:#x} NVI_E {nvi_e}: {len(wrong)} of 200 REs, e.g. "
+                              f"priors {prior[i].tolist()}, seen {llr[i].tolist()}")
+    return misses
+
+
+ZERO_WEIGHTS = ((0, 0), (0, 40))
+TINY_WEIGHTS = ((0x8000, 63), (0xFFFF, 63))
+
+
+@check
+def zero_noise_weight_gives_zero_extrinsic():
+    """NVI_M 0 (the zero groups of the channel error policy) in every mode, and a tiny noise weight
+    in rank 1 and SFBC, send extrinsic 0 for every bit with a strong prior and 1 in magnitude for
+    the others."""
+    misses = weak_noise_misses(list(PRIOR_JOBS), ZERO_WEIGHTS)
+    misses += weak_noise_misses([n for n in PRIOR_JOBS if n.startswith(("rank1", "sfbc"))],
+                                TINY_WEIGHTS)
+    assert not misses, "; ".join(misses)
+
+
+@check
+@known_failure("As on a zero channel, the lower stages and re-detection slice by distance alone "
+               "while the penalties outweigh every distance.")
+def tiny_noise_weight_search_modes():
+    """A tiny noise weight with strong priors in single-user rank 2 to 4 and multi-user sends
+    extrinsic 0 for every bit with a prior and 1 in magnitude for the others."""
+    misses = weak_noise_misses([n for n in PRIOR_JOBS if n.startswith(("su", "mu"))], TINY_WEIGHTS)
+    for miss in misses:
+        print(f"  {miss}")
+    assert not misses, f"{len(misses)} cases differ"
+
+
+@check
+def zero_priors_are_no_priors():
+    """A prior job whose priors are all zero sends exactly the LLRs of the same job without
+    priors, in the fixed-point and the floating-point run."""
+    for index, (name, kw) in enumerate(PRIOR_JOBS.items()):
+        count = 200
+        antennas = 2 if kw.get("ant2") else 4
+        mods = kw["mods"][:2 if kw["mode"] == dp.SFBC else kw["rank"]]
+        job, q = fixed_case(40 + index, count, antennas, mods, 18, kw["mode"], kw.get("wanted", 0))
+        job.ant2 = bool(kw.get("ant2"))
+        for ar in (arith.FIXED, arith.REAL):
+            plain, _ = priors.detect(job, q.h, q.y, q.nvi_m, q.nvi_e, None, ar)
+            job.apr = True
+            zero, _ = priors.detect(job, q.h, q.y, q.nvi_m, q.nvi_e,
+                                    np.zeros((count, job.llr_count()), dtype=np.int64), ar)
+            job.apr = False
+            assert np.array_equal(plain, zero), name
+
+
+@check
+def prior_conversion_weight():
+    """SEED[0] = 32514 and SEED[63] = 16448, the weight Y 2^-u lies within 2^-12 of 2^T / G below
+    the cap, every penalty fits 14 bits, and a = -128 converts as -127."""
+    assert arith.RECIP_SEED[0] == 32514 and arith.RECIP_SEED[63] == 16448
+    gain = np.arange(1, 1 << 16)
+    for t in (-20, 0, 5, 10, 23, 40):
+        wy, wsh = arith.FIXED.weight(gain, np.full(len(gain), t))
+        e = t - arith.msb(gain) - 1
+        free = e < arith.WEIGHT_CAP_E
+        assert (wy[~free] == 1 << 14).all() and (wsh[~free] == 7).all()
+        assert (wy < 1 << 16).all() and (wsh < 32).all() and (wsh[free] >= 8).all()
+        exact = np.power(2.0, t) / gain
+        seen = wy * np.power(2.0, -wsh.astype(np.float64))
+        close = free & (wsh < 31)
+        assert not close.any() or np.max(np.abs(seen[close] / exact[close] - 1)) < 2.0 ** -12
+        pen = arith.FIXED.penalty(np.full(len(gain), -128), wy, wsh)
+        assert np.array_equal(pen, arith.FIXED.penalty(np.full(len(gain), 127), wy, wsh))
+        assert pen.max() < 1 << arith.PEN_BITS
+    wy, wsh = arith.FIXED.weight(np.array([0]), np.array([3]))
+    assert (wy[0], wsh[0]) == (1 << 14, 7)
+
+
+@check
+def p4_priors_follow_the_layer_map():
+    """4x4 with QPSK on layer 0 and 16-QAM on layers 1 to 3: priors in group order land at the
+    position of their layer, and relabelling the layers (channel columns, modulations and prior
+    bytes together) relabels the LLRs exactly, on REs whose sorted order differs from the output
+    order."""
+    rng = np.random.default_rng(61)
+    count = 300
+    mods = [2, 4, 4, 4]
+    batch = st.rayleigh_batch(rng, count, 4, mods)
+    q = st.quantize(batch, 10.0 ** (-16 / 10.0))
+    job = dp.Job(mode=dp.SU, rank=4, mods=(0, 1, 1, 1), apr=True)
+    bits = np.concatenate([batch.bits[:, l, :m] for l, m in enumerate(mods)], axis=1)
+    prior = priors.gaussian_priors(rng, bits, 0.5)
+    rec = dp.factorize(job, q.h, q.nvi_m, q.nvi_e, arith.FIXED)
+    sb = dp.attach_priors(job, dp.rotate(job, rec, q.y, arith.FIXED), prior, arith.FIXED)
+    assert np.any(rec.layer != np.arange(4), axis=1).mean() > 0.8
+    rows = np.arange(count)
+    for index, (layer, bit) in enumerate(priors.layer_bits(job)):
+        pos = np.argmax(rec.layer == layer, axis=1)
+        assert np.array_equal(sb.apr_nz[rows, pos, bit], (prior[:, index] != 0).astype(int))
+        assert np.array_equal(sb.apr_neg[rows, pos, bit], (prior[:, index] < 0).astype(int))
+    llr, _ = priors.detect(job, q.h, q.y, q.nvi_m, q.nvi_e, prior, arith.FIXED)
+    starts = np.cumsum([0] + mods)
+    for perm in ((2, 0, 3, 1), (3, 2, 1, 0), (1, 2, 3, 0)):
+        moved = dp.Job(mode=dp.SU, rank=4, mods=tuple(job.mods[l] for l in perm), apr=True)
+        take = np.concatenate([np.arange(starts[l], starts[l + 1]) for l in perm])
+        seen, _ = priors.detect(moved, q.h[:, list(perm)], q.y, q.nvi_m, q.nvi_e,
+                                prior[:, take], arith.FIXED)
+        assert np.array_equal(seen, llr[:, take]), perm
+    # multi-user: the wanted layer's bytes go to the top position wherever the layer was
+    for wanted in range(4):
+        mu = dp.Job(mode=dp.MU, rank=4, mods=(1, 1, 1, 1), wanted=wanted, apr=True)
+        part = prior[:, 2:6]
+        sb = dp.attach_priors(mu, dp.rotate(mu, dp.factorize(mu, q.h, q.nvi_m, q.nvi_e, arith.FIXED),
+                                            q.y, arith.FIXED), part, arith.FIXED)
+        assert np.array_equal(sb.apr_nz[:, 3, :4], (part != 0).astype(int))
+        assert not sb.apr_nz[:, :3].any()
+
+
 def main():
-    passed = failed = 0
+    passed = failed = known = 0
     for func in CHECKS:
         try:
             func()
             passed += 1
-            print(f"pass {func.__name__}")
+            note = " (listed as a known failure)" if func.__name__ in KNOWN else ""
+            print(f"pass {func.__name__}{note}")
         except AssertionError as exc:
-            failed += 1
-            print(f"FAIL {func.__name__} {exc}")
-    print(f"{passed} passed, {failed} failed")
+            if func.__name__ in KNOWN:
+                known += 1
+                print(f"KNOWN FAIL {func.__name__} {exc}\n  {KNOWN[func.__name__]}")
+            else:
+                failed += 1
+                print(f"FAIL {func.__name__} {exc}")
+    print(f"{passed} passed, {failed} failed, {known} known failures")
     return 1 if failed else 0
 
 

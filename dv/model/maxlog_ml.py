@@ -1,4 +1,4 @@
-"""Exact max-log LLRs by exhaustive search over every transmitted vector."""
+"""Exact max-log LLRs, and max-log MAP with priors, by exhaustive search over every transmitted vector."""
 
 import itertools
 
@@ -30,6 +30,26 @@ def maxlog_llr(h, y, n0, constellations):
     n0 the noise variance (B,). constellations holds one Constellation per
     layer (unit-energy points and their bit labels).
     """
+    post, _, bits = maxlog_map(h, y, n0, constellations)
+    return post, bits
+
+
+def symbol_penalties(prior, const):
+    """Penalty (B, M) of every point: the sum of |prior| over its bits against the prior's sign."""
+    q = const.labels.shape[1]
+    p = prior[:, :q]
+    hard = (p < 0).astype(np.int64)
+    return np.sum(np.abs(p)[:, None, :] * (const.labels[None] != hard[:, None, :]), axis=2)
+
+
+def maxlog_map(h, y, n0, constellations, prior=None):
+    """A posteriori and extrinsic max-log LLRs (B, r, BIT_N) and MAP decision bits.
+
+    The cost of a vector x is |y - H x|^2 / n0 plus, for every bit whose value
+    differs from the sign of its prior, the prior's magnitude. prior (B, r, BIT_N)
+    is in the units of the LLRs, positive for bit 0, or None for no priors. The
+    extrinsic value is the a posteriori value minus the prior.
+    """
     batch, _, rank = h.shape
     split = (rank + 1) // 2
     first = _group_hypotheses(constellations[:split])
@@ -51,6 +71,12 @@ def maxlog_llr(h, y, n0, constellations):
         metric += np.sum(u * u, axis=-1)[:, :, None]
         metric += np.sum(v * v, axis=-1)[:, None, :]
         metric = metric.reshape((stop - start,) + tuple(sizes))
+        metric /= n0[start:stop].reshape((-1,) + (1,) * rank)
+        if prior is not None:
+            for layer, const in enumerate(constellations):
+                shape = [stop - start] + [1] * rank
+                shape[layer + 1] = sizes[layer]
+                metric += symbol_penalties(prior[start:stop, layer], const).reshape(shape)
 
         # per-layer symbol minima, then per-bit minima
         for layer, const in enumerate(constellations):
@@ -63,4 +89,7 @@ def maxlog_llr(h, y, n0, constellations):
                                                - np.min(per_symbol[:, ~one], axis=1))
             bits[start:stop, layer, :q] = const.labels[np.argmin(per_symbol, axis=1)]
 
-    return llr / n0[:, None, None], bits
+    if prior is None:
+        return llr, llr, bits
+    prior = np.asarray(prior, dtype=np.float64)
+    return llr, llr - np.where(np.isnan(llr), 0.0, prior[:, :rank]), bits
