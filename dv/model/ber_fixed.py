@@ -1,5 +1,11 @@
 #!/usr/bin/env python3
-"""BER of the fixed-point datapath from LLR signs against exact max-log ML, at BER 1e-2."""
+"""BER of the fixed-point datapath from LLR signs against exact max-log ML, at BER 1e-2.
+
+Prior cases draw consistent Gaussian priors at a mutual information with the
+sent bits and compare the decisions (the signs of the a posteriori values) with
+exact max-log MAP on the same priors. The target applies at 0.5 and the other
+two are reported.
+"""
 
 import argparse
 import math
@@ -17,6 +23,7 @@ import numpy as np  # noqa: E402
 import arith  # noqa: E402
 import datapath as dp  # noqa: E402
 import maxlog_ml  # noqa: E402
+import priors  # noqa: E402
 import stimulus as st  # noqa: E402
 from ber import TARGET_BER, TARGET_GAP_DB, snr_at  # noqa: E402
 
@@ -29,6 +36,17 @@ CASES = {
     "1024qam-2x2": (2, [10, 10], range(33, 40)),
     "16qam-8x4": (8, [4, 4, 4, 4], range(2, 11)),
 }
+
+# prior case: the case above it runs on, mutual information of the priors, SNR grid (dB)
+PRIOR_CASES = {
+    "16qam-4x4-mi25": ("16qam-4x4", 0.25, range(4, 16)),
+    "16qam-4x4-mi50": ("16qam-4x4", 0.5, range(3, 15)),
+    "16qam-4x4-mi75": ("16qam-4x4", 0.75, range(1, 14)),
+    "256qam-2x2-mi25": ("256qam-2x2", 0.25, range(20, 34)),
+    "256qam-2x2-mi50": ("256qam-2x2", 0.5, range(19, 33)),
+    "256qam-2x2-mi75": ("256qam-2x2", 0.75, range(16, 32)),
+}
+REPORTED = ("16qam-4x4-mi25", "16qam-4x4-mi75", "256qam-2x2-mi25", "256qam-2x2-mi75")
 
 
 def fixed_job(mods, antennas):
@@ -47,8 +65,33 @@ def sent(batch, mods):
     return np.concatenate([batch.bits[:, l, :q] for l, q in enumerate(mods)], axis=1)
 
 
+def run_prior_chunk(case, seed, index):
+    base, mi, grid = PRIOR_CASES[case]
+    antennas, mods, _ = CASES[base]
+    rng = np.random.default_rng([seed, index])
+    batch = st.rayleigh_batch(rng, CHUNK, antennas, mods)
+    consts = [st.nr_constellation(q) for q in mods]
+    job = fixed_job(mods, antennas)
+    job.apr = True
+    bits = sent(batch, mods)
+    prior = priors.gaussian_priors(rng, bits, mi)
+    errors = np.zeros((len(grid), 2), dtype=np.int64)
+    for i, snr in enumerate(grid):
+        n0 = 10.0 ** (-snr / 10.0)
+        quantized = st.quantize(batch, n0, antennas=max(antennas, dp.BEAT_ANT_N))
+        post, _, _ = priors.exact_map(job, batch.h, batch.received(n0), np.full(CHUNK, n0), consts,
+                                      prior)
+        _, dec = priors.detect(job, quantized.h, quantized.y, quantized.nvi_m, quantized.nvi_e,
+                               prior, arith.FIXED)
+        errors[i, 0] = np.sum((post < 0) != bits)
+        errors[i, 1] = np.sum(dec != bits)
+    return errors
+
+
 def run_chunk(task):
     case, seed, index = task
+    if case in PRIOR_CASES:
+        return run_prior_chunk(case, seed, index)
     antennas, mods, grid = CASES[case]
     rng = np.random.default_rng([seed, index])
     batch = st.rayleigh_batch(rng, CHUNK, antennas, mods)
@@ -67,7 +110,11 @@ def run_chunk(task):
 
 
 def measure(case, errors_wanted, seed, jobs):
-    antennas, mods, grid = CASES[case]
+    if case in PRIOR_CASES:
+        base, _, grid = PRIOR_CASES[case]
+        antennas, mods, _ = CASES[base]
+    else:
+        antennas, mods, grid = CASES[case]
     bits_per_re = sum(mods)
     chunks = math.ceil(errors_wanted / (TARGET_BER * bits_per_re * CHUNK))
     with multiprocessing.get_context("fork").Pool(jobs) as pool:
@@ -78,7 +125,8 @@ def measure(case, errors_wanted, seed, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("cases", nargs="*", default=sorted(CASES))
+    parser.add_argument("cases", nargs="*", default=sorted(CASES) + list(PRIOR_CASES),
+                        help="cases, every one by default: " + ", ".join(sorted(CASES) + list(PRIOR_CASES)))
     parser.add_argument("--errors", type=int, default=2000,
                         help="bit errors aimed for at BER 1e-2")
     parser.add_argument("--seed", type=int, default=7)
@@ -91,7 +139,8 @@ def main():
         start = time.time()
         grid, ber, res = measure(case, args.errors, args.seed, args.jobs)
         print(f"case {case}: {res} REs per SNR, seed {args.seed}, {time.time() - start:.0f} s")
-        print("SNR dB      max-log ML     fixed point")
+        reference = "max-log MAP" if case in PRIOR_CASES else "max-log ML"
+        print(f"SNR dB  {reference:>13}     fixed point")
         for i, snr in enumerate(grid):
             print(f"{snr:6d}  {ber[i, 0]:14.3e}  {ber[i, 1]:14.3e}")
         ml, fixed = snr_at(grid, ber[:, 0]), snr_at(grid, ber[:, 1])
@@ -100,10 +149,13 @@ def main():
             failed = True
             continue
         gap = fixed - ml
-        verdict = "meets" if gap <= TARGET_GAP_DB else "misses"
-        print(f"  SNR at BER {TARGET_BER:g}: max-log ML {ml:.2f} dB, fixed point {fixed:.2f} dB, "
-              f"gap {gap:+.2f} dB, {verdict} the {TARGET_GAP_DB} dB target")
-        failed |= gap > TARGET_GAP_DB
+        if case in REPORTED:
+            verdict = "reported"
+        else:
+            verdict = ("meets" if gap <= TARGET_GAP_DB else "misses") + f" the {TARGET_GAP_DB} dB target"
+            failed |= gap > TARGET_GAP_DB
+        print(f"  SNR at BER {TARGET_BER:g}: {reference} {ml:.2f} dB, fixed point {fixed:.2f} dB, "
+              f"gap {gap:+.2f} dB, {verdict}")
     return 1 if failed else 0
 
 

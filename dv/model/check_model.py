@@ -298,7 +298,7 @@ def fixed_qr_record_rules():
 
 @check
 def fixed_widths_hold():
-    """Scaled channel below 2^13, projected norms below 2^29, R and z within their fields."""
+    """Scaled channel below 2^13, projected norms below 2^29, R, z and e_k within their fields."""
     for mods, snr, kind in (((4, 0, 4, 4), 40, None), ((0, 4), 40, "saturated"),
                             ((3, 4, 2, 1), 30, None), ((4, 4), 60, "saturated")):
         job, q = fixed_case(18, 500, 4, mods, snr)
@@ -312,6 +312,8 @@ def fixed_widths_hold():
         assert np.abs(sb.z).max() < 1 << (dp.Z_BITS - 1)
         paths = dp.search(job, sb, arith.FIXED)
         assert np.abs(paths.sym).max() <= 31 and paths.metric.max() <= arith.MET_MAX
+        for k in range(job.rank):
+            assert np.abs(dp.cancel(job, sb, paths.sym, k)).max() < 1 << 25
 
 
 @check
