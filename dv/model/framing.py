@@ -7,7 +7,7 @@ import numpy as np
 ERR = {
     "DESC": 0, "BUSY": 1, "RX_SHORT": 2, "RX_LONG": 3, "RX_START": 4, "CH_SHORT": 5,
     "CH_LONG": 6, "CH_START": 7, "CH_END_EARLY": 8, "CH_END_MISSING": 9, "SFBC_LONE": 10,
-    "JOB_CUT": 11, "RX_HALF": 12,
+    "JOB_CUT": 11, "RX_HALF": 12, "APR_SHORT": 13, "APR_LONG": 14, "APR_START": 15, "APR_CUT": 16,
 }
 GROUP_BEATS = 3
 GROUP_BEATS_ANT8 = 5
@@ -39,6 +39,14 @@ class ChBeat:
 
 
 @dataclass
+class AprBeat:
+    data: int       # 128-bit word, byte j of the beat is LLR 16 b + j of the group
+    start: bool
+    tag: int
+    last: bool
+
+
+@dataclass
 class TakenRe:
     index: int
     y: np.ndarray = None
@@ -53,9 +61,16 @@ class Group:
 
 
 @dataclass
+class Prior:
+    values: tuple   # signed bytes in the order of the RE's LLR group
+    err: bool = False
+
+
+@dataclass
 class Outcome:
     res: dict = field(default_factory=dict)     # job -> [TakenRe]
     groups: dict = field(default_factory=dict)  # job -> {index: Group}
+    priors: dict = field(default_factory=dict)  # prior job -> {RE index: Prior}
     errors: set = field(default_factory=set)
 
     def error_bits(self):
@@ -213,6 +228,89 @@ def frame_ch(jobs, beats, out):
         elif last_group:
             current = None
     return out
+
+
+def apr_beats(job):
+    """Beats of one prior group, as many as the RE's LLR group."""
+    return len(beat_sizes(job.llr_count()))
+
+
+def group_bytes(job, words):
+    """Signed prior bytes of one group from its beats."""
+    count = job.llr_count()
+    values = []
+    for j in range(count):
+        word = words[j // BEAT_BYTES] if j // BEAT_BYTES < len(words) else 0
+        byte = (word >> (8 * (j % BEAT_BYTES))) & 0xFF
+        values.append(byte - 0x100 if byte & 0x80 else byte)
+    return tuple(values)
+
+
+def frame_apr(jobs, beats, out):
+    """Prior groups of the jobs with priors, framed by count against their own queue.
+
+    The RX stream has no say here: a group whose RE never comes is still framed and
+    checked, and a fill RE takes zero priors wherever it falls.
+    """
+    prior_jobs = [j for j in range(len(jobs)) if jobs[j].apr]
+    inp = _Input([jobs[j] for j in prior_jobs], "APR_START")
+    for j in prior_jobs:
+        out.priors[j] = {}
+
+    def zero_rest(local):
+        j = prior_jobs[local]
+        for i in range(jobs[j].re_count):
+            out.priors[j].setdefault(i, Prior(values=(0,) * jobs[j].llr_count(), err=True))
+
+    current = None      # index into prior_jobs
+    words = []          # beats of the group in progress
+    for beat in beats:
+        if current is not None and beat.start:
+            out.errors.add("APR_CUT")
+            zero_rest(current)
+            current, words = None, []
+        if current is None:
+            current = inp.expect_start(beat.start, beat.tag, out, zero_rest)
+            if current is None:
+                continue
+        j = jobs[prior_jobs[current]]
+        per_group = apr_beats(j)
+        words.append(beat.data)
+        index = len(out.priors[prior_jobs[current]])
+        last_beat = index == j.re_count - 1 and len(words) == per_group
+        if beat.last and not last_beat:
+            out.errors.add("APR_SHORT")
+            zero_rest(current)
+            current, words = None, []
+            continue
+        if len(words) == per_group:
+            out.priors[prior_jobs[current]][index] = Prior(values=group_bytes(j, words))
+            words = []
+        if last_beat:
+            if not beat.last:
+                out.errors.add("APR_LONG")
+                inp.draining = True
+            current = None
+    return out
+
+
+def re_priors(job, prior_groups, taken):
+    """Prior bytes (n, llr_count) and group flags of a job's taken REs; zero for a job
+    without priors, a fill RE and a group the framing replaced."""
+    count = job.llr_count()
+    values = np.zeros((len(taken), count), dtype=np.int64)
+    flags = np.zeros(len(taken), dtype=bool)
+    if not job.apr:
+        return values, flags
+    for i, re in enumerate(taken):
+        if re.fill:
+            continue
+        prior = prior_groups.get(re.index)
+        if prior is None:
+            raise ValueError(f"job {job.tag:#x}: RE {re.index} was admitted without priors")
+        values[i] = prior.values
+        flags[i] = prior.err
+    return values, flags
 
 
 # LLR groups on the output stream

@@ -62,6 +62,11 @@ module tb_reset_x;
   logic [255:0] ch_tdata;
   logic [9:0] ch_tuser;
   logic ch_tlast;
+  logic apr_tvalid;
+  logic apr_tready;
+  logic [127:0] apr_tdata;
+  logic [8:0] apr_tuser;
+  logic apr_tlast;
   logic llr_tvalid;
   logic llr_tready;
   logic [127:0] llr_tdata;
@@ -101,6 +106,11 @@ module tb_reset_x;
       .i_ch_tdata      (ch_tdata),
       .i_ch_tuser      (ch_tuser),
       .i_ch_tlast      (ch_tlast),
+      .i_apr_tvalid    (apr_tvalid),
+      .o_apr_tready    (apr_tready),
+      .i_apr_tdata     (apr_tdata),
+      .i_apr_tuser     (apr_tuser),
+      .i_apr_tlast     (apr_tlast),
       .o_llr_tvalid    (llr_tvalid),
       .i_llr_tready    (llr_tready),
       .o_llr_tdata     (llr_tdata),
@@ -141,8 +151,9 @@ module tb_reset_x;
   // reset low, which covers the cycle after reset ends, every port is closed.
   int llr_beats;
   int irq_cycles;
+  bit apr_taken;
 
-  localparam int OUTPUTS = 10;
+  localparam int OUTPUTS = 11;
   int unknown_in_reset[OUTPUTS];
   int unknown_after[OUTPUTS];
   int first_unknown[OUTPUTS];
@@ -158,7 +169,8 @@ module tb_reset_x;
       6: return "o_ch_tready";
       7: return "o_llr_tvalid";
       8: return "o_llr_tlast";
-      default: return "o_irq";
+      9: return "o_irq";
+      default: return "o_apr_tready";
     endcase
   endfunction
 
@@ -166,7 +178,17 @@ module tb_reset_x;
     logic [OUTPUTS-1:0] control;
     if (running) begin
       control = {
-        irq, llr_tlast, llr_tvalid, ch_tready, rx_tready, rvalid, bvalid, arready, wready, awready
+        apr_tready,
+        irq,
+        llr_tlast,
+        llr_tvalid,
+        ch_tready,
+        rx_tready,
+        rvalid,
+        bvalid,
+        arready,
+        wready,
+        awready
       };
       for (int i = 0; i < OUTPUTS; i++) begin
         if ($isunknown(control[i])) begin
@@ -183,8 +205,8 @@ module tb_reset_x;
       // Closed ports and quiet outputs while in reset and in the cycle after it
       if (reset_edge &&
           (awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0 || rx_tready !== 1'b0 ||
-           ch_tready !== 1'b0 || llr_tvalid !== 1'b0 || irq !== 1'b0 || bvalid !== 1'b0 ||
-           rvalid !== 1'b0))
+           ch_tready !== 1'b0 || apr_tready !== 1'b0 || llr_tvalid !== 1'b0 || irq !== 1'b0 ||
+           bvalid !== 1'b0 || rvalid !== 1'b0))
         fail("port open or output high in reset or in the cycle after it");
     end
   end
@@ -235,6 +257,19 @@ module tb_reset_x;
     ch_tvalid = 1'b0;
   endtask
 
+  // A prior beat without a start, which the job without priors leaves to be dropped silently
+  task automatic send_stray_prior();
+    @(negedge clk);
+    apr_tdata  = {$urandom, $urandom, $urandom, $urandom};
+    apr_tuser  = 9'h000;
+    apr_tlast  = 1'b1;
+    apr_tvalid = 1'b1;
+    do @(posedge clk); while (apr_tready !== 1'b1);
+    @(negedge clk);
+    apr_tvalid = 1'b0;
+    apr_taken  = 1;
+  endtask
+
   task automatic expect_write(logic [11:0] addr, logic [31:0] data, bit now, string what);
     logic [1:0] resp;
     u_host.write_strobe(addr, data, 4'hF, now, resp);
@@ -269,6 +304,11 @@ module tb_reset_x;
     ch_tdata = '0;
     ch_tuser = '0;
     ch_tlast = 1'b0;
+    apr_tvalid = 1'b0;
+    apr_tdata = '0;
+    apr_tuser = '0;
+    apr_tlast = 1'b0;
+    apr_taken = 0;
     llr_tready = 1'b0;
     reset_cycles = $urandom_range(2, 4);
     $display("reset for %0d cycles, then %0d cycles checked, test enable %b", reset_cycles,
@@ -286,6 +326,7 @@ module tb_reset_x;
       expect_read(ADDR_ID, '1, ID_VALUE, 1, "ID in the first cycle after reset");
       send_re();
       send_group();
+      send_stray_prior();
       begin
         @(negedge clk);
         llr_tready = 1'b1;
@@ -297,7 +338,7 @@ module tb_reset_x;
       end
       begin
         @(posedge clk);
-        if (!(awvalid && wvalid && arvalid && rx_tvalid && ch_tvalid && llr_tready))
+        if (!(awvalid && wvalid && arvalid && rx_tvalid && ch_tvalid && apr_tvalid && llr_tready))
           fail("a port had no request in the first cycle after reset");
       end
       begin
@@ -327,6 +368,7 @@ module tb_reset_x;
              first_unknown[i]
              ));
     end
+    if (!apr_taken) fail("the prior beat was never taken");
     if (llr_beats != 1) fail($sformatf("%0d LLR beats, expected 1", llr_beats));
     if (irq_cycles == 0) fail("o_irq never rose");
     if (u_host.stray_responses != 0) fail("response with no request");

@@ -18,6 +18,7 @@ module tb_top;
   localparam logic [11:0] ADDR_COMMIT = 12'h070;
   localparam logic [11:0] ADDR_DESC_L_QAM1024 = 12'h080;
   localparam logic [11:0] ADDR_DESC_L_QAM1024_LAST = 12'h09C;
+  localparam int CFG_APR = 28;
   localparam logic [31:0] ID_VALUE = 32'h4C43_5731;
   localparam logic [1:0] OKAY = 2'b00;
   localparam int IRQ_ERROR = 2;
@@ -61,6 +62,7 @@ module tb_top;
       $display("ERROR: cycle %0d: watchdog, the run took longer than its cycle budget", cycle);
       $display("  RX %0d beats taken, %0d left; channel %0d taken, %0d left; %0d LLR beats out",
                u_rx.taken, u_rx.pending(), u_ch.taken, u_ch.pending(), u_score.beats_seen);
+      $display("  priors %0d beats taken, %0d left", u_apr.taken, u_apr.pending());
       $display("  %0d LLR beats and %0d jobs still expected, register actions %s",
                u_score.expected.size(), u_score.jobs.size(), host_busy ? "running" : "done");
       $display("TEST FAILED: watchdog");
@@ -96,6 +98,11 @@ module tb_top;
   logic [255:0] ch_tdata;
   logic [9:0] ch_tuser;
   logic ch_tlast;
+  logic apr_tvalid;
+  logic apr_tready;
+  logic [127:0] apr_tdata;
+  logic [8:0] apr_tuser;
+  logic apr_tlast;
   logic llr_tvalid;
   logic llr_tready;
   logic [127:0] llr_tdata;
@@ -135,6 +142,11 @@ module tb_top;
       .i_ch_tdata      (ch_tdata),
       .i_ch_tuser      (ch_tuser),
       .i_ch_tlast      (ch_tlast),
+      .i_apr_tvalid    (apr_tvalid),
+      .o_apr_tready    (apr_tready),
+      .i_apr_tdata     (apr_tdata),
+      .i_apr_tuser     (apr_tuser),
+      .i_apr_tlast     (apr_tlast),
       .o_llr_tvalid    (llr_tvalid),
       .i_llr_tready    (llr_tready),
       .o_llr_tdata     (llr_tdata),
@@ -248,6 +260,11 @@ module tb_top;
       .i_ch_tdata  (ch_tdata),
       .i_ch_tuser  (ch_tuser),
       .i_ch_tlast  (ch_tlast),
+      .i_apr_tvalid(apr_tvalid),
+      .i_apr_tready(apr_tready),
+      .i_apr_tdata (apr_tdata),
+      .i_apr_tuser (apr_tuser),
+      .i_apr_tlast (apr_tlast),
       .i_llr_tvalid(llr_tvalid),
       .i_llr_tready(llr_tready),
       .i_llr_tdata (llr_tdata),
@@ -280,6 +297,10 @@ module tb_top;
       .i_ch_tdata  (ch_tdata),
       .i_ch_tuser  (ch_tuser),
       .i_ch_tlast  (ch_tlast),
+      .i_apr_tvalid(apr_tvalid),
+      .i_apr_tdata (apr_tdata),
+      .i_apr_tuser (apr_tuser),
+      .i_apr_tlast (apr_tlast),
       .i_llr_tready(llr_tready),
       .i_awready   (awready),
       .i_wready    (wready),
@@ -291,6 +312,7 @@ module tb_top;
       .i_rresp     (rresp),
       .i_rx_tready (rx_tready),
       .i_ch_tready (ch_tready),
+      .i_apr_tready(apr_tready),
       .i_llr_tvalid(llr_tvalid),
       .i_llr_tdata (llr_tdata),
       .i_llr_tkeep (llr_tkeep),
@@ -343,6 +365,7 @@ module tb_top;
   int cover_mod;
   bit cover_ant2;
   bit cover_ant8;
+  bit cover_apr;
   int cover_antennas;
   int cover_beat_index;
   int cover_outstanding;
@@ -372,6 +395,7 @@ module tb_top;
     cover_mod = -1;
     cover_ant2 = 0;
     cover_ant8 = 0;
+    cover_apr = 0;
     cover_antennas = 0;
     if (u_score.jobs.size() > 0) begin
       cover_mode = u_score.jobs[0].mode;
@@ -379,6 +403,7 @@ module tb_top;
       cover_mod = u_score.jobs[0].first_mod;
       cover_ant2 = u_score.jobs[0].ant2;
       cover_ant8 = u_score.jobs[0].ant8;
+      cover_apr = u_score.jobs[0].apr;
       cover_antennas = cover_ant8 ? 8 : cover_ant2 ? 2 : 4;
     end
     cover_beat_index = u_score.beat_index;
@@ -426,6 +451,9 @@ module tb_top;
       .i_ch_tvalid     (ch_tvalid),
       .i_ch_tready     (ch_tready),
       .i_ch_tlast      (ch_tlast),
+      .i_apr_tvalid    (apr_tvalid),
+      .i_apr_tready    (apr_tready),
+      .i_apr_tlast     (apr_tlast),
       .i_llr_tvalid    (llr_tvalid),
       .i_llr_tready    (llr_tready),
       .i_llr_tkeep     (llr_tkeep),
@@ -437,6 +465,7 @@ module tb_top;
       .i_job_mod       (cover_mod),
       .i_job_ant2      (cover_ant2),
       .i_job_antennas  (cover_antennas),
+      .i_job_apr       (cover_apr),
       .i_beat_index    (cover_beat_index),
       .i_outstanding   (cover_outstanding),
       .i_pending       (cover_pending),
@@ -502,6 +531,7 @@ module tb_top;
   reg_op_t ops[$];
   beat_t rx_beats[$];
   beat_t ch_beats[$];
+  beat_t apr_beats[$];
   out_beat_t expected[$];
   int budget;
 
@@ -510,6 +540,7 @@ module tb_top;
 
   // Tags whose starts wait for the descriptor to leave the shadow (meta gate_shadow)
   int shadow_tags[$];
+  bit shadow_apr[$];
 
   function automatic void fail(string message);
     errors++;
@@ -544,6 +575,7 @@ module tb_top;
     if ($value$plusargs("lcw_valid=%d", percent)) begin
       meta.rx_valid = percent;
       meta.ch_valid = percent;
+      meta.apr_valid = percent;
       changed = 1;
     end
     if ($value$plusargs("lcw_ready=%d", percent)) begin
@@ -564,8 +596,8 @@ module tb_top;
     meta.measure_chlat = 0;
     meta.measure_qr = 0;
     meta.measure_schedule = 0;
-    $display("timing: RX valid %0d%%, channel valid %0d%%, LLR ready %0d%%", meta.rx_valid,
-             meta.ch_valid, meta.llr_ready);
+    $display("timing: RX valid %0d%%, channel valid %0d%%, prior valid %0d%%, LLR ready %0d%%",
+             meta.rx_valid, meta.ch_valid, meta.apr_valid, meta.llr_ready);
   endfunction
 
   function automatic void load_case();
@@ -579,6 +611,8 @@ module tb_top;
             {case_dir, "/rx.txt"}, rx_beats, error
         ) || !read_beats(
             {case_dir, "/ch.txt"}, ch_beats, error
+        ) || !read_optional_beats(
+            {case_dir, "/apr.txt"}, apr_beats, error
         ) || !read_expected(
             {case_dir, "/expected.txt"}, expected, error
         )) begin
@@ -588,7 +622,7 @@ module tb_top;
     override_timing();
     if (LAT > LAT_LIMIT) fail($sformatf("the package's LAT is %0d, the limit %0d", LAT, LAT_LIMIT));
     budget = meta.budget > 0 ? meta.budget :
-        20000 + 60 * (rx_beats.size() + ch_beats.size() + expected.size());
+        20000 + 60 * (rx_beats.size() + ch_beats.size() + apr_beats.size() + expected.size());
     if (meta.budget == 0 && (meta.llr_stall > 0 || meta.llr_ready < 50)) budget = 4 * budget;
     if (meta.llr_sparse > 0 && (meta.llr_ready != 100 || meta.llr_stall != 0))
       fail("meta.txt combines llr_sparse with llr_ready or llr_stall");
@@ -598,8 +632,9 @@ module tb_top;
     if (meta.llr_every != 0 && (meta.llr_ready != 100 || meta.llr_stall != 0 ||
                                 meta.llr_sparse != 0 || meta.llr_pattern != 0))
       fail("meta.txt combines llr_every with another LLR ready setting");
-    $display("case %s: %0d register actions, %0d RX beats, %0d channel beats, %0d LLR beats",
-             case_dir, ops.size(), rx_beats.size(), ch_beats.size(), expected.size());
+    $display("case %s: %0d register actions, %0d RX beats, %0d channel beats, %0d prior beats,",
+             case_dir, ops.size(), rx_beats.size(), ch_beats.size(), apr_beats.size());
+    $display("  %0d LLR beats", expected.size());
   endfunction
 
   function automatic void reset_shadow();
@@ -624,6 +659,7 @@ module tb_top;
     job.rank = rank;
     job.ant2 = cfg[4];
     job.ant8 = cfg[5];
+    job.apr = cfg[CFG_APR];
     job.first_mod = layer_mod(cfg, job.mode == MODE_MU ? int'(cfg[7:6]) : 0);
     if (job.mode == MODE_SU) begin
       job.n_llr = 0;
@@ -675,20 +711,27 @@ module tb_top;
     if (!commit_queued) queue_job(job);
     commit_armed  = 0;
     commit_queued = 0;
-    if (meta.gate_shadow) shadow_tags.push_back(int'(job.tag));
-    else begin
-      u_rx.allow_start(int'(job.tag));
-      u_ch.allow_start(int'(job.tag));
+    if (meta.gate_shadow) begin
+      shadow_tags.push_back(int'(job.tag));
+      shadow_apr.push_back(job.apr);
+    end else begin
+      allow_starts(int'(job.tag), job.apr);
     end
+  endfunction
+
+  // Only jobs with priors are framed on the prior stream
+  function automatic void allow_starts(int tag, bit apr);
+    u_rx.allow_start(tag);
+    u_ch.allow_start(tag);
+    if (apr) u_apr.allow_start(tag);
+    else u_apr.count_commit();
   endfunction
 
   // SHADOW_PENDING read back clear: the committed jobs are queued at the inputs
   function automatic void release_starts();
-    foreach (shadow_tags[i]) begin
-      u_rx.allow_start(shadow_tags[i]);
-      u_ch.allow_start(shadow_tags[i]);
-    end
+    foreach (shadow_tags[i]) allow_starts(shadow_tags[i], shadow_apr[i]);
     shadow_tags.delete();
+    shadow_apr.delete();
   endfunction
 
   // Tags that regs.txt commits, and how often
@@ -697,6 +740,7 @@ module tb_top;
     cfg = 32'h0;
     u_rx.gated.delete();
     u_ch.gated.delete();
+    u_apr.gated.delete();
     foreach (ops[i]) begin
       if (ops[i].kind == OP_WRITE && ops[i].resp == OKAY) begin
         if (ops[i].addr == ADDR_DESC_CFG) cfg = ops[i].data;
@@ -705,6 +749,10 @@ module tb_top;
               u_rx.gated[int'(cfg[15:8])] + 1 : 1;
           u_ch.gated[int'(cfg[15:8])] = u_ch.gated.exists(int'(cfg[15:8])) ?
               u_ch.gated[int'(cfg[15:8])] + 1 : 1;
+          if (cfg[CFG_APR])
+            u_apr.gated[int'(cfg[15:8])] = u_apr.gated.exists(
+                int'(cfg[15:8])
+            ) ? u_apr.gated[int'(cfg[15:8])] + 1 : 1;
         end
       end
     end
@@ -775,20 +823,27 @@ module tb_top;
   // Stimulus and expectations of one pass over the case, set between clock edges. The RX
   // beats lead_first to lead_first + lead_count - 1 go ahead of the case, for the rest of an
   // RE cut by a reset.
-  task automatic load_traffic(int lead_first = 0, int lead_count = 0);
+  task automatic load_traffic(int lead_first = 0, int lead_count = 0, int apr_lead_first = 0,
+                              int apr_lead_count = 0);
     @(negedge clk);
     u_rx.clear();
     u_ch.clear();
+    u_apr.clear();
     shadow_tags.delete();
+    shadow_apr.delete();
     for (int i = lead_first; i < lead_first + lead_count; i++) u_rx.push(rx_beats[i]);
     foreach (rx_beats[i]) u_rx.push(rx_beats[i]);
     foreach (ch_beats[i]) u_ch.push(ch_beats[i]);
+    for (int i = apr_lead_first; i < apr_lead_first + apr_lead_count; i++) u_apr.push(apr_beats[i]);
+    foreach (apr_beats[i]) u_apr.push(apr_beats[i]);
     foreach (expected[i]) u_score.add_expected(expected[i]);
 `ifndef LCW_NETLIST
     u_gates.load_pass(case_dir);
 `endif
-    u_rx.valid_pct = meta.rx_valid;
-    u_ch.valid_pct = meta.ch_valid;
+    u_rx.valid_pct  = meta.rx_valid;
+    u_ch.valid_pct  = meta.ch_valid;
+    u_apr.valid_pct = meta.apr_valid;
+    if (meta.apr_pause > 0) u_apr.pause(meta.apr_pause_at, meta.apr_pause);
     u_sink.ready_pct = meta.llr_ready;
     u_sink.stall_len = meta.llr_stall;
     u_sink.sparse_quiet = meta.llr_sparse;
@@ -813,7 +868,7 @@ module tb_top;
   // Every expected beat out, every job closed, both inputs drained
   task automatic wait_done();
     while (u_score.expected.size() > 0 || u_score.jobs.size() > 0 || u_rx.pending() > 0 ||
-           u_ch.pending() > 0 || host_busy)
+           u_ch.pending() > 0 || u_apr.pending() > 0 || host_busy)
       @(posedge clk);
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
@@ -898,16 +953,28 @@ module tb_top;
 
   // Reset under traffic, then requests on every port in the first cycle after it. With half
   // set the reset comes while the block holds the first beat of an eight-antenna RE, and the
-  // rest of that job's beats go first after the reset, to be dropped.
-  task automatic scenario_reset(bit half = 0);
+  // rest of that job's beats go first after the reset, to be dropped. With prior set it comes
+  // after meta's apr_cut prior beats, inside a group, and the rest of that job's prior beats
+  // go first after the reset.
+  task automatic scenario_reset(bit half = 0, bit prior = 0);
     logic [31:0] id;
     logic [1:0] resp;
     int consumed;
     int stop;
     int job_end;
+    int apr_stop;
+    int apr_end;
     stop = 0;
     job_end = 0;
-    if (half) begin
+    apr_stop = 0;
+    apr_end = 0;
+    if (prior) begin
+      start_first_job();
+      apr_end  = u_apr.limit;
+      apr_stop = meta.apr_cut;
+      if (apr_stop <= 0 || apr_stop >= apr_end) fail("meta apr_cut is not inside the first job");
+      u_apr.limit = apr_stop;
+    end else if (half) begin
       start_first_job();
       job_end = u_rx.limit;
       stop = half_stop();
@@ -927,6 +994,7 @@ module tb_top;
       end
     join_none
     if (half) wait (u_rx.taken >= stop);
+    else if (prior) wait (u_apr.taken >= apr_stop);
     else wait (u_score.beats_seen >= expected.size() / 4);
     wait_cycles($urandom_range(30));
     $display("reset at cycle %0d after %0d RX beats and %0d LLR beats%s", cycle, u_rx.taken,
@@ -940,6 +1008,7 @@ module tb_top;
     u_host.abort = 1;
     u_rx.keep_presented();
     u_ch.keep_presented();
+    u_apr.keep_presented();
     @(posedge clk);
     u_host.drop();
     wait (!host_busy && !poll_busy);
@@ -949,9 +1018,10 @@ module tb_top;
     u_score.restart();
     u_score.grid_phase = -1;
     reset_shadow();
-    load_traffic(stop, job_end - stop);
+    load_traffic(stop, job_end - stop, apr_stop, apr_end - apr_stop);
     u_rx.present_now();
     u_ch.present_now();
+    if (apr_beats.size() > 0) u_apr.present_now();
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
@@ -964,14 +1034,16 @@ module tb_top;
     fork
       begin
         @(posedge clk);
-        if (!(awvalid && wvalid && arvalid && rx_tvalid && ch_tvalid && llr_tready))
+        if (!(awvalid && wvalid && arvalid && rx_tvalid && ch_tvalid && llr_tready &&
+              (apr_tvalid || apr_beats.size() == 0)))
           fail($sformatf(
-               "requests in the first cycle after reset: AW %b W %b AR %b RX %b CH %b LLR %b",
+               "requests in the first cycle after reset: AW %b W %b AR %b RX %b CH %b APR %b LLR %b",
                awvalid,
                wvalid,
                arvalid,
                rx_tvalid,
                ch_tvalid,
+               apr_tvalid,
                llr_tready
                ));
       end
@@ -999,7 +1071,8 @@ module tb_top;
   // of dropping them, so that they meet the input as it drops up to the next start. With
   // silent set, ERR_STATUS must still read errors_before once those beats are dropped.
   task automatic flush_and_rerun(int ch_rest, int flush_write = -1, int rx_rest = -1,
-                                 bit silent = 0, logic [31:0] errors_before = '0);
+                                 bit silent = 0, logic [31:0] errors_before = '0,
+                                 int apr_rest = -1);
     logic [1:0] resp;
     logic [31:0] ctrl;
     int polls;
@@ -1042,17 +1115,21 @@ module tb_top;
     if (rx_rest < 0) u_rx.keep_presented();
     else u_rx.truncate(rx_rest);
     u_ch.limit = ch_rest;
+    if (apr_rest < 0) u_apr.keep_presented();
+    else u_apr.limit = apr_rest;
     u_sink.hold = 0;
     u_sink.ready_pct = 100;
     u_sink.stall_len = 0;
     u_sink.sparse_quiet = 0;
     u_sink.every = 0;
     u_sink.pattern_restart(0);
-    while (u_rx.pending() > 0 || u_ch.taken < ch_rest) @(posedge clk);
+    while (u_rx.pending() > 0 || u_ch.taken < ch_rest || (apr_rest >= 0 && u_apr.taken < apr_rest))
+      @(posedge clk);
     wait_cycles(DRAIN_CYCLES);
     u_score.flush_end();
     @(negedge clk);
     u_ch.clear();
+    u_apr.clear();
 
     // Dropping after a flush is silent
     if (silent) begin
@@ -1083,8 +1160,9 @@ module tb_top;
   // on the bus through the flush and cuts into the pass after it
   task automatic start_first_job();
     start_pass();
-    u_rx.limit = first_job_beats(rx_beats);
-    u_ch.limit = first_job_beats(ch_beats);
+    u_rx.limit  = first_job_beats(rx_beats);
+    u_ch.limit  = first_job_beats(ch_beats);
+    u_apr.limit = first_job_beats(apr_beats);
   endtask
 
   // Output stalled inside a group, on the beat that +lcw_flush_beat names (1 when absent)
@@ -1108,6 +1186,7 @@ module tb_top;
     host_read(ADDR_ERR_STATUS, err_status);
     @(negedge clk);
     u_ch.keep_presented();
+    u_apr.keep_presented();
     flush_and_rerun(u_ch.limit, -1, -1, 1, err_status);
   endtask
 
@@ -1127,6 +1206,7 @@ module tb_top;
     host_read(ADDR_ERR_STATUS, err_status);
     @(negedge clk);
     u_ch.keep_presented();
+    u_apr.keep_presented();
     flush_and_rerun(u_ch.limit, -1, -1, 1, err_status);
   endtask
 
@@ -1159,8 +1239,9 @@ module tb_top;
     logic [31:0] err_status;
     deadline = cycle + budget;
     load_traffic();
-    u_rx.limit = first_job_beats(rx_beats);
-    u_ch.limit = first_job_beats(ch_beats);
+    u_rx.limit  = first_job_beats(rx_beats);
+    u_ch.limit  = first_job_beats(ch_beats);
+    u_apr.limit = first_job_beats(apr_beats);
     fork
       run_ops(0, first_commit_ops());
     join_none
@@ -1174,7 +1255,27 @@ module tb_top;
     host_read(ADDR_ERR_STATUS, err_status);
     @(negedge clk);
     u_ch.keep_presented();
+    u_apr.keep_presented();
     flush_and_rerun(u_ch.limit, -1, job_end, 1, err_status);
+  endtask
+
+  // The prior stream stops inside a group after meta's apr_cut beats, so its RE waits. After
+  // the flush the rest of the job's prior beats come and are dropped without an error.
+  task automatic scenario_flush_prior();
+    int job_end;
+    logic [31:0] err_status;
+    start_first_job();
+    job_end = u_apr.limit;
+    if (meta.apr_cut <= 0 || meta.apr_cut >= job_end)
+      fail("meta apr_cut is not inside the first job");
+    u_apr.limit = meta.apr_cut;
+    wait (u_apr.taken >= meta.apr_cut);
+    wait (!host_busy);
+    wait_cycles(2 * WAIT_LAT + 200);
+    host_read(ADDR_ERR_STATUS, err_status);
+    @(negedge clk);
+    u_ch.keep_presented();
+    flush_and_rerun(u_ch.limit, -1, -1, 1, err_status, job_end);
   endtask
 
   // Channel stops after the first beat of a packet
@@ -1188,6 +1289,8 @@ module tb_top;
     wait (!host_busy);
     wait_cycles(2 * WAIT_LAT + 200);
     host_read(ADDR_ERR_STATUS, err_status);
+    @(negedge clk);
+    u_apr.keep_presented();
     flush_and_rerun(cut + 2, -1, -1, 1, err_status);
   endtask
 
@@ -1196,9 +1299,10 @@ module tb_top;
   task automatic scenario_flush_random();
     deadline = cycle + budget;
     load_traffic();
-    u_rx.limit = meta.flush_rx;
-    u_ch.limit = meta.flush_ch;
-    host_busy  = 1;
+    u_rx.limit  = meta.flush_rx;
+    u_ch.limit  = meta.flush_ch;
+    u_apr.limit = meta.flush_apr;
+    host_busy   = 1;
     fork
       run_ops(0, meta.flush_ops);
     join_none
@@ -1207,9 +1311,11 @@ module tb_top;
 
     // A start held on an input through the flush would open a job in the next pass
     @(negedge clk);
-    while (u_rx.start_presented() || u_ch.start_presented()) @(negedge clk);
+    while (u_rx.start_presented() || u_ch.start_presented() || u_apr.start_presented())
+      @(negedge clk);
     u_rx.keep_presented();
     u_ch.keep_presented();
+    u_apr.keep_presented();
     $display("flush_random: %0d RX and %0d channel beats taken, %0d LLR beats out", u_rx.taken,
              u_ch.taken, u_score.beats_seen);
     flush_and_rerun(u_ch.limit);
@@ -1240,6 +1346,7 @@ module tb_top;
     present -= llr_beats(u_score.jobs[0].n_llr) - 1;
     wait (!host_busy);
     u_ch.keep_presented();
+    u_apr.keep_presented();
     flush_and_rerun(u_ch.limit, present + edge_offset);
 
     if (edge_offset >= -1) begin
@@ -1287,6 +1394,8 @@ module tb_top;
       "plain": run_case();
       "reset": scenario_reset();
       "reset_half": scenario_reset(1);
+      "reset_prior": scenario_reset(0, 1);
+      "flush_prior": scenario_flush_prior();
       "flush_half": scenario_flush_half();
       "flush_output": scenario_flush_output();
       "flush_gap": scenario_flush_gap();
@@ -1338,6 +1447,20 @@ module tb_top;
   ))
   else fail("credits after a flush cycle differ from the free entries and the return");
 `endif
+
+  // Prior source, placed after every older process so that their random seeds stay
+  tb_top_source #(
+      .DATA_W (128),
+      .USER_W (9),
+      .TAG_LSB(1)
+  ) u_apr (
+      .i_clk   (clk),
+      .o_tvalid(apr_tvalid),
+      .i_tready(apr_tready),
+      .o_tdata (apr_tdata),
+      .o_tuser (apr_tuser),
+      .o_tlast (apr_tlast)
+  );
 
   // Recorders of the flush scenarios. A new process or static initializer ahead of the others
   // changes their random seeds, so these stand last and their variables start without one.

@@ -25,6 +25,9 @@ module tb_top_cover (
     input logic                                i_ch_tvalid,
     input logic                                i_ch_tready,
     input logic                                i_ch_tlast,
+    input logic                                i_apr_tvalid,
+    input logic                                i_apr_tready,
+    input logic                                i_apr_tlast,
     input logic                                i_llr_tvalid,
     input logic                                i_llr_tready,
     input logic [                        15:0] i_llr_tkeep,
@@ -37,6 +40,7 @@ module tb_top_cover (
     input int                                  i_job_mod,
     input bit                                  i_job_ant2,
     input int                                  i_job_antennas,
+    input bit                                  i_job_apr,
     input int                                  i_beat_index,
     input int                                  i_outstanding,
     input int                                  i_pending,
@@ -85,12 +89,16 @@ module tb_top_cover (
   logic r_hs;
   logic ch_hs;
   logic llr_hs;
-  assign aw_hs  = i_awvalid && i_awready;
-  assign w_hs   = i_wvalid && i_wready;
-  assign ar_hs  = i_arvalid && i_arready;
-  assign b_hs   = i_bvalid && i_bready;
-  assign r_hs   = i_rvalid && i_rready;
-  assign ch_hs  = i_ch_tvalid && i_ch_tready;
+  logic apr_hs;
+  logic apr_group;
+  assign apr_hs = i_apr_tvalid && i_apr_tready;
+  assign apr_group = llr_hs && i_job_apr && !i_llr_tuser[FLUSH];
+  assign aw_hs = i_awvalid && i_awready;
+  assign w_hs = i_wvalid && i_wready;
+  assign ar_hs = i_arvalid && i_arready;
+  assign b_hs = i_bvalid && i_bready;
+  assign r_hs = i_rvalid && i_rready;
+  assign ch_hs = i_ch_tvalid && i_ch_tready;
   assign llr_hs = i_llr_tvalid && i_llr_tready;
 
   // Write halves, read address and open packets
@@ -462,6 +470,47 @@ module tb_top_cover (
   two_antennas :
   cover property (@(posedge i_clk) llr_hs && i_job_ant2);
 
+  // Jobs with priors per mode, rank and antenna count
+  apr_su_rank1 :
+  cover property (@(posedge i_clk) apr_group && i_job_mode == MODE_SU && i_job_rank == 1);
+  apr_su_rank2 :
+  cover property (@(posedge i_clk) apr_group && i_job_mode == MODE_SU && i_job_rank == 2);
+  apr_su_rank3 :
+  cover property (@(posedge i_clk) apr_group && i_job_mode == MODE_SU && i_job_rank == 3);
+  apr_su_rank4 :
+  cover property (@(posedge i_clk) apr_group && i_job_mode == MODE_SU && i_job_rank == 4);
+  apr_mu :
+  cover property (@(posedge i_clk) apr_group && i_job_mode == MODE_MU);
+  apr_sfbc :
+  cover property (@(posedge i_clk) apr_group && i_job_mode == MODE_SFBC);
+  apr_antennas2 :
+  cover property (@(posedge i_clk) apr_group && i_job_antennas == 2);
+  apr_antennas4 :
+  cover property (@(posedge i_clk) apr_group && i_job_antennas == 4);
+  apr_antennas8 :
+  cover property (@(posedge i_clk) apr_group && i_job_antennas == 8);
+  apr_qam1024 :
+  cover property (@(posedge i_clk) apr_group && i_job_mod == QAM1024);
+  apr_three_beats :
+  cover property (@(posedge i_clk) apr_group && i_llr_tuser[EOG] && i_beat_index == 2);
+  apr_flagged_group :
+  cover property (@(posedge i_clk) apr_group && i_llr_tuser[ERROR] && !i_llr_tlast);
+  apr_after_plain :
+  cover property (@(posedge i_clk) llr_hs && i_llr_tlast && !i_job_apr ##1 i_job_apr);
+  plain_after_apr :
+  cover property (@(posedge i_clk) llr_hs && i_llr_tlast && i_job_apr ##1 !i_job_apr);
+
+  // Prior stream flow
+  apr_waits :
+  cover property (@(posedge i_clk) i_rst_n && i_apr_tvalid && !i_apr_tready);
+  apr_three_in_a_row :
+  cover property (@(posedge i_clk) apr_hs ##1 apr_hs ##1 apr_hs);
+  apr_waits_llr_held :
+  cover property (@(posedge i_clk) i_rst_n && i_apr_tvalid && !i_apr_tready && i_llr_tvalid &&
+                  !i_llr_tready);
+  apr_last :
+  cover property (@(posedge i_clk) apr_hs && i_apr_tlast);
+
   // Antenna count per mode
   su_antennas2 :
   cover property (@(posedge i_clk) llr_hs && i_job_mode == MODE_SU && i_job_antennas == 2);
@@ -635,6 +684,14 @@ module tb_top_cover (
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[11]);
   err_rx_half :
   cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[12]);
+  err_apr_short :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[13]);
+  err_apr_long :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[14]);
+  err_apr_start :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[15]);
+  err_apr_cut :
+  cover property (@(posedge i_clk) r_hs && read_addr_r == ADDR_ERR_STATUS && i_rdata[16]);
 
   // Register port
   aw_before_w :
@@ -670,6 +727,8 @@ module tb_top_cover (
   cover property (@(posedge i_clk) flush_write && ch_open_r);
   flush_half_held :
   cover property (@(posedge i_clk) flush_write && i_half_held);
+  flush_prior_waiting :
+  cover property (@(posedge i_clk) flush_write && i_apr_tvalid && !i_apr_tready);
   flush_closing_beat :
   cover property (@(posedge i_clk) llr_hs && i_llr_tuser[FLUSH] && i_llr_tlast);
 
@@ -678,6 +737,8 @@ module tb_top_cover (
   cover property (@(posedge i_clk) i_rst_n && i_pending > 0 ##1 !i_rst_n);
   reset_half_held :
   cover property (@(posedge i_clk) i_rst_n && i_half_held ##1 !i_rst_n);
+  reset_prior_first_cycle :
+  cover property (@(posedge i_clk) !i_rst_n ##1 i_rst_n && i_apr_tvalid);
   reset_first_cycle :
   cover property (@(posedge i_clk) !i_rst_n ##1 i_rst_n && i_awvalid && i_wvalid && i_arvalid &&
                   i_rx_tvalid && i_ch_tvalid && i_llr_tready);

@@ -9,6 +9,7 @@
 //   rx.txt        <tdata> <tuser> <tlast> [<gate>] per RX beat
 //   ch.txt        <tdata> <tuser> <tlast> [<gate>] per channel beat, where the optional
 //                 decimal gate holds the beat back until that many commits were accepted
+//   apr.txt       <tdata> <tuser> <tlast> [<gate>] per prior beat, optional (no beats)
 //   expected.txt  <tdata> <tkeep> <tuser> <tlast> per LLR beat, tdata outside TKEEP ignored
 //   meta.txt      key=value per line: rx_valid, ch_valid, llr_ready (percent per cycle, 100
 //                 when absent), llr_stall (length of long TREADY stalls, 0 for none),
@@ -22,7 +23,12 @@
 //                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
 //                 (1: STATUS reads 0 after the run), llr_pattern (seed of a fixed pattern of
 //                 single refused LLR beats from the first LLR beat on, 0 for none),
-//                 llr_every (TREADY high in one cycle of this many, 0 for off).
+//                 llr_every (TREADY high in one cycle of this many, 0 for off), flush_apr
+//                 (prior beats of the flush_random first pass), apr_cut (prior beats taken
+//                 before the flush_prior and reset_prior scenarios act),
+//                 apr_valid (percent, as rx_valid), apr_pause_at and apr_pause (the prior
+//                 source presents nothing new for apr_pause cycles once apr_pause_at beats
+//                 were taken).
 //                 Other keys are reported and skipped.
 package tb_top_pkg;
 
@@ -111,6 +117,7 @@ package tb_top_pkg;
     int re_count;
     int group_size;
     int clip;
+    bit apr;
   } job_t;
 
   // A committed job whose data the RX input has not started
@@ -166,12 +173,17 @@ package tb_top_pkg;
     int flush_ops;
     int flush_rx;
     int flush_ch;
+    int flush_apr;
+    int apr_cut;
     int flush_delay;
     bit check_done;
     logic [31:0] done_job;
     bit idle;
     int llr_pattern;
     int llr_every;
+    int apr_valid;
+    int apr_pause_at;
+    int apr_pause;
   } meta_t;
 
   // A line holds nothing but white space and an optional comment
@@ -265,6 +277,16 @@ package tb_top_pkg;
     end
     $fclose(fd);
     return 1;
+  endfunction
+
+  // A file that a case may leave out reads as no beats
+  function automatic bit read_optional_beats(string path, ref beat_t beats[$], ref string error);
+    int fd;
+    beats.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1;
+    $fclose(fd);
+    return read_beats(path, beats, error);
   endfunction
 
   // Expected LLR beats: tdata tkeep tuser tlast per line
@@ -393,12 +415,17 @@ package tb_top_pkg;
         flush_ops: 0,
         flush_rx: 0,
         flush_ch: 0,
+        flush_apr: 0,
+        apr_cut: 0,
         flush_delay: 0,
         check_done: 0,
         done_job: '0,
         idle: 0,
         llr_pattern: 0,
-        llr_every: 0
+        llr_every: 0,
+        apr_valid: 100,
+        apr_pause_at: 0,
+        apr_pause: 0
     };
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -473,7 +500,9 @@ package tb_top_pkg;
                    key == "llr_stall" || key == "llr_sparse" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
                    key == "flush_ch" || key == "flush_delay" || key == "idle" ||
-                   key == "llr_pattern" || key == "llr_every") begin
+                   key == "llr_pattern" || key == "llr_every" || key == "apr_valid" ||
+                   key == "apr_pause_at" || key == "apr_pause" || key == "flush_apr" ||
+                   key == "apr_cut") begin
         if (!is_dec(value)) begin
           error = $sformatf("%s:%0d: %s needs a decimal value", path, line_number, key);
           $fclose(fd);
@@ -494,6 +523,11 @@ package tb_top_pkg;
           "idle": meta.idle = value.atoi() != 0;
           "llr_pattern": meta.llr_pattern = value.atoi();
           "llr_every": meta.llr_every = value.atoi();
+          "apr_valid": meta.apr_valid = value.atoi();
+          "apr_pause_at": meta.apr_pause_at = value.atoi();
+          "apr_pause": meta.apr_pause = value.atoi();
+          "flush_apr": meta.flush_apr = value.atoi();
+          "apr_cut": meta.apr_cut = value.atoi();
           default: meta.budget = value.atoi();
         endcase
       end else begin
@@ -502,6 +536,7 @@ package tb_top_pkg;
     end
     $fclose(fd);
     if (meta.rx_valid > 100 || meta.ch_valid > 100 || meta.llr_ready > 100 ||
+        meta.apr_valid > 100 || meta.apr_valid == 0 ||
         (meta.llr_ready == 0 && meta.llr_stall == 0)) begin
       error = {path, ": probability out of range"};
       return 0;

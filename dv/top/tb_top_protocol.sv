@@ -1,4 +1,4 @@
-// Handshake rules of the four ports, through reset and flush
+// Handshake rules of the five ports, through reset and flush
 module tb_top_protocol (
     input logic         i_clk,
     input logic         i_rst_n,
@@ -28,6 +28,11 @@ module tb_top_protocol (
     input logic [255:0] i_ch_tdata,
     input logic [  9:0] i_ch_tuser,
     input logic         i_ch_tlast,
+    input logic         i_apr_tvalid,
+    input logic         i_apr_tready,
+    input logic [127:0] i_apr_tdata,
+    input logic [  8:0] i_apr_tuser,
+    input logic         i_apr_tlast,
     input logic         i_llr_tvalid,
     input logic         i_llr_tready,
     input logic [127:0] i_llr_tdata,
@@ -65,13 +70,15 @@ module tb_top_protocol (
   logic r_hs;
   logic rx_hs;
   logic ch_hs;
-  assign aw_hs = i_awvalid && i_awready;
-  assign w_hs  = i_wvalid && i_wready;
-  assign ar_hs = i_arvalid && i_arready;
-  assign b_hs  = i_bvalid && i_bready;
-  assign r_hs  = i_rvalid && i_rready;
-  assign rx_hs = i_rx_tvalid && i_rx_tready;
-  assign ch_hs = i_ch_tvalid && i_ch_tready;
+  logic apr_hs;
+  assign aw_hs  = i_awvalid && i_awready;
+  assign w_hs   = i_wvalid && i_wready;
+  assign ar_hs  = i_arvalid && i_arready;
+  assign b_hs   = i_bvalid && i_bready;
+  assign r_hs   = i_rvalid && i_rready;
+  assign rx_hs  = i_rx_tvalid && i_rx_tready;
+  assign ch_hs  = i_ch_tvalid && i_ch_tready;
+  assign apr_hs = i_apr_tvalid && i_apr_tready;
 
   function automatic void fail(string message);
     errors++;
@@ -81,7 +88,7 @@ module tb_top_protocol (
   // Reset, response counts and the flush window
   always @(posedge i_clk) begin
     if (started && !rst_n_q) begin
-      if (aw_hs || w_hs || ar_hs || rx_hs || ch_hs)
+      if (aw_hs || w_hs || ar_hs || rx_hs || ch_hs || apr_hs)
         fail("a port accepted a transfer in reset or in the cycle after it");
       if (i_llr_tvalid || i_irq || i_bvalid || i_rvalid)
         fail("an output is active in reset or in the cycle after it");
@@ -103,7 +110,7 @@ module tb_top_protocol (
       end
       if (flush_age >= 0) flush_age++;
       if (flush_age >= 1 && flush_age <= FLUSH_LEN) begin
-        if (aw_hs || w_hs || ar_hs || rx_hs || ch_hs)
+        if (aw_hs || w_hs || ar_hs || rx_hs || ch_hs || apr_hs)
           fail($sformatf("a port accepted a transfer %0d cycles into a flush", flush_age));
       end
       if (aw_hs) write_addr.push_back(i_awaddr);
@@ -136,6 +143,13 @@ module tb_top_protocol (
       {i_ch_tdata, i_ch_tuser, i_ch_tlast}
   ))
   else fail("channel beat changed before it was taken");
+
+  apr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_apr_tvalid && !i_apr_tready |=> i_apr_tvalid && $stable(
+      {i_apr_tdata, i_apr_tuser, i_apr_tlast}
+  ))
+  else fail("prior beat changed before it was taken");
 
   llr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

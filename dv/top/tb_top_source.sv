@@ -24,6 +24,8 @@ module tb_top_source
   int gated[int];
   int granted[int];
   int commits;
+  int pause_after;
+  int pause_cycles;
 
   // Control from the sequencer, which calls these between clock edges
   initial begin
@@ -33,6 +35,8 @@ module tb_top_source
     presenting = 0;
     force_next = 0;
     commits = 0;
+    pause_after = -1;
+    pause_cycles = 0;
   end
 
   function automatic void push(beat_t beat);
@@ -50,6 +54,8 @@ module tb_top_source
     start_credit.delete();
     granted.delete();
     commits = 0;
+    pause_after = -1;
+    pause_cycles = 0;
   endfunction
 
   // A job's first beat waits for its commit, where the case commits that tag at all. A start
@@ -58,6 +64,21 @@ module tb_top_source
     start_credit[tag] = start_credit.exists(tag) ? start_credit[tag] + 1 : 1;
     granted[tag] = granted.exists(tag) ? granted[tag] + 1 : 1;
     commits++;
+  endfunction
+
+  // A commit that brings this input no job still counts for the beats' commit gates
+  function automatic void count_commit();
+    commits++;
+  endfunction
+
+  // Present nothing new for a number of cycles once this many beats were taken
+  function automatic void pause(int after, int cycles);
+    pause_after  = after;
+    pause_cycles = cycles;
+  endfunction
+
+  function automatic bit paused();
+    return pause_after >= 0 && taken >= pause_after && pause_cycles > 0;
   endfunction
 
   function automatic int next_tag();
@@ -118,7 +139,8 @@ module tb_top_source
       taken++;
       presenting = 0;
     end
-    if (!presenting && beats.size() > 0 && taken < limit &&
+    if (paused()) pause_cycles--;
+    else if (!presenting && beats.size() > 0 && taken < limit &&
         (force_next || (may_present() && $urandom_range(
             99
         ) < valid_pct))) begin

@@ -21,6 +21,10 @@ module tb_top_twin (
     input logic [255:0] i_ch_tdata,
     input logic [  9:0] i_ch_tuser,
     input logic         i_ch_tlast,
+    input logic         i_apr_tvalid,
+    input logic [127:0] i_apr_tdata,
+    input logic [  8:0] i_apr_tuser,
+    input logic         i_apr_tlast,
     input logic         i_llr_tready,
     // Outputs of the block under test
     input logic         i_awready,
@@ -33,6 +37,7 @@ module tb_top_twin (
     input logic [  1:0] i_rresp,
     input logic         i_rx_tready,
     input logic         i_ch_tready,
+    input logic         i_apr_tready,
     input logic         i_llr_tvalid,
     input logic [127:0] i_llr_tdata,
     input logic [ 15:0] i_llr_tkeep,
@@ -58,6 +63,7 @@ module tb_top_twin (
   logic [1:0] rresp;
   logic rx_tready;
   logic ch_tready;
+  logic apr_tready;
   logic llr_tvalid;
   logic [127:0] llr_tdata;
   logic [15:0] llr_tkeep;
@@ -96,6 +102,11 @@ module tb_top_twin (
       .i_ch_tdata      (i_ch_tdata),
       .i_ch_tuser      (i_ch_tuser),
       .i_ch_tlast      (i_ch_tlast),
+      .i_apr_tvalid    (i_apr_tvalid),
+      .o_apr_tready    (apr_tready),
+      .i_apr_tdata     (i_apr_tdata),
+      .i_apr_tuser     (i_apr_tuser),
+      .i_apr_tlast     (i_apr_tlast),
       .o_llr_tvalid    (llr_tvalid),
       .i_llr_tready    (i_llr_tready),
       .o_llr_tdata     (llr_tdata),
@@ -132,6 +143,7 @@ module tb_top_twin (
       if (i_rvalid !== rvalid) differ("o_s_axil_rvalid", 128'(i_rvalid), 128'(rvalid));
       if (i_rx_tready !== rx_tready) differ("o_rx_tready", 128'(i_rx_tready), 128'(rx_tready));
       if (i_ch_tready !== ch_tready) differ("o_ch_tready", 128'(i_ch_tready), 128'(ch_tready));
+      if (i_apr_tready !== apr_tready) differ("o_apr_tready", 128'(i_apr_tready), 128'(apr_tready));
       if (i_llr_tvalid !== llr_tvalid) differ("o_llr_tvalid", 128'(i_llr_tvalid), 128'(llr_tvalid));
       if (i_irq !== irq) differ("o_irq", 128'(i_irq), 128'(irq));
 
