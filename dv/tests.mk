@@ -218,6 +218,69 @@ $(call add_test,top_acc_bound_x8,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_boun
 $(call add_test,top_acc_bound_partial,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_bound_partial)
 $(call add_test,top_acc_dist_limit,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_dist_limit)
 $(call add_test,top_acc_llr_shift,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=acc_llr_shift)
+# Priors in every mode, at every antenna count and with 1024-QAM, sorted layer orders that
+# differ from the output order, a second pass, zero and saturated priors
+$(call add_test,top_apr_su,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_su)
+$(call add_test,top_apr_mu,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_mu)
+$(call add_test,top_apr_sfbc,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_sfbc)
+$(call add_test,top_apr_x2,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_x2)
+$(call add_test,top_apr_a8,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_a8)
+$(call add_test,top_apr_q1024,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_q1024)
+$(call add_test,top_apr_order,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_order)
+$(call add_test,top_apr_second_pass,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_second_pass)
+$(call add_test,top_apr_zero,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_zero)
+$(call add_test,top_apr_saturated,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_saturated)
+# Zero and tiny noise weights and the zero groups of the channel errors with strong priors,
+# and all-zero channels with strong priors
+$(call add_test,top_apr_nvi,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_nvi)
+$(call add_test,top_apr_zero_channel,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_zero_channel)
+# Jobs with and without priors back to back, full rate with three prior beats per RE from a
+# source that presents a beat every cycle, random TVALID, and the prior stream stalled at a
+# job's start while the output is held
+$(call add_test,top_apr_jobs,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_jobs)
+$(call add_test,top_apr_jobs_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_jobs +lcw_valid=70 +lcw_ready=70)
+$(call add_test,top_apr_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_rate)
+$(call add_test,top_apr_random_valid,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_random_valid)
+$(call add_test,top_apr_stall,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_stall)
+$(call add_test,top_test_en_apr_jobs,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=apr_jobs +lcw_test_en=1)
+$(call add_test,top_test_en_apr_jobs_random,tb_top,dv/top/tb_top_twin.f,1 2,+lcw_case=apr_jobs +lcw_valid=70 +lcw_ready=70 +lcw_test_en=1)
+# Prior stream errors at the start, middle and end of a job, with and without a prior job
+# queued behind it, and prior beats discarded after the RX stream ends a job early
+$(call add_test,top_apr_err_short_start,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_start)
+$(call add_test,top_apr_err_short_mid,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_mid)
+$(call add_test,top_apr_err_short_end,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_end)
+$(call add_test,top_apr_err_long_beat,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_beat)
+$(call add_test,top_apr_err_long_group,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_group)
+$(call add_test,top_apr_err_long_groups,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_groups)
+$(call add_test,top_apr_err_short_start_alone,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_start_alone)
+$(call add_test,top_apr_err_short_mid_alone,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_mid_alone)
+$(call add_test,top_apr_err_short_end_alone,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_end_alone)
+$(call add_test,top_apr_err_long_beat_alone,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_beat_alone)
+$(call add_test,top_apr_err_long_group_alone,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_group_alone)
+$(call add_test,top_apr_err_long_groups_alone,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_groups_alone)
+$(call add_test,top_apr_err_cut_start,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_cut_start)
+$(call add_test,top_apr_err_cut_mid,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_cut_mid)
+$(call add_test,top_apr_err_cut_end,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_cut_end)
+$(call add_test,top_apr_err_cut_group_start,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_cut_group_start)
+$(call add_test,top_apr_err_cut_group_mid,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_cut_group_mid)
+$(call add_test,top_apr_err_cut_group_end,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_cut_group_end)
+$(call add_test,top_apr_err_no_start,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_no_start)
+$(call add_test,top_apr_err_tag,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_tag)
+$(call add_test,top_apr_err_missing,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_missing)
+$(call add_test,top_apr_err_stray,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_stray)
+$(call add_test,top_apr_err_rx_short,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_rx_short)
+$(call add_test,top_apr_err_rx_cut,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_rx_cut)
+$(call add_test,top_apr_err_rx_short_apr_long,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_rx_short_apr_long)
+$(call add_test,top_apr_err_rx_short_apr_short,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_rx_short_apr_short)
+$(call add_test,top_apr_err_rx_half,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_rx_half)
+# Flush and reset with part of a prior group taken, then requests on every port in the first
+# cycle after the reset
+$(call add_test,top_apr_flush_prior,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_flush +lcw_scenario=flush_prior)
+$(call add_test,top_apr_reset_prior,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_flush +lcw_scenario=reset_prior)
+$(call add_test,top_apr_reset,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=reset)
+$(call add_test,top_apr_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=flush_output)
+$(call add_test,top_apr_flush_gap,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=flush_gap)
+$(call add_test,top_test_en_apr_reset_prior,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=apr_flush +lcw_scenario=reset_prior +lcw_test_en=1)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
 RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500

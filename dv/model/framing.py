@@ -44,6 +44,8 @@ class AprBeat:
     start: bool
     tag: int
     last: bool
+    early: bool = False     # sent ahead of every commit, so no job is queued
+    gate: int = 0           # held back until this many commits were accepted
 
 
 @dataclass
@@ -252,7 +254,7 @@ def frame_apr(jobs, beats, out):
     The RX stream has no say here: a group whose RE never comes is still framed and
     checked, and a fill RE takes zero priors wherever it falls.
     """
-    prior_jobs = [j for j in range(len(jobs)) if jobs[j].apr]
+    prior_jobs = [j for j in range(len(jobs)) if getattr(jobs[j], "apr", False)]
     inp = _Input([jobs[j] for j in prior_jobs], "APR_START")
     for j in prior_jobs:
         out.priors[j] = {}
@@ -265,6 +267,10 @@ def frame_apr(jobs, beats, out):
     current = None      # index into prior_jobs
     words = []          # beats of the group in progress
     for beat in beats:
+        if beat.early:
+            if beat.start or current is not None:
+                raise ValueError("an early prior beat must come ahead of every job")
+            continue
         if current is not None and beat.start:
             out.errors.add("APR_CUT")
             zero_rest(current)
@@ -300,7 +306,7 @@ def re_priors(job, prior_groups, taken):
     count = job.llr_count()
     values = np.zeros((len(taken), count), dtype=np.int64)
     flags = np.zeros(len(taken), dtype=bool)
-    if not job.apr:
+    if not getattr(job, "apr", False):
         return values, flags
     for i, re in enumerate(taken):
         if re.fill:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the top-level cases, dv/tests/cases/top/<test>/{regs,rx,ch,expected,meta}.txt."""
+"""Write the top-level cases, dv/tests/cases/top/<test>/{regs,rx,ch,apr,expected,meta}.txt."""
 
 import argparse
 import pathlib
@@ -25,6 +25,7 @@ STATUS, IRQ_STATUS, ERR_STATUS, ERR_JOB, DONE_JOB = 0x00C, 0x010, 0x018, 0x01C, 
 IRQ_JOB_DONE, IRQ_SHADOW_FREE = 1 << 0, 1 << 1
 # SHADOW_PENDING, FLUSHING and the contexts in use. BUSY is left out, as it follows traffic.
 STATUS_MASK = 0xF3
+CFG_APR = 28
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "tests" / "cases" / "top"
@@ -64,6 +65,10 @@ class Spec:
     rx_fault: tuple = ()
     ch_fault: tuple = ()
     gains: tuple = ()       # amplitude of each layer's channel column, 1 when empty
+    prior: str = ""         # how the prior bytes are drawn (prior_values), for jobs with priors
+    apr_fault: tuple = ()
+    same_as: int = -1       # reuse the stimulus of this earlier spec of the test
+    nvi: str = ""           # "zero" or "tiny" noise weight in place of the drawn one
 
 
 @dataclass
@@ -79,6 +84,7 @@ class Test:
     regs: list = None       # register actions in place of regs_lines() of the jobs
     reg_errors: tuple = ()  # error bits that those register actions raise
     first_gate: int = 0     # the first job's first beats wait for this many accepted commits
+    apr_lead: int = 0       # prior beats without a start ahead of every commit
 
 
 def job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), lvec=None, **kw):
@@ -97,7 +103,9 @@ def regs_lines(jobs):
     for index, j in enumerate(jobs):
         if index > 0:
             lines.append("wait_shadow")
-        words = register_words(j)
+        words = dict(register_words(j))
+        if getattr(j, "apr", False):
+            words[DESC_CFG] |= 1 << CFG_APR
         for addr, data in words.items():
             if held is None or held[addr] != data:
                 lines.append(f"{addr:03x} {data:08x} 0")
@@ -194,6 +202,10 @@ def job_stimulus(rng, spec):
         h_int[:, :, antennas:] = junk[:, :, antennas:]
         y_int[:, antennas:] = rng.integers(-32768, 32768, size=y_int[:, antennas:].shape)
     m, e = st.nvi_fields(np.full(groups, 1.0 / (scale * scale * n0)))
+    if spec.nvi == "zero":
+        m = np.zeros_like(m)
+    elif spec.nvi == "tiny":
+        m, e = np.ones_like(m), np.zeros_like(e)
     return y_int, h_int, m, e
 
 
@@ -382,11 +394,20 @@ def ch_line(beat):
 # expected output
 
 
+# Sideband fields that an SFBC pair takes from its even RE. The odd RE supplies the rest: its
+# rotated vector, its R and its priors.
+PAIR_KEEP = ("layer", "mods", "gsh", "nvi_m", "nvi_e", "pshift")
+
+
+def pair_fields(template):
+    return [f for f in template.__dataclass_fields__
+            if f not in PAIR_KEEP and isinstance(getattr(template, f), np.ndarray)]
+
+
 def zero_sideband(template):
     zero = dp.Sideband(*(np.copy(getattr(template, f)) for f in template.__dataclass_fields__))
-    zero.z[:] = 0
-    zero.r_diag[:] = 0
-    zero.r_off[:] = 0
+    for f in pair_fields(zero):
+        getattr(zero, f)[:] = 0
     return zero
 
 
@@ -422,12 +443,15 @@ def qam1024_positions(j, taken, groups):
     return counts
 
 
-def job_llrs(j, taken, groups, errors):
-    """LLRs and error flags of every RE the job sends, in order."""
+def job_llrs(j, taken, groups, errors, prior=None):
+    """LLRs and error flags of every RE the job sends, in order. prior holds the prior bytes
+    of every RE in its LLR group's order, for a job with priors."""
     n = len(taken)
     h, y, nvi_m, nvi_e, flags = job_inputs(j, taken, groups)
     rec = dp.factorize(j, h, nvi_m, nvi_e, arith.FIXED)
     sb = dp.rotate(j, rec, y, arith.FIXED)
+    if prior is not None:
+        dp.attach_priors(j, sb, prior, arith.FIXED)
     if j.mode != dp.SFBC:
         return dp.detect_job(j, sb, arith.FIXED), flags
 
@@ -437,7 +461,7 @@ def job_llrs(j, taken, groups, errors):
     pair_sb = zero_sideband(partner)
     for k, i in enumerate(evens):
         if i + 1 < n and not taken[i + 1].fill:
-            for f in ("z", "r_diag", "r_off"):
+            for f in pair_fields(sb):
                 getattr(pair_sb, f)[k] = getattr(sb, f)[i + 1]
         elif i + 1 < n:
             pass  # a fill RE completes the pair as a zero RE
@@ -456,26 +480,38 @@ def framed(test, seed):
     """The case's stimulus and how the block frames it."""
     rng = np.random.default_rng(seed)
     jobs = [s.job for s in test.specs]
-    rx, ch = [], []
+    rx, ch, stimulus = [], [], []
     for spec in test.specs:
-        y, h, m, e = job_stimulus(rng, spec)
+        y, h, m, e = stimulus[spec.same_as] if spec.same_as >= 0 else job_stimulus(rng, spec)
+        stimulus.append((y, h, m, e))
         rx += rx_beats(spec, y)
         ch += ch_beats(spec, h, m, e)
     out = fr.Outcome()
     fr.frame_rx(jobs, rx, out)
     fr.frame_ch(jobs, ch, out)
-    return jobs, rx, ch, out
+    apr = prior_stream(test, seed, jobs, out)
+    fr.frame_apr(jobs, apr, out)
+    return jobs, rx, ch, apr, out
 
 
 def build(test, seed):
-    jobs, rx, ch, out = framed(test, seed)
+    jobs, rx, ch, apr, out = framed(test, seed)
     expected = []
     positions = []
     for index, j in enumerate(jobs):
         taken = out.res[index]
         if not taken:
             raise ValueError(f"{test.name}: job {j.tag:#x} sends nothing")
-        llr, flags = job_llrs(j, taken, out.groups[index], out.errors)
+        prior, prior_flags = fr.re_priors(j, out.priors.get(index, {}), taken)
+        llr, flags = job_llrs(j, taken, out.groups[index], out.errors,
+                              prior if has_priors(j) else None)
+        flags |= prior_flags
+        if has_priors(j) and not np.any(prior):
+            # zero priors must give exactly the LLRs of the same job without priors
+            plain, _ = job_llrs(replace(j, apr=False), taken, out.groups[index], set())
+            if np.any(plain != llr):
+                raise ValueError(f"{test.name}: job {j.tag:#x} with zero priors differs from"
+                                 " the same job without priors")
         if test.all_minus_one and np.any(llr != -1):
             raise ValueError(f"{test.name}: job {j.tag:#x} has LLRs other than -1")
         expected += llr_beats(j, taken, llr, flags)
@@ -485,15 +521,18 @@ def build(test, seed):
     out.errors.update(test.reg_errors)
     rx_lines = [rx_line(b) for b in rx]
     ch_lines = [ch_line(b) for b in ch]
+    apr_lines = [apr_line(b) for b in apr]
     if test.first_gate:
         rx_lines[0] += f" {test.first_gate}"
         ch_lines[0] += f" {test.first_gate}"
+        if apr_lines:
+            apr_lines[test.apr_lead] += f" {test.first_gate}"
     regs = regs_lines(jobs) if test.regs is None else test.regs
-    return regs, rx_lines, ch_lines, expected, out.error_bits(), positions, out
+    return regs, rx_lines, ch_lines, apr_lines, expected, out.error_bits(), positions, out
 
 
 def write(test, seed):
-    regs, rx, ch, expected, errors, positions, framing = build(test, seed)
+    regs, rx, ch, apr, expected, errors, positions, framing = build(test, seed)
     header = f"# generated by {COMMAND} (seed {seed})"
     meta = {"seed": seed, **test.meta, "err_status": f"{errors:03x}"}
     folder = OUT / test.name
@@ -508,6 +547,10 @@ def write(test, seed):
         notes += acc_reach(test, framing)
     files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,
              "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
+    if apr:
+        files["apr.txt"] = apr
+    elif (folder / "apr.txt").exists():
+        (folder / "apr.txt").unlink()
     for name, lines in files.items():
         (folder / name).write_text("\n".join([header] + lines) + "\n")
     res = sum(1 for line in rx)
@@ -736,7 +779,7 @@ def tests():
                       Spec(replace(good, tag=0x5A), snr=20)],
                      busy, seed_from="err_tag"))
     return out + qam1024_tests() + late + ant8_tests() + acc_tests() + qr_rate_tests() + \
-        reuse_tests() + lag_tests() + context_tests()
+        reuse_tests() + lag_tests() + context_tests() + (prior_tests() if PRIORS else [])
 
 
 # 1024-QAM
@@ -2152,6 +2195,381 @@ def context_tests():
     return out
 
 
+# Priors
+
+PRIOR_SEED_OFFSET = 7919    # prior bytes draw from a generator of their own
+PRIORS = hasattr(dp, "attach_priors") and "apr" in dp.Job.__dataclass_fields__
+
+
+def has_priors(j):
+    return bool(getattr(j, "apr", False))
+
+
+def apr_job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), **kw):
+    """A job with priors, scaled as any_job() scales it."""
+    return replace(any_job(tag, res, group, mode, rank, mods, **kw), apr=True)
+
+
+def channel_view(j, taken, groups):
+    """LLRs of the job without priors, per RE index, None where no RE was taken."""
+    llr, _ = job_llrs(replace(j, apr=False), taken, groups, set())
+    view = [None] * j.re_count
+    for re, values in zip(taken, llr):
+        if not re.fill and re.index < j.re_count:
+            view[re.index] = values
+    return view
+
+
+def prior_values(spec, view, rng):
+    """Prior bytes (RE, LLR) of a job in its LLR group order.
+
+    random: any byte. weak: small values. second: the job's own LLRs without priors, as a
+    decoder's output would come back. agree and disagree: saturated with the sign of those
+    LLRs or against it, -128 in place of -127 at random. mixed: agree or disagree per bit.
+    strong: saturated bytes of random sign.
+    """
+    j = spec.job
+    n = j.llr_count()
+    channel = np.array([v if v is not None else rng.integers(-127, 128, n) for v in view])
+    sign = np.where(channel < 0, -1, 1)
+    kind = spec.prior
+    if kind == "zero":
+        return np.zeros((j.re_count, n), dtype=np.int64)
+    if kind == "random":
+        return rng.integers(-128, 128, (j.re_count, n))
+    if kind == "weak":
+        return rng.integers(-6, 7, (j.re_count, n))
+    if kind == "second":
+        return channel.astype(np.int64)
+    if kind in ("agree", "disagree", "mixed", "strong"):
+        if kind == "disagree":
+            sign = -sign
+        elif kind == "mixed":
+            sign = sign * rng.choice([-1, 1], size=sign.shape)
+        elif kind == "strong":
+            sign = rng.choice([-1, 1], size=sign.shape)
+        values = 127 * sign
+        values[(values < 0) & (rng.random(values.shape) < 0.5)] = -128
+        return values.astype(np.int64)
+    raise ValueError(f"prior kind {kind}")
+
+
+def prior_words(j, values, rng):
+    """Beats of one prior group. Bytes past the group's last LLR carry junk to be ignored."""
+    n = j.llr_count()
+    words = []
+    for b in range(fr.apr_beats(j)):
+        word = 0
+        for k in range(fr.BEAT_BYTES):
+            index = fr.BEAT_BYTES * b + k
+            byte = int(values[index]) & 0xFF if index < n else int(rng.integers(0, 256))
+            word |= byte << (8 * k)
+        words.append(word)
+    return words
+
+
+def prior_beats(spec, values, rng, commits):
+    """A job's prior beats. Beats that must meet the job in the queue, such as a first beat
+    without its start, wait for the job's commit, the commits-th of the case."""
+    j = spec.job
+    per_group = fr.apr_beats(j)
+    beats = [fr.AprBeat(data=w, start=False, tag=j.tag, last=False)
+             for i in range(j.re_count) for w in prior_words(j, values[i], rng)]
+    beats[0].start = True
+    beats[-1].last = True
+    for fault in spec.apr_fault:
+        name = fault[0]
+        if name == "short":
+            # TLAST on beat b of group k, nothing after it
+            k, b = fault[1], fault[2]
+            beats = beats[:k * per_group + b + 1]
+            beats[-1].last = True
+        elif name == "long":
+            # k more beats, TLAST on the last of them only
+            beats[-1].last = False
+            beats += [fr.AprBeat(data=beats[i % len(beats)].data, start=False, tag=j.tag,
+                                 last=i == fault[1] - 1) for i in range(fault[1])]
+        elif name == "no_start":
+            beats[0].start = False
+            beats[0].gate = commits
+        elif name == "tag":
+            beats[0].tag = fault[1]
+            beats[0].gate = commits
+        elif name == "cut":
+            # groups 0 to k-1 and b beats of group k, without TLAST, then the next start
+            beats = beats[:fault[1] * per_group + fault[2]]
+        elif name == "missing":
+            beats = []
+        elif name == "stray":
+            beats = [fr.AprBeat(data=beats[i].data, start=False, tag=j.tag, last=False,
+                                gate=commits) for i in range(fault[1])] + beats
+        else:
+            raise ValueError(f"prior fault {name}")
+    return beats
+
+
+def prior_stream(test, seed, jobs, out):
+    """Prior beats of the case, drawn after the RX and channel framing, since some kinds
+    follow the job's own LLRs."""
+    if not any(has_priors(j) for j in jobs):
+        return []
+    if not hasattr(dp, "attach_priors"):
+        raise ValueError(f"{test.name}: the model has no priors (datapath.attach_priors)")
+    rng = np.random.default_rng(seed + PRIOR_SEED_OFFSET)
+    beats = [fr.AprBeat(data=int(rng.integers(0, 1 << 62)), start=False, tag=0, last=False,
+                        early=True) for _ in range(test.apr_lead)]
+    for index, spec in enumerate(test.specs):
+        j = spec.job
+        if not has_priors(j):
+            continue
+        taken = out.res[index]
+        view = channel_view(j, taken, out.groups[index]) if taken else [None] * j.re_count
+        beats += prior_beats(spec, prior_values(spec, view, rng), rng, index + 1)
+    return beats
+
+
+def apr_line(beat):
+    user = int(beat.start) | beat.tag << 1
+    gate = f" {beat.gate}" if beat.gate else ""
+    return f"{beat.data:032x} {user:03x} {int(beat.last)}{gate}"
+
+
+def prior_tests():
+    lat = {"measure": "lat"}
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70, "apr_valid": 75}
+    stall = {"rx_valid": 90, "ch_valid": 90, "llr_ready": 80, "llr_stall": 300, "apr_valid": 90}
+    out = []
+
+    def add(name, note, specs, meta, **kw):
+        out.append(Test("apr_" + name, note, specs, meta, **kw))
+
+    def spec(j, prior="random", **kw):
+        kw.setdefault("snr", snr_of(j) - 4)
+        return Spec(j, prior=prior, **kw)
+
+    # Every mode at four antennas
+    su = []
+    for rank in (1, 2, 3, 4):
+        for index, mods in enumerate(((1, 1, 1, 1), (3, 0, 2, 1), (2, 3, 1, 0))):
+            j = apr_job(0x10 + 4 * rank + index, 12, 6, rank=rank, mods=mods)
+            su.append(spec(j, ("random", "second", "mixed")[index]))
+    add("su", "single-user rank 1 to 4 with priors, every modulation and mixes per layer", su,
+        busy)
+    mu = []
+    for rank in (2, 3, 4):
+        for wanted in range(rank):
+            mods = tuple(int(m) for m in np.roll((1, 2, 0, 3), wanted + rank))
+            j = apr_job(0x40 + 4 * rank + wanted, 12, 6, dp.MU, rank, mods, wanted=wanted)
+            mu.append(spec(j, "second" if wanted % 2 else "random"))
+    add("mu", "multi-user with priors, the wanted layer at every position", mu, busy)
+    sfbc = [spec(apr_job(0x60 + mod, 12, 2 * (mod + 1), dp.SFBC, 2, (mod, 0, 0, 0)),
+                 ("random", "second", "mixed", "random")[mod]) for mod in range(4)]
+    sfbc.append(spec(apr_job(0x64, 12, 4, dp.SFBC, 2, (1, 0, 0, 0)), "strong",
+                     rx_fault=(("short", 6),)))
+    sfbc.append(spec(apr_job(0x65, 12, 4, dp.SFBC, 2, (2, 0, 0, 0)), "random"))
+    add("sfbc", "SFBC with priors for every modulation, and a job ending on an even RE", sfbc,
+        busy)
+    x2 = [spec(apr_job(0x70, 12, 6, ant2=True, mods=(2, 0, 0, 0))),
+          spec(apr_job(0x71, 12, 6, rank=2, ant2=True, mods=(3, 1, 0, 0)), "second"),
+          spec(apr_job(0x72, 12, 3, rank=2, ant2=True, mods=(1, 1, 0, 0), lvec=L_FULL), "mixed"),
+          spec(apr_job(0x73, 12, 6, dp.MU, 2, (2, 1, 0, 0), ant2=True, wanted=1)),
+          spec(apr_job(0x74, 12, 4, dp.SFBC, 2, (3, 0, 0, 0), ant2=True))]
+    add("x2", "2x2 operation with priors in every mode", x2, busy)
+
+    # Eight antennas and 1024-QAM
+    a8 = [spec(apr_job(0x80 + rank, 12, 6, rank=rank, mods=(3, 1, 2, 0), ant8=True),
+               ("random", "second", "mixed", "random")[rank - 1]) for rank in (1, 2, 3, 4)]
+    a8 += [spec(apr_job(0x85, 12, 6, dp.MU, 3, (1, 2, 3, 0), ant8=True, wanted=2)),
+           spec(apr_job(0x86, 12, 4, dp.SFBC, 2, (2, 0, 0, 0), ant8=True), "second")]
+    add("a8", "eight antennas with priors in every mode", a8, busy)
+    q = [spec(apr_job(0x90, 12, 6, mods=(M, 0, 0, 0))),
+         spec(apr_job(0x91, 12, 6, rank=2, mods=(M, 3, 0, 0)), "second"),
+         spec(apr_job(0x92, 12, 6, rank=4, mods=(M, M, M, M)), "mixed"),
+         spec(apr_job(0x93, 12, 6, dp.MU, 3, (2, M, 1, 0), wanted=1)),
+         spec(apr_job(0x94, 12, 4, dp.SFBC, 2, (M, 0, 0, 0)), "second"),
+         spec(apr_job(0x95, 12, 6, rank=3, mods=(M, 1, 3, 0), ant8=True))]
+    add("q1024", "1024-QAM with priors, groups of three beats, alone and beside other"
+        " modulations", q, busy)
+
+    # Sorted layer orders that differ from the output order
+    order = []
+    for index, (mods, layers) in enumerate((((0, 1, 1, 1), (1, 3, 0, 2)),
+                                            ((2, 0, 3, 1), (3, 2, 1, 0)),
+                                            ((1, 3, 0, 0), (1, 0)),
+                                            ((0, 2, 1, 0), (2, 0, 1)))):
+        rank = len(layers)
+        j = apr_job(0xA0 + index, 12, 6, rank=rank, mods=mods)
+        order.append(spec(j, "random", gains=ordered_gains(mods[:rank], layers), snr=20))
+    for wanted in range(4):
+        mods = (1, 2, 0, 1)
+        j = apr_job(0xA4 + wanted, 12, 6, dp.MU, 4, mods, wanted=wanted)
+        order.append(spec(j, "random", gains=ordered_gains(mods, tuple(np.roll((0, 1, 2, 3),
+                                                                               wanted))), snr=20))
+    add("order", "priors where the sorted layer order differs from the output order, QPSK on"
+        " layer 0 and 16-QAM on layers 1 to 3 with layer 2 on top first", order, busy)
+
+    # Second pass, zero priors and saturated priors
+    pairs = []
+    for index, (mode, rank, mods, kw) in enumerate(((dp.SU, 4, (1, 1, 1, 1), {}),
+                                                    (dp.SU, 2, (3, 2, 0, 0), {}),
+                                                    (dp.MU, 3, (2, 1, 0, 0), {"wanted": 1}),
+                                                    (dp.SFBC, 2, (1, 0, 0, 0), {}),
+                                                    (dp.SU, 1, (3, 0, 0, 0), {"ant2": True}))):
+        plain = any_job(0xB0 + 2 * index, 12, 6, mode, rank, mods, **kw)
+        pairs.append(Spec(plain, snr=snr_of(plain) - 4))
+        pairs.append(Spec(replace(plain, tag=plain.tag + 1, apr=True), snr=pairs[-1].snr,
+                          prior="second", same_as=len(pairs) - 1))
+    add("second_pass", "every job twice, the second time with its own first-pass LLRs as"
+        " priors", pairs, lat)
+    zero = []
+    for index, (mode, rank, mods, kw) in enumerate(((dp.SU, 4, (2, 1, 3, 0), {}),
+                                                    (dp.SU, 1, (M, 0, 0, 0), {}),
+                                                    (dp.MU, 4, (1, 2, 3, 0), {"wanted": 3}),
+                                                    (dp.SFBC, 2, (2, 0, 0, 0), {}),
+                                                    (dp.SU, 3, (1, 1, 2, 0), {"ant8": True}))):
+        plain = any_job(0xC0 + 2 * index, 12, 6, mode, rank, mods, **kw)
+        zero.append(Spec(plain, snr=snr_of(plain) - 4))
+        zero.append(Spec(replace(plain, tag=plain.tag + 1, apr=True), snr=zero[-1].snr,
+                         prior="zero", same_as=len(zero) - 1))
+    add("zero", "every job twice, the second time with zero priors, which must send the same"
+        " LLRs", zero, busy)
+    saturated = []
+    for index, kind in enumerate(("agree", "disagree", "mixed")):
+        saturated += [spec(apr_job(0xD0 + 4 * index, 12, 6, rank=4, mods=(1, 2, 1, 3)), kind),
+                      spec(apr_job(0xD1 + 4 * index, 12, 6, dp.MU, 2, (3, 1, 0, 0), wanted=0),
+                           kind),
+                      spec(apr_job(0xD2 + 4 * index, 12, 4, dp.SFBC, 2, (2, 0, 0, 0)), kind),
+                      spec(apr_job(0xD3 + 4 * index, 12, 6, mods=(M, 0, 0, 0)), kind)]
+    add("saturated", "saturated priors of both signs that agree with the channel, disagree with"
+        " it and do both per bit", saturated, busy)
+
+    # Noise weights of zero and one, the channel error policy's zero groups and a zero channel
+    # under strong priors (P1, P2)
+    weights = [spec(apr_job(0xE0, 12, 6, rank=2, mods=(1, 2, 0, 0)), "strong", nvi="zero"),
+               spec(apr_job(0xE1, 12, 6, rank=4, mods=(3, 3, 1, 1)), "strong", nvi="tiny"),
+               spec(apr_job(0xE2, 12, 6, mods=(2, 0, 0, 0)), "strong", nvi="zero"),
+               spec(apr_job(0xE3, 12, 4, dp.SFBC, 2, (1, 0, 0, 0)), "strong", nvi="tiny"),
+               spec(apr_job(0xE4, 24, 6, rank=3, mods=(1, 0, 2, 0)), "strong",
+                    ch_fault=(("early", 1),)),
+               spec(apr_job(0xE5, 12, 4, rank=2, mods=(1, 1, 0, 0)), "strong",
+                    ch_fault=(("short", 1),)),
+               spec(apr_job(0xE6, 12, 6, dp.MU, 3, (1, 2, 3, 0), wanted=2), "strong",
+                    nvi="zero")]
+    add("nvi", "zero and tiny noise weights, and the zero groups of CH_END_EARLY and CH_SHORT,"
+        " under strong priors (P1)", weights, busy)
+    zero_h = [spec(apr_job(0xE8 + r, 12, 4, rank=r, mods=(1,) * 4), "strong", kind="zero")
+              for r in (1, 2, 4)]
+    zero_h += [spec(apr_job(0xEC, 12, 4, rank=2, ant2=True, mods=(1, 1, 0, 0)), "strong",
+                    kind="zero"),
+               spec(apr_job(0xED, 12, 4, dp.SFBC, 2, (2, 0, 0, 0)), "mixed", kind="zero"),
+               spec(apr_job(0xEE, 12, 4, dp.MU, 2, (1, 3, 0, 0), wanted=0), "strong",
+                    kind="zero")]
+    add("zero_channel", "all-zero channels with strong priors (P2)", zero_h, busy)
+
+    # Job changes, full rate and flow control
+    mixed = []
+    for index, (mode, rank, mods, kw) in enumerate(MIXED_MODES):
+        j = any_job(0x20 + index, 12, 6, mode, rank, mods, **kw)
+        if index % 2 == 0:
+            j = replace(j, apr=True)
+        mixed.append(spec(j, ("random", "second", "mixed")[index % 3]))
+    add("jobs", "jobs of 12 REs with and without priors back to back at full rate, the previous"
+        " job in flight", mixed, {"measure": "lat,rate"})
+    rate = apr_job(0x30, 240, 6, rank=4, mods=(3, 3, 3, M), lvec=L64_24)
+    add("rate", "full rate with three prior beats per RE from a source that presents a beat"
+        " every cycle, L total 24 (P3)", [spec(rate, "second")],
+        {"measure": "lat,rate,chlat", "apr_valid": 100})
+    add("random_valid", "priors under random TVALID on every input and random TREADY",
+        [spec(apr_job(0x31 + index, 24, 6, rank=rank, mods=(1, 3, 2, 0)), "random")
+         for index, rank in enumerate((1, 2, 3))],
+        {"rx_valid": 70, "ch_valid": 70, "llr_ready": 60, "apr_valid": 40})
+    first = any_job(0x34, 120, 6, rank=2, mods=(2, 2, 0, 0))
+    add("stall", "a job without priors leaving under output stalls while the next job's prior"
+        " stream stalls at its start for 600 cycles and resumes (P5)",
+        [Spec(first, snr=snr_of(first)),
+         spec(apr_job(0x35, 24, 6, rank=3, mods=(1, 2, 3, 0)), "random"),
+         spec(apr_job(0x36, 12, 6, rank=2, mods=(1, 1, 0, 0)), "second")],
+        {"llr_ready": 100, "llr_stall": 300, "rx_valid": 100, "apr_pause_at": 0,
+         "apr_pause": 600})
+
+    # Prior stream errors at the start, middle and end of a job, with a prior job queued
+    # behind it or with only a job without priors behind it
+    tail = apr_job(0x7E, 12, 6, rank=2, mods=(1, 2, 0, 0))
+    plain_tail = any_job(0x7F, 12, 6, rank=2, mods=(1, 2, 0, 0))
+
+    # Groups of three beats, so that beat 1 is inside a group
+    def errtest(name, note, places, fault_of, queued=True):
+        for where, place in places:
+            j = apr_job(0x78, 12, 6, rank=4, mods=(3, 3, 3, M))
+            specs = [spec(j, "random", apr_fault=fault_of(*place))]
+            specs.append(spec(tail) if queued else Spec(plain_tail, snr=snr_of(plain_tail)))
+            suffix = "" if queued else "_alone"
+            add(f"err_{name}_{where}{suffix}", f"{note} {where.replace('_', ' ')}, "
+                + ("then a job with priors" if queued else "then only a job without priors"),
+                specs, busy)
+
+    inside = (("start", (0, 1)), ("mid", (6, 1)), ("end", (11, 1)))
+    for queued in (True, False):
+        errtest("short", "prior TLAST on the middle beat of a group, at the", inside,
+                lambda k, b: (("short", k, b),), queued)
+        errtest("long", "prior beats past the job's last beat, ending with", (
+            ("beat", (1,)), ("group", (3,)), ("groups", (14,))),
+            lambda count: (("long", count),), queued)
+    errtest("cut", "a prior start inside a group, at the", inside,
+            lambda k, b: (("cut", k, b),))
+    errtest("cut_group", "a prior start between two groups, at the",
+            (("start", (1, 0)), ("mid", (6, 0)), ("end", (11, 0))),
+            lambda k, b: (("cut", k, b),))
+    lost = apr_job(0x79, 12, 6, rank=2, mods=(1, 1, 0, 0))
+    for name, fault in (("no_start", ("no_start",)), ("tag", ("tag", 0x5A)),
+                        ("missing", ("missing",))):
+        add(f"err_{name}", "a prior job that "
+            + {"no_start": "loses its start flag", "tag": "starts with the tag of no queued job",
+               "missing": "sends no prior beats"}[name]
+            + ", skipped by the next prior start, between jobs with priors",
+            [spec(apr_job(0x77, 12, 6, rank=2, mods=(2, 1, 0, 0))),
+             spec(lost, apr_fault=(fault,)), Spec(plain_tail, snr=snr_of(plain_tail)),
+             spec(tail)], busy)
+    add("err_stray", "prior beats without a start ahead of every commit, dropped without an"
+        " error, then prior beats without a start between two prior jobs",
+        [spec(apr_job(0x77, 12, 6, rank=2, mods=(2, 1, 0, 0))),
+         spec(replace(lost, tag=0x7A), apr_fault=(("stray", 2),)), spec(tail)], busy,
+        apr_lead=2)
+
+    # The RX stream ends a prior job early, and the rest of its prior beats are discarded
+    ends = [("rx_short", {"rx_fault": (("short", 4),)}),
+            ("rx_cut", {"rx_fault": (("cut", 5),)}),
+            ("rx_short_apr_long", {"rx_fault": (("short", 2),), "apr_fault": (("long", 2),)}),
+            ("rx_short_apr_short", {"rx_fault": (("short", 2),),
+                                    "apr_fault": (("short", 9, 0),)})]
+    for name, faults in ends:
+        add(f"err_{name}", f"the RX stream ends a prior job early ({name.replace('_', ' ')}),"
+            " its remaining prior beats framed and discarded",
+            [spec(apr_job(0x7B, 12, 4, rank=3, mods=(1, 2, 3, 0)), "random", **faults),
+             spec(tail)], busy)
+    half = apr_job(0x7C, 12, 6, rank=2, mods=(1, 2, 0, 0), ant8=True)
+    add("err_rx_half", "an eight-antenna prior job ends with RX_HALF, its remaining prior beats"
+        " discarded", [spec(half, "random", rx_fault=(("half_drop", 3, 1, False),)),
+                       spec(tail)], busy)
+
+    # Flush and reset with part of a prior group taken: the first job's fourth group stops
+    # after one of its three beats
+    cut = apr_job(0x3A, 12, 6, rank=4, mods=(3, 3, 3, M))
+    add("flush", "a prior job for the flush_prior and reset_prior scenarios, then jobs with and"
+        " without priors", [spec(cut, "random"), spec(apr_job(0x3B, 12, 6, rank=2,
+                                                              mods=(1, 1, 0, 0))),
+                            Spec(plain_tail, snr=snr_of(plain_tail))],
+        {"apr_cut": 3 * 3 + 1})
+    return out
+
+
+MIXED_MODES = ((dp.SU, 1, (2, 0, 0, 0), {}), (dp.SU, 2, (1, 2, 0, 0), {}),
+               (dp.MU, 3, (0, 1, 2, 0), {"wanted": 2}), (dp.SFBC, 2, (2, 0, 0, 0), {}),
+               (dp.SU, 4, (3, 3, 3, 3), {}), (dp.SU, 3, (1, 1, 1, 0), {"lvec": L_FULL}),
+               (dp.SU, 2, (3, 1, 0, 0), {"ant2": True}), (dp.SU, 4, (0, 1, 2, 3), {}),
+               (dp.MU, 4, (3, 2, 1, 0), {"wanted": 0}), (dp.SU, 2, (M, 2, 0, 0), {"ant8": True}))
+
+
 def main():
     global OUT
     parser = argparse.ArgumentParser(description=__doc__)
@@ -2169,6 +2587,10 @@ def main():
         if args.tests and test.name not in args.tests:
             continue
         print(write(test, seeds[test.seed_from or test.name]))
+    if not PRIORS:
+        print("error: the model has no priors, so the apr_ cases were not written",
+              file=sys.stderr)
+        return 1
     return 0
 
 
