@@ -76,6 +76,18 @@ def read_ch(folder):
     return beats
 
 
+def read_apr(folder):
+    path = folder / "apr.txt"
+    if not path.exists():
+        return []
+    beats = []
+    for data, user, last, *_ in _lines(path):
+        user = int(user, 16)
+        beats.append(fr.AprBeat(data=int(data, 16), start=bool(user & 1), tag=(user >> 1) & 0xFF,
+                                last=last == "1"))
+    return beats
+
+
 def read_expected(folder):
     return [" ".join(fields) for fields in _lines(folder / "expected.txt")]
 
@@ -100,14 +112,17 @@ def read_case(folder, check=True):
     out = fr.Outcome()
     fr.frame_rx(jobs, read_rx(folder), out)
     fr.frame_ch(jobs, read_ch(folder), out)
+    fr.frame_apr(jobs, read_apr(folder), out)
     res, lines = [], []
     for index, job in enumerate(jobs):
         taken = out.res[index]
         if not taken:
             continue
         if check:
-            llr, flags = gtc.job_llrs(job, taken, out.groups[index], set(out.errors))
-            lines += gtc.llr_beats(job, taken, llr, flags)
+            prior, prior_flags = fr.re_priors(job, out.priors.get(index, {}), taken)
+            llr, flags = gtc.job_llrs(job, taken, out.groups[index], set(out.errors),
+                                      prior if job.apr else None)
+            lines += gtc.llr_beats(job, taken, llr, flags | prior_flags)
         rec = _records(job, taken, out.groups[index])
         for i, re in enumerate(taken):
             res.append(TakenRe(job_index=index, job=job, index=re.index, fill=re.fill,

@@ -5,6 +5,8 @@ import argparse
 import pathlib
 import sys
 
+from dataclasses import replace
+
 import numpy as np
 
 import arith
@@ -310,6 +312,32 @@ def noise_weight(rng, groups):
     return m, e
 
 
+PRIOR_SHARE = 0.4
+PRIOR_KINDS = (("random", 3), ("second", 3), ("weak", 1), ("agree", 1), ("disagree", 1),
+               ("mixed", 1), ("zero", 1))
+
+
+def draw_priors(seed, specs, fault_rate):
+    """Priors per job from a generator of their own, so that a seed keeps every other draw.
+    A prior stream fault here never needs the next job's start."""
+    rng = np.random.default_rng([seed, gt.CFG_APR])
+    kinds = [k for k, _ in PRIOR_KINDS]
+    weights = np.array([w for _, w in PRIOR_KINDS], dtype=float)
+    for spec in specs:
+        if rng.random() >= PRIOR_SHARE:
+            continue
+        spec.job = replace(spec.job, apr=True)
+        spec.prior = kinds[int(rng.choice(len(kinds), p=weights / weights.sum()))]
+        if rng.random() < fault_rate:
+            per_group = fr.apr_beats(spec.job)
+            if rng.random() < 0.5 and spec.job.re_count * per_group > 1:
+                beat = int(rng.integers(0, spec.job.re_count * per_group - 1))
+                spec.apr_fault = (("short", beat // per_group, beat % per_group),)
+            else:
+                spec.apr_fault = (("long", int(rng.integers(1, 2 * per_group + 1))),)
+    return rng
+
+
 def draw_case(seed, res_target):
     rng = np.random.default_rng(seed)
     extra = np.random.default_rng([seed, dp.QAM1024])
@@ -343,17 +371,21 @@ def draw_case(seed, res_target):
                          for f in rx_fault)
         spec.rx_fault, spec.ch_fault = rx_fault, ch_fault
 
+    prior_rng = draw_priors(seed, specs, fault_rate)
+
     # a full flow keeps every stream at 100%, so latency is checked on every RE
     meta = {"seed": seed, "flow": flow, "gate_shadow": 1}
     if flow == "busy":
         meta.update(rx_valid=int(rng.integers(40, 101)), ch_valid=int(rng.integers(30, 101)),
                     llr_ready=int(rng.integers(40, 101)))
+        meta.update(apr_valid=int(prior_rng.integers(30, 101)))
     elif flow == "stall":
         meta.update(rx_valid=int(rng.integers(70, 101)), ch_valid=int(rng.integers(70, 101)),
                     llr_ready=int(rng.integers(60, 96)), llr_stall=int(rng.integers(50, 400)))
     elif flow == "trickle":
         meta.update(rx_valid=int(rng.integers(5, 30)), ch_valid=int(rng.integers(5, 30)),
                     llr_ready=int(rng.integers(20, 60)))
+        meta.update(apr_valid=int(prior_rng.integers(5, 30)))
     return rng, specs, scenario, refuse_rate, meta
 
 
@@ -386,11 +418,15 @@ def build(seed, res_target):
     (rng, specs, scenario, refuse_rate, meta, rx, ch, rx_first, ch_first, ch_first_end,
      out) = frame_case(seed, res_target)
     jobs = [s.job for s in specs]
+    apr, apr_first = prior_stream(seed, specs, out)
+    fr.frame_apr(jobs, apr, out)
     expected, res = [], 0
     for index, j in enumerate(jobs):
         taken = out.res[index]
-        llr, flags = gt.job_llrs(j, taken, out.groups[index], out.errors)
-        expected += gt.llr_beats(j, taken, llr, flags)
+        prior, prior_flags = fr.re_priors(j, out.priors.get(index, {}), taken)
+        llr, flags = gt.job_llrs(j, taken, out.groups[index], out.errors,
+                                 prior if j.apr else None)
+        expected += gt.llr_beats(j, taken, llr, flags | prior_flags)
         res += len(taken)
 
     regs, ends = regs_lines(rng, jobs, refuse_rate)
@@ -400,21 +436,43 @@ def build(seed, res_target):
     # Each job's first beat on either input waits for that job's commit
     rx_lines = [gt.rx_line(b) for b in rx]
     ch_lines = [gt.ch_line(b) for b in ch]
+    apr_lines = [gt.apr_line(b) for b in apr]
     for index in range(len(jobs)):
         if rx_first[index] < rx_first[index + 1]:
             rx_lines[rx_first[index]] += f" {index + 1}"
         if ch_first[index] < ch_first[index + 1]:
             ch_lines[ch_first[index]] += f" {index + 1}"
+        if apr_first[index] < apr_first[index + 1]:
+            apr_lines[apr_first[index]] += f" {index + 1}"
 
     if scenario == "flush_random":
         meta.update(flush_plan(rng, specs, rx_first, ch_first, ch_first_end, ends))
+        # the prior beats of every job up to the one that the RX cut falls in
+        cut = max([m for m in range(len(specs)) if rx_first[m] < meta["flush_rx"]] or [0])
+        meta["flush_apr"] = apr_first[cut + 1]
     else:
         # the jobs of a flushed first pass count as done or not by timing
         meta["done_job"] = f"{len(jobs) << 16 | jobs[-1].tag:08x}"
     meta["idle"] = 1
     meta["scenario"] = scenario
     meta["err_status"] = f"{out.error_bits():03x}"
-    return regs, rx_lines, ch_lines, expected, meta, specs, res
+    return regs, rx_lines, ch_lines, apr_lines, expected, meta, specs, res
+
+
+def prior_stream(seed, specs, out):
+    """Prior beats of every job with priors, and where each job's beats begin."""
+    rng = np.random.default_rng([seed, gt.CFG_APR, 1])
+    beats, first = [], []
+    for index, spec in enumerate(specs):
+        first.append(len(beats))
+        if not spec.job.apr:
+            continue
+        taken = out.res[index]
+        view = (gt.channel_view(spec.job, taken, out.groups[index]) if taken
+                else [None] * spec.job.re_count)
+        beats += gt.prior_beats(spec, gt.prior_values(spec, view, rng), rng, index + 1)
+    first.append(len(beats))
+    return beats, first
 
 
 def flush_plan(rng, specs, rx_first, ch_first, ch_first_end, ends):
@@ -437,16 +495,17 @@ def flush_plan(rng, specs, rx_first, ch_first, ch_first_end, ends):
 
 
 def write(folder, seed, res_target):
-    regs, rx, ch, expected, meta, specs, res = build(seed, res_target)
+    regs, rx, ch, apr, expected, meta, specs, res = build(seed, res_target)
     folder.mkdir(parents=True, exist_ok=True)
     header = f"# generated by {COMMAND} --seed {seed} --res {res_target}"
     notes = [f"# {len(specs)} random jobs, {res} REs sent"]
     notes += [f"# job {s.job.tag:02x}: mode {s.job.mode} rank {s.job.rank} mods {s.job.mods}"
               f" antennas {s.job.antennas} res {s.job.re_count} group {s.job.group_size}"
               f" scale {s.job.llr_scale:04x} clip {s.job.llr_clip} {s.kind}"
-              f" rx {s.rx_fault} ch {s.ch_fault}" for s in specs]
-    files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "expected.txt": expected,
-             "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
+              f" rx {s.rx_fault} ch {s.ch_fault}"
+              + (f" priors {s.prior} {s.apr_fault}" if s.job.apr else "") for s in specs]
+    files = {"regs.txt": regs, "rx.txt": rx, "ch.txt": ch, "apr.txt": apr,
+             "expected.txt": expected, "meta.txt": notes + [f"{k}={v}" for k, v in meta.items()]}
     for name, lines in files.items():
         (folder / name).write_text("\n".join([header] + lines) + "\n")
     gen_gate_cases.write_counts(folder, f"{COMMAND} --seed {seed} --res {res_target}")
@@ -507,7 +566,8 @@ def sfbc_reach(even, odd):
     q01 = odd.r_off[:, dp.OFF_INDEX[(2, 3)]]
     x2_terms = ((z[:, 1, 0, None] + r11 * levels, zo[:, 1, 0, None] - q11 * levels),
                 (z[:, 1, 1, None] - r11 * levels, zo[:, 1, 1, None] - q11 * levels))
-    x2 = [levels[np.argmin(fx.madd(fx.ped(a), fx.ped(b)), axis=1)] for a, b in x2_terms]
+    sh = even.shift(2)
+    x2 = [levels[np.argmin(fx.madd(fx.ped(a, sh), fx.ped(b, sh)), axis=1)] for a, b in x2_terms]
     u_re = z[:, 0, 0] + (r01[:, 0] * x2[0] + r01[:, 1] * x2[1])
     u_im = z[:, 0, 1] + (r01[:, 1] * x2[0] - r01[:, 0] * x2[1])
     v_re = zo[:, 0, 0] - (q01[:, 0] * x2[0] - q01[:, 1] * x2[1])
@@ -516,7 +576,7 @@ def sfbc_reach(even, odd):
                 (u_im[:, None] - r00 * levels, v_im[:, None] + q00 * levels))
     terms = x2_terms + x1_terms
     d = np.stack([t for pair in terms for t in pair], axis=1)
-    metric = np.stack([fx.madd(fx.ped(a), fx.ped(b)) for a, b in terms], axis=1)
+    metric = np.stack([fx.madd(fx.ped(a, sh), fx.ped(b, sh)) for a, b in terms], axis=1)
     return far_distances(d, True) + full_metrics(metric, True)
 
 

@@ -13,6 +13,7 @@ import arith
 import constellation as cst
 import datapath as dp
 import framing as fr
+import priors
 import stimulus as st
 from framing import llr_beats
 from gen_qr_cases import full_scale_part
@@ -451,7 +452,7 @@ def job_llrs(j, taken, groups, errors, prior=None):
     rec = dp.factorize(j, h, nvi_m, nvi_e, arith.FIXED)
     sb = dp.rotate(j, rec, y, arith.FIXED)
     if prior is not None:
-        dp.attach_priors(j, sb, prior, arith.FIXED)
+        sb = dp.attach_priors(j, sb, prior, arith.FIXED)
     if j.mode != dp.SFBC:
         return dp.detect_job(j, sb, arith.FIXED), flags
 
@@ -506,6 +507,8 @@ def build(test, seed):
         llr, flags = job_llrs(j, taken, out.groups[index], out.errors,
                               prior if has_priors(j) else None)
         flags |= prior_flags
+        if test.specs[index].kind == "zero" and has_priors(j):
+            zero_channel_check(test, j, taken, prior, llr)
         if has_priors(j) and not np.any(prior):
             # zero priors must give exactly the LLRs of the same job without priors
             plain, _ = job_llrs(replace(j, apr=False), taken, out.groups[index], set())
@@ -1224,7 +1227,7 @@ def ant8_tests():
 # order, so AccSpec replaces the Rayleigh stimulus of job_stimulus.
 
 FULL = (1 << 15) - 1
-DIST_LIMIT = 1 << 19    # ssat(d, 20) holds |d| below this
+DIST_LIMIT = 1 << 20    # ssat(d, 21) holds |d| below this
 H_REACH = 30000         # largest channel part a column plan may ask for
 
 
@@ -1251,7 +1254,7 @@ def column_shifts(j, h):
     g = np.where(m > 0, np.clip(arith.msb(m) - 12, 1, 20), 1)
     g_l = np.where(largest > 0, np.clip(arith.msb(largest) - 12, 1, 20), g[:, None])
     gap = np.where(active, g[:, None] - g_l, 0)
-    d = np.minimum(3, gap)
+    d = np.minimum(dp.COL_SHIFT_MAX, gap)
     a = arith.FIXED.rnd(full, (g[:, None] - d)[:, :, None, None])
     return g, gap, d, a
 
@@ -1518,7 +1521,7 @@ def limit_received(j, h, nvi_m, nvi_e, distances):
         z = distance - int(np.sign(distance)) * (levels - 1) * r
         if abs(z) > r * levels:
             raise ValueError(f"R = {r} is too small for a distance of {distance}")
-        y[:j.antennas, part] = solve_part(q[:, 0], z, int(rec.gsh[0]) - 1)
+        y[:j.antennas, part] = solve_part(q[:, 0], z, int(rec.gsh[0]) - 2)
     return y
 
 
@@ -1565,7 +1568,8 @@ def acc_stimulus(rng, spec):
                 continue
             if weight[0] == "T":
                 m[g] = weight[2]
-                e[g] = min(63, max(0, weight[1] - 12 + 2 * int(g_shift[g])))
+                # t is NVI_E + 26 - 2g, the LLR shift before the group's PED shift
+                e[g] = min(63, max(0, weight[1] - arith.LLR_T_BASE + 2 * int(g_shift[g])))
             else:
                 m[g], e[g] = weight
 
@@ -1611,13 +1615,13 @@ def clamp_bound(j, rec):
 
 
 def unclamped_z(j, rec, y):
-    """sat(rnd(S_k, g - 1), 22) before the bound, (B, position, 2)."""
+    """sat(rnd(S_k, g - 2), 23) before the bound, (B, position, 2)."""
     y = np.array(y, dtype=np.int64)
     y[:, j.antennas:] = 0
     qr_, qi = rec.q[..., 0], rec.q[..., 1]
     yr, yi = y[:, None, :, 0], y[:, None, :, 1]
     s = np.stack([np.sum(qr_ * yr + qi * yi, axis=2), np.sum(qr_ * yi - qi * yr, axis=2)], axis=-1)
-    return arith.FIXED.sat(arith.FIXED.rnd(s, rec.gsh[:, None, None] - 1), dp.Z_BITS)
+    return dp.rotated_part(arith.FIXED, s, rec.gsh[:, None, None])
 
 
 def acc_reach(test, out):
@@ -1693,17 +1697,18 @@ def acc_reach(test, out):
             for part, sign in ((0, 1), (1, -1)):
                 first = even.z[:, 1, part, None] + sign * even.r_diag[:, 1, None] * levels
                 second = odd.z[:, 3, part, None] - odd.r_diag[:, 3, None] * levels
-                pair = fx.madd(fx.ped(first), fx.ped(second))
+                shift = even.shift(2)
+                pair = fx.madd(fx.ped(first, shift), fx.ped(second, shift))
                 metrics += pair.size
                 full_metrics += int(np.sum(pair == arith.MET_MAX))
         else:
             soft = dp.counter_hypotheses(j, sb, dp.search(j, sb, arith.FIXED), arith.FIXED)
             metrics += int(np.sum(soft.member_valid))
             full_metrics += int(np.sum(soft.metric[soft.member_valid] == arith.MET_MAX))
-        t = nvi_e + 12 - 2 * rec.gsh
+        t = dp.llr_t(sb)
         shifts.append(f"{j.tag:02x} {int(t.min())}..{int(t.max())}")
 
-    lines = ["# column gaps g - g_l of the active columns (d = min(3, gap)): " +
+    lines = ["# column gaps g - g_l of the active columns (d = min(7, gap)): " +
              ", ".join(f"{'4+' if k == 4 else k}:{gaps[k]}" for k in sorted(gaps))]
     if ties or turned:
         lines.append(f"# groups whose step-0 pick ties in the common scale: {ties}, whose pick"
@@ -1712,7 +1717,7 @@ def acc_reach(test, out):
                  " at positions without" % (*clamped[True], *clamped[False]))
     lines.append(f"# REs with some parts clamped and others not: {some} of {res}")
     if beyond:
-        lines.append(f"# rank-1 distances at or beyond 2^19: {beyond}, within 1 of 2^19:"
+        lines.append(f"# rank-1 distances at or beyond 2^20: {beyond}, within 1 of 2^20:"
                      f" {at_limit}")
     if metrics:
         lines.append(f"# hypothesis and SFBC level metrics at MET_MAX: {full_metrics} of {metrics}")
@@ -2326,6 +2331,23 @@ def prior_stream(test, seed, jobs, out):
         view = channel_view(j, taken, out.groups[index]) if taken else [None] * j.re_count
         beats += prior_beats(spec, prior_values(spec, view, rng), rng, index + 1)
     return beats
+
+
+def zero_channel_check(test, j, taken, prior, llr):
+    """With an all-zero channel the exact max-log MAP extrinsic is zero for every bit that has
+    a prior, and a bit without one keeps the floor of 1."""
+    keep = np.array([not re.fill for re in taken])
+    prior, llr = prior[keep], llr[keep]
+    if j.mode != dp.SFBC:
+        consts = [st.nr_constellation(int(dp.qm(j.mods[l]))) for l in range(j.rank)]
+        _, ext, _ = priors.exact_map(j, np.zeros((len(prior), 4, j.rank), dtype=complex),
+                                     np.zeros((len(prior), 4), dtype=complex),
+                                     np.ones(len(prior)), consts, prior)
+        if np.abs(ext).max() > 1e-9:
+            raise ValueError(f"{test.name}: exact max-log MAP of job {j.tag:#x} is not zero")
+    wrong = np.where(prior != 0, llr != 0, np.abs(llr) != 1)
+    if np.any(wrong):
+        raise ValueError(f"{test.name}: job {j.tag:#x} on a zero channel sends {llr[wrong][:8]}")
 
 
 def apr_line(beat):
