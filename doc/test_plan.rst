@@ -75,6 +75,13 @@ flush_half     RX stopped inside the first job, which must have eight
 reset_half     As reset, with the reset coming while the block holds the first
                beat of an eight-antenna RE. The rest of that job's beats go
                first after the reset, the second beat in the first cycle
+flush_prior    Prior stream stopped inside a group of the first job after
+               ``apr_cut`` beats, so that its RE waits, the output drained,
+               flush, then the rest of that job's prior beats, which must be
+               dropped without an error, then the whole case again
+reset_prior    As reset, with the reset coming after ``apr_cut`` prior beats,
+               inside a group. The rest of that job's prior beats go first
+               after the reset, in the first cycle
 =============  ==================================================================
 
 The flush_output, flush_gap, flush_channel and flush_half scenarios read
@@ -814,6 +821,127 @@ The 1.0 tests keep their cases, whose expected files the model writes again
 for the arithmetic of release 1.2, so every 1.0 mode's latency is measured again against the
 package's ``LAT``.
 
+Priors
+------
+
+A case with jobs that take priors also holds ``apr.txt``, the beats of the
+prior stream in the format of ``rx.txt``. A third source drives
+``s_axis_apr`` with TVALID at ``apr_valid`` percent (100 unless ``meta.txt``
+says otherwise, so that a beat is presented in every cycle). Like the other
+sources it holds a job's start beat until that job's commit, and only jobs with
+the APR bit count here. With ``apr_pause_at`` and ``apr_pause`` it presents
+nothing new for that many cycles once that many beats were taken. A case
+without ``apr.txt`` keeps TVALID low on this port, so every older case runs as
+before.
+
+The generator draws the prior bytes after it has framed the RX and channel
+streams, because some kinds follow the job's own LLRs without priors:
+
+======================  ======================================================
+Kind                    Prior bytes
+======================  ======================================================
+random                  Any byte, -128 included
+weak                    -6 to 6
+second                  The job's own LLRs without priors, as a decoder's output
+                        would come back in a second pass
+agree, disagree         127 or -128 with the sign of those LLRs, or against it
+mixed                   agree or disagree per bit
+strong                  127 or -128 of random sign
+zero                    All zero
+======================  ======================================================
+
+Bytes past a group's last LLR carry random data, which the block must ignore.
+The model of the prior stream's framing (``dv/model/framing.py``) keeps its own
+queue of the jobs with priors and applies the framing table to it. It replaces
+the groups that a short, cut or skipped job never sends by zero priors and
+flags them, and the flag is ORed into the RE's error flag on the output. A fill
+RE takes zero priors. The prior stream is framed without regard to the RX
+stream, so the prior beats of a job that the RX stream ended early are framed,
+checked and dropped like any others. The generator checks the model on three
+points as it writes the cases: a job with all-zero priors must send exactly the
+LLRs of the same job without priors, and on an all-zero channel every bit with
+a prior must give 0 (the extrinsic of the exact max-log MAP) and every other
+bit -1 or 1.
+
+The protocol checks cover the fifth port: a presented prior beat holds until
+taken, and ``o_apr_tready`` takes no beat in reset, in the cycle after it or in
+a flush. The twin compares ``o_apr_tready`` too. ``tb_reset_x`` presents a
+prior beat without a start in the first cycle after reset, which the block
+must take and drop without an error, and checks that ``o_apr_tready`` is known
+and low in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - apr_su
+     - Single-user rank 1 to 4 with priors, every modulation and mixes per layer
+   * - apr_mu
+     - Multi-user with priors, the wanted layer at every position
+   * - apr_sfbc
+     - SFBC with priors for every modulation, and a job ending on an even RE
+   * - apr_x2, apr_a8, apr_q1024
+     - Every mode with priors at two and eight antennas, and 1024-QAM with
+       three-beat prior groups, alone and beside other modulations
+   * - apr_order
+     - Single-user and multi-user jobs whose column gains sort the layers in
+       an order other than the output order, among them QPSK on layer 0 and
+       16-QAM on layers 1 to 3 with layer 2 on top (P4)
+   * - apr_second_pass
+     - Five jobs, each followed by the same job with its first-pass LLRs as
+       priors
+   * - apr_zero
+     - Five jobs, each followed by the same job with zero priors, which must
+       send the same LLRs
+   * - apr_saturated
+     - Saturated priors that agree with the channel, disagree with it, and do
+       both per bit, in four modes
+   * - apr_nvi
+     - Zero and tiny noise weights, and the zero groups of CH_END_EARLY and
+       CH_SHORT, under strong priors (P1)
+   * - apr_zero_channel
+     - All-zero channels with strong priors in every mode (P2)
+   * - apr_jobs, apr_jobs_random
+     - Jobs of 12 REs with and without priors alternating back to back, with
+       latency and rate measured, and under random valid and ready
+   * - apr_rate
+     - A 240-RE rank-4 job with three prior beats per RE and L total 24, the
+       prior source presenting a beat every cycle, measured at 3.0 cycles per
+       RE (P3)
+   * - apr_random_valid
+     - Prior TVALID at 40% with the other streams at 70% and random TREADY
+   * - apr_stall
+     - A job without priors leaves under 300-cycle output stalls while the
+       next job's prior stream stalls at its start for 600 cycles and then
+       resumes, every group bit-exact (P5)
+   * - apr_err_short_W, apr_err_short_W_alone
+     - Prior TLAST on the middle beat of a group at the start, middle or end
+       (W) of a job, with a prior job behind it or only a job without priors
+   * - apr_err_long_N, apr_err_long_N_alone
+     - One beat, one group and several groups past the job's last beat
+   * - apr_err_cut_W, apr_err_cut_group_W
+     - A prior start inside a group, and between two groups, at the start,
+       middle and end of a job
+   * - apr_err_no_start, apr_err_tag, apr_err_missing
+     - A prior job that loses its start, starts with an unknown tag or sends
+       nothing, skipped by the next prior start while a job without priors
+       runs between them
+   * - apr_err_stray
+     - Prior beats without a start before any commit, dropped without an
+       error, then stray beats between two prior jobs
+   * - apr_err_rx_short, apr_err_rx_cut, apr_err_rx_half,
+       apr_err_rx_short_apr_long, apr_err_rx_short_apr_short
+     - The RX stream ends a prior job early, and the rest of its prior beats
+       are framed and dropped, with and without errors of their own
+   * - apr_flush_prior, apr_reset_prior
+     - The apr_flush case under the flush_prior and reset_prior scenarios
+   * - apr_reset, apr_flush_output, apr_flush_gap
+     - The apr_jobs case under the older scenarios
+   * - test_en_apr_jobs, test_en_apr_jobs_random, test_en_apr_reset_prior
+     - The same with the test enable high beside a block with it low
+
 Reset from unknown state
 ------------------------
 
@@ -998,6 +1126,27 @@ the job at the output.
    * - ch_short_five_beats, ch_long_five_beats
      - An eight-antenna channel packet cut short of five beats and one longer
        than five
+   * - apr_su_rank1 ... apr_su_rank4, apr_mu, apr_sfbc
+     - An LLR beat of a job with priors of each single-user rank, multi-user
+       and SFBC
+   * - apr_antennas2, apr_antennas4, apr_antennas8, apr_qam1024
+     - An LLR beat of a job with priors at each antenna count, and of one
+       whose first layer carries 1024-QAM
+   * - apr_three_beats, apr_flagged_group
+     - The last beat of a three-beat group of a job with priors, and a flagged
+       group before the job's last
+   * - apr_after_plain, plain_after_apr
+     - A job with priors at the output right after a job without, and the
+       other way round
+   * - apr_waits, apr_waits_llr_held, apr_three_in_a_row, apr_last
+     - A prior beat presented and not taken, the same while an LLR beat is
+       refused, three prior beats taken in consecutive cycles, and a prior
+       TLAST taken
+   * - err_apr_short, err_apr_long, err_apr_start, err_apr_cut
+     - ERR_STATUS read back with each prior stream error bit set
+   * - flush_prior_waiting, reset_prior_first_cycle
+     - A FLUSH write while a prior beat waits, and a prior beat presented in
+       the first cycle after reset
    * - mod_qpsk ... mod_qam1024
      - An LLR beat whose first layer sent has each modulation
    * - keep_first_N
