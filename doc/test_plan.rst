@@ -921,9 +921,9 @@ and low in reset.
        (W) of a job, with a prior job behind it or only a job without priors
    * - apr_err_long_N, apr_err_long_N_alone
      - One beat, one group and several groups past the job's last beat
-   * - apr_err_cut_W, apr_err_cut_group_W
-     - A prior start inside a group, and between two groups, at the start,
-       middle and end of a job
+   * - apr_err_cut_W, apr_err_cut_group_W, apr_err_cut_tag_W
+     - A prior start inside a group, between two groups, and with the tag of
+       no queued job inside a group, at the start, middle and end of a job
    * - apr_err_no_start, apr_err_tag, apr_err_missing
      - A prior job that loses its start, starts with an unknown tag or sends
        nothing, skipped by the next prior start while a job without priors

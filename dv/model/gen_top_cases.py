@@ -2303,6 +2303,11 @@ def prior_beats(spec, values, rng, commits):
         elif name == "cut":
             # groups 0 to k-1 and b beats of group k, without TLAST, then the next start
             beats = beats[:fault[1] * per_group + fault[2]]
+        elif name == "cut_tag":
+            # as cut, by a start with the tag of no queued job and two beats behind it
+            cut = beats[:fault[1] * per_group + fault[2]]
+            beats = cut + [fr.AprBeat(data=beats[i].data, start=i == 0, tag=fault[3], last=False)
+                           for i in range(3)]
         elif name == "missing":
             beats = []
         elif name == "stray":
@@ -2542,6 +2547,8 @@ def prior_tests():
     errtest("cut_group", "a prior start between two groups, at the",
             (("start", (1, 0)), ("mid", (6, 0)), ("end", (11, 0))),
             lambda k, b: (("cut", k, b),))
+    errtest("cut_tag", "a prior start with the tag of no queued job inside a group, at the",
+            inside, lambda k, b: (("cut_tag", k, b, 0x5B),))
     lost = apr_job(0x79, 12, 6, rank=2, mods=(1, 1, 0, 0))
     for name, fault in (("no_start", ("no_start",)), ("tag", ("tag", 0x5A)),
                         ("missing", ("missing",))):
