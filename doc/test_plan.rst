@@ -939,6 +939,9 @@ and low in reset.
      - The apr_flush case under the flush_prior and reset_prior scenarios
    * - apr_reset, apr_flush_output, apr_flush_gap
      - The apr_jobs case under the older scenarios
+   * - gate_apr, gate_apr_reset, test_en_gate_apr
+     - The gate_change jobs with priors on every other job, under the gating
+       monitor, after a reset, and with the test enable high
    * - test_en_apr_jobs, test_en_apr_jobs_random, test_en_apr_reset_prior
      - The same with the test enable high beside a block with it low
 

@@ -242,6 +242,9 @@ $(call add_test,top_apr_jobs_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_j
 $(call add_test,top_apr_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_rate)
 $(call add_test,top_apr_random_valid,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_random_valid)
 $(call add_test,top_apr_stall,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_stall)
+$(call add_test,top_gate_apr,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_apr)
+$(call add_test,top_gate_apr_reset,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_apr +lcw_scenario=reset)
+$(call add_test,top_test_en_gate_apr,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=gate_apr +lcw_test_en=1)
 $(call add_test,top_test_en_apr_jobs,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=apr_jobs +lcw_test_en=1)
 $(call add_test,top_test_en_apr_jobs_random,tb_top,dv/top/tb_top_twin.f,1 2,+lcw_case=apr_jobs +lcw_valid=70 +lcw_ready=70 +lcw_test_en=1)
 # Prior stream errors at the start, middle and end of a job, with and without a prior job

@@ -3,6 +3,7 @@
 
 import argparse
 import sys
+from dataclasses import replace
 
 import case_reader as cr
 import datapath as dp
@@ -140,6 +141,14 @@ def tests():
               job(0xA7, 12, 6, rank=2, ant2=True, mods=(2, 2, 0, 0), lvec=lvec(qam64=L64[20]))]
     out.append(Test("gate_change", "L vectors and ranks change with every job at full rate",
                     [Spec(j, snr=22) for j in change], lat))
+
+    # The same jobs with priors on every other one, so that the gates of the search open and
+    # close as without priors while the prior gates follow the APR bit
+    if gtc.PRIORS:
+        out.append(Test("gate_apr", "the gate_change jobs with priors on every other job, at"
+                        " full rate", [Spec(replace(j, apr=index % 2 == 0), snr=22,
+                                            prior="random" if index % 2 == 0 else "")
+                                       for index, j in enumerate(change)], lat))
     return out
 
 
