@@ -1039,6 +1039,12 @@ Each seed draws the following.
   job in twenty, with a descriptor that fails one commit check. The refused
   descriptors include modulation codes 5 to 7 on any layer and a 1024-QAM L
   vector whose sum exceeds 24.
+* Priors for 40% of the jobs, from a fourth random stream of the seed, of the
+  kinds random, second, weak, agree, disagree, mixed and zero (see Priors).
+  A faulty job with priors may also get a prior TLAST inside the job or extra
+  prior beats after it, since neither needs a later start to end. The prior
+  stream runs at the flow's rate, and in the first pass of ``flush_random`` it
+  sends every prior beat of the jobs up to the one that the RX cut falls in.
 * Flow: full rate, random TVALID and TREADY, long output stalls, or a trickle
   on every stream.
 * Scenario: plain, ``reset`` (the reset scenario above), or ``flush_random``.
@@ -1266,6 +1272,9 @@ are counted on the last beat of a group.
      - A job with GROUP_SIZE 1 and 255
    * - job_one_re
      - The TLAST group of a one-RE job
+   * - su_priors, mu_priors, sfbc_priors, priors_flagged_inside
+     - A job with priors of each mode, and a flagged group before the last of a
+       job with priors
    * - su_flagged_inside, mu_flagged_inside, sfbc_flagged_inside
      - A flagged group before the job's last in each mode (a channel fault)
    * - su_flagged_last, mu_flagged_last, sfbc_flagged_last

@@ -519,6 +519,7 @@ module tb_top;
       .i_job_group_size(random_group_size),
       .i_job_re_count  (random_re_count),
       .i_pending       (cover_pending),
+      .i_job_apr       (cover_apr),
       .i_open_modes    (random_open_modes)
   );
 

@@ -17,6 +17,7 @@ module tb_top_random_cover (
     input int          i_job_group_size,
     input int          i_job_re_count,
     input int          i_pending,
+    input bit          i_job_apr,
     // Modes of the committed jobs not yet closed at the output
     input logic [ 2:0] i_open_modes
 );
@@ -47,6 +48,16 @@ module tb_top_random_cover (
   assign sfbc      = i_job_mode == MODE_SFBC;
 
 `ifndef SYNTHESIS
+  // Jobs with priors per mode, and a group flagged before the job's last
+  su_priors :
+  cover property (@(posedge i_clk) group_end && su && i_job_apr);
+  mu_priors :
+  cover property (@(posedge i_clk) group_end && mu && i_job_apr);
+  sfbc_priors :
+  cover property (@(posedge i_clk) group_end && sfbc && i_job_apr);
+  priors_flagged_inside :
+  cover property (@(posedge i_clk) group_end && i_job_apr && i_llr_tuser[ERROR] && !i_llr_tlast);
+
   // Single-user rank and modulation of the first layer
   su_rank1_qpsk :
   cover property (@(posedge i_clk) group_end && su && i_job_rank == 1 && i_job_mod == QPSK);
