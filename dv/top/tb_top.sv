@@ -1124,7 +1124,9 @@ module tb_top;
     u_sink.sparse_quiet = 0;
     u_sink.every = 0;
     u_sink.pattern_restart(0);
-    while (u_rx.pending() > 0 || u_ch.taken < ch_rest || (apr_rest >= 0 && u_apr.taken < apr_rest))
+    // A prior beat kept through the flush is dropped by the block, like the rest of its job
+    while (u_rx.pending() > 0 || u_ch.taken < ch_rest || (u_apr.pending() > 0 && apr_rest < 0) ||
+           (apr_rest >= 0 && u_apr.taken < apr_rest))
       @(posedge clk);
     wait_cycles(DRAIN_CYCLES);
     u_score.flush_end();
