@@ -756,7 +756,7 @@ channels and received vectors are built to order rather than drawn, and the
 ``meta.txt`` of each case lists what it reaches in the model: the gap
 ``g - g_l`` of every active column, the step-0 ties, the parts that the bound
 cuts at positions with and without off-diagonal terms, the REs cut in some
-parts only, rank-1 distances at and beyond ``2^19``, metrics at ``MET_MAX``
+parts only, rank-1 distances at and beyond ``2^20``, metrics at ``MET_MAX``
 and the range of ``T`` per job. While it writes a case, the generator also
 checks the model's group shift, step-0 order and rotated vector against its
 own reading of those rules, and stops on a difference.
@@ -784,7 +784,7 @@ own reading of those rules, and stops on a difference.
    * - acc_shift_zero
      - An all-zero column beside strong ones in single-user, multi-user and
        SFBC jobs (its shift is 0), a column of parts -1, 0 and 1 beside a
-       strong one (``g_l`` at its floor of 1, the shift capped at 3), and weak
+       strong one (``g_l`` at its floor of 1, the shift capped at 7), and weak
        groups with ``g`` of 1 and 2
    * - acc_order_ties
      - Two columns with different shifts whose own norms differ while their
@@ -807,15 +807,18 @@ own reading of those rules, and stops on a difference.
    * - acc_dist_limit
      - Rank-1 1024-QAM REs on real channels at four and eight antennas whose
        received vectors are solved so that a distance of the metrics is
-       exactly ``2^19 - 1``, ``2^19`` or ``2^19 + 1``, on either side. Then
+       exactly ``2^20 - 1``, ``2^20`` or ``2^20 + 1``, on either side. Then
        large R with far observations in SFBC, single-user ranks 2 and 4 and
        multi-user, with column pairs alike so that the lower position of each
-       pair cancels far symbols of the top's list, which puts PED sums at
-       ``MET_MAX``
+       pair cancels far symbols of the top's list. This put PED sums at
+       ``MET_MAX`` with the 1.2 metric, and no longer does with the 28-bit
+       metric and the group's PED shift
    * - acc_llr_shift
-     - ``T`` from -24 (``NVI_E`` 0 at ``g = 18``) through -1, 0, 1 and 2 up to
-       73 (``NVI_E`` 63 at ``g = 1``), with an LLR scale of 0xFFFF at the
-       large end, in rank-1, rank-4, SFBC and multi-user jobs
+     - ``T`` from -17 (``NVI_E`` 0 at ``g = 18``) up to 56 (``NVI_E`` 63 at
+       ``g = 1``), with an LLR scale of 0xFFFF at the
+       large end, in rank-1, rank-4, SFBC and multi-user jobs. The PED shift
+       ``s`` takes up most of the range that ``NVI_E`` and ``g`` span, so
+       ``T`` reaches less far than in release 1.2
 
 The 1.0 tests keep their cases, whose expected files the model writes again
 for the arithmetic of release 1.2, so every 1.0 mode's latency is measured again against the

@@ -1878,8 +1878,9 @@ def acc_tests():
     alike = (("h", FULL), ("copy", 0), ("h", FULL), ("copy", 2))
     strong = dict(kind="acc_far", snr=40, far=("corner", "sat"),
                   nvi=(None, ("T", 24, 0x8000), ("T", 28, 0x8000)), shape="sign")
-    add("dist_limit", "rank-1 distances at and next to the limit of 2^19 on either side, and"
-        " large R with far observations, so that PED sums reach MET_MAX",
+    add("dist_limit", "rank-1 distances at and next to the limit of 2^20 on either side, and"
+        " large R with far observations, which put PED sums at MET_MAX before the metric was"
+        " widened",
         [AccSpec(job(0x90, 8, 4, mods=(4, 0, 0, 0), ant8=True), kind="acc_limit", snr=40,
                  columns=(BIG,), far=limits, nvi=(("T", 22, 0x8000), ("T", 26, 0x8000)),
                  shape="flat_real"),
@@ -1893,13 +1894,13 @@ def acc_tests():
          AccSpec(job(0x95, 8, 2, dp.MU, 3, (4, 4, 4, 0), wanted=0, ant8=True), columns=(alike,),
                  **strong)], busy)
 
-    # LLR shifts from -24 to 73
+    # LLR shifts at both ends of their range
     large = ((0xFFFF, 63), (0xFFFF, 33), (0xFFFF, 32), (0xFFFF, 31), (0xC000, 28), (0x8000, 24),
              (0x8000, 18), (0xFFFF, 12))
     small = ((0x8000, 0), (0x0100, 0), (0x0100, 23), (0x0100, 24), (0x0100, 25), (0x0100, 26),
              (0x0040, 24), (0x0300, 24))
-    add("llr_shift", "LLR shifts T = NVI_E + 12 - 2g at both ends of their range: g = 1 with"
-        " NVI_E up to 63 and g = 18 or 17 with NVI_E from 0",
+    add("llr_shift", "LLR shifts T = NVI_E + 26 - s - 2g at both ends of their range: g = 1"
+        " with NVI_E up to 63 and g = 18 or 17 with NVI_E from 0",
         [AccSpec(job(0xA0, 16, 2, mods=(4, 0, 0, 0), llr_scale=0xFFFF), kind="acc_shift_t",
                  columns=(TINY,), far=(("scale", 8.0), "normal"), nvi=large),
          AccSpec(job(0xA1, 16, 2, mods=(0, 0, 0, 0)), kind="acc_shift_t", columns=(BIG,),
