@@ -290,7 +290,8 @@ Rotation
 Each RE's rotated vector at position ``k`` is
 
 ``S_k = sum over a of conj(q_k[a]) * y[a]`` (exact, over eight antennas), then
-``z_k = clamp(sat(rnd(S_k, g - 2), 23), B_k)`` for both parts, with the bound
+``z_k = clamp(sat(rnd(S_k, g - 2), 23), B_k)`` for both parts, where
+``rnd(S_k, -1)`` is ``2 S_k`` (a group shift of 1), with the bound
 
 ``B_k = R(k,k) P_k + sum over j > k of (|Re R(k,j)| + |Im R(k,j)|) (P_j - 1)``
 
