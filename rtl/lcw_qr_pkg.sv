@@ -23,10 +23,6 @@ package lcw_qr_pkg;
   localparam int unsigned GSH_MAX = 20;
   localparam int unsigned GSH_MSB_OFFSET = 12;
 
-  // Column shift limit, extra fraction bits of a weak column
-  localparam int unsigned COL_SHIFT_MAX = 3;
-  localparam int unsigned COL_SHIFT_W = 2;
-
   // Newton step constant, 1.5 with 15 fraction bits
   localparam int unsigned NEWTON_THREE_HALVES = 49152;
 
@@ -34,7 +30,7 @@ package lcw_qr_pkg;
   typedef lcw_qr_part_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_col_t;
   typedef lcw_pkg::lcw_q_t [lcw_pkg::ANT_N-1:0][lcw_pkg::DIM_N-1:0] lcw_qr_qcol_t;
   typedef logic [NORM_W-1:0] lcw_qr_norm_t;
-  typedef logic [COL_SHIFT_W-1:0] lcw_qr_shift_t;
+  typedef logic [lcw_pkg::COL_SHIFT_W-1:0] lcw_qr_shift_t;
 
   // Group state handed from one QR block to the next
   typedef struct packed {

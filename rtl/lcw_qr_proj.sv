@@ -78,7 +78,7 @@ module lcw_qr_proj
   logic          [COL_IDX_W-1:0]                bank_col_r;
   lcw_qr_col_t   [    COL_N-1:0]                col_next;
   lcw_qr_col_t                                  op_col_r;
-  lcw_r_t        [    DIM_N-1:0]                op_coef_r;
+  lcw_qr_part_t  [    DIM_N-1:0]                op_coef_r;
   lcw_qr_part_t  [    ANT_N-1:0][   TERM_N-1:0] mul_a;
   mul_b_t        [    ANT_N-1:0][   TERM_N-1:0] mul_b;
   prod_t         [   TERM_N-1:0]                prod             [ANT_N];
@@ -103,8 +103,8 @@ module lcw_qr_proj
   logic          [COL_IDX_W-1:0]                level3_col_r;
   lcw_qr_shift_t                                level3_shift_r;
 
-  lcw_r_t        [    COL_N-1:0][    DIM_N-1:0] coef_r;
-  lcw_r_t        [    DIM_N-1:0]                coef_nxt;
+  lcw_qr_part_t  [    COL_N-1:0][    DIM_N-1:0] coef_r;
+  lcw_qr_part_t  [    DIM_N-1:0]                coef_nxt;
   lcw_r_t        [    DIM_N-1:0]                entry_nxt;
   sum_t          [    DIM_N-1:0]                entry_shift;
   lcw_qr_col_t                                  updated;
@@ -443,7 +443,7 @@ module lcw_qr_proj
   end
 
   // q = sat(rnd(v Y, e), 16), c = sat(rnd(rho, 15), 16), the R entry
-  // sat(rnd(rho, 15 + d), 16) and w - rnd(q c, 15), saturated. Every rounding
+  // sat(rnd(rho, 14 + d), 17) and w - rnd(q c, 15), saturated. Every rounding
   // shifts first and then adds the last bit shifted out, as
   // rnd(x, s) = (x >> s) + x[s-1], so no stage holds a three-input add. The
   // update subtracts that bit through the carry of its own subtraction.
@@ -457,9 +457,9 @@ module lcw_qr_proj
     end
     for (int d = 0; d < DIM_N; d++) begin
       coef_nxt[d] = saturate((level3_r[d] >>> 15) + sum_t'({1'b0, level3_r[d][14]}));
-      entry_shift[d] = level3_r[d] >>> (6'd15 + 6'(level3_shift_r));
+      entry_shift[d] = level3_r[d] >>> (6'd14 + 6'(level3_shift_r));
       entry_nxt[d] =
-          saturate(entry_shift[d] + sum_t'({1'b0, level3_r[d][6'd14+6'(level3_shift_r)]}));
+          saturate_r(entry_shift[d] + sum_t'({1'b0, level3_r[d][6'd13+6'(level3_shift_r)]}));
     end
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
@@ -524,6 +524,16 @@ module lcw_qr_proj
       saturate = -16'sd32768;
     end else begin
       saturate = COL_W'(value);
+    end
+  endfunction
+
+  function automatic lcw_r_t saturate_r(input sum_t value);
+    if (value > sum_t'(2 ** (R_W - 1) - 1)) begin
+      saturate_r = lcw_r_t'(2 ** (R_W - 1) - 1);
+    end else if (value < -sum_t'(2 ** (R_W - 1))) begin
+      saturate_r = lcw_r_t'(-(2 ** (R_W - 1)));
+    end else begin
+      saturate_r = R_W'(value);
     end
   endfunction
 

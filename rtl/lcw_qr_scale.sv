@@ -3,7 +3,7 @@
 // We scale two columns per cycle on 32 multipliers and OR the magnitudes of
 // each column's scaled parts, whose top bit is the top bit of the largest one,
 // to get the column's own shift. The largest of these is the group shift, and
-// a weaker column is rounded with up to three more fraction bits. The rounded
+// a weaker column is rounded with up to seven more fraction bits. The rounded
 // columns are then squared on the same multipliers.
 // The last cycle reserves the top column when the job expands its top symbol
 // fully and hands the state on, 11 cycles after the group entered. Antenna rows
@@ -237,7 +237,7 @@ module lcw_qr_scale
     end
   end
 
-  // Group shift g, column shifts d = min(3, g - g_l) and the rounding shifts
+  // Group shift g, column shifts d = min(7, g - g_l) and the rounding shifts
   // g - d. An all-zero column takes g_l = g, so inactive columns get d = 0.
   always_comb begin
     group_magnitude = '0;
@@ -450,7 +450,7 @@ module lcw_qr_scale
   a_scaled_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> scaled_in_range);
 
-  // Column shifts lie in 0 to 3, so every rounding shift is within three of g
+  // Column shifts lie in 0 to 7, so every rounding shift is within seven of g
   // and at least 1. They are 0 on inactive columns and on the column that
   // sets g.
   logic col_shift_in_range;
