@@ -44,7 +44,7 @@ module lcw_qr
   logic          [       REC_PTR_W-1:0]                occupancy_nxt;
 
   // Group state at entry
-  // Only the ordering fields of the descriptor are read here
+  // Only the ordering fields and the LLR scale of the descriptor are read here
   /* verilator lint_off UNUSEDSIGNAL */
   lcw_desc_t                                           desc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -170,14 +170,15 @@ module lcw_qr
 
   // Scaling, then pivot and projection per step
   lcw_qr_scale u_scale (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_test_en(i_test_en),
-      .i_flush  (i_flush),
-      .i_valid  (grp_take),
-      .i_state  (entry),
-      .o_valid  (stage_valid[0]),
-      .o_state  (stage_state[0])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_en  (i_test_en),
+      .i_flush    (i_flush),
+      .i_valid    (grp_take),
+      .i_state    (entry),
+      .i_llr_scale(desc.llr_scale),
+      .o_valid    (stage_valid[0]),
+      .o_state    (stage_state[0])
   );
 
   for (genvar step = 0; step < STEP_N; step++) begin : g_step
@@ -241,11 +242,14 @@ module lcw_qr
       rec_nxt.layer[p] = final_state.sfbc ? SFBC_LAYER[slot_at[p]] : slot_at[p];
       rec_nxt.mods[p]  = final_state.mods[final_state.sfbc?2'd0 : rec_nxt.layer[p]];
     end
-    rec_nxt.gsh   = final_state.gsh;
+    rec_nxt.gsh = final_state.gsh;
+    rec_nxt.pshift = final_state.pshift;
+    rec_nxt.wy = final_state.wy;
+    rec_nxt.wsh = final_state.wsh;
     rec_nxt.nvi_m = final_state.nvi_m;
     rec_nxt.nvi_e = final_state.nvi_e;
-    rec_nxt.ctx   = final_state.ctx;
-    rec_nxt.err   = final_state.err;
+    rec_nxt.ctx = final_state.ctx;
+    rec_nxt.err = final_state.err;
   end
 
   always_ff @(posedge i_clk) begin

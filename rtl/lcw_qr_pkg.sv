@@ -65,6 +65,9 @@ package lcw_qr_pkg;
 
     // group
     logic [lcw_pkg::GSH_W-1:0] gsh;
+    lcw_pkg::lcw_psh_t pshift;
+    logic [lcw_pkg::WY_W-1:0] wy;
+    logic [lcw_pkg::WSH_W-1:0] wsh;
     logic [lcw_pkg::NVI_M_W-1:0] nvi_m;
     logic [lcw_pkg::NVI_E_W-1:0] nvi_e;
     logic [lcw_pkg::CTX_W-1:0] ctx;

@@ -6,21 +6,23 @@
 // a weaker column is rounded with up to seven more fraction bits. The rounded
 // columns are then squared on the same multipliers.
 // The last cycle reserves the top column when the job expands its top symbol
-// fully and hands the state on, 11 cycles after the group entered. Antenna rows
-// 2 and 3 and rows 4 to 7 have their own clock gates, and a row that the group
-// does not use is read as zero.
+// fully and hands the state on, 11 cycles after the group entered. The LLR
+// factor, PED shift and prior weight are formed beside this in lcw_qr_weight.
+// Antenna rows 2 and 3 and rows 4 to 7 have their own clock gates, and a row
+// that the group does not use is read as zero.
 module lcw_qr_scale
   import lcw_pkg::*;
   import lcw_qr_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_test_en,
-    input  logic          i_flush,
-    input  logic          i_valid,
-    input  lcw_qr_state_t i_state,
-    output logic          o_valid,
-    output lcw_qr_state_t o_state
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_test_en,
+    input  logic                        i_flush,
+    input  logic                        i_valid,
+    input  lcw_qr_state_t               i_state,
+    input  logic          [SCALE_W-1:0] i_llr_scale,
+    output logic                        o_valid,
+    output lcw_qr_state_t               o_state
 );
 
   localparam int unsigned PAIR_N = COL_N / 2;
@@ -83,6 +85,12 @@ module lcw_qr_scale
   logic                                    hi_sum_clk;
   logic                                    mid_prod_clk;
   logic                                    mid_sum_clk;
+
+  // Factor, PED shift and prior weight
+  logic                                    weight_valid;
+  lcw_psh_t                                pshift;
+  logic          [    WY_W-1:0]            wy;
+  logic          [   WSH_W-1:0]            wsh;
 
   // Phase counter
   always_ff @(posedge i_clk) begin
@@ -265,6 +273,24 @@ module lcw_qr_scale
     end
   end
 
+  // The group shift is in the state from the cycle after PH_SHIFT
+  lcw_qr_weight #(
+      .GSH_PHASE(PH_SHIFT + 1)
+  ) u_weight (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_valid    (i_valid),
+      .i_nvi_m    (i_state.nvi_m),
+      .i_nvi_e    (i_state.nvi_e),
+      .i_llr_scale(i_llr_scale),
+      .i_gsh      (state_r.gsh),
+      .o_valid    (weight_valid),
+      .o_pshift   (pshift),
+      .o_wy       (wy),
+      .o_wsh      (wsh)
+  );
+
   // Four-row sums. Each adds four terms in one stage, which synthesis builds
   // as a carry-save tree and one add, so eight antennas take no more stages
   // than four.
@@ -313,6 +339,12 @@ module lcw_qr_scale
           state_nxt.norm[2*level2_pair_r+c] = level2_low_r[c] +
               (row_used_r[ROW_HI] ? level2_hi_r[c] : '0);
         end
+      end
+
+      if (weight_valid) begin
+        state_nxt.pshift = pshift;
+        state_nxt.wy     = wy;
+        state_nxt.wsh    = wsh;
       end
 
       // top column of a full expansion
@@ -407,6 +439,11 @@ module lcw_qr_scale
 `ifndef SYNTHESIS
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy_r || o_valid);
+
+  // The factor, PED shift and weight reach the state before it is handed on
+  a_weight_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      weight_valid |-> busy_r && phase_r < PHASE_W'(PH_LAST));
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
