@@ -1,6 +1,7 @@
 rtl/lcw_pkg.sv
 rtl/lcw_gate_pkg.sv
 rtl/lcw_qr_pkg.sv
+rtl/lcw_qr_weight.sv
 rtl/lcw_qr_scale.sv
 rtl/lcw_qr_pivot.sv
 rtl/lcw_qr_proj.sv
