@@ -17,11 +17,14 @@ module tb_qr;
 
   // The group shift leaves the scaled channel's parts below 2^13
   localparam int SCALED_MSB = 12;
-  localparam int COL_SHIFT_MAX = 3;
 
-  // Reconstruction bound, max |A - Q R| per part in half units of A
+  // Reconstruction bound, max |A - Q R| per part in half units of A. Q has 15
+  // fraction bits and R one more than A, so q R carries 16.
   localparam int RECON_BOUND_HALVES = 5;
-  localparam longint Q_ONE = 64'd32768;
+  localparam longint QR_ONE = 64'd65536;
+
+  // Largest relative error of the prior weight Y 2^-u against 2^T / G
+  localparam real WEIGHT_TOLERANCE = 1.0e-3;
 
   // Stimulus kinds that must be present
   localparam int KIND_ZERO = 0;
@@ -30,7 +33,13 @@ module tb_qr;
   localparam int KIND_QAM1024 = 3;
   localparam int KIND_SHIFT_PART = 4;
   localparam int KIND_SHIFT_MAX = 5;
-  localparam int KIND_N = 6;
+  localparam int KIND_GAIN_ZERO = 6;
+  localparam int KIND_WEIGHT_CAP = 7;
+  localparam int KIND_WEIGHT = 8;
+  localparam int KIND_PSHIFT_LOW = 9;
+  localparam int KIND_PSHIFT_HIGH = 10;
+  localparam int KIND_PSHIFT_MID = 11;
+  localparam int KIND_N = 12;
 
   // Case file layout of release 1.1: four antennas and no eight-antenna bits
   localparam int ANT4_N = 4;
@@ -65,6 +74,9 @@ module tb_qr;
     logic [POS_N-1:0][1:0] layer;
     lcw_mod_e [POS_N-1:0] mods;
     logic [GSH_W-1:0] gsh;
+    lcw_psh_t pshift;
+    logic [WY_W-1:0] wy;
+    logic [WSH_W-1:0] wsh;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
     logic [CTX_W-1:0] ctx;
@@ -316,6 +328,9 @@ module tb_qr;
     rec.layer  = rec4.layer;
     rec.mods   = rec4.mods;
     rec.gsh    = rec4.gsh;
+    rec.pshift = rec4.pshift;
+    rec.wy     = rec4.wy;
+    rec.wsh    = rec4.wsh;
     rec.nvi_m  = rec4.nvi_m;
     rec.nvi_e  = rec4.nvi_e;
     rec.ctx    = CTX_W'(rec4.ctx);
@@ -337,7 +352,7 @@ module tb_qr;
   endfunction
 
   // Scaled channel in the common scale, rnd(A', g), with the group shift g
-  // and each column's shift d = min(3, g - g_l), 0 on inactive columns
+  // and each column's shift d = min(7, g - g_l), 0 on inactive columns
   task automatic scaled_channel(input lcw_desc_t desc, input lcw_grp_t group,
                                 output longint channel[LAYER_N][ANT_N][DIM_N], output int shift,
                                 output int col_shift[LAYER_N]);
@@ -379,6 +394,72 @@ module tb_qr;
     end
   endtask
 
+  function automatic int top_bit(input longint value);
+    top_bit = 0;
+    for (int b = 0; b < 63; b++) begin
+      if (value[b]) top_bit = b;
+    end
+  endfunction
+
+  // PED shift and prior weight against the LLR factor G and the LLR shift T
+  // of the group. The weight Y 2^-u must be within WEIGHT_TOLERANCE of 2^T / G
+  // unless it is capped.
+  task automatic check_weight(input int index, input lcw_rec_t rec, input int shift);
+    longint gain;
+    int     top;
+    int     pshift;
+    int     llr_shift;
+    int     exponent;
+    int     wsh;
+    real    exact;
+    real    error;
+
+    gain = (longint'(case_grp[index].nvi_m) * longint'(case_desc[index].llr_scale) + 64'd32768) >>>
+        16;
+    if (gain > 65535) gain = 65535;
+    top = top_bit(gain);
+    if (gain == 0) begin
+      pshift = PSH_MAX;
+    end else begin
+      pshift = int'(case_grp[index].nvi_e) + LLR_T_BASE - 2 * shift - top - 1 - PSH_K;
+      if (pshift < 0) pshift = 0;
+      if (pshift > PSH_MAX) pshift = PSH_MAX;
+    end
+    llr_shift = int'(case_grp[index].nvi_e) + LLR_T_BASE - pshift - 2 * shift;
+    exponent  = llr_shift - top - 1;
+    if (int'(rec.pshift) != pshift) begin
+      fail($sformatf("case %0d: PED shift %0d, %0d expected", index, rec.pshift, pshift));
+    end
+
+    if (gain == 0) seen_kind[KIND_GAIN_ZERO]++;
+    else if (pshift == 0) seen_kind[KIND_PSHIFT_LOW]++;
+    else if (pshift == PSH_MAX) seen_kind[KIND_PSHIFT_HIGH]++;
+    else seen_kind[KIND_PSHIFT_MID]++;
+
+    if (gain == 0 || exponent >= int'(WEIGHT_CAP_E)) begin
+      if (gain != 0) seen_kind[KIND_WEIGHT_CAP]++;
+      if (rec.wy != WY_W'(1 << RECIP_FRAC) || rec.wsh != WSH_W'(WEIGHT_CAP_E)) begin
+        fail($sformatf("case %0d: weight %0d >> %0d, the cap expected", index, rec.wy, rec.wsh));
+      end
+      return;
+    end
+
+    seen_kind[KIND_WEIGHT]++;
+    wsh = int'(RECIP_FRAC) - exponent;
+    if (wsh > 2 ** WSH_W - 1) wsh = 2 ** WSH_W - 1;
+    if (int'(rec.wsh) != wsh) begin
+      fail($sformatf("case %0d: weight shift %0d, %0d expected", index, rec.wsh, wsh));
+    end
+
+    // Y approximates 2^(14 - E + T) / G = 2^(15 + msb(G)) / G, in [2^14, 2^15]
+    exact = real'(64'd1 << (int'(RECIP_FRAC) - exponent + llr_shift)) / real'(gain);
+    error = (real'(rec.wy) - exact) / exact;
+    if (error < 0.0) error = -error;
+    if (error > WEIGHT_TOLERANCE) begin
+      fail($sformatf("case %0d: weight %0d, %0.1f expected", index, rec.wy, exact));
+    end
+  endtask
+
   // R entry (row, col) as a complex pair
   function automatic void r_entry(input lcw_rec_t rec, input int row, input int col,
                                   output longint re, output longint im);
@@ -412,6 +493,7 @@ module tb_qr;
     if (int'(rec.gsh) != shift) begin
       fail($sformatf("case %0d: group shift %0d, channel gives %0d", index, rec.gsh, shift));
     end
+    check_weight(index, rec, shift);
     for (int p = 0; p < POS_N; p++) begin
       if (rec.r_diag[p] < 0) begin
         fail($sformatf("case %0d: negative R(%0d,%0d)", index, p, p));
@@ -431,13 +513,14 @@ module tb_qr;
             acc_re += longint'(rec.q[k][a][0]) * r_re - longint'(rec.q[k][a][1]) * r_im;
             acc_im += longint'(rec.q[k][a][0]) * r_im + longint'(rec.q[k][a][1]) * r_re;
           end
-          diff_re = channel[rec.layer[p]][a][0] * Q_ONE - acc_re;
-          diff_im = channel[rec.layer[p]][a][1] * Q_ONE - acc_im;
+          diff_re = channel[rec.layer[p]][a][0] * QR_ONE - acc_re;
+          diff_im = channel[rec.layer[p]][a][1] * QR_ONE - acc_im;
           if (diff_re < 0) diff_re = -diff_re;
           if (diff_im < 0) diff_im = -diff_im;
           if (diff_re > recon_max) recon_max = diff_re;
           if (diff_im > recon_max) recon_max = diff_im;
-          if (2 * diff_re > RECON_BOUND_HALVES * Q_ONE || 2 * diff_im > RECON_BOUND_HALVES * Q_ONE)
+          if (2 * diff_re > RECON_BOUND_HALVES * QR_ONE ||
+              2 * diff_im > RECON_BOUND_HALVES * QR_ONE)
           begin
             fail($sformatf(
                  "case %0d: |A - QR| above %0.1f at position %0d antenna %0d",
@@ -529,6 +612,8 @@ module tb_qr;
       $display("  shift %0d/%0d nvi %0h/%0h ctx %0d/%0d err %0d/%0d", rec.gsh, case_rec[index].gsh,
                rec.nvi_m, case_rec[index].nvi_m, rec.ctx, case_rec[index].ctx, rec.err,
                case_rec[index].err);
+      $display("  PED shift %0d/%0d weight %0d/%0d >> %0d/%0d", rec.pshift, case_rec[index].pshift,
+               rec.wy, case_rec[index].wy, rec.wsh, case_rec[index].wsh);
     end
   endtask
 
@@ -799,7 +884,8 @@ module tb_qr;
       fail($sformatf(
            {
              "cases miss a class: zero %0d saturated %0d deficient %0d 1024-QAM %0d, ",
-             "column shift 1 or 2 %0d, 3 %0d, ",
+             "column shift 1 to 6 %0d, 7 %0d, ",
+             "G zero %0d, weight capped %0d, uncapped %0d, PED shift 0 %0d, 31 %0d, between %0d, ",
              "two antennas %0d, eight %0d, antenna changes %0d, test enable low %0d high %0d"
            },
            seen_kind[KIND_ZERO],
@@ -808,6 +894,12 @@ module tb_qr;
            seen_kind[KIND_QAM1024],
            seen_kind[KIND_SHIFT_PART],
            seen_kind[KIND_SHIFT_MAX],
+           seen_kind[KIND_GAIN_ZERO],
+           seen_kind[KIND_WEIGHT_CAP],
+           seen_kind[KIND_WEIGHT],
+           seen_kind[KIND_PSHIFT_LOW],
+           seen_kind[KIND_PSHIFT_HIGH],
+           seen_kind[KIND_PSHIFT_MID],
            seen_ant2[1],
            seen_ant8[1],
            antenna_changes,
@@ -837,15 +929,18 @@ module tb_qr;
 
     $display("records checked %0d, latency %0d to %0d cycles (limit %0d), spacing %0d at full rate",
              checked, latency_min, latency_max, QR_LAT_LIMIT, spacing_max_full_rate);
-    $display("largest |A - QR| %0.3f of a unit of A, bound %0.1f", real'(recon_max) / real'(Q_ONE),
-             real'(RECON_BOUND_HALVES) / 2.0);
+    $display("largest |A - QR| %0.3f of a unit of A, bound %0.1f",
+             real'(recon_max) / real'(QR_ONE), real'(RECON_BOUND_HALVES) / 2.0);
     $display("store reads deferred in %0d cycles, store full in %0d cycles", read_deferred,
              store_full);
     $display("classes: zero %0d saturated %0d deficient %0d 1024-QAM %0d, two antennas %0d",
              seen_kind[KIND_ZERO], seen_kind[KIND_SATURATED], seen_kind[KIND_DEFICIENT],
              seen_kind[KIND_QAM1024], seen_ant2[1]);
-    $display("column shift of 1 or 2 at most %0d, of 3 %0d", seen_kind[KIND_SHIFT_PART],
+    $display("column shift of 1 to 6 at most %0d, of 7 %0d", seen_kind[KIND_SHIFT_PART],
              seen_kind[KIND_SHIFT_MAX]);
+    $display("G zero %0d, weight capped %0d, uncapped %0d, PED shift 0 %0d, 31 %0d, between %0d",
+             seen_kind[KIND_GAIN_ZERO], seen_kind[KIND_WEIGHT_CAP], seen_kind[KIND_WEIGHT],
+             seen_kind[KIND_PSHIFT_LOW], seen_kind[KIND_PSHIFT_HIGH], seen_kind[KIND_PSHIFT_MID]);
     $display("eight antennas %0d, antenna count changes %0d, taken with test enable high %0d",
              seen_ant8[1], antenna_changes, test_en_takes[1]);
     if (errors == 0) begin
