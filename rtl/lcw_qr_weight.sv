@@ -29,6 +29,7 @@ module lcw_qr_weight
   localparam int unsigned PROD_W = 2 * GAIN_W;
   localparam int unsigned TOP_W = $clog2(GAIN_W);
   localparam int unsigned EXP_W = 8;
+  localparam int unsigned SEED_IDX_W = $clog2(RECIP_SEED_N);
 
   // Phases after the group arrives
   localparam int unsigned PH_FACTOR_MUL = 0;
@@ -132,8 +133,8 @@ module lcw_qr_weight
 
       if (phase_r == PHASE_W'(PH_SEED)) begin
         mul_a_r <= norm_r;
-        mul_b_r <= seed_lookup(norm_r[GAIN_W-2-:6]);
-        seed_r  <= seed_lookup(norm_r[GAIN_W-2-:6]);
+        mul_b_r <= seed_lookup(norm_r[GAIN_W-2-:SEED_IDX_W]);
+        seed_r  <= seed_lookup(norm_r[GAIN_W-2-:SEED_IDX_W]);
       end
 
       if (phase_r == PHASE_W'(PH_STEP)) begin
@@ -191,19 +192,19 @@ module lcw_qr_weight
   endfunction
 
   // SEED[i] = round(2^21 / (64 + i + 0.5)), i = 0 ... 63
-  function automatic logic [GAIN_W-1:0] seed_lookup(input logic [5:0] index);
-    logic [15:0] seed_value;
+  function automatic logic [GAIN_W-1:0] seed_lookup(input logic [SEED_IDX_W-1:0] index);
+    logic [GAIN_W-1:0] seed_value;
     case (index)
-      6'd0: seed_value = 16'd32514;
-      6'd1: seed_value = 16'd32018;
-      6'd2: seed_value = 16'd31536;
-      6'd3: seed_value = 16'd31069;
-      6'd4: seed_value = 16'd30615;
-      6'd5: seed_value = 16'd30175;
-      6'd6: seed_value = 16'd29747;
-      6'd7: seed_value = 16'd29331;
-      6'd8: seed_value = 16'd28926;
-      6'd9: seed_value = 16'd28533;
+      6'd0:  seed_value = 16'd32514;
+      6'd1:  seed_value = 16'd32018;
+      6'd2:  seed_value = 16'd31536;
+      6'd3:  seed_value = 16'd31069;
+      6'd4:  seed_value = 16'd30615;
+      6'd5:  seed_value = 16'd30175;
+      6'd6:  seed_value = 16'd29747;
+      6'd7:  seed_value = 16'd29331;
+      6'd8:  seed_value = 16'd28926;
+      6'd9:  seed_value = 16'd28533;
       6'd10: seed_value = 16'd28150;
       6'd11: seed_value = 16'd27777;
       6'd12: seed_value = 16'd27414;
@@ -258,9 +259,8 @@ module lcw_qr_weight
       6'd61: seed_value = 16'd16710;
       6'd62: seed_value = 16'd16578;
       6'd63: seed_value = 16'd16448;
-      default: seed_value = 16'd0;
     endcase
-    seed_lookup = GAIN_W'(seed_value);
+    seed_lookup = seed_value;
   endfunction
 
 `ifndef SYNTHESIS
