@@ -39,7 +39,8 @@ module tb_qr;
   localparam int KIND_PSHIFT_LOW = 9;
   localparam int KIND_PSHIFT_HIGH = 10;
   localparam int KIND_PSHIFT_MID = 11;
-  localparam int KIND_N = 12;
+  localparam int KIND_WSH_MAX = 12;
+  localparam int KIND_N = 13;
 
   // Case file layout of release 1.1: four antennas and no eight-antenna bits
   localparam int ANT4_N = 4;
@@ -446,7 +447,10 @@ module tb_qr;
 
     seen_kind[KIND_WEIGHT]++;
     wsh = int'(RECIP_FRAC) - exponent;
-    if (wsh > 2 ** WSH_W - 1) wsh = 2 ** WSH_W - 1;
+    if (wsh > 2 ** WSH_W - 1) begin
+      wsh = 2 ** WSH_W - 1;
+      seen_kind[KIND_WSH_MAX]++;
+    end
     if (int'(rec.wsh) != wsh) begin
       fail($sformatf("case %0d: weight shift %0d, %0d expected", index, rec.wsh, wsh));
     end
@@ -885,7 +889,8 @@ module tb_qr;
            {
              "cases miss a class: zero %0d saturated %0d deficient %0d 1024-QAM %0d, ",
              "column shift 1 to 6 %0d, 7 %0d, ",
-             "G zero %0d, weight capped %0d, uncapped %0d, PED shift 0 %0d, 31 %0d, between %0d, ",
+             "G zero %0d, weight capped %0d, uncapped %0d, weight shift held at 31 %0d, ",
+             "PED shift 0 %0d, 31 %0d, between %0d, ",
              "two antennas %0d, eight %0d, antenna changes %0d, test enable low %0d high %0d"
            },
            seen_kind[KIND_ZERO],
@@ -897,6 +902,7 @@ module tb_qr;
            seen_kind[KIND_GAIN_ZERO],
            seen_kind[KIND_WEIGHT_CAP],
            seen_kind[KIND_WEIGHT],
+           seen_kind[KIND_WSH_MAX],
            seen_kind[KIND_PSHIFT_LOW],
            seen_kind[KIND_PSHIFT_HIGH],
            seen_kind[KIND_PSHIFT_MID],
@@ -938,9 +944,11 @@ module tb_qr;
              seen_kind[KIND_QAM1024], seen_ant2[1]);
     $display("column shift of 1 to 6 at most %0d, of 7 %0d", seen_kind[KIND_SHIFT_PART],
              seen_kind[KIND_SHIFT_MAX]);
-    $display("G zero %0d, weight capped %0d, uncapped %0d, PED shift 0 %0d, 31 %0d, between %0d",
+    $display("G zero %0d, weight capped %0d, uncapped %0d, of them with the shift held at 31 %0d",
              seen_kind[KIND_GAIN_ZERO], seen_kind[KIND_WEIGHT_CAP], seen_kind[KIND_WEIGHT],
-             seen_kind[KIND_PSHIFT_LOW], seen_kind[KIND_PSHIFT_HIGH], seen_kind[KIND_PSHIFT_MID]);
+             seen_kind[KIND_WSH_MAX]);
+    $display("PED shift 0 %0d, 31 %0d, between %0d", seen_kind[KIND_PSHIFT_LOW],
+             seen_kind[KIND_PSHIFT_HIGH], seen_kind[KIND_PSHIFT_MID]);
     $display("eight antennas %0d, antenna count changes %0d, taken with test enable high %0d",
              seen_ant8[1], antenna_changes, test_en_takes[1]);
     if (errors == 0) begin
