@@ -459,7 +459,7 @@ module lcw_qr_proj
       coef_nxt[d] = saturate((level3_r[d] >>> 15) + sum_t'({1'b0, level3_r[d][14]}));
       entry_shift[d] = level3_r[d] >>> (6'd14 + 6'(level3_shift_r));
       entry_nxt[d] =
-          saturate_r(entry_shift[d] + sum_t'({1'b0, level3_r[d][6'd13+6'(level3_shift_r)]}));
+          saturate_entry(entry_shift[d] + sum_t'({1'b0, level3_r[d][6'd13+6'(level3_shift_r)]}));
     end
     for (int a = 0; a < ANT_N; a++) begin
       for (int d = 0; d < DIM_N; d++) begin
@@ -527,13 +527,13 @@ module lcw_qr_proj
     end
   endfunction
 
-  function automatic lcw_r_t saturate_r(input sum_t value);
+  function automatic lcw_r_t saturate_entry(input sum_t value);
     if (value > sum_t'(2 ** (R_W - 1) - 1)) begin
-      saturate_r = lcw_r_t'(2 ** (R_W - 1) - 1);
+      saturate_entry = lcw_r_t'(2 ** (R_W - 1) - 1);
     end else if (value < -sum_t'(2 ** (R_W - 1))) begin
-      saturate_r = lcw_r_t'(-(2 ** (R_W - 1)));
+      saturate_entry = lcw_r_t'(-(2 ** (R_W - 1)));
     end else begin
-      saturate_r = R_W'(value);
+      saturate_entry = R_W'(value);
     end
   endfunction
 
