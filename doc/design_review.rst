@@ -536,3 +536,96 @@ count and the output schedule.
        so.
      - ``top_lag_fill``: this case, every beat bit-exact with its tags, and
        the cover point of all 64 credits taken
+
+Iterative detection with a priori LLRs
+--------------------------------------
+
+Release 1.3 had the same review, from the requirements, the documents and the
+plan of the extension, and its cases are P1 to P5. We worked P1, P2 and P4
+through the reference model, which computes the extrinsic value bit for bit,
+against the exhaustive max-log MAP with the same priors, and P3 and P5 through
+a cycle count of the aligner's buffer and the output's flow control. P6 came
+from the model's runs of the prior BER figure and P7 from the review of the
+prior stream's framing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A job with priors and a group whose ``NVI_M`` is 0, which is legal and
+       is what the zero groups of CH_END_EARLY and CH_SHORT carry. The LLR
+       factor is then 0, so every a posteriori value has magnitude 1 with the
+       decision's sign, and subtracting a prior of +100 in LLR units sends -99
+       or -101. With no channel information the extrinsic value must be 0. A
+       tiny factor fails the same way through a saturated metric.
+     - High
+     - The extrinsic value is formed in the metric domain. The bit's own
+       converted prior is taken out of its metric difference before the
+       scaling, which cancels it exactly, so a zero factor gives 0. The prior
+       weight is capped at 128 metric units per LLR unit, so the penalties of
+       an RE stay below ``2^20`` and never saturate a metric, and a zero factor
+       takes the cap.
+     - ``top_apr_nvi`` (zero and tiny noise weights with priors of magnitude
+       up to 127) and ``top_apr_zero_channel``, bit-exact against the model.
+       The case generator and the model's self-checks compare the model's
+       extrinsic values against the exhaustive max-log MAP with the same
+       priors
+   * - P2
+     - A 2x2 16-QAM job with priors, an all-zero channel and priors
+       ``b0 = +50`` and ``b2 = -50`` on the layer at position 0. Slicing with
+       ``R = 0`` gives -3 for every list member, so ``M`` pays 50. The flip
+       path of ``b0`` takes the nearest value with ``c0`` flipped, 1 by the
+       tie rule, which pays ``b2``'s 50, so the difference is 0 and the
+       extrinsic value is -51. Exact max-log MAP takes 3, with no penalty, so
+       the a posteriori value is +50 and the extrinsic value 0.
+     - High
+     - At its own position a flip path also scores the value with the bit
+       flipped whose other label bits follow their priors' signs, and keeps
+       it only when its distance plus penalty is strictly lower, so zero
+       priors detect exactly as no priors.
+     - ``top_apr_zero_channel``: all-zero channels with strong priors in every
+       mode, bit-exact against the model, whose extrinsic values the case
+       generator checks against the exhaustive max-log MAP. The prior BER
+       and accuracy figures of ``make ber`` and ``make accuracy``
+   * - P3
+     - Three-beat prior groups with TVALID always high, a registered ready and
+       a registered group-complete flag. For RE ``n + 1`` to be admitted one
+       slot after RE ``n``, five beats must be held when the sixth arrives,
+       which fills a six-beat buffer, so ready drops for a cycle every slot.
+       Admissions then fall in cycles 6, 9, 15, 18, 24 and 27, 4.5 cycles per
+       RE.
+     - Medium
+     - The buffer holds three groups (nine beats).
+     - ``top_apr_rate``: three prior beats per RE from a source that presents
+       a beat every cycle, measured at 3.000 cycles per RE
+   * - P4
+     - A 4x4 job with QPSK on layer 0 and 16-QAM on layers 1 to 3, with layer
+       2 sorted to position 0. The LLR unit's values are in position order,
+       because the packer restores the layer order after it, so position 0's
+       four values would meet layer 0's two prior bytes and layer 1's first
+       two.
+     - Medium
+     - The subtraction happens in the metric domain (P1), with priors that the
+       rotation unit moves into position order by the record's layer map.
+     - ``top_apr_order``: sorted layer orders that differ from the output
+       order, mixed modulations, bit-exact against the model, and every
+       single-user test with priors
+   * - P5
+     - Job A without priors is leaving on the LLR output and job B with priors
+       is next, its priors coming from the decoder that consumes A's LLRs. The
+       decoder holds TREADY low until its prior output drains. The lag count
+       stops admission, the prior buffer fills and holds its ready low, and
+       neither side moves again.
+     - Medium
+     - The prior buffer waits for admission once full, and the interface
+       states that a prior source must never hold the LLR output's TREADY low
+       while it waits for its own prior beats to be taken.
+     - ``top_apr_stall``: output stalls while the prior stream pauses at the
+       start of a job with priors and then resumes, every group bit-exact and
+       none lost
