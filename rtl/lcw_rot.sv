@@ -47,12 +47,13 @@ module lcw_rot
   localparam int unsigned SUM2_W = PROD_W + 2;
   localparam int unsigned SUM3_W = PROD_W + 3;
   localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned SCALED_W = SUM_W + 1;
   localparam int unsigned SHIFT_W = GSH_W;
   localparam int unsigned HOLD_N = 3;
-  localparam logic signed [SUM_W-1:0] Z_MAX = SUM_W'(2 ** (Z_W - 1) - 1);
-  localparam logic signed [SUM_W-1:0] Z_MIN = -SUM_W'(2 ** (Z_W - 1));
+  localparam logic signed [SCALED_W-1:0] Z_MAX = SCALED_W'(2 ** (Z_W - 1) - 1);
+  localparam logic signed [SCALED_W-1:0] Z_MIN = -SCALED_W'(2 ** (Z_W - 1));
 
-  // Bound of the rotated vector, at most 2^15 (32 + 3 * 2 * 31)
+  // Bound of the rotated vector, below 2^16 times (32 + 3 * 2 * 31)
   localparam int unsigned BOUND_W = (R_W - 1) + $clog2(PAM_MAX + 2 * (POS_N - 1) * (PAM_MAX - 1));
   localparam logic [BOUND_W-1:0] BOUND_Z_MAX = BOUND_W'(2 ** (Z_W - 1) - 1);
 
@@ -90,6 +91,7 @@ module lcw_rot
     logic [POS_N-1:0][1:0]         layer;
     lcw_mod_e [POS_N-1:0]          mods;
     logic [GSH_W-1:0]              gsh;
+    lcw_psh_t                      pshift;
     logic [NVI_M_W-1:0]            nvi_m;
     logic [NVI_E_W-1:0]            nvi_e;
   } rot_hold_t;
@@ -104,6 +106,10 @@ module lcw_rot
   logic        [     BUF_N-1:0][REC_PTR_W-1:0]                         buf_bound_seq;
   logic        [     BUF_N-1:0]                                        buf_hit;
   lcw_rec_t                                                            tap_rec;
+  // Only the rank is read
+  // verilator lint_off UNUSEDSIGNAL
+  lcw_desc_t                                                           tap_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                                release_slot;
   logic        [SKIP_DELAY-1:0]                                        skip_r;
 
@@ -189,6 +195,8 @@ module lcw_rot
     end
   end
 
+  assign tap_desc = ctx_desc(i_ctx, i_tap.ctx);
+
   always_comb begin
     meta_in = '0;
     meta_in.valid = i_tap.valid;
@@ -196,7 +204,7 @@ module lcw_rot
     meta_in.odd = i_tap.parity;
     meta_in.ant2 = tap_rec.ant2;
     meta_in.ant8 = tap_rec.ant8;
-    meta_in.rank_m1 = ctx_desc(i_ctx, i_tap.ctx).rank_m1;
+    meta_in.rank_m1 = tap_desc.rank_m1;
     meta_in.shift = (tap_rec.gsh == '0) ? '0 : tap_rec.gsh - 1'b1;
     meta_in.buffer = buf_hit;
 
@@ -206,6 +214,7 @@ module lcw_rot
         layer: tap_rec.layer,
         mods: tap_rec.mods,
         gsh: tap_rec.gsh,
+        pshift: tap_rec.pshift,
         nvi_m: tap_rec.nvi_m,
         nvi_e: tap_rec.nvi_e
     };
@@ -453,30 +462,32 @@ module lcw_rot
     end
   end
 
-  // Shift by the group shift minus one, saturate and clamp. The bit shifted out
-  // last is added in the next stage, so the compares against the bound look at
-  // the shifted value and that bit. A value that would round past the upper
-  // limit takes the limit here with no bit to add, so the add can't overflow. A
-  // value below -B takes ~B and a bit of 1, which the add turns into -B.
+  // Shift by the group shift minus two, saturate and clamp. The sum is taken
+  // times four and shifted by g - 1, so g = 1 doubles it and the last bit
+  // shifted out sits at the bottom. That bit is added in the next stage, so the
+  // compares against the bound look at the shifted value and that bit. A value
+  // that would round past the upper limit takes the limit here with no bit to
+  // add, so the add can't overflow. A value below -B takes ~B and a bit of 1,
+  // which the add turns into -B.
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < POS_N; k++) begin
       for (int unsigned d = 0; d < DIM_N; d++) begin
-        logic signed [  SUM_W:0] extended;
-        logic signed [SUM_W-1:0] shifted;
-        logic                    last;
-        bound_t                  bound;
-        logic signed [SUM_W-1:0] upper;
-        logic signed [SUM_W-1:0] lower;
-        logic                    above;
-        logic                    below;
-        logic                    wide;
-        extended = $signed({sum_r[k][d], 1'b0}) >>> meta_r[STAGE_SHIFT].shift;
-        shifted  = extended[SUM_W:1];
+        logic signed [  SCALED_W:0] extended;
+        logic signed [SCALED_W-1:0] shifted;
+        logic                       last;
+        bound_t                     bound;
+        logic signed [SCALED_W-1:0] upper;
+        logic signed [SCALED_W-1:0] lower;
+        logic                       above;
+        logic                       below;
+        logic                       wide;
+        extended = $signed({sum_r[k][d], 2'b00}) >>> meta_r[STAGE_SHIFT].shift;
+        shifted  = extended[SCALED_W:1];
         last     = extended[0];
 
         // Rounded value above B or below -B, with lower = -B - 1
         bound    = bound_r[k];
-        upper    = SUM_W'(bound);
+        upper    = SCALED_W'(bound);
         lower    = ~upper;
         above    = (shifted > upper) || (last && shifted == upper);
         below    = (shifted < lower) || (!last && shifted == lower);
@@ -512,13 +523,14 @@ module lcw_rot
   always_comb begin
     rot_hold_t held;
     logic [1:0] swap;
-    held         = hold_r[HOLD_N-1];
-    swap         = meta_r[STAGE_OUT].odd ? 2'd2 : 2'd0;
+    held          = hold_r[HOLD_N-1];
+    swap          = meta_r[STAGE_OUT].odd ? 2'd2 : 2'd0;
 
-    sb_nxt       = '0;
-    sb_nxt.gsh   = held.gsh;
-    sb_nxt.nvi_m = held.nvi_m;
-    sb_nxt.nvi_e = held.nvi_e;
+    sb_nxt        = '0;
+    sb_nxt.gsh    = held.gsh;
+    sb_nxt.pshift = held.pshift;
+    sb_nxt.nvi_m  = held.nvi_m;
+    sb_nxt.nvi_e  = held.nvi_e;
     for (int unsigned p = 0; p < POS_N; p++) begin
       sb_nxt.layer[p] = held.layer[2'(p)^swap];
       sb_nxt.mods[p]  = held.mods[2'(p)^swap];
