@@ -36,5 +36,6 @@ rtl/lcw_align_rx.sv
 rtl/lcw_align_ch.sv
 rtl/lcw_align.sv
 rtl/lcw_rot_buf.sv
+rtl/lcw_rot_apr.sv
 rtl/lcw_rot.sv
 rtl/lcw_top_mimo.sv

@@ -8,30 +8,32 @@
 // and 4-7 are clock gated per RE by the record's antenna bits, which also clear
 // their terms at the second level. The rest of the sideband is copied at the tap
 // and moves along once per slot, so a record is released at the tap of its last
-// slot.
+// slot. The prior group is converted beside the rotation and leaves with it.
 module lcw_rot
   import lcw_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_test_en,
-    input  logic                                    i_flush,
-    input  lcw_desc_t [       CTX_N-1:0]            i_ctx,
-    input  logic                                    i_st_free,
-    output logic                                    o_st_rd_en,
-    output logic      [STORE_ADDR_W-1:0]            o_st_rd_addr,
-    input  logic                                    i_st_rd_valid,
-    input  logic      [      WORD_W-1:0]            i_st_rd_data,
-    input  logic      [   REC_PTR_W-1:0]            i_rec_wr,
-    output logic      [   REC_PTR_W-1:0]            o_rec_rd,
-    output logic      [   REC_PTR_W-1:0]            o_rec_loaded,
-    input  logic                                    i_rec_skip,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_test_en,
+    input  logic                                       i_flush,
+    input  lcw_desc_t    [       CTX_N-1:0]            i_ctx,
+    input  logic                                       i_st_free,
+    output logic                                       o_st_rd_en,
+    output logic         [STORE_ADDR_W-1:0]            o_st_rd_addr,
+    input  logic                                       i_st_rd_valid,
+    input  logic         [      WORD_W-1:0]            i_st_rd_data,
+    input  logic         [   REC_PTR_W-1:0]            i_rec_wr,
+    output logic         [   REC_PTR_W-1:0]            o_rec_rd,
+    output logic         [   REC_PTR_W-1:0]            o_rec_loaded,
+    input  logic                                       i_rec_skip,
     // The RE index and the job-last flag are read by later units from their own taps
     // verilator lint_off UNUSEDSIGNAL
-    input  lcw_slot_t                               i_tap,
+    input  lcw_slot_t                                  i_tap,
     // verilator lint_on UNUSEDSIGNAL
-    input  lcw_y_t    [       ANT_N-1:0][DIM_N-1:0] i_y,
-    output lcw_sb_t                                 o_sb
+    input  lcw_y_t       [       ANT_N-1:0][DIM_N-1:0] i_y,
+    input  lcw_apr_grp_t                               i_apr_grp,
+    output lcw_sb_t                                    o_sb,
+    output lcw_apr_t                                   o_apr
 );
 
   localparam int unsigned BUF_N = 3;
@@ -106,7 +108,7 @@ module lcw_rot
   logic        [     BUF_N-1:0][REC_PTR_W-1:0]                         buf_bound_seq;
   logic        [     BUF_N-1:0]                                        buf_hit;
   lcw_rec_t                                                            tap_rec;
-  // Only the rank is read
+  // Only the mode, rank, wanted layer, modulations and prior bit are read
   // verilator lint_off UNUSEDSIGNAL
   lcw_desc_t                                                           tap_desc;
   // verilator lint_on UNUSEDSIGNAL
@@ -556,6 +558,27 @@ module lcw_rot
     end
   end
 
+  // Priors, converted beside the rotation. A fill RE takes none.
+  lcw_rot_apr #(
+      .STAGE_OUT(STAGE_OUT)
+  ) u_apr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_flush  (i_flush),
+      .i_valid  (i_tap.valid),
+      .i_apr    (tap_desc.apr && !i_tap.fill),
+      .i_mode   (tap_desc.mode),
+      .i_rank_m1(tap_desc.rank_m1),
+      .i_wanted (tap_desc.wanted),
+      .i_mods   (tap_desc.mods),
+      .i_layer  (tap_rec.layer),
+      .i_wy     (tap_rec.wy),
+      .i_wsh    (tap_rec.wsh),
+      .i_grp    (i_apr_grp),
+      .o_apr    (o_apr)
+  );
+
   // Releases: a slot's record at the tap of the group's last slot, a skip in
   // order with the slots
   assign release_slot = i_tap.valid && i_tap.rec_last;
@@ -622,6 +645,15 @@ module lcw_rot
         meta_r[STAGE_ADD+1].ant2, meta_r[STAGE_ADD+1].ant8, bank
     ) |=> bank_zero);
   end
+
+  // The converted priors change only when the sideband does
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      meta_r[STAGE_OUT].valid
+  ) |-> $stable(
+      o_apr
+  ));
 
   // The antenna bits stay with their RE along the line
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
