@@ -53,65 +53,69 @@ module lcw_top_mimo
 );
 
   // Descriptor handoff and flush
-  logic                                     desc_valid;
-  lcw_desc_t                                desc;
-  logic                                     desc_ready;
-  logic                                     flush;
+  logic                                        desc_valid;
+  lcw_desc_t                                   desc;
+  logic                                        desc_ready;
+  logic                                        flush;
 
   // Contexts
-  lcw_desc_t [       CTX_N-1:0]             ctx;
-  logic      [       CTX_N-1:0]             ctx_active;
-  logic                                     alloc_valid;
-  logic      [       CTX_W-1:0]             alloc_ctx;
-  logic      [   CTX_CNT_W-1:0]             ctx_used;
-  logic                                     busy;
-  logic                                     job_done;
-  logic      [       TAG_W-1:0]             job_done_tag;
+  lcw_desc_t    [       CTX_N-1:0]             ctx;
+  logic         [       CTX_N-1:0]             ctx_active;
+  logic                                        alloc_valid;
+  logic         [       CTX_W-1:0]             alloc_ctx;
+  logic         [   CTX_CNT_W-1:0]             ctx_used;
+  logic                                        busy;
+  logic                                        job_done;
+  logic         [       TAG_W-1:0]             job_done_tag;
 
   // Errors
-  logic      [       ERR_N-1:0]             err_set;
-  logic      [       TAG_W-1:0]             err_tag;
+  logic         [       ERR_N-1:0]             err_set;
+  logic         [       TAG_W-1:0]             err_tag;
 
   // Channel groups and factorization records
-  logic                                     grp_valid;
-  logic                                     grp_ready;
-  lcw_grp_t                                 grp;
-  logic      [   REC_PTR_W-1:0]             rec_wr;
-  logic      [   REC_PTR_W-1:0]             rec_rd;
-  logic      [   REC_PTR_W-1:0]             rec_loaded;
-  logic                                     rec_skip;
-  logic                                     st_free;
-  logic                                     st_rd_en;
-  logic      [STORE_ADDR_W-1:0]             st_rd_addr;
-  logic                                     st_rd_valid;
-  logic      [      WORD_W-1:0]             st_rd_data;
+  logic                                        grp_valid;
+  logic                                        grp_ready;
+  lcw_grp_t                                    grp;
+  logic         [   REC_PTR_W-1:0]             rec_wr;
+  logic         [   REC_PTR_W-1:0]             rec_rd;
+  logic         [   REC_PTR_W-1:0]             rec_loaded;
+  logic                                        rec_skip;
+  logic                                        st_free;
+  logic                                        st_rd_en;
+  logic         [STORE_ADDR_W-1:0]             st_rd_addr;
+  logic                                        st_rd_valid;
+  logic         [      WORD_W-1:0]             st_rd_data;
 
   // Admission, credits and the slot line
-  lcw_slot_t                                adm;
-  lcw_y_t    [       ANT_N-1:0][ DIM_N-1:0] adm_y;
-  logic      [  LLR_BEAT_N-1:0]             credit_ok;
-  logic                                     credit_return;
-  logic      [    CREDIT_W-1:0]             buf_free;
-  logic                                     llr_stall;
-  lcw_slot_t                                tap_rot;
-  lcw_slot_t                                tap_top;
-  lcw_slot_t [             2:0]             tap_low;
-  lcw_slot_t                                tap_chyp;
-  lcw_slot_t                                tap_llr;
-  lcw_slot_t                                tap_pack;
-  logic                                     grp_written;
-  logic      [       CTX_W-1:0]             grp_written_ctx;
-  logic                                     grp_written_last;
+  lcw_slot_t                                   adm;
+  lcw_y_t       [       ANT_N-1:0][ DIM_N-1:0] adm_y;
+  logic         [  LLR_BEAT_N-1:0]             credit_ok;
+  logic                                        credit_return;
+  logic         [    CREDIT_W-1:0]             buf_free;
+  logic                                        llr_stall;
+  lcw_slot_t                                   tap_rot;
+  lcw_slot_t                                   tap_top;
+  lcw_slot_t    [             2:0]             tap_low;
+  lcw_slot_t                                   tap_chyp;
+  lcw_slot_t                                   tap_llr;
+  lcw_slot_t                                   tap_pack;
+  logic                                        grp_written;
+  logic         [       CTX_W-1:0]             grp_written_ctx;
+  logic                                        grp_written_last;
 
   // Detection datapath
-  lcw_sb_t                                  sb_rot;
-  lcw_sb_t                                  sb_top;
-  lcw_sb_t   [             2:0]             sb_low;
-  lcw_sb_t                                  sb_chyp;
-  lcw_lane_t [      LANE_N-1:0]             lane_top;
-  lcw_lane_t [             2:0][LANE_N-1:0] lane_low;
-  lcw_soft_t                                chyp_soft;
-  lcw_llrs_t                                llrs;
+  lcw_sb_t                                     sb_rot;
+  lcw_sb_t                                     sb_top;
+  lcw_sb_t      [             2:0]             sb_low;
+  lcw_sb_t                                     sb_chyp;
+  lcw_lane_t    [      LANE_N-1:0]             lane_top;
+  lcw_lane_t    [             2:0][LANE_N-1:0] lane_low;
+  lcw_soft_t                                   chyp_soft;
+  lcw_llrs_t                                   llrs;
+
+  // Prior groups and converted priors
+  lcw_apr_grp_t                                adm_apr;
+  lcw_apr_t                                    apr_rot;
 
   // Prior stream, not yet taken
   assign o_apr_tready = 1'b0;
@@ -247,7 +251,9 @@ module lcw_top_mimo
       .i_rec_skip   (rec_skip),
       .i_tap        (tap_rot),
       .i_y          (adm_y),
-      .o_sb         (sb_rot)
+      .i_apr_grp    (adm_apr),
+      .o_sb         (sb_rot),
+      .o_apr        (apr_rot)
   );
 
   lcw_top u_top (
