@@ -558,7 +558,7 @@ module lcw_rot
     end
   end
 
-  // Priors, converted beside the rotation. A fill RE takes none.
+  // Priors, converted beside the rotation
   lcw_rot_apr #(
       .STAGE_OUT(STAGE_OUT)
   ) u_apr (
@@ -567,7 +567,8 @@ module lcw_rot
       .i_test_en(i_test_en),
       .i_flush  (i_flush),
       .i_valid  (i_tap.valid),
-      .i_apr    (tap_desc.apr && !i_tap.fill),
+      .i_apr    (tap_desc.apr),
+      .i_fill   (i_tap.fill),
       .i_mode   (tap_desc.mode),
       .i_rank_m1(tap_desc.rank_m1),
       .i_wanted (tap_desc.wanted),

@@ -6,7 +6,8 @@
 // weight over the next three cycles, and each product is rounded by the weight
 // shift one cycle after its multiply, so the last converted prior is ready in
 // the cycle the rotated vector leaves. Every register here is clock gated per RE
-// of a prior job, and an ungated flag forces the output to zero for other REs.
+// of a prior job, and an ungated flag forces the output to zero for other REs
+// and for fill REs.
 module lcw_rot_apr
   import lcw_pkg::*;
 #(
@@ -18,6 +19,7 @@ module lcw_rot_apr
     input  logic                            i_flush,
     input  logic                            i_valid,
     input  logic                            i_apr,
+    input  logic                            i_fill,
     input  lcw_mode_e                       i_mode,
     input  logic         [        1:0]      i_rank_m1,
     input  logic         [        1:0]      i_wanted,
@@ -47,6 +49,7 @@ module lcw_rot_apr
   typedef struct packed {
     logic valid;
     logic apr;
+    logic fill;
   } line_t;
 
   typedef logic [MAG_W-1:0] mag_t;
@@ -120,7 +123,7 @@ module lcw_rot_apr
     if (!i_rst_n || i_flush) begin
       line_r <= '0;
     end else begin
-      line_r[1] <= '{valid: i_valid, apr: i_apr};
+      line_r[1] <= '{valid: i_valid, apr: i_apr, fill: i_fill};
       for (int unsigned s = 2; s <= STAGE_OUT; s++) begin
         line_r[s] <= line_r[s-1];
       end
@@ -324,7 +327,7 @@ module lcw_rot_apr
     if (!i_rst_n) begin
       out_apr_r <= 1'b0;
     end else if (line_r[STAGE_OUT].valid) begin
-      out_apr_r <= line_r[STAGE_OUT].apr;
+      out_apr_r <= line_r[STAGE_OUT].apr && !line_r[STAGE_OUT].fill;
     end
   end
 
@@ -365,10 +368,11 @@ module lcw_rot_apr
         |take[STAGE_PEN+:PHASE_N] |-> rounded[m] <= PROD_W'(PEN_LIMIT));
   end
 
-  // An RE without priors leaves with none, and a bit without a prior has no
-  // penalty and no sign
+  // An RE without priors or a fill RE leaves with none, and a bit without a
+  // prior has no penalty and no sign
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      line_r[STAGE_OUT].valid && !line_r[STAGE_OUT].apr |=> o_apr == '0);
+      line_r[STAGE_OUT].valid && (!line_r[STAGE_OUT].apr || line_r[STAGE_OUT].fill) |=>
+      o_apr == '0);
 
   for (genvar k = 0; k < POS_N; k++) begin : g_out_pen
     for (genvar b = 0; b < BIT_N; b++) begin : g_bit
