@@ -35,6 +35,7 @@ module lcw_rot_apr
   localparam int unsigned MAG_W = $clog2(PRIOR_MAX + 1);
   localparam int unsigned PROD_W = MAG_W + WY_W;
   localparam int unsigned INDEX_W = $clog2(LLR_N + BIT_N);
+  localparam int unsigned INDEX_N = 2 ** INDEX_W;
 
   // A capped weight of 2^7 metric units per LLR unit is the largest there is
   localparam int unsigned PEN_LIMIT = PRIOR_MAX * 2 ** WEIGHT_CAP_E;
@@ -79,6 +80,7 @@ module lcw_rot_apr
   logic         [  WSH_W-1:0]      wsh_r;
 
   // Priors in position order, flat index k * BIT_N + b
+  lcw_prior_t   [INDEX_N-1:0]      padded;
   mag_t         [  LLR_N-1:0]      map_mag_nxt;
   logic         [  LLR_N-1:0]      map_neg_nxt;
   logic         [  LLR_N-1:0]      map_nz_nxt;
@@ -191,6 +193,10 @@ module lcw_rot_apr
   end
 
   // Position order. A layer's bytes start after those of the layers below it.
+  // The group is padded with zeros to a power of two, so that no index of an
+  // unusual descriptor reads past it.
+  assign padded = (INDEX_N * PRIOR_W)'(grp_r);
+
   always_comb begin
     logic [LAYER_N-1:0][INDEX_W-1:0] start;
     logic [INDEX_W-1:0] base;
@@ -230,8 +236,8 @@ module lcw_rot_apr
         n     = k * BIT_N + b;
         index = base + INDEX_W'(b);
         prior = '0;
-        if (active && INDEX_W'(b) < count && 32'(index) < LLR_N) begin
-          prior = grp_r[index];
+        if (active && INDEX_W'(b) < count) begin
+          prior = padded[index];
         end
         map_neg_nxt[n] = prior[PRIOR_W-1];
         map_nz_nxt[n]  = prior != '0;
