@@ -34,8 +34,9 @@ module lcw_rot_apr
   localparam int unsigned MUL_N = (LLR_N + PHASE_N - 1) / PHASE_N;
   localparam int unsigned MAG_W = $clog2(PRIOR_MAX + 1);
   localparam int unsigned PROD_W = MAG_W + WY_W;
-  localparam int unsigned INDEX_W = $clog2(LLR_N + BIT_N);
-  localparam int unsigned INDEX_N = 2 ** INDEX_W;
+  localparam int unsigned PAIR_W = $clog2(LLR_N / 2 + BIT_N / 2);
+  localparam int unsigned PAIR_N = 2 ** PAIR_W;
+  localparam int unsigned COUNT_W = $clog2(2 * BIT_N);
 
   // A capped weight of 2^7 metric units per LLR unit is the largest there is
   localparam int unsigned PEN_LIMIT = PRIOR_MAX * 2 ** WEIGHT_CAP_E;
@@ -55,56 +56,61 @@ module lcw_rot_apr
 
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [PROD_W-1:0] prod_t;
+  typedef lcw_prior_t [1:0] pair_t;
+  typedef lcw_prior_t [BIT_N-1:0] window_t;
 
   // Slot line, ungated
-  line_t        [STAGE_OUT:1]      line_r;
-  logic         [STAGE_OUT:0]      take;
-  logic                            out_apr_r;
+  line_t        [STAGE_OUT:1]             line_r;
+  logic         [STAGE_OUT:0]             take;
+  logic                                   out_apr_r;
 
   // Gates
-  logic                            in_clk;
-  logic                            map_clk;
-  logic                            oper_clk;
-  logic                            prod_clk;
-  logic                            pen_clk;
-  logic                            out_clk;
+  logic                                   in_clk;
+  logic                                   map_clk;
+  logic                                   oper_clk;
+  logic                                   prod_clk;
+  logic                                   pen_clk;
+  logic                                   out_clk;
 
   // Group and record fields from the tap
-  lcw_apr_grp_t                    grp_r;
-  lcw_mode_e                       mode_r;
-  logic         [        1:0]      rank_m1_r;
-  logic         [        1:0]      wanted_r;
-  lcw_mod_e     [LAYER_N-1:0]      mods_r;
-  logic         [  POS_N-1:0][1:0] layer_r;
-  logic         [   WY_W-1:0]      wy_r;
-  logic         [  WSH_W-1:0]      wsh_r;
+  lcw_apr_grp_t                           grp_r;
+  lcw_mode_e                              mode_r;
+  logic         [        1:0]             rank_m1_r;
+  logic         [        1:0]             wanted_r;
+  lcw_mod_e     [LAYER_N-1:0]             mods_r;
+  logic         [LAYER_N-1:0][PAIR_W-1:0] first_nxt;
+  logic         [LAYER_N-1:0][PAIR_W-1:0] first_r;
+  logic         [  POS_N-1:0][       1:0] layer_r;
+  logic         [   WY_W-1:0]             wy_r;
+  logic         [  WSH_W-1:0]             wsh_r;
 
   // Priors in position order, flat index k * BIT_N + b
-  lcw_prior_t   [INDEX_N-1:0]      padded;
-  mag_t         [  LLR_N-1:0]      map_mag_nxt;
-  logic         [  LLR_N-1:0]      map_neg_nxt;
-  logic         [  LLR_N-1:0]      map_nz_nxt;
-  mag_t         [  LLR_N-1:0]      map_mag_r;
-  logic         [  LLR_N-1:0]      map_neg_r;
-  logic         [  LLR_N-1:0]      map_nz_r;
-  logic         [   WY_W-1:0]      map_wy_r;
-  logic         [  WSH_W-1:0]      map_wsh_r;
+  pair_t        [ PAIR_N-1:0]             pairs;
+  window_t      [LAYER_N-1:0]             window;
+  mag_t         [  LLR_N-1:0]             map_mag_nxt;
+  logic         [  LLR_N-1:0]             map_neg_nxt;
+  logic         [  LLR_N-1:0]             map_nz_nxt;
+  mag_t         [  LLR_N-1:0]             map_mag_r;
+  logic         [  LLR_N-1:0]             map_neg_r;
+  logic         [  LLR_N-1:0]             map_nz_r;
+  logic         [   WY_W-1:0]             map_wy_r;
+  logic         [  WSH_W-1:0]             map_wsh_r;
 
   // Conversion
-  mag_t         [  MUL_N-1:0]      oper_mag_r;
-  logic         [  MUL_N-1:0]      oper_neg_r;
-  logic         [  MUL_N-1:0]      oper_nz_r;
-  logic         [   WY_W-1:0]      oper_wy_r;
-  logic         [  WSH_W-1:0]      oper_wsh_r;
-  prod_t        [  MUL_N-1:0]      prod_r;
-  logic         [  MUL_N-1:0]      prod_neg_r;
-  logic         [  MUL_N-1:0]      prod_nz_r;
-  logic         [  WSH_W-1:0]      prod_wsh_r;
-  prod_t        [  MUL_N-1:0]      rounded;
-  lcw_pen_t     [  LLR_N-1:0]      pen_r;
-  logic         [  LLR_N-1:0]      pen_neg_r;
-  logic         [  LLR_N-1:0]      pen_nz_r;
-  lcw_apr_t                        out_r;
+  mag_t         [  MUL_N-1:0]             oper_mag_r;
+  logic         [  MUL_N-1:0]             oper_neg_r;
+  logic         [  MUL_N-1:0]             oper_nz_r;
+  logic         [   WY_W-1:0]             oper_wy_r;
+  logic         [  WSH_W-1:0]             oper_wsh_r;
+  prod_t        [  MUL_N-1:0]             prod_r;
+  logic         [  MUL_N-1:0]             prod_neg_r;
+  logic         [  MUL_N-1:0]             prod_nz_r;
+  logic         [  WSH_W-1:0]             prod_wsh_r;
+  prod_t        [  MUL_N-1:0]             rounded;
+  lcw_pen_t     [  LLR_N-1:0]             pen_r;
+  logic         [  LLR_N-1:0]             pen_neg_r;
+  logic         [  LLR_N-1:0]             pen_nz_r;
+  lcw_apr_t                               out_r;
 
   // rnd(x, s), with the last bit shifted out added back
   function automatic prod_t round_shift(prod_t value, logic [WSH_W-1:0] shift);
@@ -178,6 +184,18 @@ module lcw_rot_apr
   // Every load below also waits for its own RE, because a gate held open by
   // the test enable must not load anything else.
 
+  // First byte of each layer in the group. Every layer sends an even count, so
+  // the starts are counted in units of two. They are summed at the tap to keep
+  // the adds out of the select three cycles later.
+  always_comb begin
+    for (int unsigned l = 0; l < LAYER_N; l++) begin
+      first_nxt[l] = '0;
+      for (int unsigned below = 0; below < l; below++) begin
+        first_nxt[l] += PAIR_W'(i_mods[below]) + 1'b1;
+      end
+    end
+  end
+
   // Tap copy
   always_ff @(posedge in_clk) begin
     if (take[0]) begin
@@ -186,58 +204,57 @@ module lcw_rot_apr
       rank_m1_r <= i_rank_m1;
       wanted_r  <= i_wanted;
       mods_r    <= i_mods;
+      first_r   <= first_nxt;
       layer_r   <= i_layer;
       wy_r      <= i_wy;
       wsh_r     <= i_wsh;
     end
   end
 
-  // Position order. A layer's bytes start after those of the layers below it.
-  // The group is padded with zeros to a power of two, so that no index of an
+  // The group is padded with zeros to a power of two, so that no start of an
   // unusual descriptor reads past it.
-  assign padded = (INDEX_N * PRIOR_W)'(grp_r);
+  assign pairs = (PAIR_N * 2 * PRIOR_W)'(grp_r);
 
   always_comb begin
-    logic [LAYER_N-1:0][INDEX_W-1:0] start;
-    logic [INDEX_W-1:0] base;
-    logic [INDEX_W-1:0] index;
-    logic [INDEX_W-1:0] count;
+    for (int unsigned l = 0; l < LAYER_N; l++) begin
+      for (int unsigned i = 0; i < BIT_N / 2; i++) begin
+        window[l][2*i+:2] = pairs[first_r[l]+PAIR_W'(i)];
+      end
+    end
+  end
+
+  // Position order
+  always_comb begin
+    window_t selected;
+    logic [COUNT_W-1:0] count;
     logic active;
     lcw_prior_t prior;
     int unsigned n;
 
-    for (int unsigned l = 0; l < LAYER_N; l++) begin
-      start[l] = '0;
-      for (int unsigned below = 0; below < l; below++) begin
-        start[l] += INDEX_W'(mod_bits(mods_r[below]));
-      end
-    end
-
     for (int unsigned k = 0; k < POS_N; k++) begin
       case (mode_r)
         MODE_SU: begin
-          active = k <= 32'(rank_m1_r);
-          base   = start[layer_r[k]];
-          count  = INDEX_W'(mod_bits(mods_r[layer_r[k]]));
+          active   = k <= 32'(rank_m1_r);
+          selected = window[layer_r[k]];
+          count    = COUNT_W'(mod_bits(mods_r[layer_r[k]]));
         end
         MODE_MU: begin
-          active = k == 32'(rank_m1_r);
-          base   = '0;
-          count  = INDEX_W'(mod_bits(mods_r[wanted_r]));
+          active   = k == 32'(rank_m1_r);
+          selected = window[0];
+          count    = COUNT_W'(mod_bits(mods_r[wanted_r]));
         end
         default: begin
-          active = k == 0;
-          base   = '0;
-          count  = INDEX_W'(mod_bits(mods_r[0]));
+          active   = k == 0;
+          selected = window[0];
+          count    = COUNT_W'(mod_bits(mods_r[0]));
         end
       endcase
 
       for (int unsigned b = 0; b < BIT_N; b++) begin
         n     = k * BIT_N + b;
-        index = base + INDEX_W'(b);
         prior = '0;
-        if (active && INDEX_W'(b) < count) begin
-          prior = padded[index];
+        if (active && COUNT_W'(b) < count) begin
+          prior = selected[b];
         end
         map_neg_nxt[n] = prior[PRIOR_W-1];
         map_nz_nxt[n]  = prior != '0;
