@@ -382,8 +382,12 @@ module lcw_rot_apr
   ) == grp_nonzero);
 
   // In multi-user mode only the top position takes priors
+  logic [LLR_N-1:0] top_bits;
+
+  assign top_bits = LLR_N'((2 ** BIT_N) - 1) << (BIT_N * rank_m1_r);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      take[STAGE_MAP] && mode_r == MODE_MU |-> (map_nz_nxt & ~(LLR_N'((2 ** BIT_N) - 1) << (BIT_N * rank_m1_r))) == '0);
+      take[STAGE_MAP] && mode_r == MODE_MU |-> (map_nz_nxt & ~top_bits) == '0);
 
   // A converted prior fits its field and never exceeds 127 times the capped weight
   for (genvar m = 0; m < MUL_N; m++) begin : g_pen_range
