@@ -25,6 +25,7 @@ rtl/lcw_llr.sv
 rtl/lcw_pack.sv
 rtl/lcw_chyp_pkg.sv
 rtl/lcw_chyp_delay.sv
+rtl/lcw_chyp_apr_delay.sv
 rtl/lcw_chyp_list.sv
 rtl/lcw_chyp_flip.sv
 rtl/lcw_chyp_group.sv

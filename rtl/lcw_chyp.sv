@@ -6,6 +6,8 @@
 // the minimum over the list and the flip paths, and each sent bit gets the
 // metric difference to the best member with the other bit value. Every step
 // runs at a fixed cycle after the tap, and a register holds one RE per slot.
+// The priors of an RE travel beside its sideband on gated registers that
+// load only for prior jobs, and an ungated flag zeroes them for every other RE.
 module lcw_chyp
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
@@ -19,8 +21,10 @@ module lcw_chyp
     input  lcw_slot_t              i_tap,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lcw_sb_t                i_sb,
+    input  lcw_apr_t               i_apr,
     input  lcw_lane_t [LANE_N-1:0] i_lane,
     output lcw_sb_t                o_sb,
+    output lcw_apr_t               o_apr,
     output lcw_soft_t              o_soft
 );
 
@@ -32,6 +36,8 @@ module lcw_chyp
   typedef struct packed {
     bits_t sent;
     logic [POS_N-1:0] active;
+    logic apr;
+    lcw_psh_t pshift;
   } ctl_t;
 
   typedef lcw_sym_t [POS_N-1:0][DIM_N-1:0] syms_t;
@@ -67,6 +73,10 @@ module lcw_chyp
   localparam int unsigned M_G2 = m_at(CYC_GROUP + 1);
   localparam int unsigned M_G1 = m_at(CYC_GROUP + 2);
 
+  // Control and prior lines reach the last lane_pos read of the priors
+  localparam int unsigned CTL_REG_N = sb_at(CYC_B_OP2 + LANE_PRIOR_READ - 1) + 1;
+  localparam int unsigned APR_LAST = 3 * CTL_REG_N;
+
   // RE position in the unit
   logic [LAT_CHYP:0] vld;
   logic [LAT_CHYP:1] vld_r;
@@ -96,27 +106,68 @@ module lcw_chyp
       ctl.active[k] = k <= int'(rank_m1);
     end
     ctl.sent = i_tap.valid ? lcw_gate_pkg::sent_bits(desc, i_sb.mods) : '0;
+    ctl.apr = i_tap.valid && desc.apr;
+    ctl.pshift = i_sb.pshift;
   end
 
-  // Sideband line
+  // Sideband and control lines
   lcw_sb_t [SB_REG_N-1:0] sb_r;
-  ctl_t [SB_REG_N-1:0] ctl_r;
+  ctl_t [CTL_REG_N-1:0] ctl_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned m = 0; m < SB_REG_N; m++) begin
       if (vld[3*m]) begin
-        sb_r[m]  <= (m == 0) ? i_sb : sb_r[(m==0)?0 : m-1];
+        sb_r[m] <= (m == 0) ? i_sb : sb_r[(m==0)?0 : m-1];
+      end
+    end
+    for (int unsigned m = 0; m < CTL_REG_N; m++) begin
+      if (vld[3*m]) begin
         ctl_r[m] <= (m == 0) ? ctl : ctl_r[(m==0)?0 : m-1];
       end
     end
+  end
+
+  // Prior line, one gate per register
+  lcw_apr_t [CTL_REG_N-1:0] apr_r;
+
+  for (genvar m = 0; m < CTL_REG_N; m++) begin : g_apr_line
+    logic apr_load;
+    logic apr_clk;
+
+    if (m == 0) begin : g_first
+      assign apr_load = vld[0] && ctl.apr;
+    end else begin : g_next
+      assign apr_load = vld[3*m] && ctl_r[m-1].apr;
+    end
+
+    lcw_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (apr_load),
+        .i_test_en(i_test_en),
+        .o_gclk   (apr_clk)
+    );
+
+    // The load stays qualified on the gated clock, because the test enable
+    // opens the gate in every cycle and the line must still hold for a slot
+    lcw_apr_t apr_q;
+
+    always_ff @(posedge apr_clk) begin
+      if (apr_load) begin
+        apr_q <= (m == 0) ? i_apr : apr_r[(m==0)?0 : m-1];
+      end
+    end
+
+    assign apr_r[m] = apr_q;
   end
 
   // Run and sent bits of the gated pipelines, registered one cycle ahead of
   // each pass from the RE's own sent bits
   logic obs_run_r;
   logic top_run_r;
+  logic top_apr_r;
   logic [FLIP_N-1:0] top_sent_r;
   logic low_run_r;
+  logic low_apr_r;
   logic [FLIP_N-1:0] low_sent_r;
   logic [FLIP_N-1:0] a_run_r;
   logic [FLIP_N-1:0] b_run_r;
@@ -131,8 +182,10 @@ module lcw_chyp
     if (!i_rst_n) begin
       obs_run_r  <= 1'b0;
       top_run_r  <= 1'b0;
+      top_apr_r  <= 1'b0;
       top_sent_r <= '0;
       low_run_r  <= 1'b0;
+      low_apr_r  <= 1'b0;
       low_sent_r <= '0;
       a_run_r    <= '0;
       b_run_r    <= '0;
@@ -146,12 +199,15 @@ module lcw_chyp
         end
       end
       top_run_r  <= vld[CYC_TOP_FLIP-1] && searching(ctl_r[sb_at(CYC_TOP_FLIP-1)].sent);
+      top_apr_r  <= vld[CYC_TOP_FLIP-1] && ctl_r[sb_at(CYC_TOP_FLIP-1)].apr;
       top_sent_r <= vld[CYC_TOP_FLIP-1] ? ctl_r[sb_at(CYC_TOP_FLIP-1)].sent[3] : '0;
       low_run_r  <= 1'b0;
+      low_apr_r  <= 1'b0;
       low_sent_r <= '0;
       for (int unsigned j = 0; j < 3; j++) begin
         if (vld[CYC_LOW_FLIP-1+j]) begin
           low_run_r  <= searching(ctl_r[sb_at(CYC_LOW_FLIP-1+j)].sent);
+          low_apr_r  <= ctl_r[sb_at(CYC_LOW_FLIP-1+j)].apr;
           low_sent_r <= ctl_r[sb_at(CYC_LOW_FLIP-1+j)].sent[2-j];
         end
       end
@@ -280,6 +336,9 @@ module lcw_chyp
       .i_odd    (m_odd_r),
       .i_sym    (m_sym_r[m_at(CYC_M_OBS)]),
       .i_mod    (m_op.mod),
+      .i_pshift ('0),
+      .i_neg    ('0),
+      .i_pen    ('0),
       .o_e      (m_obs),
       .o_sym    (m_obs_sym_unused),
       .o_ped    (m_obs_ped_unused),
@@ -311,17 +370,26 @@ module lcw_chyp
     end
   end
 
+  lcw_apr_t top_apr;
+
+  assign top_apr = apr_r[sb_at(CYC_TOP_FLIP+1)];
+
   lcw_chyp_flip u_flip_top (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_test_en(i_test_en),
       .i_run    (top_run_r),
       .i_sent   (top_sent_r),
+      .i_apr_on (top_apr_r),
       .i_e      (top_e),
       .i_odd    (top_odd),
       .i_mod    (sb_r[TOP_SB].mods[3]),
       .i_active (ctl_r[TOP_SB].active[3]),
+      .i_pshift (ctl_r[TOP_SB].pshift),
       .i_m_sym  (m_sym_r[m_at(CYC_TOP_FLIP+1)][3]),
+      .i_nz     (top_apr.nz[3]),
+      .i_neg    (top_apr.neg[3]),
+      .i_pen    (top_apr.pen[3]),
       .i_first  (1'b1),
       .i_above  ('0),
       .o_sym    (top_sym),
@@ -364,7 +432,11 @@ module lcw_chyp
 
   lcw_mod_e low_mod;
   logic low_active;
+  lcw_psh_t low_pshift;
   lcw_sym_t [DIM_N-1:0] low_m_sym;
+  logic [BIT_N-1:0] low_nz;
+  logic [BIT_N-1:0] low_neg;
+  lcw_pen_t [BIT_N-1:0] low_pen;
   lcw_met_t low_above_first;
   lcw_sym_t [FLIP_N-1:0] low_sym;
   lcw_met_t [FLIP_N-1:0] low_metric;
@@ -377,19 +449,31 @@ module lcw_chyp
     if (vld[CYC_LOW_FLIP]) begin
       low_mod    = sb_r[sb_at(CYC_LOW_FLIP)].mods[2];
       low_active = ctl_r[sb_at(CYC_LOW_FLIP)].active[2];
+      low_pshift = ctl_r[sb_at(CYC_LOW_FLIP)].pshift;
     end else if (vld[CYC_LOW_FLIP+1]) begin
       low_mod    = sb_r[sb_at(CYC_LOW_FLIP+1)].mods[1];
       low_active = ctl_r[sb_at(CYC_LOW_FLIP+1)].active[1];
+      low_pshift = ctl_r[sb_at(CYC_LOW_FLIP+1)].pshift;
     end else begin
       low_mod    = sb_r[sb_at(CYC_LOW_FLIP+2)].mods[0];
       low_active = ctl_r[sb_at(CYC_LOW_FLIP+2)].active[0];
+      low_pshift = ctl_r[sb_at(CYC_LOW_FLIP+2)].pshift;
     end
     if (vld[CYC_LOW_FLIP+1]) begin
       low_m_sym = m_sym_r[m_at(CYC_LOW_FLIP+1)][2];
+      low_nz    = apr_r[sb_at(CYC_LOW_FLIP+1)].nz[2];
+      low_neg   = apr_r[sb_at(CYC_LOW_FLIP+1)].neg[2];
+      low_pen   = apr_r[sb_at(CYC_LOW_FLIP+1)].pen[2];
     end else if (vld[CYC_LOW_FLIP+2]) begin
       low_m_sym = m_sym_r[m_at(CYC_LOW_FLIP+2)][1];
+      low_nz    = apr_r[sb_at(CYC_LOW_FLIP+2)].nz[1];
+      low_neg   = apr_r[sb_at(CYC_LOW_FLIP+2)].neg[1];
+      low_pen   = apr_r[sb_at(CYC_LOW_FLIP+2)].pen[1];
     end else begin
       low_m_sym = m_sym_r[m_at(CYC_LOW_FLIP+3)][0];
+      low_nz    = apr_r[sb_at(CYC_LOW_FLIP+3)].nz[0];
+      low_neg   = apr_r[sb_at(CYC_LOW_FLIP+3)].neg[0];
+      low_pen   = apr_r[sb_at(CYC_LOW_FLIP+3)].pen[0];
     end
   end
 
@@ -410,11 +494,16 @@ module lcw_chyp
       .i_test_en(i_test_en),
       .i_run    (low_run_r),
       .i_sent   (low_sent_r),
+      .i_apr_on (low_apr_r),
       .i_e      (m_obs),
       .i_odd    (low_odd),
       .i_mod    (low_mod),
       .i_active (low_active),
+      .i_pshift (low_pshift),
       .i_m_sym  (low_m_sym),
+      .i_nz     (low_nz),
+      .i_neg    (low_neg),
+      .i_pen    (low_pen),
       .i_first  (vld[CYC_LOW_FLIP+FLIP_LAT-1]),
       .i_above  (low_above_first),
       .o_sym    (low_sym),
@@ -425,6 +514,105 @@ module lcw_chyp
   assign p2_path = flip_paths(m_sym_r[M_B1], 2, low_sym, low_metric, ctl_r[SB_B1].sent[2]);
   assign p1_path = flip_paths(m_sym_r[M_B3], 1, low_sym, low_metric, ctl_r[SB_B3].sent[1]);
   assign p0_path = flip_paths(m_sym_r[M_P0], 0, low_sym, low_metric, ctl_r[SB_P0].sent[0]);
+
+  // Priors and PED shift of every lane_pos pass, registered in the cycle
+  // before the lanes read them
+  localparam int unsigned A_READ1 = CYC_A_OP1 + LANE_PRIOR_READ - 1;
+  localparam int unsigned A_READ2 = CYC_A_OP2 + LANE_PRIOR_READ - 1;
+  localparam int unsigned A_READ3 = CYC_A_OP3 + LANE_PRIOR_READ - 1;
+  localparam int unsigned B_READ1 = CYC_B_OP1 + LANE_PRIOR_READ - 1;
+  localparam int unsigned B_READ2 = CYC_B_OP2 + LANE_PRIOR_READ - 1;
+  localparam int unsigned B_READ3 = CYC_B_OP3 + LANE_PRIOR_READ - 1;
+
+  logic a_prior_on_nxt;
+  logic b_prior_on_nxt;
+  lane_prior_t a_prior_nxt;
+  lane_prior_t b_prior_nxt;
+  lcw_psh_t a_pshift_nxt;
+  lcw_psh_t b_pshift_nxt;
+
+  always_comb begin
+    if (vld[A_READ1]) begin
+      a_prior_on_nxt = ctl_r[sb_at(A_READ1)].apr;
+      a_prior_nxt    = lane_prior(apr_r[sb_at(A_READ1)], 2);
+      a_pshift_nxt   = ctl_r[sb_at(A_READ1)].pshift;
+    end else if (vld[A_READ2]) begin
+      a_prior_on_nxt = ctl_r[sb_at(A_READ2)].apr;
+      a_prior_nxt    = lane_prior(apr_r[sb_at(A_READ2)], 1);
+      a_pshift_nxt   = ctl_r[sb_at(A_READ2)].pshift;
+    end else begin
+      a_prior_on_nxt = vld[A_READ3] && ctl_r[sb_at(A_READ3)].apr;
+      a_prior_nxt    = lane_prior(apr_r[sb_at(A_READ3)], 0);
+      a_pshift_nxt   = ctl_r[sb_at(A_READ3)].pshift;
+    end
+    if (vld[B_READ1]) begin
+      b_prior_on_nxt = ctl_r[sb_at(B_READ1)].apr;
+      b_prior_nxt    = lane_prior(apr_r[sb_at(B_READ1)], 1);
+      b_pshift_nxt   = ctl_r[sb_at(B_READ1)].pshift;
+    end else if (vld[B_READ3]) begin
+      b_prior_on_nxt = ctl_r[sb_at(B_READ3)].apr;
+      b_prior_nxt    = lane_prior(apr_r[sb_at(B_READ3)], 0);
+      b_pshift_nxt   = ctl_r[sb_at(B_READ3)].pshift;
+    end else begin
+      b_prior_on_nxt = vld[B_READ2] && ctl_r[sb_at(B_READ2)].apr;
+      b_prior_nxt    = lane_prior(apr_r[sb_at(B_READ2)], 0);
+      b_pshift_nxt   = ctl_r[sb_at(B_READ2)].pshift;
+    end
+  end
+
+  logic a_prior_on_r;
+  logic b_prior_on_r;
+  lcw_psh_t a_pshift_r;
+  lcw_psh_t b_pshift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_prior_on_r <= 1'b0;
+      b_prior_on_r <= 1'b0;
+    end else begin
+      a_prior_on_r <= a_prior_on_nxt;
+      b_prior_on_r <= b_prior_on_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_pshift_r <= a_pshift_nxt;
+    b_pshift_r <= b_pshift_nxt;
+  end
+
+  lane_prior_t a_prior_r;
+  lane_prior_t b_prior_r;
+  logic a_prior_clk;
+  logic b_prior_clk;
+
+  lcw_clock_gate u_a_prior_gate (
+      .i_clk    (i_clk),
+      .i_en     (a_prior_on_nxt),
+      .i_test_en(i_test_en),
+      .o_gclk   (a_prior_clk)
+  );
+
+  lcw_clock_gate u_b_prior_gate (
+      .i_clk    (i_clk),
+      .i_en     (b_prior_on_nxt),
+      .i_test_en(i_test_en),
+      .o_gclk   (b_prior_clk)
+  );
+
+  always_ff @(posedge a_prior_clk) begin
+    a_prior_r <= a_prior_nxt;
+  end
+
+  always_ff @(posedge b_prior_clk) begin
+    b_prior_r <= b_prior_nxt;
+  end
+
+  // The lanes see zero priors for every RE without them
+  lane_prior_t a_prior;
+  lane_prior_t b_prior;
+
+  assign a_prior = a_prior_on_r ? a_prior_r : '0;
+  assign b_prior = b_prior_on_r ? b_prior_r : '0;
 
   // Re-detection below the flips
   paths_t path3;
@@ -451,6 +639,10 @@ module lcw_chyp
       .i_op_b1   (operands(sb_r[OP_B1], ctl_r[OP_B1].active, 1)),
       .i_op_b2   (operands(sb_r[OP_B2], ctl_r[OP_B2].active, 0)),
       .i_op_b3   (operands(sb_r[OP_B3], ctl_r[OP_B3].active, 0)),
+      .i_a_pshift(a_pshift_r),
+      .i_a_prior (a_prior),
+      .i_b_pshift(b_pshift_r),
+      .i_b_prior (b_prior),
       .o_path3   (path3),
       .o_path2   (path2),
       .o_path1   (path1)
@@ -595,6 +787,7 @@ module lcw_chyp
     keep.layer  = sb_r[SB_REG_N-1].layer;
     keep.mods   = sb_r[SB_REG_N-1].mods;
     keep.gsh    = sb_r[SB_REG_N-1].gsh;
+    keep.pshift = sb_r[SB_REG_N-1].pshift;
     keep.nvi_m  = sb_r[SB_REG_N-1].nvi_m;
     keep.nvi_e  = sb_r[SB_REG_N-1].nvi_e;
   end
@@ -620,9 +813,24 @@ module lcw_chyp
     o_sb.layer                  = keep_out.layer;
     o_sb.mods                   = keep_out.mods;
     o_sb.gsh                    = keep_out.gsh;
+    o_sb.pshift                 = keep_out.pshift;
     o_sb.nvi_m                  = keep_out.nvi_m;
     o_sb.nvi_e                  = keep_out.nvi_e;
   end
+
+  // Priors to the LLR unit beside the sideband
+  lcw_chyp_apr_delay #(
+      .SRC_END(APR_LAST),
+      .DST    (LAT_CHYP - 1)
+  ) u_apr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_vld    (vld),
+      .i_on     (ctl_r[CTL_REG_N-1].apr),
+      .i_apr    (apr_r[CTL_REG_N-1]),
+      .o_apr    (o_apr)
+  );
 
 `ifndef SYNTHESIS
   // REs arrive on the slot grid, which the lane_pos sharing relies on

@@ -13,12 +13,13 @@ package lcw_chyp_pkg;
   localparam int unsigned POL_N = 2;
 
   // Cancelled observation minus R times a PAM value
-  localparam int unsigned DIFF_W = E_W + 1;
+  localparam int unsigned OBS_DIFF_W = E_W + 1;
 
-  // A lane_pos pass reads the level products 3 cycles and the odd ones 4
-  // cycles after its operands
+  // A lane_pos pass reads the level products 3 cycles and the odd ones, the
+  // PED shift and the priors 4 cycles after its operands
   localparam int unsigned LANE_LVL_READ = 3;
   localparam int unsigned LANE_ODD_READ = 4;
+  localparam int unsigned LANE_PRIOR_READ = 4;
 
   // Cycles after the unit's input at which each step takes its operands. Every
   // tree and fold compares one level of keys per cycle.
@@ -27,7 +28,7 @@ package lcw_chyp_pkg;
   localparam int unsigned CYC_TOP_FLIP = CYC_LIST_DONE;
   localparam int unsigned CYC_M_OBS = CYC_LIST_DONE + 1;
   localparam int unsigned CYC_LOW_FLIP = CYC_M_OBS + LAT_LANE_POS;
-  localparam int unsigned FLIP_LAT = 6;
+  localparam int unsigned FLIP_LAT = 7;
   localparam int unsigned CYC_A_OP1 = CYC_TOP_FLIP + FLIP_LAT;
   localparam int unsigned CYC_A_OP2 = CYC_A_OP1 + LAT_LANE_POS;
   localparam int unsigned CYC_A_OP3 = CYC_A_OP2 + LAT_LANE_POS;
@@ -48,7 +49,7 @@ package lcw_chyp_pkg;
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [LABEL_N-1:0] label_t;
   typedef logic [KEY_W-1:0] key_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [OBS_DIFF_W-1:0] diff_t;
   typedef logic [POS_N-1:0][BIT_N-1:0] bits_t;
   typedef lcw_met_t [POS_N-1:0][BIT_N-1:0] bit_met_t;
 
@@ -80,6 +81,27 @@ package lcw_chyp_pkg;
     lcw_mod_e mod;
   } op_t;
 
+  // Priors of one position as a lane_pos pass reads them, label bit i of
+  // dimension d from NR bit 2i + d
+  typedef struct packed {
+    logic [DIM_N-1:0][DIM_BIT_N-1:0] neg;
+    lcw_pen_t [DIM_N-1:0][DIM_BIT_N-1:0] pen;
+  } lane_prior_t;
+
+  // The nonzero flags are not read by the lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lane_prior_t lane_prior(lcw_apr_t apr, int unsigned k);
+    /* verilator lint_on UNUSEDSIGNAL */
+    lane_prior_t prior;
+    for (int unsigned d = 0; d < DIM_N; d++) begin
+      for (int unsigned i = 0; i < DIM_BIT_N; i++) begin
+        prior.neg[d][i] = apr.neg[k][2*i+d];
+        prior.pen[d][i] = apr.pen[k][2*i+d];
+      end
+    end
+    return prior;
+  endfunction
+
   // Sideband fields read after this unit
   typedef struct packed {
     lcw_z_t [1:0][DIM_N-1:0] z;
@@ -88,6 +110,7 @@ package lcw_chyp_pkg;
     logic [POS_N-1:0][1:0] layer;
     lcw_mod_e [POS_N-1:0] mods;
     logic [GSH_W-1:0] gsh;
+    lcw_psh_t pshift;
     logic [NVI_M_W-1:0] nvi_m;
     logic [NVI_E_W-1:0] nvi_e;
   } sb_keep_t;

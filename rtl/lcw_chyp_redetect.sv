@@ -11,32 +11,38 @@
 // bank forms R times the levels and odd magnitudes once per pass, for the
 // position that the pass slices, for all its pipelines to read.
 // A pipeline runs, on its gated clocks, only for a pass whose path carries a
-// sent bit, and an idle pipeline adds nothing to its path.
+// sent bit, and an idle pipeline adds nothing to its path. The PED shift and
+// the priors of the position that a pass slices come in, already registered,
+// in the cycle that its lanes read them, zero for REs without priors.
 module lcw_chyp_redetect
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_test_en,
-    input  logic      [LAT_CHYP:0]            i_vld,
-    input  logic      [FLIP_N-1:0]            i_a_run,
-    input  logic      [FLIP_N-1:0]            i_b_run,
-    input  logic      [FLIP_N-1:0][      2:0] i_a_pass,
-    input  logic      [FLIP_N-1:0][      2:0] i_b_pass,
-    input  lcw_lane_t [FLIP_N-1:0]            i_top_path,
-    input  op_t                               i_op_a1,
-    input  op_t                               i_op_a2,
-    input  op_t                               i_op_a3,
-    input  lcw_lane_t [FLIP_N-1:0]            i_p2_path,
-    input  lcw_lane_t [FLIP_N-1:0]            i_p1_path,
-    input  lcw_sym_t  [ POS_N-1:0][DIM_N-1:0] i_m_sym,
-    input  op_t                               i_op_b1,
-    input  op_t                               i_op_b2,
-    input  op_t                               i_op_b3,
-    output lcw_lane_t [FLIP_N-1:0]            o_path3,
-    output lcw_lane_t [FLIP_N-1:0]            o_path2,
-    output lcw_lane_t [FLIP_N-1:0]            o_path1
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_test_en,
+    input  logic        [LAT_CHYP:0]            i_vld,
+    input  logic        [FLIP_N-1:0]            i_a_run,
+    input  logic        [FLIP_N-1:0]            i_b_run,
+    input  logic        [FLIP_N-1:0][      2:0] i_a_pass,
+    input  logic        [FLIP_N-1:0][      2:0] i_b_pass,
+    input  lcw_lane_t   [FLIP_N-1:0]            i_top_path,
+    input  op_t                                 i_op_a1,
+    input  op_t                                 i_op_a2,
+    input  op_t                                 i_op_a3,
+    input  lcw_lane_t   [FLIP_N-1:0]            i_p2_path,
+    input  lcw_lane_t   [FLIP_N-1:0]            i_p1_path,
+    input  lcw_sym_t    [ POS_N-1:0][DIM_N-1:0] i_m_sym,
+    input  op_t                                 i_op_b1,
+    input  op_t                                 i_op_b2,
+    input  op_t                                 i_op_b3,
+    input  lcw_psh_t                            i_a_pshift,
+    input  lane_prior_t                         i_a_prior,
+    input  lcw_psh_t                            i_b_pshift,
+    input  lane_prior_t                         i_b_prior,
+    output lcw_lane_t   [FLIP_N-1:0]            o_path3,
+    output lcw_lane_t   [FLIP_N-1:0]            o_path2,
+    output lcw_lane_t   [FLIP_N-1:0]            o_path1
 );
 
   localparam int unsigned PATHS_W = $bits(lcw_lane_t) * FLIP_N;
@@ -307,6 +313,9 @@ module lcw_chyp_redetect
         .i_odd    (a_odd_r),
         .i_sym    (a_in[f].sym),
         .i_mod    (a_op.mod),
+        .i_pshift (i_a_pshift),
+        .i_neg    (i_a_prior.neg),
+        .i_pen    (i_a_prior.pen),
         .o_e      (a_e_unused),
         .o_sym    (a_sym[f]),
         .o_ped    (a_ped[f]),
@@ -324,6 +333,9 @@ module lcw_chyp_redetect
         .i_odd    (b_odd_r),
         .i_sym    (b_in[f].sym),
         .i_mod    (b_op.mod),
+        .i_pshift (i_b_pshift),
+        .i_neg    (i_b_prior.neg),
+        .i_pen    (i_b_prior.pen),
         .o_e      (b_e_unused),
         .o_sym    (b_sym[f]),
         .o_ped    (b_ped[f]),
