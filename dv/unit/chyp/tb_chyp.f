@@ -5,6 +5,7 @@ rtl/lcw_chyp_pkg.sv
 rtl/lcw_rmul.sv
 rtl/lcw_lane_pos.sv
 rtl/lcw_chyp_delay.sv
+rtl/lcw_chyp_apr_delay.sv
 rtl/lcw_chyp_list.sv
 rtl/lcw_chyp_flip.sv
 rtl/lcw_chyp_group.sv

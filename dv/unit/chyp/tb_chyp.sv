@@ -4,17 +4,13 @@ module tb_chyp;
   import lcw_pkg::*;
 
   localparam int LANES_W = $bits(lcw_lane_t) * SLOT_N;
-
-  // The case files keep the descriptor of release 1.1, which has no ANT8 bit. The bit sits below
-  // mode, rank and ANT2, and the unit does not read it.
-  localparam int DESC_FILE_W = $bits(lcw_desc_t) - 1;
-  localparam int DESC_LOW_W = $bits(lcw_desc_t) - 6;
   localparam int CASE_FILES = 3;
   localparam string CASE_NAME[CASE_FILES] = '{"r3", "ties", "random"};
 
   typedef struct {
     lcw_desc_t desc;
     lcw_sb_t sb;
+    lcw_apr_t apr;
     logic [LANES_W-1:0] lanes;
     lcw_soft_t result;
     string name;
@@ -31,20 +27,25 @@ module tb_chyp;
   lcw_desc_t [CTX_N-1:0] ctx;
   lcw_slot_t tap;
   lcw_sb_t sb;
+  lcw_apr_t apr;
   lcw_lane_t [LANE_N-1:0] lane;
   lcw_sb_t sb_out;
+  lcw_apr_t apr_out;
   lcw_soft_t soft_out;
+  logic test_en;
 
   lcw_chyp u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_test_en(1'b0),
-      .i_ctx  (ctx),
-      .i_tap  (tap),
-      .i_sb   (sb),
-      .i_lane (lane),
-      .o_sb   (sb_out),
-      .o_soft (soft_out)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_test_en(test_en),
+      .i_ctx    (ctx),
+      .i_tap    (tap),
+      .i_sb     (sb),
+      .i_apr    (apr),
+      .i_lane   (lane),
+      .o_sb     (sb_out),
+      .o_apr    (apr_out),
+      .o_soft   (soft_out)
   );
 
   initial begin
@@ -68,7 +69,6 @@ module tb_chyp;
     int count;
     int line;
     string text;
-    logic [DESC_FILE_W-1:0] desc_file;
     re_case_t re;
     for (int file = 0; file < CASE_FILES; file++) begin
       fd = $fopen($sformatf("%s/%s.txt", dir, CASE_NAME[file]), "r");
@@ -83,9 +83,8 @@ module tb_chyp;
         if (text.len() <= 1 || text.getc(0) == "#") begin
           continue;
         end
-        count = $sscanf(text, "%h %h %h %h", desc_file, re.sb, re.lanes, re.result);
-        re.desc = {desc_file[DESC_FILE_W-1:DESC_LOW_W], 1'b0, desc_file[DESC_LOW_W-1:0]};
-        if (count != 4) begin
+        count = $sscanf(text, "%h %h %h %h %h", re.desc, re.sb, re.apr, re.lanes, re.result);
+        if (count != 5) begin
           $display("TEST FAILED: %s line %0d does not parse", CASE_NAME[file], line + 1);
           $fatal(1);
         end
@@ -113,6 +112,8 @@ module tb_chyp;
     tap.ctx = CTX_W'(slot);
     tap.re_index = RE_W'(re.line);
     sb = re.sb;
+    // A job without priors must ignore whatever the prior input carries
+    apr = (re.desc.apr || $urandom_range(1) == 0) ? re.apr : random_apr();
     expected.push_back('{due: cycle + longint'(LAT_CHYP), re: re});
     for (int phase = 0; phase < PHASE_N; phase++) begin
       for (int l = 0; l < LANE_N; l++) begin
@@ -122,6 +123,7 @@ module tb_chyp;
         tap = '0;
         tap.ctx = CTX_W'($urandom());
         sb = random_sb();
+        apr = random_apr();
       end
       @(negedge clk);
     end
@@ -131,6 +133,7 @@ module tb_chyp;
     tap = '0;
     tap.ctx = CTX_W'($urandom());
     sb = random_sb();
+    apr = random_apr();
     for (int phase = 0; phase < PHASE_N; phase++) begin
       for (int l = 0; l < LANE_N; l++) begin
         lane[l] = random_lane();
@@ -142,6 +145,14 @@ module tb_chyp;
   function automatic lcw_sb_t random_sb();
     logic [$bits(lcw_sb_t)-1:0] bits;
     for (int b = 0; b < $bits(lcw_sb_t); b++) begin
+      bits[b] = 1'($urandom());
+    end
+    return bits;
+  endfunction
+
+  function automatic lcw_apr_t random_apr();
+    logic [$bits(lcw_apr_t)-1:0] bits;
+    for (int b = 0; b < $bits(lcw_apr_t); b++) begin
       bits[b] = 1'($urandom());
     end
     return bits;
@@ -211,6 +222,7 @@ module tb_chyp;
     result.layer = full.layer;
     result.mods = full.mods;
     result.gsh = full.gsh;
+    result.pshift = full.pshift;
     result.nvi_m = full.nvi_m;
     result.nvi_e = full.nvi_e;
     return result;
@@ -240,6 +252,10 @@ module tb_chyp;
     if (sb_out !== kept(exp.re.sb)) begin
       bad++;
       $display("%s line %0d: sideband differs", exp.re.name, exp.re.line);
+    end
+    if (apr_out !== (exp.re.desc.apr ? exp.re.apr : '0)) begin
+      bad++;
+      $display("%s line %0d: priors differ", exp.re.name, exp.re.line);
     end
     if (bad != 0) begin
       errors++;
@@ -284,7 +300,9 @@ module tb_chyp;
     ctx = '0;
     tap = '0;
     sb = '0;
+    apr = '0;
     lane = '0;
+    test_en = 1'b0;
     if (!$value$plusargs("cases=%s", dir)) begin
       dir = "dv/tests/cases/chyp";
     end
@@ -315,6 +333,12 @@ module tb_chyp;
     rst_n = 1'b1;
     run_cases(half, cases.size(), 10);
     drain();
+
+    // The test enable opens every clock gate and changes no result
+    test_en = 1'b1;
+    run_cases(0, cases.size(), 10);
+    drain();
+    test_en = 1'b0;
 
     if (expected.size() != 0) begin
       errors++;
@@ -347,6 +371,10 @@ module tb_chyp;
   qam1024_on_top :
   cover property (@(posedge clk) rst_n && tap.valid &&
       sb.mods[ctx[tap.ctx].rank_m1] == MOD_QAM1024);
+  prior_job :
+  cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].apr);
+  prior_job_test_en :
+  cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].apr && test_en);
   qam1024_below :
   cover property (@(posedge clk) rst_n && tap.valid && ctx[tap.ctx].rank_m1 != 2'd0 &&
       sb.mods[0] == MOD_QAM1024);
