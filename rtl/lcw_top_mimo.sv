@@ -113,6 +113,7 @@ module lcw_top_mimo
   lcw_apr_t                                 apr_rot;
   lcw_apr_t                                 apr_top;
   lcw_apr_t  [             2:0]             apr_low;
+  lcw_apr_t                                 apr_chyp;
   lcw_soft_t                                chyp_soft;
   lcw_llrs_t                                llrs;
 
@@ -321,8 +322,10 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_chyp),
       .i_sb   (sb_low[2]),
+      .i_apr  (apr_low[2]),
       .i_lane (lane_low[2]),
       .o_sb   (sb_chyp),
+      .o_apr  (apr_chyp),
       .o_soft (chyp_soft)
   );
 
