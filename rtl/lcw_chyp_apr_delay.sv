@@ -61,10 +61,10 @@ module lcw_chyp_apr_delay
         .o_gclk   (apr_clk)
     );
 
-    // The load stays qualified, because the test enable opens the gate in
-    // every cycle and the line must still hold for a slot
     lcw_apr_t apr_q;
 
+    // The load stays qualified, because the test enable opens the gate in
+    // every cycle and the line must still hold for a slot
     always_ff @(posedge apr_clk) begin
       if (load) begin
         apr_q <= (m == 0) ? i_apr : apr_r[(m==0)?0 : m-1];

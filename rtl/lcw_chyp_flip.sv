@@ -7,9 +7,11 @@
 // below the observation or the lowest allowed one at or above it. In a prior
 // job each flip also scores the value with the bit flipped whose other label
 // bits follow their priors, and takes it only when its distance plus penalty
-// is strictly lower. Shared stages run on gated clocks while the position's
-// RE searches, each flip lane only while its bit is sent, and the prior
-// logic only for REs of prior jobs.
+// is strictly lower. One position enters per cycle with R times the odd
+// magnitudes, M's values and the position's priors come one cycle later and
+// the metric above the position six cycles later. Shared stages run on gated
+// clocks while the position's RE searches, each flip lane only while its bit
+// is sent, and the prior logic only for REs of prior jobs.
 module lcw_chyp_flip
   import lcw_pkg::*;
   import lcw_chyp_pkg::*;
