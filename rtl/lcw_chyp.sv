@@ -516,7 +516,7 @@ module lcw_chyp
   assign p0_path = flip_paths(m_sym_r[M_P0], 0, low_sym, low_metric, ctl_r[SB_P0].sent[0]);
 
   // Priors and PED shift of every lane_pos pass, registered in the cycle
-  // before the lanes read them
+  // before the lanes read them. The priors load only for passes that run.
   localparam int unsigned A_READ1 = CYC_A_OP1 + LANE_PRIOR_READ - 1;
   localparam int unsigned A_READ2 = CYC_A_OP2 + LANE_PRIOR_READ - 1;
   localparam int unsigned A_READ3 = CYC_A_OP3 + LANE_PRIOR_READ - 1;
@@ -533,28 +533,28 @@ module lcw_chyp
 
   always_comb begin
     if (vld[A_READ1]) begin
-      a_prior_on_nxt = ctl_r[sb_at(A_READ1)].apr;
+      a_prior_on_nxt = ctl_r[sb_at(A_READ1)].apr && |ctl_r[sb_at(A_READ1)].sent[3];
       a_prior_nxt    = lane_prior(apr_r[sb_at(A_READ1)], 2);
       a_pshift_nxt   = ctl_r[sb_at(A_READ1)].pshift;
     end else if (vld[A_READ2]) begin
-      a_prior_on_nxt = ctl_r[sb_at(A_READ2)].apr;
+      a_prior_on_nxt = ctl_r[sb_at(A_READ2)].apr && |ctl_r[sb_at(A_READ2)].sent[3];
       a_prior_nxt    = lane_prior(apr_r[sb_at(A_READ2)], 1);
       a_pshift_nxt   = ctl_r[sb_at(A_READ2)].pshift;
     end else begin
-      a_prior_on_nxt = vld[A_READ3] && ctl_r[sb_at(A_READ3)].apr;
+      a_prior_on_nxt = vld[A_READ3] && ctl_r[sb_at(A_READ3)].apr && |ctl_r[sb_at(A_READ3)].sent[3];
       a_prior_nxt    = lane_prior(apr_r[sb_at(A_READ3)], 0);
       a_pshift_nxt   = ctl_r[sb_at(A_READ3)].pshift;
     end
     if (vld[B_READ1]) begin
-      b_prior_on_nxt = ctl_r[sb_at(B_READ1)].apr;
+      b_prior_on_nxt = ctl_r[sb_at(B_READ1)].apr && |ctl_r[sb_at(B_READ1)].sent[2];
       b_prior_nxt    = lane_prior(apr_r[sb_at(B_READ1)], 1);
       b_pshift_nxt   = ctl_r[sb_at(B_READ1)].pshift;
     end else if (vld[B_READ3]) begin
-      b_prior_on_nxt = ctl_r[sb_at(B_READ3)].apr;
+      b_prior_on_nxt = ctl_r[sb_at(B_READ3)].apr && |ctl_r[sb_at(B_READ3)].sent[1];
       b_prior_nxt    = lane_prior(apr_r[sb_at(B_READ3)], 0);
       b_pshift_nxt   = ctl_r[sb_at(B_READ3)].pshift;
     end else begin
-      b_prior_on_nxt = vld[B_READ2] && ctl_r[sb_at(B_READ2)].apr;
+      b_prior_on_nxt = vld[B_READ2] && ctl_r[sb_at(B_READ2)].apr && |ctl_r[sb_at(B_READ2)].sent[2];
       b_prior_nxt    = lane_prior(apr_r[sb_at(B_READ2)], 0);
       b_pshift_nxt   = ctl_r[sb_at(B_READ2)].pshift;
     end
