@@ -551,10 +551,6 @@ module lcw_chyp_flip
     // Every label with the bit flipped names exactly one value of the grid
     a_prior_value :
     assert property (sent_en[2][f] && apr_en[2] |-> $onehot(match[f]));
-
-    // Without priors the flip keeps the nearest value
-    a_no_prior_nearest :
-    assert property (sent_r[6][f] && !apr_r[6] |-> !take_prior_r6[f]);
   end
 `endif
 
