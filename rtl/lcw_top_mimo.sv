@@ -118,6 +118,7 @@ module lcw_top_mimo
   lcw_apr_t                                    apr_rot;
   lcw_apr_t                                    apr_top;
   lcw_apr_t     [             2:0]             apr_low;
+  lcw_apr_t                                    apr_chyp;
 
   // Prior stream, not yet taken
   assign o_apr_tready = 1'b0;
@@ -326,8 +327,10 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_chyp),
       .i_sb   (sb_low[2]),
+      .i_apr  (apr_low[2]),
       .i_lane (lane_low[2]),
       .o_sb   (sb_chyp),
+      .o_apr  (apr_chyp),
       .o_soft (chyp_soft)
   );
 
