@@ -146,6 +146,14 @@ class Sideband:
     def has_priors(self):
         return bool(np.any(self.apr_nz))
 
+    def without_priors(self):
+        """A copy whose priors are zero, as for a fill RE or a group the aligner replaced."""
+        out = self.take(np.arange(len(self.gsh)))
+        out.apr_nz = np.zeros_like(self.apr_nz)
+        out.apr_neg = np.zeros_like(self.apr_neg)
+        out.apr_pen = np.zeros_like(self.apr_pen)
+        return out
+
     def shift(self, ndim):
         """PED shift shaped to broadcast against (B, ...) of ndim axes."""
         return np.asarray(self.pshift).reshape((-1,) + (1,) * (ndim - 1))
