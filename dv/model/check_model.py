@@ -758,8 +758,8 @@ def zero_channel_misses(names):
             if len(wrong):
                 i = wrong[0]
                 misses.append(f"{name} NVI_E {nvi_e}: {len(wrong)} of {len(prior)} REs, e.g. priors "
-                              f"{prior[i].tolist()} expected 0 where non-zero and 1 in magnitude elsewhere, seen "
-                              f"{llr[i].tolist()}")
+                              f"{prior[i].tolist()} expected 0 where non-zero and 1 in magnitude "
+                              f"elsewhere, seen {llr[i].tolist()}")
     return misses
 
 
