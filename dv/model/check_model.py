@@ -892,6 +892,30 @@ def prior_conversion_weight():
 
 
 @check
+def metric_scale_examples():
+    """The worked examples of doc/detection.rst: NVI_M 0x8000, NVI_E 20, g = 8 at scale 1.0 give
+    G = 128, s = 20, T = 10 and the weight Y = 32766, u = 12, and a 16-QAM real part with priors
+    +40 on b0 and -20 on b2 at Y = 2^14, u = 12 pays 0, 80, 160 and 240 at 3, 1, -3 and -1."""
+    assert arith.FIXED.gain(0x8000, 0x100) == 128
+    s = arith.ped_shift(0x8000, 0x100, 20, 8)
+    t = dp.llr_shift(20, s, 8)
+    assert (s, t) == (20, 10)
+    wy, wsh = arith.FIXED.weight(np.array([128]), np.array([t]))
+    assert (wy[0], wsh[0]) == (32766, 12)
+    prior = np.zeros((1, dp.POS_N, dp.BIT_N), dtype=np.int64)
+    prior[0, 0, 0], prior[0, 0, 2] = 40, -20
+    pen = arith.FIXED.penalty(prior, 1 << 14, 12)
+    assert pen[0, 0, 0] == 160 and pen[0, 0, 2] == 80
+    sb = dp.Sideband(z=np.zeros((1, 4, 2), dtype=np.int64), r_diag=np.zeros((1, 4), dtype=np.int64),
+                     r_off=np.zeros((1, 6, 2), dtype=np.int64), layer=np.arange(4)[None],
+                     mods=np.ones((1, 4), dtype=np.int64), gsh=np.ones(1, dtype=np.int64),
+                     nvi_m=np.zeros(1, dtype=np.int64), nvi_e=np.zeros(1, dtype=np.int64),
+                     pshift=np.zeros(1, dtype=np.int64), apr_nz=(prior != 0).astype(np.int64),
+                     apr_neg=(prior < 0).astype(np.int64), apr_pen=pen)
+    assert sb.penalty(0, 0, np.array([[3, 1, -3, -1]])).tolist() == [[0, 80, 160, 240]]
+
+
+@check
 def p4_priors_follow_the_layer_map():
     """4x4 with QPSK on layer 0 and 16-QAM on layers 1 to 3: priors in group order land at the
     position of their layer, and relabelling the layers (channel columns, modulations and prior
