@@ -1,24 +1,33 @@
 // Per-dimension decision and bit metric differences
 //
-// One minimum tree over the 32 PAM slots gives the decision and the smallest metric of every
-// aligned block of 2, 4, 8 and 16 slots. The 1024-QAM label bits c0 to c3 are constant on such
-// blocks, so their per-bit minima come from block minima, and only c4 has leaves of its own. A
-// lower modulation sits on the inner slots, where its bit j > 0 is 1024-QAM bit j + 4 - mod (bit
-// 1 inverted, which leaves the difference alone), so the same trees serve every modulation.
+// A slot's metric is the sum of two PEDs and its prior penalty. One minimum tree over the 32 PAM
+// slots gives the decision and the smallest metric of every aligned block of 2, 4, 8 and 16
+// slots. The 1024-QAM label bits c0 to c3 are constant on such blocks, so their per-bit minima
+// come from block minima, and only c4 has leaves of its own. A lower modulation sits on the inner
+// slots, where its bit j > 0 is 1024-QAM bit j + 4 - mod (bit 1 inverted), so the same trees
+// serve every modulation. A bit with a prior has its own converted prior taken out of the signed
+// difference in the last step, which gives its extrinsic value, and the inversion then sets the
+// sign.
 module lcw_llr_min
   import lcw_pkg::*;
 #(
     localparam int unsigned VAL_N   = PAM_MAX,
     localparam int unsigned LABEL_N = BIT_N / DIM_N,
-    localparam int unsigned SLOT_W  = $clog2(VAL_N),
-    localparam int unsigned PED_W   = 2 * (DIST_SAT_W - 1) - PED_SHIFT
+    localparam int unsigned SLOT_W  = $clog2(VAL_N)
 ) (
-    input  logic     [        3:1]            i_stage_clk,
-    input  lcw_mod_e                          i_mod,
-    input  logic     [  VAL_N-1:0][PED_W-1:0] i_ped_a,
-    input  logic     [  VAL_N-1:0][PED_W-1:0] i_ped_b,
-    output lcw_met_t [LABEL_N-1:0]            o_delta,
-    output logic     [ SLOT_W-1:0]            o_argmin
+    input  logic      [        3:1]          i_stage_clk,
+    input  lcw_mod_e                         i_mod,
+    input  lcw_met_t  [  VAL_N-1:0]          i_ped_a,
+    input  lcw_met_t  [  VAL_N-1:0]          i_ped_b,
+    input  lcw_penv_t [  VAL_N-1:0]          i_pen,
+    // Own priors of the label bits, a cycle after the PEDs
+    input  logic      [LABEL_N-1:0]          i_nz,
+    input  logic      [LABEL_N-1:0]          i_neg,
+    input  lcw_pen_t  [LABEL_N-1:0]          i_prior_pen,
+    output logic      [LABEL_N-1:0][MET_W:0] o_mag,
+    output logic      [LABEL_N-1:0]          o_negative,
+    output logic      [LABEL_N-1:0]          o_extrinsic,
+    output logic      [ SLOT_W-1:0]          o_argmin
 );
 
   localparam int unsigned LAST = LABEL_N - 1;
@@ -26,14 +35,13 @@ module lcw_llr_min
   localparam int unsigned QUAD_N = VAL_N / 4;
   localparam int unsigned OCT_N = VAL_N / 8;
   localparam int unsigned KEY_W = MET_W + 1;
-  localparam int unsigned DIFF_W = KEY_W + 1;
-  localparam int unsigned SUM_W = PED_W + 2;
+  localparam int unsigned KEY_DIFF_W = KEY_W + 1;
+  localparam int unsigned SUM_W = MET_W + 3;
 
   // A key is the metric with an empty flag on top, so an empty node loses every compare
   typedef logic [KEY_W-1:0] key_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [KEY_DIFF_W-1:0] diff_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic [PED_W-1:0] ped_t;
 
   typedef struct packed {
     key_t key;
@@ -106,6 +114,15 @@ module lcw_llr_min
     return (index == 0) ? 0 : index + int'(LAST) - int'(mod);
   endfunction
 
+  // The modulation's label bit index reads as the inverse of its tree's bit, taken at value 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic tree_inverted(lcw_mod_e mod, int index);
+    logic [LABEL_N-1:0] label;
+    label = pam_label(mod, lcw_sym_t'(1));
+    return label[index] != 1'(label_bit(1, bit_tree(mod, index)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic key_t key_min(key_t first, key_t second);
     return (first <= second) ? first : second;
   endfunction
@@ -123,14 +140,17 @@ module lcw_llr_min
   endfunction
 
   // A metric saturates at MET_MAX, so a second node that reaches it is never lower. The flag is
-  // a two-input sum beside the four-input compare.
-  function automatic logic second_lower(ped_t first_a, ped_t first_b, ped_t second_a,
-                                        ped_t second_b);
-    return sum_t'(second_a) + sum_t'(second_b) < sum_t'(MET_MAX) &&
-        sum_t'(second_a) + sum_t'(second_b) - sum_t'(first_a) - sum_t'(first_b) < 0;
+  // a three-input sum beside the six-input compare, and each is written as one sum so that it
+  // maps to carry-save adders and a single carry chain.
+  function automatic logic second_lower(lcw_met_t first_a, lcw_met_t first_b, lcw_penv_t first_pen,
+                                        lcw_met_t second_a, lcw_met_t second_b,
+                                        lcw_penv_t second_pen);
+    return sum_t'(second_a) + sum_t'(second_b) + sum_t'(second_pen) < sum_t'(MET_MAX) &&
+        sum_t'(second_a) + sum_t'(second_b) + sum_t'(second_pen) - sum_t'(first_a) -
+        sum_t'(first_b) - sum_t'(first_pen) < 0;
   endfunction
 
-  // Stage 1: metrics, and beside the adds the first tree level from four-input compares
+  // Stage 1: metrics, and beside the adds the first tree level from six-input compares
   logic [VAL_N-1:0] on_grid;
   lcw_met_t [VAL_N-1:0] metric;
   node_t [PAIR_N-1:0] pair_nxt;
@@ -142,8 +162,10 @@ module lcw_llr_min
   assign on_grid = grid_mask(i_mod);
 
   always_comb begin
+    sum_t total;
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
-      metric[slot] = sat_add(i_ped_a[slot], i_ped_b[slot]);
+      total = sum_t'(i_ped_a[slot]) + sum_t'(i_ped_b[slot]) + sum_t'(i_pen[slot]);
+      metric[slot] = (total >= sum_t'(MET_MAX)) ? MET_MAX : MET_W'(total);
     end
   end
 
@@ -153,7 +175,12 @@ module lcw_llr_min
     logic take_second;
 
     assign take_second = on_grid[SECOND] && (!on_grid[FIRST] || second_lower(
-        i_ped_a[FIRST], i_ped_b[FIRST], i_ped_a[SECOND], i_ped_b[SECOND]
+        i_ped_a[FIRST],
+        i_ped_b[FIRST],
+        i_pen[FIRST],
+        i_ped_a[SECOND],
+        i_ped_b[SECOND],
+        i_pen[SECOND]
     ));
 
     always_comb begin
@@ -170,7 +197,12 @@ module lcw_llr_min
       logic take_second;
 
       assign take_second = on_grid[SECOND] && (!on_grid[FIRST] || second_lower(
-          i_ped_a[FIRST], i_ped_b[FIRST], i_ped_a[SECOND], i_ped_b[SECOND]
+          i_ped_a[FIRST],
+          i_ped_b[FIRST],
+          i_pen[FIRST],
+          i_ped_a[SECOND],
+          i_ped_b[SECOND],
+          i_pen[SECOND]
       ));
       assign last_nxt[bit_value][pair] = take_second ? {1'b0, metric[SECOND]} :
           {!on_grid[FIRST], metric[FIRST]};
@@ -226,18 +258,54 @@ module lcw_llr_min
     end
   end
 
+  // Own priors per tree: the signed term that moves the tree's difference (cand1 - cand0) to the
+  // extrinsic value, and whether the tree reads the bit inverted. Trees no bit uses take none.
+  logic [LAST:0] tree_nz_nxt;
+  logic [LAST:0] tree_add_nxt;
+  logic [LAST:0] tree_flip_nxt;
+  lcw_pen_t [LAST:0] tree_pen_nxt;
+  logic [LAST:0] tree_nz_r2;
+  logic [LAST:0] tree_add_r2;
+  logic [LAST:0] tree_flip_r2;
+  lcw_pen_t [LAST:0] tree_pen_r2;
+
+  always_comb begin
+    tree_nz_nxt   = '0;
+    tree_add_nxt  = '0;
+    tree_flip_nxt = '0;
+    tree_pen_nxt  = '0;
+    for (int index = 0; index < int'(LABEL_N); index++) begin
+      for (int tree = 0; tree <= int'(LAST); tree++) begin
+        if (index <= int'(mod_r1) && bit_tree(mod_r1, index) == tree) begin
+          tree_nz_nxt[tree]   = i_nz[index];
+          tree_add_nxt[tree]  = i_neg[index] ^ tree_inverted(mod_r1, index);
+          tree_flip_nxt[tree] = tree_inverted(mod_r1, index);
+          tree_pen_nxt[tree]  = i_nz[index] ? i_prior_pen[index] : '0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_stage_clk[2]) begin
-    oct_r2  <= oct_nxt;
+    oct_r2 <= oct_nxt;
     cand_r2 <= cand_nxt;
-    mod_r2  <= mod_r1;
+    mod_r2 <= mod_r1;
+    tree_nz_r2 <= tree_nz_nxt;
+    tree_add_r2 <= tree_add_nxt;
+    tree_flip_r2 <= tree_flip_nxt;
+    tree_pen_r2 <= tree_pen_nxt;
   end
 
   // Stage 3: the last two levels of the decision, and each bit's difference of the two minima in
-  // one step. The four differences of each sign are formed beside the compares, so no adder
-  // follows a compare. c1 and c0 take their candidates from the blocks of eight.
+  // one step. The four differences of each sign, with the own prior as a third term, are formed
+  // beside the compares, so no adder follows a compare. c1 and c0 take their candidates from the
+  // blocks of eight.
   key_t [LAST:0][1:0][1:0] cand;
-  lcw_met_t [LAST:0] tree_delta;
-  lcw_met_t [LABEL_N-1:0] delta_nxt;
+  logic [LAST:0][MET_W:0] tree_mag;
+  logic [LAST:0] tree_negative;
+  logic [LABEL_N-1:0][MET_W:0] mag_nxt;
+  logic [LABEL_N-1:0] negative_nxt;
+  logic [LABEL_N-1:0] extrinsic_nxt;
   node_t [1:0] half;
   logic [SLOT_W-1:0] argmin_nxt;
 
@@ -259,26 +327,36 @@ module lcw_llr_min
     logic one_second;
     diff_t [1:0][1:0] forward;
     diff_t [1:0][1:0] backward;
+    diff_t own;
+    diff_t forward_pick;
+    diff_t backward_pick;
     for (int tree = 0; tree <= int'(LAST); tree++) begin
       zero_second = cand[tree][0][1] < cand[tree][0][0];
-      one_second  = cand[tree][1][1] < cand[tree][1][0];
+      one_second = cand[tree][1][1] < cand[tree][1][0];
+      own = tree_add_r2[tree] ? diff_t'(tree_pen_r2[tree]) : -diff_t'(tree_pen_r2[tree]);
       for (int zero = 0; zero < 2; zero++) begin
         for (int one = 0; one < 2; one++) begin
-          forward[zero][one]  = diff_t'(cand[tree][0][zero]) - diff_t'(cand[tree][1][one]);
-          backward[zero][one] = diff_t'(cand[tree][1][one]) - diff_t'(cand[tree][0][zero]);
+          forward[zero][one]  = diff_t'(cand[tree][0][zero]) - diff_t'(cand[tree][1][one]) - own;
+          backward[zero][one] = diff_t'(cand[tree][1][one]) - diff_t'(cand[tree][0][zero]) + own;
         end
       end
-      tree_delta[tree] = MET_W'(forward[zero_second][one_second][DIFF_W-1] ?
-                                  backward[zero_second][one_second] :
-                                  forward[zero_second][one_second]);
+      forward_pick = forward[zero_second][one_second];
+      backward_pick = backward[zero_second][one_second];
+      tree_mag[tree] = (MET_W + 1)'(backward_pick[KEY_DIFF_W-1] ? forward_pick : backward_pick);
+      tree_negative[tree] = tree_flip_r2[tree] ? forward_pick[KEY_DIFF_W-1] :
+          backward_pick[KEY_DIFF_W-1];
     end
 
     // Bits past the modulation's own read as zero
     for (int index = 0; index < int'(LABEL_N); index++) begin
-      delta_nxt[index] = '0;
+      mag_nxt[index] = '0;
+      negative_nxt[index] = 1'b0;
+      extrinsic_nxt[index] = 1'b0;
       for (int tree = 0; tree <= int'(LAST); tree++) begin
-        if (bit_tree(mod_r2, index) == tree) begin
-          delta_nxt[index] = tree_delta[tree];
+        if (index <= int'(mod_r2) && bit_tree(mod_r2, index) == tree) begin
+          mag_nxt[index] = tree_mag[tree];
+          negative_nxt[index] = tree_negative[tree];
+          extrinsic_nxt[index] = tree_nz_r2[tree];
         end
       end
     end
@@ -292,8 +370,41 @@ module lcw_llr_min
   end
 
   always_ff @(posedge i_stage_clk[3]) begin
-    o_delta  <= delta_nxt;
+    o_mag <= mag_nxt;
+    o_negative <= negative_nxt;
+    o_extrinsic <= extrinsic_nxt;
     o_argmin <= argmin_nxt;
   end
+
+`ifndef SYNTHESIS
+  // The own prior put back onto each bit's result gives the a posteriori difference, whose sign
+  // must agree with the decision's label bit
+  typedef logic signed [MET_W+1:0] post_t;
+
+  logic [LABEL_N-1:0] post_agrees;
+
+  always_comb begin
+    post_t post;
+    logic [LABEL_N-1:0] label;
+    label = pam_label(mod_r2, lcw_sym_t'(slot_value(int'(argmin_nxt))));
+    post  = '0;
+    for (int index = 0; index < int'(LABEL_N); index++) begin
+      post_agrees[index] = 1'b1;
+      for (int tree = 0; tree <= int'(LAST); tree++) begin
+        if (index <= int'(mod_r2) && bit_tree(
+                mod_r2, index
+            ) == tree && !cand[tree][0][0][MET_W] && !cand[tree][1][0][MET_W]) begin
+          post = negative_nxt[index] ? -post_t'(mag_nxt[index]) : post_t'(mag_nxt[index]);
+          post += (tree_add_r2[tree] ^ tree_flip_r2[tree]) ? -post_t'(tree_pen_r2[tree]) :
+              post_t'(tree_pen_r2[tree]);
+          post_agrees[index] = label[index] ? post <= 0 : post >= 0;
+        end
+      end
+    end
+  end
+
+  a_post_sign :
+  assert property (@(posedge i_stage_clk[3]) post_agrees == '1);
+`endif
 
 endmodule
