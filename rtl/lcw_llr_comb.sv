@@ -3,8 +3,11 @@
 // The x2 pass forms the summed PEDs of both REs of a pair for every PAM value, decides x2 per
 // part and hands the PEDs to two minimum trees. The x1 pass cancels the decided x2 from both REs,
 // forms x1's PEDs and runs its own minimum trees. Rank 1 uses the x1 pass alone with the odd RE
-// and the cancellation at zero. Results: x2 after 5 cycles, x1 after 8. No control state, and
-// register stage k (1 to 8, the minimum trees included) runs on its own clock i_stage_clk[k].
+// and the cancellation at zero. The x2 decision that is cancelled is distance-only, while both
+// passes' minimum trees add the prior penalties of the RE that sends the symbol and take each
+// bit's own prior out of its difference. Results: x2 after 5 cycles, x1 after 8. No control
+// state, and register stage k (1 to 8, the minimum trees included) runs on its own clock
+// i_stage_clk[k].
 module lcw_llr_comb
   import lcw_pkg::*;
 #(
@@ -13,17 +16,32 @@ module lcw_llr_comb
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
     localparam int unsigned SIDE_N  = 2
 ) (
-    input  logic     [       8:1]                         i_stage_clk,
-    input  lcw_mod_e                                      i_mod,
-    input  logic                                          i_cancel,
+    input  logic      [       8:1]                         i_stage_clk,
+    input  lcw_mod_e                                       i_mod,
+    input  logic                                           i_cancel,
+    input  lcw_psh_t                                       i_pshift,
     // Per RE of the pair (0 even, 1 odd): z and R of positions 0 and 1
-    input  lcw_z_t   [SIDE_N-1:0][        1:0][DIM_N-1:0] i_z,
-    input  lcw_r_t   [SIDE_N-1:0][        1:0]            i_r_diag,
-    input  lcw_r_t   [SIDE_N-1:0][  DIM_N-1:0]            i_r_cross,
-    output lcw_met_t [ DIM_N-1:0][LABEL_N-1:0]            o_x2_delta,
-    output logic     [ DIM_N-1:0][ SLOT_W-1:0]            o_x2_argmin,
-    output lcw_met_t [ DIM_N-1:0][LABEL_N-1:0]            o_x1_delta,
-    output logic     [ DIM_N-1:0][ SLOT_W-1:0]            o_x1_argmin
+    input  lcw_z_t    [SIDE_N-1:0][        1:0][DIM_N-1:0] i_z,
+    input  lcw_r_t    [SIDE_N-1:0][        1:0]            i_r_diag,
+    input  lcw_r_t    [SIDE_N-1:0][  DIM_N-1:0]            i_r_cross,
+    // Penalties per PAM slot, x2's with stage 2 and x1's with stage 5, and the own priors of the
+    // label bits a cycle later
+    input  lcw_penv_t [ DIM_N-1:0][  VAL_N-1:0]            i_x2_pen,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x2_nz,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x2_neg,
+    input  lcw_pen_t  [ DIM_N-1:0][LABEL_N-1:0]            i_x2_prior_pen,
+    input  lcw_penv_t [ DIM_N-1:0][  VAL_N-1:0]            i_x1_pen,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x1_nz,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x1_neg,
+    input  lcw_pen_t  [ DIM_N-1:0][LABEL_N-1:0]            i_x1_prior_pen,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0][  MET_W:0] o_x2_mag,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x2_negative,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x2_extrinsic,
+    output logic      [ DIM_N-1:0][ SLOT_W-1:0]            o_x2_argmin,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0][  MET_W:0] o_x1_mag,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x1_negative,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x1_extrinsic,
+    output logic      [ DIM_N-1:0][ SLOT_W-1:0]            o_x1_argmin
 );
 
   localparam int unsigned EVEN = 0;
@@ -31,15 +49,14 @@ module lcw_llr_comb
   localparam int unsigned RE = 0;
   localparam int unsigned IM = 1;
   localparam int unsigned MAG_N = VAL_N / 2;
-  localparam int unsigned PED_W = 2 * (DIST_SAT_W - 1) - PED_SHIFT;
   localparam int unsigned WIDE_W = Z_W + 2;
   localparam int unsigned PROD_W = R_W + SYM_W - 1;
-  localparam int unsigned SUM_W = PED_W + 2;
+  localparam int unsigned SUM_W = MET_W + 2;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [DIST_SAT_W-1:0] dist_t;
-  typedef logic [PED_W-1:0] ped_t;
+  typedef lcw_dist_t dist_t;
+  typedef lcw_met_t ped_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef prod_t [MAG_N-1:0] mag_prod_t;
 
@@ -48,20 +65,8 @@ module lcw_llr_comb
     return 2 * slot - (VAL_N - 1);
   endfunction
 
-  // Symmetric, so that one PED fits the metric width and only the sums saturate
-  function automatic dist_t saturate(wide_t d);
-    if (d > wide_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
-      return dist_t'(2 ** (DIST_SAT_W - 1) - 1);
-    end else if (d < -wide_t'(2 ** (DIST_SAT_W - 1) - 1)) begin
-      return dist_t'(-(2 ** (DIST_SAT_W - 1) - 1));
-    end
-    return dist_t'(d);
-  endfunction
-
-  function automatic ped_t ped(dist_t d);
-    logic signed [2*DIST_SAT_W-1:0] square;
-    square = d * d;
-    return PED_W'(square >>> PED_SHIFT);
+  function automatic ped_t ped(dist_t d, lcw_psh_t shift);
+    return ped_scale(SQ_W'(d * d), shift);
   endfunction
 
   // R times the odd magnitudes 1, 3, ..., 31, shift and add
@@ -103,6 +108,7 @@ module lcw_llr_comb
   lcw_r_t [SIDE_N-1:0] r00_r1;
   lcw_r_t [SIDE_N-1:0][DIM_N-1:0] cross_r1;
   lcw_mod_e mod_r1;
+  lcw_psh_t shift_r1;
 
   always_comb begin
     for (int side = 0; side < int'(SIDE_N); side++) begin
@@ -110,13 +116,13 @@ module lcw_llr_comb
     end
     for (int slot = 0; slot < int'(VAL_N); slot++) begin
       x2_dist_nxt[EVEN][RE][slot] =
-          saturate(wide_t'(i_z[EVEN][1][RE]) + slot_product(r11_prod[EVEN], slot));
+          dist_sat(DIFF_W'(wide_t'(i_z[EVEN][1][RE]) + slot_product(r11_prod[EVEN], slot)));
       x2_dist_nxt[EVEN][IM][slot] =
-          saturate(wide_t'(i_z[EVEN][1][IM]) - slot_product(r11_prod[EVEN], slot));
+          dist_sat(DIFF_W'(wide_t'(i_z[EVEN][1][IM]) - slot_product(r11_prod[EVEN], slot)));
       x2_dist_nxt[ODD][RE][slot] =
-          saturate(wide_t'(i_z[ODD][1][RE]) - slot_product(r11_prod[ODD], slot));
+          dist_sat(DIFF_W'(wide_t'(i_z[ODD][1][RE]) - slot_product(r11_prod[ODD], slot)));
       x2_dist_nxt[ODD][IM][slot] =
-          saturate(wide_t'(i_z[ODD][1][IM]) - slot_product(r11_prod[ODD], slot));
+          dist_sat(DIFF_W'(wide_t'(i_z[ODD][1][IM]) - slot_product(r11_prod[ODD], slot)));
     end
   end
 
@@ -129,6 +135,7 @@ module lcw_llr_comb
     // Without cancellation R(0,1) enters as zero, so stage 4 needs no gate on its picks
     cross_r1 <= i_cancel ? i_r_cross : '0;
     mod_r1   <= i_mod;
+    shift_r1 <= i_pshift;
   end
 
   // Stage 2: x2 PEDs
@@ -138,12 +145,13 @@ module lcw_llr_comb
   lcw_r_t [SIDE_N-1:0] r00_r2;
   lcw_r_t [SIDE_N-1:0][DIM_N-1:0] cross_r2;
   lcw_mod_e mod_r2;
+  lcw_psh_t shift_r2;
 
   always_comb begin
     for (int side = 0; side < int'(SIDE_N); side++) begin
       for (int dim = 0; dim < int'(DIM_N); dim++) begin
         for (int slot = 0; slot < int'(VAL_N); slot++) begin
-          x2_ped_nxt[side][dim][slot] = ped(x2_dist_r1[side][dim][slot]);
+          x2_ped_nxt[side][dim][slot] = ped(x2_dist_r1[side][dim][slot], shift_r1);
         end
       end
     end
@@ -155,6 +163,7 @@ module lcw_llr_comb
     r00_r2 <= r00_r1;
     cross_r2 <= cross_r1;
     mod_r2 <= mod_r1;
+    shift_r2 <= shift_r1;
   end
 
   // x2 minimum trees
@@ -164,7 +173,13 @@ module lcw_llr_comb
         .i_mod   (mod_r2),
         .i_ped_a (x2_ped_r2[EVEN][dim]),
         .i_ped_b (x2_ped_r2[ODD][dim]),
-        .o_delta (o_x2_delta[dim]),
+        .i_pen   (i_x2_pen[dim]),
+        .i_nz(i_x2_nz[dim]),
+        .i_neg(i_x2_neg[dim]),
+        .i_prior_pen(i_x2_prior_pen[dim]),
+        .o_mag(o_x2_mag[dim]),
+        .o_negative(o_x2_negative[dim]),
+        .o_extrinsic(o_x2_extrinsic[dim]),
         .o_argmin(o_x2_argmin[dim])
     );
   end
@@ -242,6 +257,7 @@ module lcw_llr_comb
   mag_prod_t [SIDE_N-1:0][DIM_N-1:0] cross_prod_r3;
   lcw_z_t [SIDE_N-1:0][DIM_N-1:0] z0_r3;
   lcw_mod_e mod_r3;
+  lcw_psh_t shift_r3;
 
   always_comb begin
     for (int side = 0; side < int'(SIDE_N); side++) begin
@@ -258,6 +274,7 @@ module lcw_llr_comb
     cross_prod_r3 <= cross_prod_nxt;
     z0_r3 <= z0_r2;
     mod_r3 <= mod_r2;
+    shift_r3 <= shift_r2;
   end
 
   // Stage 4: cancellation of x2, then x1 distances
@@ -273,6 +290,7 @@ module lcw_llr_comb
   dist_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x1_dist_nxt;
   dist_t [SIDE_N-1:0][DIM_N-1:0][VAL_N-1:0] x1_dist_r4;
   lcw_mod_e mod_r4;
+  lcw_psh_t shift_r4;
 
   function automatic prod_t pick(mag_prod_t table_in, logic [MAG_N-1:0] hot);
     prod_t result;
@@ -331,6 +349,7 @@ module lcw_llr_comb
     wide_t first;
     wide_t second;
     wide_t carries;
+    wide_t total;
     for (int side = 0; side < int'(SIDE_N); side++) begin
       for (int dim = 0; dim < int'(DIM_N); dim++) begin
         first  = invert_if(term[side][dim][0], term_negate[side][dim][0]);
@@ -340,8 +359,8 @@ module lcw_llr_comb
           own = invert_if(r00_prod_r3[side][magnitude_index(slot)], own_negate);
           carries = wide_t'(own_negate) + wide_t'(term_negate[side][dim][0]) +
               wide_t'(term_negate[side][dim][1]);
-          x1_dist_nxt[side][dim][slot] =
-              saturate(wide_t'(z0_r3[side][dim]) + own + first + second + carries);
+          total = wide_t'(z0_r3[side][dim]) + own + first + second + carries;
+          x1_dist_nxt[side][dim][slot] = dist_sat(DIFF_W'(total));
         end
       end
     end
@@ -350,6 +369,7 @@ module lcw_llr_comb
   always_ff @(posedge i_stage_clk[4]) begin
     x1_dist_r4 <= x1_dist_nxt;
     mod_r4 <= mod_r3;
+    shift_r4 <= shift_r3;
   end
 
   // Stage 5: x1 PEDs
@@ -361,7 +381,7 @@ module lcw_llr_comb
     for (int side = 0; side < int'(SIDE_N); side++) begin
       for (int dim = 0; dim < int'(DIM_N); dim++) begin
         for (int slot = 0; slot < int'(VAL_N); slot++) begin
-          x1_ped_nxt[side][dim][slot] = ped(x1_dist_r4[side][dim][slot]);
+          x1_ped_nxt[side][dim][slot] = ped(x1_dist_r4[side][dim][slot], shift_r4);
         end
       end
     end
@@ -379,7 +399,13 @@ module lcw_llr_comb
         .i_mod   (mod_r5),
         .i_ped_a (x1_ped_r5[EVEN][dim]),
         .i_ped_b (x1_ped_r5[ODD][dim]),
-        .o_delta (o_x1_delta[dim]),
+        .i_pen   (i_x1_pen[dim]),
+        .i_nz(i_x1_nz[dim]),
+        .i_neg(i_x1_neg[dim]),
+        .i_prior_pen(i_x1_prior_pen[dim]),
+        .o_mag(o_x1_mag[dim]),
+        .o_negative(o_x1_negative[dim]),
+        .o_extrinsic(o_x1_extrinsic[dim]),
         .o_argmin(o_x1_argmin[dim])
     );
   end
