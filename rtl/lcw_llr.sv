@@ -5,8 +5,11 @@
 // through the combining datapath: an SFBC even RE waits in the pair store, and
 // its odd partner starts the pair, whose x1 group leaves 11 cycles later in the
 // odd RE's slot while every other group leaves 14 cycles after its own input.
-// The controller's tap comes a cycle before the input, and we register it here
-// with the context fields we use.
+// A bit with a prior sends its extrinsic value: the combining path's minimum
+// trees, and a stage ahead of the search scaler, take the bit's own converted
+// prior out of its difference, both in position order. The controller's tap
+// comes a cycle before the input, and we register it here with the context
+// fields we use.
 module lcw_llr
   import lcw_pkg::*;
 (
@@ -17,6 +20,7 @@ module lcw_llr
     input  lcw_desc_t [CTX_N-1:0] i_ctx,
     input  lcw_slot_t             i_tap,
     input  lcw_sb_t               i_sb,
+    input  lcw_apr_t              i_apr,
     input  lcw_soft_t             i_soft,
     output lcw_slot_t             o_tap,
     output lcw_llrs_t             o_llrs
@@ -32,22 +36,18 @@ module lcw_llr
   localparam int unsigned ODD = 1;
   localparam int unsigned GAIN_PROD_W = NVI_M_W + SCALE_W;
   localparam int unsigned GAIN_ROUND = 16;
-  localparam int unsigned SCALE_FRAC = 8;
-  // A metric unit is 2^(PED_SHIFT + 2g - 2 Q_W) of |y|^2, because z keeps the 15 fraction bits
-  // of Q and one bit of the group shift, and G is NVI_M times the scale over 2^8
-  localparam int T_OFFSET = 2 * Q_W - (GAIN_ROUND - SCALE_FRAC) - PED_SHIFT;
-  // Search LLRs run on 14 lanes in three phases
-  localparam int unsigned PHASE_LANES = (LLR_N + PHASE_N - 1) / PHASE_N;
-  localparam int unsigned PHASE_W = $clog2(PHASE_N);
-  // Cycles from the input: x2 and x1 results of the combining datapath, search results
+  // Cycles from the input: x2 and x1 results of the combining datapath. The search path's
+  // group is ready with x2's, after the scaler.
   localparam int unsigned X2_DONE = 5;
   localparam int unsigned X1_DONE = 8;
   localparam int unsigned SCALE_LAT = 2;
   localparam int unsigned LINE_FIRST = X2_DONE + SCALE_LAT + 1;
   localparam int unsigned LINE_LATE = X1_DONE + SCALE_LAT + 1;
   localparam int unsigned GAIN_READY = 2;
-  localparam int unsigned SEARCH_START = GAIN_READY;
   localparam int unsigned COMB_END = X1_DONE + SCALE_LAT;
+  // Cycles at which the combining priors form the x2 and x1 penalty tables
+  localparam int unsigned X2_TABLE = 1;
+  localparam int unsigned X1_TABLE = 4;
 
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef lcw_llr_t [POS_N-1:0][BIT_N-1:0] llr_grid_t;
@@ -62,6 +62,13 @@ module lcw_llr
     lcw_r_t [1:0] r_diag;
     lcw_r_t [DIM_N-1:0] r_cross;
   } pair_sb_t;
+
+  // Priors of position 0, the only position the combining datapath reads
+  typedef struct packed {
+    logic [BIT_N-1:0] nz;
+    logic [BIT_N-1:0] neg;
+    lcw_pen_t [BIT_N-1:0] pen;
+  } pos_apr_t;
 
   // Label bits c0..c4 of every slot, per modulation
   function automatic logic [LABEL_N-1:0] label_word(int mod, int slot);
@@ -103,8 +110,17 @@ module lcw_llr
     return BIT_N'((1 << mod_bits(mod)) - 1);
   endfunction
 
+  function automatic pos_apr_t first_position(lcw_apr_t apr);
+    pos_apr_t result;
+    result.nz  = apr.nz[0];
+    result.neg = apr.neg[0];
+    result.pen = apr.pen[0];
+    return result;
+  endfunction
+
   // Tap and context fields, registered a cycle before the input
   typedef struct packed {
+    logic apr;
     logic sfbc;
     logic rank1;
     lcw_mod_e [LAYER_N-1:0] mods;
@@ -127,6 +143,7 @@ module lcw_llr
   assign early_desc = ctx_desc(i_ctx, i_tap.ctx);
 
   always_comb begin
+    early_job.apr = early_desc.apr;
     early_job.sfbc = early_desc.mode == MODE_SFBC;
     early_job.rank1 = early_desc.mode == MODE_SU && early_desc.rank_m1 == '0;
     early_job.mods = early_desc.mods;
@@ -158,6 +175,29 @@ module lcw_llr
     job_r <= early_job;
   end
 
+  // Priors arrive with the sideband. Their register is loaded only for REs of prior jobs, and
+  // its gate takes the controller's tap through the context table, because no earlier cycle
+  // knows the RE. The prior registers keep their load enables behind the gates: they hold an RE
+  // for several cycles, and the test enable opens every gate.
+  logic apr_load;
+  logic apr_clk;
+  lcw_apr_t in_apr_r;
+
+  assign apr_load = i_tap.valid && early_desc.apr;
+
+  lcw_clock_gate u_apr_gate (
+      .i_clk    (i_clk),
+      .i_en     (apr_load),
+      .i_test_en(i_test_en),
+      .o_gclk   (apr_clk)
+  );
+
+  always_ff @(posedge apr_clk) begin
+    if (apr_load) begin
+      in_apr_r <= i_apr;
+    end
+  end
+
   // Input decode
   logic tap_valid;
   logic is_sfbc;
@@ -169,6 +209,7 @@ module lcw_llr
   logic rank1_in;
   logic search_in;
   logic direct_in;
+  logic live_apr;
 
   assign tap_valid = in_tap_r.valid && !i_flush;
   assign is_sfbc = job_r.sfbc;
@@ -180,6 +221,9 @@ module lcw_llr
   assign rank1_in = tap_valid && !is_sfbc && is_rank1;
   assign search_in = tap_valid && !is_sfbc && !is_rank1;
 
+  // A fill RE has zero priors, and so has every RE of a job without them
+  assign live_apr = job_r.apr && !in_tap_r.fill;
+
   // Pair store
   logic held_r;
   pair_sb_t store_sb_r;
@@ -189,6 +233,11 @@ module lcw_llr
   pair_sb_t live_sb;
   logic store_gain_pend_r1;
   logic store_gain_pend_r2;
+  lcw_psh_t store_pshift_r;
+  logic store_apr_r;
+  logic store_apr_en_r;
+  logic store_apr_clk;
+  pos_apr_t store_prior_r;
 
   assign direct_in = odd_in && held_r;
 
@@ -214,8 +263,36 @@ module lcw_llr
 
   always_ff @(posedge i_clk) begin
     if (store_even) begin
-      store_sb_r  <= live_sb;
-      store_tap_r <= in_tap_r;
+      store_sb_r     <= live_sb;
+      store_tap_r    <= in_tap_r;
+      store_pshift_r <= in_sb_r.pshift;
+    end
+  end
+
+  // The even RE's priors wait with it, on a clock that opens only for an even RE with priors
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      store_apr_r <= 1'b0;
+      store_apr_en_r <= 1'b0;
+    end else begin
+      if (store_even) begin
+        store_apr_r <= live_apr;
+      end
+      store_apr_en_r <= i_tap.valid && early_job.sfbc && early_job.apr && !i_tap.parity &&
+          !i_tap.job_last && !i_tap.fill;
+    end
+  end
+
+  lcw_clock_gate u_store_apr_gate (
+      .i_clk    (i_clk),
+      .i_en     (store_apr_en_r),
+      .i_test_en(i_test_en),
+      .o_gclk   (store_apr_clk)
+  );
+
+  always_ff @(posedge store_apr_clk) begin
+    if (store_apr_en_r) begin
+      store_prior_r <= first_position(in_apr_r);
     end
   end
 
@@ -230,7 +307,9 @@ module lcw_llr
   shift_t shift_r2;
 
   assign gain_prod_nxt = in_sb_r.nvi_m * job_r.llr_scale;
-  assign shift_nxt = shift_t'(in_sb_r.nvi_e) + shift_t'(T_OFFSET) - shift_t'({in_sb_r.gsh, 1'b0});
+  // T = NVI_E + 26 - s - 2g, signed
+  assign shift_nxt = shift_t'(in_sb_r.nvi_e) + shift_t'(LLR_T_BASE) - shift_t'(in_sb_r.pshift) -
+      shift_t'({in_sb_r.gsh, 1'b0});
 
   always_ff @(posedge i_clk) begin
     gain_prod_r1 <= gain_prod_nxt;
@@ -268,10 +347,15 @@ module lcw_llr
   lcw_z_t [SIDE_N-1:0][1:0][DIM_N-1:0] comb_z;
   lcw_r_t [SIDE_N-1:0][1:0] comb_r_diag;
   lcw_r_t [SIDE_N-1:0][DIM_N-1:0] comb_r_cross;
-  lcw_met_t [DIM_N-1:0][LABEL_N-1:0] x2_delta;
+  logic [DIM_N-1:0][LABEL_N-1:0][MET_W:0] x2_mag;
+  logic [DIM_N-1:0][LABEL_N-1:0] x2_negative;
+  logic [DIM_N-1:0][LABEL_N-1:0] x2_extrinsic;
   logic [DIM_N-1:0][SLOT_W-1:0] x2_argmin;
-  lcw_met_t [DIM_N-1:0][LABEL_N-1:0] x1_delta;
+  logic [DIM_N-1:0][LABEL_N-1:0][MET_W:0] x1_mag;
+  logic [DIM_N-1:0][LABEL_N-1:0] x1_negative;
+  logic [DIM_N-1:0][LABEL_N-1:0] x1_extrinsic;
   logic [DIM_N-1:0][SLOT_W-1:0] x1_argmin;
+  lcw_psh_t comb_pshift;
 
   always_comb begin
     pair_sb_t even_side;
@@ -290,25 +374,50 @@ module lcw_llr
     comb_r_cross[ODD] = odd_side.r_cross;
   end
 
+  // Both REs of a pair share one group, and an odd fill RE carries no shift of its own
+  assign comb_pshift = is_sfbc && in_tap_r.parity && held_r ? store_pshift_r : in_sb_r.pshift;
+
   // The combining datapath and both scalers run on gated clocks, one per register stage, each
   // opened only while the stage before holds an RE. Their registers are pure data.
   localparam int unsigned COMB_STAGE_N = X1_DONE;
+
+  lcw_penv_t [DIM_N-1:0][VAL_N-1:0] x2_pen;
+  lcw_penv_t [DIM_N-1:0][VAL_N-1:0] x1_pen;
+  logic [DIM_N-1:0][LABEL_N-1:0] x2_nz;
+  logic [DIM_N-1:0][LABEL_N-1:0] x2_neg;
+  lcw_pen_t [DIM_N-1:0][LABEL_N-1:0] x2_prior_pen;
+  logic [DIM_N-1:0][LABEL_N-1:0] x1_nz;
+  logic [DIM_N-1:0][LABEL_N-1:0] x1_neg;
+  lcw_pen_t [DIM_N-1:0][LABEL_N-1:0] x1_prior_pen;
 
   logic [COMB_STAGE_N:1] comb_clk;
   logic [SCALE_LAT:1] comb_scale_clk;
   logic [SCALE_LAT:1] search_scale_clk;
 
   lcw_llr_comb u_comb (
-      .i_stage_clk(comb_clk),
-      .i_mod      (job_r.mods[0]),
-      .i_cancel   (is_sfbc),
-      .i_z        (comb_z),
-      .i_r_diag   (comb_r_diag),
-      .i_r_cross  (comb_r_cross),
-      .o_x2_delta (x2_delta),
-      .o_x2_argmin(x2_argmin),
-      .o_x1_delta (x1_delta),
-      .o_x1_argmin(x1_argmin)
+      .i_stage_clk   (comb_clk),
+      .i_mod         (job_r.mods[0]),
+      .i_cancel      (is_sfbc),
+      .i_pshift      (comb_pshift),
+      .i_z           (comb_z),
+      .i_r_diag      (comb_r_diag),
+      .i_r_cross     (comb_r_cross),
+      .i_x2_pen      (x2_pen),
+      .i_x2_nz       (x2_nz),
+      .i_x2_neg      (x2_neg),
+      .i_x2_prior_pen(x2_prior_pen),
+      .i_x1_pen      (x1_pen),
+      .i_x1_nz       (x1_nz),
+      .i_x1_neg      (x1_neg),
+      .i_x1_prior_pen(x1_prior_pen),
+      .o_x2_mag      (x2_mag),
+      .o_x2_negative (x2_negative),
+      .o_x2_extrinsic(x2_extrinsic),
+      .o_x2_argmin   (x2_argmin),
+      .o_x1_mag      (x1_mag),
+      .o_x1_negative (x1_negative),
+      .o_x1_extrinsic(x1_extrinsic),
+      .o_x1_argmin   (x1_argmin)
   );
 
   // Combining control line: x2 of a pair, x1 leaving directly (even RE of a pair) or late
@@ -372,7 +481,6 @@ module lcw_llr
     );
   end
 
-
   // Combining data line: modulations, clip, both REs' gains, the even RE's record
   lcw_mod_e [COMB_END:1][POS_N-1:0] comb_mods_r;
   logic [COMB_END:1][CLIP_W-1:0] comb_clip_r;
@@ -396,11 +504,62 @@ module lcw_llr
     even_tap_r <= {even_tap_r[COMB_END-1:GAIN_READY+1], store_tap_r};
   end
 
-  // Combining scaler: x2 of a pair in cycle 5, x1 in cycle 8
+  // Combining priors: the even side's penalties and own priors score x1, the odd side's x2
+  logic comb_even_apr;
+  logic comb_odd_apr;
+  pos_apr_t comb_even_prior;
+  pos_apr_t comb_odd_prior;
+
+  always_comb begin
+    if (is_sfbc && in_tap_r.parity) begin
+      comb_even_apr   = held_r && store_apr_r;
+      comb_odd_apr    = live_apr;
+      comb_even_prior = store_prior_r;
+      comb_odd_prior  = first_position(in_apr_r);
+    end else begin
+      comb_even_apr   = live_apr;
+      comb_odd_apr    = 1'b0;
+      comb_even_prior = first_position(in_apr_r);
+      comb_odd_prior  = '0;
+    end
+  end
+
+  lcw_llr_prior u_prior (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
+      .i_flush       (i_flush),
+      .i_early       (early_comb && early_job.apr),
+      .i_start       (comb_in),
+      .i_job_apr     (job_r.apr),
+      .i_even_apr    (comb_even_apr),
+      .i_odd_apr     (comb_odd_apr),
+      .i_even_nz     (comb_even_prior.nz),
+      .i_even_neg    (comb_even_prior.neg),
+      .i_even_pen    (comb_even_prior.pen),
+      .i_odd_nz      (comb_odd_prior.nz),
+      .i_odd_neg     (comb_odd_prior.neg),
+      .i_odd_pen     (comb_odd_prior.pen),
+      .i_x2_mod      (comb_mods_r[X2_TABLE][0]),
+      .i_x1_mod      (comb_mods_r[X1_TABLE][0]),
+      .o_x2_pen      (x2_pen),
+      .o_x2_nz       (x2_nz),
+      .o_x2_neg      (x2_neg),
+      .o_x2_prior_pen(x2_prior_pen),
+      .o_x1_pen      (x1_pen),
+      .o_x1_nz       (x1_nz),
+      .o_x1_neg      (x1_neg),
+      .o_x1_prior_pen(x1_prior_pen)
+  );
+
+  // Combining scaler: x2 of a pair in cycle 5, x1 in cycle 8. A bit without a prior takes its
+  // decision's sign.
   logic x2_now;
   logic x1_now;
-  lcw_met_t [BIT_N-1:0] comb_delta;
+  logic [BIT_N-1:0][MET_W:0] comb_mag;
   logic [BIT_N-1:0] comb_dec;
+  logic [BIT_N-1:0] comb_negative;
+  logic [BIT_N-1:0] comb_extrinsic;
   logic [SCALE_W-1:0] comb_gain;
   shift_t comb_shift;
   logic [CLIP_W-1:0] comb_clip;
@@ -414,12 +573,21 @@ module lcw_llr
     for (int index = 0; index < int'(LABEL_N); index++) begin
       for (int dim = 0; dim < int'(DIM_N); dim++) begin
         if (x2_now) begin
-          comb_delta[DIM_N*index+dim] = x2_delta[dim][index];
-          comb_dec[DIM_N*index+dim]   = label_table[comb_mods_r[X2_DONE][0]][x2_argmin[dim]][index];
+          comb_mag[DIM_N*index+dim] = x2_mag[dim][index];
+          comb_dec[DIM_N*index+dim] = label_table[comb_mods_r[X2_DONE][0]][x2_argmin[dim]][index];
+          comb_negative[DIM_N*index+dim] = x2_negative[dim][index];
+          comb_extrinsic[DIM_N*index+dim] = x2_extrinsic[dim][index];
         end else begin
-          comb_delta[DIM_N*index+dim] = x1_delta[dim][index];
-          comb_dec[DIM_N*index+dim]   = label_table[comb_mods_r[X1_DONE][0]][x1_argmin[dim]][index];
+          comb_mag[DIM_N*index+dim] = x1_mag[dim][index];
+          comb_dec[DIM_N*index+dim] = label_table[comb_mods_r[X1_DONE][0]][x1_argmin[dim]][index];
+          comb_negative[DIM_N*index+dim] = x1_negative[dim][index];
+          comb_extrinsic[DIM_N*index+dim] = x1_extrinsic[dim][index];
         end
+      end
+    end
+    for (int bit_index = 0; bit_index < int'(BIT_N); bit_index++) begin
+      if (!comb_extrinsic[bit_index]) begin
+        comb_negative[bit_index] = comb_dec[bit_index];
       end
     end
     comb_gain  = x2_now ? x2_gain_r[X2_DONE] : x1_gain_r[X1_DONE];
@@ -431,8 +599,9 @@ module lcw_llr
       .LANES(BIT_N)
   ) u_comb_scale (
       .i_stage_clk(comb_scale_clk),
-      .i_delta(comb_delta),
-      .i_dec(comb_dec),
+      .i_mag(comb_mag),
+      .i_negative(comb_negative),
+      .i_extrinsic(comb_extrinsic),
       .i_gain(comb_gain),
       .i_shift(comb_shift),
       .i_clip(comb_clip),
@@ -454,166 +623,51 @@ module lcw_llr
     end
   end
 
-  // Search path: hold the differences for the three phases
-  lcw_soft_t soft_r1;
-  lcw_soft_t soft_r2;
-  logic [SEARCH_START+PHASE_N+SCALE_LAT:1] search_line_r;
-  logic [SCALE_W-1:0] search_gain_r;
-  shift_t search_shift_r;
-  logic [SEARCH_START:1][CLIP_W-1:0] search_clip_r;
-  logic [CLIP_W-1:0] search_clip_hold_r;
+  // Search path
+  llr_grid_t collect_r;
+  logic search_done;
+  logic search_prior_early;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      search_line_r <= '0;
-    end else begin
-      search_line_r <= {search_line_r[SEARCH_START+PHASE_N+SCALE_LAT-1:1], search_in};
-    end
-  end
+  assign search_prior_early = i_tap.valid && !i_flush && !early_job.sfbc && !early_job.rank1 &&
+      early_job.apr && !i_tap.fill;
 
-  // Search scaler stages, open for the three phases of a call
-  logic [SCALE_LAT:1] search_scale_run_r;
+  logic [SCALE_LAT:1] search_scale_run;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      search_scale_run_r <= '0;
-    end else begin
-      search_scale_run_r <= {
-        search_scale_run_r[SCALE_LAT-1:1],
-        search_line_r[SEARCH_START+PHASE_N-2:SEARCH_START-1] != '0
-      };
-    end
-  end
+  lcw_llr_search u_search (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_flush      (i_flush),
+      .i_prior_early(search_prior_early),
+      .i_start      (search_in),
+      .i_apr        (live_apr),
+      .i_soft       (i_soft),
+      .i_prior      (in_apr_r),
+      .i_clip       (job_r.llr_clip),
+      .i_gain       (gain_r2),
+      .i_shift      (shift_r2),
+      .i_scale_clk  (search_scale_clk),
+      .o_scale_run  (search_scale_run),
+      .o_done       (search_done),
+      .o_llr        (collect_r)
+  );
 
+  // The search scaler's gates stay here beside the combining scaler's
   for (genvar stage = 1; stage <= SCALE_LAT; stage++) begin : g_search_scale
     lcw_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     (search_scale_run_r[stage]),
+        .i_en     (search_scale_run[stage]),
         .i_test_en(i_test_en),
         .o_gclk   (search_scale_clk[stage])
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    if (search_in) begin
-      soft_r1 <= i_soft;
-    end
-    if (search_line_r[1]) begin
-      soft_r2 <= soft_r1;
-    end
-    search_clip_r <= {search_clip_r[SEARCH_START-1:1], job_r.llr_clip};
-    if (search_line_r[SEARCH_START]) begin
-      search_gain_r <= gain_r2;
-      search_shift_r <= shift_r2;
-      search_clip_hold_r <= search_clip_r[SEARCH_START];
-    end
-  end
-
-  // Phase p feeds bits 14p to 14p + 13 of the flattened position-bit index
-  logic [PHASE_W-1:0] phase;
-  logic phase_first;
-  lcw_met_t [PHASE_LANES-1:0] phase_delta;
-  logic [PHASE_LANES-1:0] phase_dec;
-  logic [PHASE_LANES-1:0] phase_valid;
-  logic [SCALE_W-1:0] phase_gain;
-  shift_t phase_shift;
-  logic [CLIP_W-1:0] phase_clip;
-  lcw_llr_t [PHASE_LANES-1:0] phase_llr;
-
-  always_comb begin
-    phase = '0;
-    for (int step = 1; step < int'(PHASE_N); step++) begin
-      if (search_line_r[SEARCH_START+step]) begin
-        phase = PHASE_W'(step);
-      end
-    end
-  end
-
-  assign phase_first = search_line_r[SEARCH_START];
-  assign phase_gain  = phase_first ? gain_r2 : search_gain_r;
-  assign phase_shift = phase_first ? shift_r2 : search_shift_r;
-  assign phase_clip  = phase_first ? search_clip_r[SEARCH_START] : search_clip_hold_r;
-
-  lcw_met_t [PHASE_N-1:0][PHASE_LANES-1:0] phase_delta_table;
-  logic [PHASE_N-1:0][PHASE_LANES-1:0] phase_dec_table;
-  logic [PHASE_N-1:0][PHASE_LANES-1:0] phase_valid_table;
-
-  for (genvar step = 0; step < PHASE_N; step++) begin : g_phase
-    for (genvar lane = 0; lane < PHASE_LANES; lane++) begin : g_lane
-      localparam int unsigned FLAT = step * PHASE_LANES + lane;
-      if (FLAT < LLR_N) begin : g_bit
-        assign phase_delta_table[step][lane] = soft_r2.delta[FLAT/BIT_N][FLAT%BIT_N];
-        assign phase_dec_table[step][lane]   = soft_r2.dec[FLAT/BIT_N][FLAT%BIT_N];
-        assign phase_valid_table[step][lane] = soft_r2.valid[FLAT/BIT_N][FLAT%BIT_N];
-      end else begin : g_pad
-        assign phase_delta_table[step][lane] = '0;
-        assign phase_dec_table[step][lane]   = 1'b0;
-        assign phase_valid_table[step][lane] = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    case (phase)
-      PHASE_W'(1): begin
-        phase_delta = phase_delta_table[1];
-        phase_dec   = phase_dec_table[1];
-        phase_valid = phase_valid_table[1];
-      end
-      PHASE_W'(2): begin
-        phase_delta = phase_delta_table[2];
-        phase_dec   = phase_dec_table[2];
-        phase_valid = phase_valid_table[2];
-      end
-      default: begin
-        phase_delta = phase_delta_table[0];
-        phase_dec   = phase_dec_table[0];
-        phase_valid = phase_valid_table[0];
-      end
-    endcase
-  end
-
-  lcw_llr_scale #(
-      .LANES(PHASE_LANES)
-  ) u_search_scale (
-      .i_stage_clk(search_scale_clk),
-      .i_delta(phase_delta),
-      .i_dec(phase_dec),
-      .i_gain(phase_gain),
-      .i_shift(phase_shift),
-      .i_clip(phase_clip),
-      .o_llr(phase_llr)
-  );
-
-  // Collect the three phases, dropping bits the counter-hypothesis unit did not send
-  logic [SCALE_LAT:1][PHASE_LANES-1:0] phase_valid_r;
-  llr_grid_t collect_r;
-
-  always_ff @(posedge i_clk) begin
-    phase_valid_r <= {phase_valid_r[SCALE_LAT-1:1], phase_valid};
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int step = 0; step < int'(PHASE_N); step++) begin
-      if (search_line_r[SEARCH_START+SCALE_LAT+step]) begin
-        for (int lane = 0; lane < int'(PHASE_LANES); lane++) begin
-          if (step * int'(PHASE_LANES) + lane < int'(LLR_N)) begin
-            collect_r[(step*PHASE_LANES+lane)/BIT_N][(step*PHASE_LANES+lane)%BIT_N] <=
-                phase_valid_r[SCALE_LAT][lane] ? phase_llr[lane] : '0;
-          end
-        end
-      end
-    end
-  end
-
   // Output line: search and x2 groups enter in cycle 8, late x1 groups in cycle 11
   llr_grid_t [LAT_LLR-1:LINE_FIRST] out_line_r;
-  logic search_done;
   logic x2_done;
   logic late_done;
 
-  assign search_done = search_line_r[SEARCH_START+PHASE_N+SCALE_LAT];
-  assign x2_done = pair_line_r[X2_DONE+SCALE_LAT];
+  assign x2_done   = pair_line_r[X2_DONE+SCALE_LAT];
   assign late_done = late_line_r[X1_DONE+SCALE_LAT];
 
   always_ff @(posedge i_clk) begin
@@ -696,12 +750,11 @@ module lcw_llr
   assign o_llrs.mods = meta_r.mods;
 
 `ifndef SYNTHESIS
-  // T = NVI_E + 12 - 2g holds in the shift type for every NVI_E and group shift field
+  // T = NVI_E + 26 - s - 2g holds in the shift type for every NVI_E, PED shift and group shift
   initial begin
-    a_shift_offset : assert (T_OFFSET == 12);
     a_shift_range :
-    assert (T_OFFSET + 2 ** NVI_E_W - 1 < 2 ** (SHIFT_W - 1) &&
-        T_OFFSET - 2 * (2 ** GSH_W - 1) >= -(2 ** (SHIFT_W - 1)));
+    assert (LLR_T_BASE + 2 ** NVI_E_W - 1 < 2 ** (SHIFT_W - 1) &&
+        int'(LLR_T_BASE) - (2 ** PSH_W - 1) - 2 * (2 ** GSH_W - 1) >= -(2 ** (SHIFT_W - 1)));
   end
 
   // A valid slot names one of the contexts
@@ -752,45 +805,28 @@ module lcw_llr
       comb_scale_run_r[SCALE_LAT]
   ));
 
-  a_search_scale_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    search_line_r[SEARCH_START+SCALE_LAT+PHASE_N-1:SEARCH_START+SCALE_LAT] != '0 |->
-    $past(
-      search_scale_run_r[SCALE_LAT]
-  ));
-
-  // Every sent LLR is non-zero with the decision's sign, and within the clip
+  // Every sent LLR is within the clip. One without a prior is also non-zero with the decision's
+  // sign, while an extrinsic value may have either sign or be zero.
   logic [CLIP_W-1:0] check_comb_clip;
-  logic [SCALE_LAT:1][PHASE_LANES-1:0] check_dec_r;
-  logic [SCALE_LAT:1][CLIP_W-1:0] check_clip_r;
+  logic [SCALE_LAT:1][BIT_N-1:0] check_comb_ext_r;
 
   assign check_comb_clip = x2_done ? comb_clip_r[X2_DONE+SCALE_LAT] :
       comb_clip_r[X1_DONE+SCALE_LAT];
 
   always_ff @(posedge i_clk) begin
-    check_dec_r  <= {check_dec_r[SCALE_LAT-1:1], phase_dec};
-    check_clip_r <= {check_clip_r[SCALE_LAT-1:1], phase_clip};
+    check_comb_ext_r <= {check_comb_ext_r[SCALE_LAT-1:1], comb_extrinsic};
   end
 
   for (genvar bit_index = 0; bit_index < BIT_N; bit_index++) begin : g_comb_check
     a_comb_llr :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (x2_done || late_done || direct_done) && comb_keep[bit_index] && check_comb_clip != '0
-      |-> comb_llr[bit_index] != '0 &&
+      (x2_done || late_done || direct_done) && comb_keep[bit_index]
+      |-> (check_comb_ext_r[SCALE_LAT][bit_index] || check_comb_clip == '0 ||
+      comb_llr[bit_index] != '0) &&
       (comb_llr[bit_index] < 0 ? -comb_llr[bit_index] : comb_llr[bit_index]) <=
       lcw_llr_t'(check_comb_clip));
   end
 
-  for (genvar lane = 0; lane < PHASE_LANES; lane++) begin : g_search_check
-    a_search_llr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      search_line_r[SEARCH_START+SCALE_LAT] || search_line_r[SEARCH_START+SCALE_LAT+1] ||
-      search_line_r[SEARCH_START+SCALE_LAT+2]
-      |-> (phase_llr[lane] < 0) == check_dec_r[SCALE_LAT][lane] &&
-      (check_clip_r[SCALE_LAT] == '0 || phase_llr[lane] != '0) &&
-      (phase_llr[lane] < 0 ? -phase_llr[lane] : phase_llr[lane]) <=
-      lcw_llr_t'(check_clip_r[SCALE_LAT]));
-  end
 `endif
 
 endmodule
