@@ -21,6 +21,8 @@ rtl/lcw_ctrl.sv
 rtl/lcw_llr_scale.sv
 rtl/lcw_llr_min.sv
 rtl/lcw_llr_comb.sv
+rtl/lcw_llr_search.sv
+rtl/lcw_llr_prior.sv
 rtl/lcw_llr.sv
 rtl/lcw_pack.sv
 rtl/lcw_chyp_pkg.sv
