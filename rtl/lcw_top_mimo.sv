@@ -108,6 +108,7 @@ module lcw_top_mimo
   lcw_sb_t                                  sb_top;
   lcw_sb_t   [             2:0]             sb_low;
   lcw_sb_t                                  sb_chyp;
+  lcw_apr_t                                 apr_chyp;
   lcw_lane_t [      LANE_N-1:0]             lane_top;
   lcw_lane_t [             2:0][LANE_N-1:0] lane_low;
   lcw_soft_t                                chyp_soft;
@@ -323,6 +324,7 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_llr),
       .i_sb   (sb_chyp),
+      .i_apr  (apr_chyp),
       .i_soft (chyp_soft),
       .o_tap  (tap_pack),
       .o_llrs (llrs)
