@@ -342,6 +342,7 @@ module lcw_top_mimo
       .i_ctx  (ctx),
       .i_tap  (tap_llr),
       .i_sb   (sb_chyp),
+      .i_apr  (apr_chyp),
       .i_soft (chyp_soft),
       .o_tap  (tap_pack),
       .o_llrs (llrs)
