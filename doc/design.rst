@@ -68,8 +68,10 @@ and ``o_tap_llr``. A unit takes its strobes from its tap and derives its lane
 phase from the tap's valid. Nothing global fans out into the datapath.
 Candidates travel on 8 lanes over the three phases of a slot, so a slot carries
 up to 24. Between the search units the per-RE sideband (``lcw_sb_t``: rotated
-vector, R, layer and modulation per position, group shift, noise weight) is
-valid in phase 0 only, and each unit registers what it needs. Mode, rank, L
+vector, R, layer and modulation per position, group shift, PED shift, noise
+weight) is valid in phase 0 only, and each unit registers what it needs. The
+converted priors (``lcw_apr_t``) travel beside it with the same timing, on
+their own gated registers, and are all zero for an RE without priors. Mode, rank, L
 vectors and the LLR scale are read from the job context by the tap's context
 tag.
 
@@ -100,8 +102,10 @@ because ``rnd(x, s) = (x >> s) + x[s-1]``. The QR unit's shared multipliers
 take their operand selects from registers that are set a cycle ahead, so that
 only a small mux stands before each multiply.
 
-Three stages break these rules, and synthesis and layout decide whether they
-close. The lane pipeline keeps three-input adds (below), the LLR unit's x2
+Several stages break these rules, and synthesis and layout decide whether
+they close. The lane pipeline keeps three-input adds (below), the top stage's
+metric adds both shifted PEDs and both penalties in one stage, the LLR unit's
+PED stages square, shift and saturate in one stage, the LLR unit's x2
 decision compares two sums of two PEDs and ORs in a saturation flag in one
 stage, and the QR unit adds the per-antenna sums of four antennas in one stage
 (up to 36 bits, a carry-save tree and one add). That last one keeps the QR
@@ -137,13 +141,21 @@ Stage Work
       it to passed and those above to not passed, so the result stays a
       thermometer code.
 5     the sliced value from the end of the thermometer code, and R times its
-      magnitude from ``i_odd``, read in cycle ``c + 4``
-6     add or subtract, saturated symmetrically to 20 bits
-7     squares
-8     PED of both dimensions, saturated at ``MET_MAX``
+      magnitude from ``i_odd``. ``i_odd``, the PED shift ``i_pshift`` and the
+      position's priors ``i_neg`` and ``i_pen`` are read in cycle ``c + 4``
+6     add or subtract, saturated symmetrically to 21 bits, and beside it the
+      prior penalty of each dimension's sliced value (up to five terms)
+7     squares (40 bits), and the sum of both dimensions' penalties
+8     both squares shifted by the PED shift, plus the penalty, saturated at
+      ``MET_MAX`` (a three-input add)
 ===== =====================================================================
 
-The square of a 20-bit distance counts as the stage's one multiply. A square
+The penalty registers of stages 5 to 7 sit behind gates of their own that open
+only for a candidate whose position has a non-zero converted prior, and a flag
+on the free clock masks the penalty at the last add. The caller drives zero
+priors for REs without priors.
+
+The square of a 21-bit distance counts as the stage's one multiply. A square
 folds its equal partial products, so it has 210 of them against the 256 of a
 16x16 multiply and its tallest column holds 10 bits against 16. Only the final
 add is wider, 40 bits against 32. Synthesis of ``lcw_lower`` alone puts the
@@ -209,10 +221,10 @@ Lower stage ``K``, phase ``p``  ``r - 1 - K``  ``OFS_K + 4 + p``  ``OFS_K + 5 + 
 ``u_m_obs``, pass ``j``         ``2 - j``      ``74 + j``         ``75 + j``
 ``u_flip_top``                  3              not read           70
 ``u_flip_low``, pass ``j``      ``2 - j``      not read           ``79 + j``
-Bank A, flips of position 3     2, 1, 0        79, 87, 95         80, 88, 96
-Bank B, flips of position 2     1              88                 89
-Bank B, flips of position 1     0              89                 90
-Bank B, flips of position 2     0              96                 97
+Bank A, flips of position 3     2, 1, 0        80, 88, 96         81, 89, 97
+Bank B, flips of position 2     1              89                 90
+Bank B, flips of position 1     0              90                 91
+Bank B, flips of position 2     0              97                 98
 ==============================  =============  =================  =================
 
 Counter-hypothesis and LLR units
@@ -241,11 +253,37 @@ pass. Each pipeline selects its input path by its own pass lines
 reset like the run bits. A select shared by the ten pipelines of a bank would
 be the slowest path into their multipliers.
 
-The unit runs a fixed schedule, counted here from its input. The list minimum
-M is known in cycle 7, and the group reductions take three cycles from cycle 38
-on. The decision merges the first group result in cycle 41, decides in 45 and
-has the per-bit result in 47. A delay line holds the result until cycle 54,
-the unit's latency.
+A flip lane has seven stages. With priors it scores two values of the flipped
+dimension side by side, the nearest value with the bit flipped and the value
+whose other label bits follow their priors (``detection.rst``, Second flip
+value), each with its distance, square, PED shift and penalty, and keeps the
+second only when its cost is strictly lower. The label match and the value's
+encoding take the lane's second stage, and the cost compare its sixth. The
+metric above the position and the other dimension's cost come from ``M``, and
+both include ``M``'s penalties. The second value's registers sit behind gates
+of their own (``g_prior_stage``) that open only for REs with priors.
+
+The unit runs a fixed schedule, counted here from its input.
+
+==============================================  ==========================
+Step                                            Cycles
+==============================================  ==========================
+List minimum M known                            7
+Top flip block, stage 1, M's priors, above      7, 8, 13
+Low flip block, pass ``j`` (positions 2, 1, 0)  ``16 + j``, ``17 + j``,
+                                                ``22 + j``
+Bank A passes (positions 2, 1, 0)               14, 22, 30
+Bank B passes                                   23, 24, 31
+Priors and PED shift read by a pass             pass + 4
+Group reductions                                39 to 41
+Merge, decision, per-bit result                 42, 46, 48
+Sideband and priors out                         53 to 55
+Per-bit results out                             54
+==============================================  ==========================
+
+A delay line holds the per-bit result until cycle 54, the unit's latency.
+The priors leave through their own gated delay line (``lcw_chyp_apr_delay``)
+beside the sideband.
 
 The LLR unit scales and clips up to 40 LLRs per RE. Its rank-1 and SFBC
 combining paths evaluate all 32 PAM values of a dimension. The x2 decision
@@ -267,6 +305,20 @@ flag, and the tree's metrics saturate. When every value of the grid saturates,
 the lowest value thus wins, as the tie rule asks. Rank 1 has no cancellation,
 and ``R(0,1)`` then enters the datapath as zero, so the x1 stage needs no gate
 on its cancellation terms.
+
+With priors, each value's metric also gets its penalty before the trees
+(``lcw_llr_prior`` forms the 32 penalties of each dimension from the RE's
+position-0 priors). x2's decision for the cancellation stays distance-only,
+its sent values take the odd RE's penalties and x1's the even RE's. The pair
+store keeps the even RE's priors and PED shift beside its sideband. The third
+stage of each tree takes the bit's own converted prior out of its signed
+difference (the extrinsic value) and hands the magnitude, sign and an
+extrinsic flag to the scaler, which then applies no floor. In the search path
+a stage of its own (``lcw_llr_search``) does the same for the
+counter-hypothesis unit's results, in place of 1.2's register of those
+results, so the path keeps its cycles. The scaler's multiply of a 29-bit
+difference by the 16-bit factor is split into a 16x16 and a 13x16 partial
+product and summed in its second stage.
 
 Each minimum tree (``lcw_llr_min``) is one decision tree over the 32 values.
 The label bits ``c0`` to ``c3`` are constant on aligned blocks of 2, 4, 8 and
