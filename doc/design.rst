@@ -123,6 +123,17 @@ projection sum twice in the same cycle, by 15 for the update coefficient ``c``
 and by ``15 + d`` for the R entry, with ``d`` taken from a register that
 follows the sum down the adder tree.
 
+The QR unit forms the group's LLR factor ``G``, PED shift ``s`` and prior
+weight ``(Y, u)`` in ``lcw_qr_weight``, inside the scaling block and within
+its eleven cycles, so the channel-group latency stays 106 cycles. Counted
+from the cycle the group is taken, cycle 1 multiplies ``NVI_M`` by the scale,
+2 rounds to ``G``, 3 finds ``msb(G)`` and normalizes ``Gn``, 4 reads the seed,
+5 multiplies ``Gn`` by the seed, 6 forms ``s`` (``g`` is known by then) and
+``2^15 - t``, 7 multiplies the seed by it and forms ``E``, and 8 gives ``Y``,
+``u`` and the cap. The three products share one 16x16 multiplier, one per
+stage. The weight is formed for every group, because the record carries it
+whatever the job.
+
 The lane pipeline (``lcw_lane_pos``) has eight stages. A candidate whose first
 stage works in cycle ``c`` (``i_run`` high in ``c``) is in stage ``s`` in cycle
 ``c + s - 1``. The lane has no ``R(k,k)`` input. It reads ``R(k,k)`` times
@@ -516,13 +527,26 @@ Stage Work
 5     second level, one per bank, with unused banks cleared (34 bits)
 6     third level (35 bits), bound taken from the slot's buffer
 7     fourth level, the exact ``S`` (36 bits)
-8     arithmetic shift by ``g - 1``, the compares with the saturation
-      limits and with the bound, the last bit shifted out, and the choice
-      of the value to round
+8     arithmetic shift of ``4 S`` by ``g - 1`` (so a group shift of 1
+      doubles ``S``), the compares with the 23-bit saturation limits and
+      with the bound, the last bit shifted out, and the choice of the value
+      to round
 9     add of the last bit, then the sideband (SFBC swap, zeros for fill REs
-      and positions at or above the rank)
+      and positions at or above the rank, the record's PED shift)
 10    ``o_sb`` valid
 ===== =====================================================================
+
+The priors run beside the rotation in ``lcw_rot_apr``, from the same tap.
+The prior group, the job's mode, rank, wanted layer and modulations, the
+record's layer map and the weight ``(Y, u)`` are copied at the tap (stage 0).
+In stage 3 each position picks its layer's window of the group, as the layer
+map and the layers' bit counts place it, and forms magnitude, sign and the
+non-zero flag of each bit. Fourteen 7x16 multipliers then convert the 40
+magnitudes over the three cycles of the slot (operands in stages 4 to 6,
+products in 5 to 7, rounding by ``u`` in 6 to 8), and ``o_apr`` loads in stage
+9, beside ``o_sb``. An ungated flag forces ``o_apr`` to zero for REs without
+priors and fill REs, and every prior register sits behind one of six gates
+that open only for REs of prior jobs.
 
 The fourth level took the stage that held the rounding add in 1.1. We now
 round with the last bit shifted out, as Stage timing describes, and add it in
