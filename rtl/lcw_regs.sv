@@ -52,6 +52,7 @@ module lcw_regs
   localparam int unsigned RANK_W = 2;
   localparam int unsigned MODS_W = 2 * LAYER_N;
   localparam int unsigned MODX_LSB = 24;
+  localparam int unsigned APR_BIT = 28;
   localparam int unsigned DONE_COUNT_W = 16;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CYCLES + 1);
 
@@ -251,6 +252,7 @@ module lcw_regs
   logic      [       TAG_W-1:0]                   tag_r;
   logic      [      MODS_W-1:0]                   mods_r;
   logic      [     LAYER_N-1:0]                   modx_r;
+  logic                                           apr_r;
   logic      [        RE_W-1:0]                   re_count_r;
   logic      [        GS_W-1:0]                   group_size_r;
   logic      [     SCALE_W-1:0]                   llr_scale_r;
@@ -264,6 +266,7 @@ module lcw_regs
   logic      [       TAG_W-1:0]                   tag_nxt;
   logic      [      MODS_W-1:0]                   mods_nxt;
   logic      [     LAYER_N-1:0]                   modx_nxt;
+  logic                                           apr_nxt;
   logic      [        RE_W-1:0]                   re_count_nxt;
   logic      [        GS_W-1:0]                   group_size_nxt;
   logic      [     SCALE_W-1:0]                   llr_scale_nxt;
@@ -437,6 +440,7 @@ module lcw_regs
     tag_nxt = tag_r;
     mods_nxt = mods_r;
     modx_nxt = modx_r;
+    apr_nxt = apr_r;
     re_count_nxt = re_count_r;
     group_size_nxt = group_size_r;
     llr_scale_nxt = llr_scale_r;
@@ -461,6 +465,7 @@ module lcw_regs
           end
           if (wr_strb[3]) begin
             modx_nxt = wr_data[MODX_LSB+:LAYER_N];
+            apr_nxt  = wr_data[APR_BIT];
           end
         end
         SEL_DESC_SIZE: begin
@@ -512,6 +517,7 @@ module lcw_regs
       tag_r <= '0;
       mods_r <= '0;
       modx_r <= '0;
+      apr_r <= 1'b0;
       re_count_r <= RE_W'(1);
       group_size_r <= GS_W'(1);
       llr_scale_r <= SCALE_W'(16'h0100);
@@ -530,6 +536,7 @@ module lcw_regs
       tag_r <= tag_nxt;
       mods_r <= mods_nxt;
       modx_r <= modx_nxt;
+      apr_r <= apr_nxt;
       re_count_r <= re_count_nxt;
       group_size_r <= group_size_nxt;
       llr_scale_r <= llr_scale_nxt;
@@ -560,6 +567,7 @@ module lcw_regs
   assign o_desc_valid = pending_r;
 
   always_comb begin
+    o_desc.apr = apr_r;
     o_desc.mode = lcw_mode_e'(mode_r);
     o_desc.rank_m1 = rank_m1_r;
     o_desc.ant2 = ant2_r;
@@ -735,6 +743,7 @@ module lcw_regs
         rd_data[15:8] = tag_r;
         rd_data[23:16] = mods_r;
         rd_data[MODX_LSB+:LAYER_N] = modx_r;
+        rd_data[APR_BIT] = apr_r;
       end
       SEL_DESC_SIZE: begin
         rd_data[15:0]  = re_count_r;
