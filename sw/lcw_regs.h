@@ -58,7 +58,11 @@
 #define LCW_ERR_SFBC_LONE      (1u << 10)
 #define LCW_ERR_JOB_CUT        (1u << 11)
 #define LCW_ERR_RX_HALF        (1u << 12)
-#define LCW_ERR_ALL            0x1FFFu
+#define LCW_ERR_APR_SHORT      (1u << 13)
+#define LCW_ERR_APR_LONG       (1u << 14)
+#define LCW_ERR_APR_START      (1u << 15)
+#define LCW_ERR_APR_CUT        (1u << 16)
+#define LCW_ERR_ALL            0x1FFFFu
 
 /* ERR_JOB */
 #define LCW_ERR_JOB_TAG_MASK 0xFFu
@@ -86,6 +90,9 @@
 #define LCW_CFG_MODX_SHIFT       24
 #define LCW_CFG_MODX_MASK        (0xFu << LCW_CFG_MODX_SHIFT)
 #define LCW_CFG_MODX(layer)      (1u << (LCW_CFG_MODX_SHIFT + (layer)))
+
+/* Priors on the prior stream. LCW_CFG leaves it clear, so a prior job ORs it in. */
+#define LCW_CFG_APR              (1u << 28)
 
 #define LCW_MODE_SU   0u
 #define LCW_MODE_MU   1u

@@ -39,7 +39,11 @@ module tb_regs;
   localparam int E_DESC = 0;
   localparam int E_BUSY = 1;
   localparam int E_RX_HALF = 12;
-  localparam int ERRORS = 13;
+  localparam int E_APR_SHORT = 13;
+  localparam int E_APR_LONG = 14;
+  localparam int E_APR_START = 15;
+  localparam int E_APR_CUT = 16;
+  localparam int ERRORS = 17;
   localparam logic [31:0] ERR_ALL = 32'((1 << ERRORS) - 1);
   localparam logic [31:0] VERSION = 32'h0001_0200;
   localparam int BEATS = 3;
@@ -288,6 +292,10 @@ module tb_regs;
         '{"ERR_STATUS", "SFBC_LONE", "LCW_ERR_SFBC_LONE", 32'(1 << 10)},
         '{"ERR_STATUS", "JOB_CUT", "LCW_ERR_JOB_CUT", 32'(1 << 11)},
         '{"ERR_STATUS", "RX_HALF", "LCW_ERR_RX_HALF", 32'(1 << E_RX_HALF)},
+        '{"ERR_STATUS", "APR_SHORT", "LCW_ERR_APR_SHORT", 32'(1 << E_APR_SHORT)},
+        '{"ERR_STATUS", "APR_LONG", "LCW_ERR_APR_LONG", 32'(1 << E_APR_LONG)},
+        '{"ERR_STATUS", "APR_START", "LCW_ERR_APR_START", 32'(1 << E_APR_START)},
+        '{"ERR_STATUS", "APR_CUT", "LCW_ERR_APR_CUT", 32'(1 << E_APR_CUT)},
         '{"ERR_STATUS", "every error", "LCW_ERR_ALL", 32'((1 << ERRORS) - 1)},
         '{"ERR_JOB", "tag", "LCW_ERR_JOB_TAG_MASK", 32'h0000_00FF},
         '{"ERR_JOB", "valid", "LCW_ERR_JOB_VALID", 32'h8000_0000},
@@ -318,6 +326,7 @@ module tb_regs;
         '{"DESC_CFG", "MODX", "LCW_CFG_MODX_MASK", 32'h0F00_0000},
         '{"DESC_CFG", "MODX of layer 0", "LCW_CFG_MODX(0)", 32'h0100_0000},
         '{"DESC_CFG", "MODX of layer 3", "LCW_CFG_MODX(3)", 32'h0800_0000},
+        '{"DESC_CFG", "APR", "LCW_CFG_APR", 32'h1000_0000},
         '{"DESC_CFG", "MODE single-user", "LCW_MODE_SU", 0},
         '{"DESC_CFG", "MODE multi-user", "LCW_MODE_MU", 1},
         '{"DESC_CFG", "MODE SFBC", "LCW_MODE_SFBC", 2},
@@ -520,6 +529,7 @@ module tb_regs;
   logic [7:0] m_tag;
   logic [7:0] m_mods;
   logic [3:0] m_modx;
+  logic m_apr;
   logic [15:0] m_re_count;
   logic [7:0] m_group_size;
   logic [15:0] m_scale;
@@ -636,6 +646,7 @@ module tb_regs;
     m_tag = 0;
     m_mods = 0;
     m_modx = 0;
+    m_apr = 0;
     m_re_count = 1;
     m_group_size = 1;
     m_scale = 16'h0100;
@@ -685,7 +696,10 @@ module tb_regs;
       R_ERR_STATUS: data[ERRORS-1:0] = m_err;
       R_ERR_JOB: data = {m_err_job_valid, 23'b0, m_err_job_tag};
       R_DONE_JOB: data = {m_done_count, 8'b0, m_done_tag};
-      R_CFG: data = {4'b0, m_modx, m_mods, m_tag, m_wanted, m_ant8, m_ant2, m_rank, m_mode};
+      R_CFG: begin
+        data = {4'b0, m_modx, m_mods, m_tag, m_wanted, m_ant8, m_ant2, m_rank, m_mode};
+        data[28] = m_apr;
+      end
       R_SIZE: data = {8'b0, m_group_size, m_re_count};
       R_LLR: data = {9'b0, m_clip, m_scale};
       R_L: data = l_word(l_index(addr));
@@ -729,6 +743,7 @@ module tb_regs;
 
   function automatic lcw_desc_t model_desc();
     lcw_desc_t d;
+    d.apr = m_apr;
     d.mode = lcw_mode_e'(m_mode);
     d.rank_m1 = m_rank;
     d.ant2 = m_ant2;
@@ -794,7 +809,10 @@ module tb_regs;
         end
         if (strb[1]) m_tag = data[15:8];
         if (strb[2]) m_mods = data[23:16];
-        if (strb[3]) m_modx = data[27:24];
+        if (strb[3]) begin
+          m_modx = data[27:24];
+          m_apr  = data[28];
+        end
       end
       R_SIZE: begin
         if (strb[0]) m_re_count[7:0] = data[7:0];
@@ -1254,7 +1272,7 @@ module tb_regs;
     };
     logic [31:0] values[16] = '{
         32'h0000_0005,
-        32'h0A39_A5CD,
+        32'h1A39_A5CD,
         32'h003C_BEEF,
         32'h0064_0180,
         32'h0000_0701,
@@ -1545,6 +1563,58 @@ module tb_regs;
     expect_read(A_ERR_JOB, 32'h8000_003E, OKAY, "tag of both");
     expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
     expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+  endtask
+
+  // Prior stream errors: sticky, W1C per byte, ERR_JOB and ERROR as for the other inputs, and
+  // the APR bit of DESC_CFG written through byte 3 alone
+  task automatic test_apr();
+    int id;
+    int resp;
+    settle();
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+    raise_error(E_APR_START, 8'h42);
+    expect_read(header_address("ERR_STATUS"), 32'h0000_8000, OKAY, "APR_START set");
+    expect_read(A_ERR_JOB, 32'h8000_0042, OKAY, "APR_START records its job's tag");
+    expect_read(A_IRQ_STATUS, 32'h0000_0004, OKAY, "ERROR raised by APR_START");
+    raise_error(E_APR_SHORT, 8'h43);
+    raise_error(E_APR_LONG, 8'h44);
+    raise_error(E_APR_CUT, 8'h45);
+    expect_read(A_ERR_STATUS, 32'h0001_E000, OKAY, "every prior error");
+    expect_read(A_ERR_JOB, 32'h8000_0042, OKAY, "ERR_JOB keeps the first error's tag");
+
+    id = write_nb(A_ERR_STATUS, 32'h0001_E000, 4'b0100, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_ERR_STATUS, 32'h0000_E000, OKAY, "W1C through byte 2 clears APR_CUT alone");
+    id = write_nb(A_ERR_STATUS, 32'h0000_A000, 4'b0010, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_ERR_STATUS, 32'h0000_4000, OKAY, "W1C through byte 1 clears APR_SHORT and START");
+    expect_write(A_ERR_STATUS, 32'h0000_4000, OKAY, "clear APR_LONG");
+    expect_read(A_ERR_JOB, 32'h0, OKAY, "ERR_JOB cleared with the last error");
+
+    // Two prior errors in one cycle share the tag
+    @(negedge clk);
+    err_set = ERRORS'(1 << E_APR_SHORT) | ERRORS'(1 << E_APR_CUT);
+    err_tag = 8'h7B;
+    @(negedge clk);
+    err_set = '0;
+    expect_read(A_ERR_STATUS, 32'h0001_2000, OKAY, "APR_SHORT and APR_CUT together");
+    expect_read(A_ERR_JOB, 32'h8000_007B, OKAY, "tag of both");
+    expect_write(A_ERR_STATUS, ERR_ALL, OKAY, "clear errors");
+    expect_write(A_IRQ_STATUS, 32'hF, OKAY, "clear interrupts");
+
+    // APR alone, then with MODX, and cleared by a byte 3 write
+    id = write_nb(A_DESC_CFG, 32'hFFFF_FFFF, 4'b1000, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_CFG, 32'h1F00_0000, OKAY, "APR and MODX written through byte 3");
+    id = write_nb(A_DESC_CFG, 32'h1000_0000, 4'b1000, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_CFG, 32'h1000_0000, OKAY, "APR alone");
+    id = write_nb(A_DESC_CFG, 32'h0000_0000, 4'b0111, 0, 0);
+    wait_write(id, resp);
+    expect_read(A_DESC_CFG, 32'h1000_0000, OKAY, "APR kept without byte 3");
+    expect_write(A_DESC_CFG, 32'h0, OKAY, "restore");
+    expect_read(A_DESC_CFG, 32'h0, OKAY, "APR cleared");
   endtask
 
   // Commit checks, each refusal and the accepted boundaries
@@ -2179,6 +2249,7 @@ module tb_regs;
     test_read_write_same_cycle();
     test_w1c_meets_set();
     test_rx_half();
+    test_apr();
     test_ant8();
     test_commit_checks();
     test_pending();
