@@ -34,6 +34,7 @@ rtl/lcw_chyp.sv
 rtl/lcw_align_match.sv
 rtl/lcw_align_rx.sv
 rtl/lcw_align_ch.sv
+rtl/lcw_align_apr.sv
 rtl/lcw_align.sv
 rtl/lcw_rot_buf.sv
 rtl/lcw_rot.sv

@@ -1,4 +1,4 @@
-// Input aligner: both stream receivers, the job queue and the record queue
+// Input aligner: the three stream receivers, the job queue and the record queue
 //
 // Committed jobs enter one ring in commit order, and each receiver keeps its
 // own position in it, so the channel stream can run jobs ahead of the RX
@@ -8,33 +8,39 @@
 module lcw_align
   import lcw_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_flush,
-    input  logic                                  i_rx_tvalid,
-    output logic                                  o_rx_tready,
-    input  logic      [ RX_DATA_W-1:0]            i_rx_tdata,
-    input  logic      [ RX_USER_W-1:0]            i_rx_tuser,
-    input  logic                                  i_rx_tlast,
-    input  logic                                  i_ch_tvalid,
-    output logic                                  o_ch_tready,
-    input  logic      [ CH_DATA_W-1:0]            i_ch_tdata,
-    input  logic      [ CH_USER_W-1:0]            i_ch_tuser,
-    input  logic                                  i_ch_tlast,
-    input  lcw_desc_t [     CTX_N-1:0]            i_ctx,
-    input  logic      [     CTX_N-1:0]            i_ctx_active,
-    input  logic                                  i_alloc_valid,
-    input  logic      [     CTX_W-1:0]            i_alloc_ctx,
-    output logic                                  o_grp_valid,
-    input  logic                                  i_grp_ready,
-    output lcw_grp_t                              o_grp,
-    input  logic      [ REC_PTR_W-1:0]            i_rec_loaded,
-    output logic                                  o_rec_skip,
-    input  logic      [LLR_BEAT_N-1:0]            i_credit_ok,
-    output lcw_slot_t                             o_adm,
-    output lcw_y_t    [     ANT_N-1:0][DIM_N-1:0] o_adm_y,
-    output logic      [     ERR_N-1:0]            o_err_set,
-    output logic      [     TAG_W-1:0]            o_err_tag
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_flush,
+    input  logic                                     i_rx_tvalid,
+    output logic                                     o_rx_tready,
+    input  logic         [ RX_DATA_W-1:0]            i_rx_tdata,
+    input  logic         [ RX_USER_W-1:0]            i_rx_tuser,
+    input  logic                                     i_rx_tlast,
+    input  logic                                     i_ch_tvalid,
+    output logic                                     o_ch_tready,
+    input  logic         [ CH_DATA_W-1:0]            i_ch_tdata,
+    input  logic         [ CH_USER_W-1:0]            i_ch_tuser,
+    input  logic                                     i_ch_tlast,
+    input  logic                                     i_apr_tvalid,
+    output logic                                     o_apr_tready,
+    input  logic         [APR_DATA_W-1:0]            i_apr_tdata,
+    input  logic         [APR_USER_W-1:0]            i_apr_tuser,
+    input  logic                                     i_apr_tlast,
+    input  lcw_desc_t    [     CTX_N-1:0]            i_ctx,
+    input  logic         [     CTX_N-1:0]            i_ctx_active,
+    input  logic                                     i_alloc_valid,
+    input  logic         [     CTX_W-1:0]            i_alloc_ctx,
+    output logic                                     o_grp_valid,
+    input  logic                                     i_grp_ready,
+    output lcw_grp_t                                 o_grp,
+    input  logic         [ REC_PTR_W-1:0]            i_rec_loaded,
+    output logic                                     o_rec_skip,
+    input  logic         [LLR_BEAT_N-1:0]            i_credit_ok,
+    output lcw_slot_t                                o_adm,
+    output lcw_y_t       [     ANT_N-1:0][DIM_N-1:0] o_adm_y,
+    output lcw_apr_grp_t                             o_adm_apr,
+    output logic         [     ERR_N-1:0]            o_err_set,
+    output logic         [     TAG_W-1:0]            o_err_tag
 );
 
   // Job sequence numbers wrap at more than twice the CTX_N + 1 jobs queued at once, so that an
@@ -48,36 +54,45 @@ module lcw_align
   } rec_entry_t;
 
   // Job ring
-  logic       [   RING_N-1:0][CTX_W-1:0] ring_r;
-  logic       [    JOB_W-1:0]            job_tail_r;
+  logic         [   RING_N-1:0][CTX_W-1:0] ring_r;
+  logic         [    JOB_W-1:0]            job_tail_r;
 
   // Record queue
-  rec_entry_t [    REC_N-1:0]            rec_q_r;
-  logic       [REC_PTR_W-1:0]            rec_wr_r;
-  logic       [REC_PTR_W-1:0]            rec_rd_r;
-  logic       [REC_PTR_W-1:0]            rec_wr_nxt;
-  logic       [REC_PTR_W-1:0]            rec_rd_nxt;
-  logic                                  rec_valid;
-  logic                                  rec_full;
-  logic                                  rec_pop;
-  logic                                  rec_push;
-  rec_entry_t                            rec_head;
+  rec_entry_t   [    REC_N-1:0]            rec_q_r;
+  logic         [REC_PTR_W-1:0]            rec_wr_r;
+  logic         [REC_PTR_W-1:0]            rec_rd_r;
+  logic         [REC_PTR_W-1:0]            rec_wr_nxt;
+  logic         [REC_PTR_W-1:0]            rec_rd_nxt;
+  logic                                    rec_valid;
+  logic                                    rec_full;
+  logic                                    rec_pop;
+  logic                                    rec_push;
+  rec_entry_t                              rec_head;
 
   // Group output
-  logic                                  grp_valid_r;
-  logic                                  ch_grp_valid;
-  logic                                  ch_grp_valid_nxt;
+  logic                                    grp_valid_r;
+  logic                                    ch_grp_valid;
+  logic                                    ch_grp_valid_nxt;
 
   // Receivers
-  logic       [    JOB_W-1:0]            ch_grp_job;
-  logic       [    JOB_W-1:0]            rx_job;
-  logic       [    JOB_W-1:0]            ch_job;
-  logic       [    ERR_N-1:0]            rx_err;
-  logic       [    TAG_W-1:0]            rx_err_tag;
-  logic       [    ERR_N-1:0]            ch_err;
-  logic       [    TAG_W-1:0]            ch_err_tag;
-  logic       [    ERR_N-1:0]            err_set_r;
-  logic       [    TAG_W-1:0]            err_tag_r;
+  logic         [    JOB_W-1:0]            ch_grp_job;
+  logic         [    JOB_W-1:0]            rx_job;
+  logic         [    JOB_W-1:0]            ch_job;
+  logic         [    ERR_N-1:0]            rx_err;
+  logic         [    TAG_W-1:0]            rx_err_tag;
+  logic         [    ERR_N-1:0]            ch_err;
+  logic         [    TAG_W-1:0]            ch_err_tag;
+  logic         [    ERR_N-1:0]            apr_err;
+  logic         [    TAG_W-1:0]            apr_err_tag;
+  logic         [    ERR_N-1:0]            err_set_r;
+
+  // Prior buffer head
+  logic                                    apr_valid;
+  logic         [    JOB_W-1:0]            apr_job;
+  logic                                    apr_grp_err;
+  lcw_apr_grp_t                            apr_grp;
+  logic                                    apr_pop;
+  logic         [    TAG_W-1:0]            err_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -144,8 +159,14 @@ module lcw_align
       .o_rec_pop   (rec_pop),
       .o_rec_skip  (o_rec_skip),
       .i_credit_ok (i_credit_ok),
+      .i_apr_valid (apr_valid),
+      .i_apr_job   (apr_job),
+      .i_apr_err   (apr_grp_err),
+      .i_apr_grp   (apr_grp),
+      .o_apr_pop   (apr_pop),
       .o_adm       (o_adm),
       .o_adm_y     (o_adm_y),
+      .o_adm_apr   (o_adm_apr),
       .o_job       (rx_job),
       .o_err_set   (rx_err),
       .o_err_tag   (rx_err_tag)
@@ -177,17 +198,45 @@ module lcw_align
       .o_err_tag      (ch_err_tag)
   );
 
-  // Errors of both inputs in one cycle: the tag of the lower bit's job
+  lcw_align_apr #(
+      .JOB_W(JOB_W)
+  ) u_apr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_apr_tvalid(i_apr_tvalid),
+      .o_apr_tready(o_apr_tready),
+      .i_apr_tdata (i_apr_tdata),
+      .i_apr_tuser (i_apr_tuser),
+      .i_apr_tlast (i_apr_tlast),
+      .i_ctx       (i_ctx),
+      .i_job_tail  (job_tail_r),
+      .i_job_alloc (i_alloc_valid),
+      .i_alloc_ctx (i_alloc_ctx),
+      .i_rx_job    (rx_job),
+      .o_grp_valid (apr_valid),
+      .o_grp_job   (apr_job),
+      .o_grp_err   (apr_grp_err),
+      .o_grp       (apr_grp),
+      .i_grp_pop   (apr_pop),
+      .o_err_set   (apr_err),
+      .o_err_tag   (apr_err_tag)
+  );
+
+  // Errors of the inputs in one cycle: the tag of the lowest bit's job. The prior input's bits
+  // are above every other.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       err_set_r <= '0;
       err_tag_r <= '0;
     end else begin
-      err_set_r <= rx_err | ch_err;
+      err_set_r <= rx_err | ch_err | apr_err;
       if (rx_err[ERR_RX_START:ERR_RX_SHORT] != '0 || (rx_err != '0 && ch_err == '0)) begin
         err_tag_r <= rx_err_tag;
       end else if (ch_err != '0) begin
         err_tag_r <= ch_err_tag;
+      end else if (apr_err != '0) begin
+        err_tag_r <= apr_err_tag;
       end
     end
   end
@@ -219,8 +268,9 @@ module lcw_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       grp_valid_r == (ch_grp_valid && !rec_full));
 
-  // Error bits of the two inputs never overlap
+  // Error bits of the inputs never overlap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rx_err & ch_err) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((rx_err | ch_err) & apr_err) == '0);
 `endif
 
 endmodule

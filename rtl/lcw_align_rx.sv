@@ -13,33 +13,39 @@ module lcw_align_rx
 #(
     parameter int unsigned JOB_W = 4
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_flush,
-    input  logic                                  i_rx_tvalid,
-    output logic                                  o_rx_tready,
-    input  logic      [ RX_DATA_W-1:0]            i_rx_tdata,
-    input  logic      [ RX_USER_W-1:0]            i_rx_tuser,
-    input  logic                                  i_rx_tlast,
-    input  lcw_desc_t [     CTX_N-1:0]            i_ctx,
-    input  logic      [     CTX_N-1:0]            i_ctx_active,
-    input  logic      [    RING_N-1:0][CTX_W-1:0] i_ring,
-    input  logic      [     JOB_W-1:0]            i_job_tail,
-    input  logic                                  i_job_alloc,
-    input  logic      [     CTX_W-1:0]            i_alloc_ctx,
-    input  logic                                  i_rec_valid,
-    input  logic      [     JOB_W-1:0]            i_rec_job,
-    input  logic                                  i_rec_err,
-    input  logic      [ REC_PTR_W-1:0]            i_rec_seq,
-    input  logic      [ REC_PTR_W-1:0]            i_rec_loaded,
-    output logic                                  o_rec_pop,
-    output logic                                  o_rec_skip,
-    input  logic      [LLR_BEAT_N-1:0]            i_credit_ok,
-    output lcw_slot_t                             o_adm,
-    output lcw_y_t    [     ANT_N-1:0][DIM_N-1:0] o_adm_y,
-    output logic      [     JOB_W-1:0]            o_job,
-    output logic      [     ERR_N-1:0]            o_err_set,
-    output logic      [     TAG_W-1:0]            o_err_tag
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_flush,
+    input  logic                                     i_rx_tvalid,
+    output logic                                     o_rx_tready,
+    input  logic         [ RX_DATA_W-1:0]            i_rx_tdata,
+    input  logic         [ RX_USER_W-1:0]            i_rx_tuser,
+    input  logic                                     i_rx_tlast,
+    input  lcw_desc_t    [     CTX_N-1:0]            i_ctx,
+    input  logic         [     CTX_N-1:0]            i_ctx_active,
+    input  logic         [    RING_N-1:0][CTX_W-1:0] i_ring,
+    input  logic         [     JOB_W-1:0]            i_job_tail,
+    input  logic                                     i_job_alloc,
+    input  logic         [     CTX_W-1:0]            i_alloc_ctx,
+    input  logic                                     i_rec_valid,
+    input  logic         [     JOB_W-1:0]            i_rec_job,
+    input  logic                                     i_rec_err,
+    input  logic         [ REC_PTR_W-1:0]            i_rec_seq,
+    input  logic         [ REC_PTR_W-1:0]            i_rec_loaded,
+    output logic                                     o_rec_pop,
+    output logic                                     o_rec_skip,
+    input  logic         [LLR_BEAT_N-1:0]            i_credit_ok,
+    input  logic                                     i_apr_valid,
+    input  logic         [     JOB_W-1:0]            i_apr_job,
+    input  logic                                     i_apr_err,
+    input  lcw_apr_grp_t                             i_apr_grp,
+    output logic                                     o_apr_pop,
+    output lcw_slot_t                                o_adm,
+    output lcw_y_t       [     ANT_N-1:0][DIM_N-1:0] o_adm_y,
+    output lcw_apr_grp_t                             o_adm_apr,
+    output logic         [     JOB_W-1:0]            o_job,
+    output logic         [     ERR_N-1:0]            o_err_set,
+    output logic         [     TAG_W-1:0]            o_err_tag
 );
 
   // A take waits for the handshake of the beat on the port, a step does not
@@ -61,6 +67,7 @@ module lcw_align_rx
     logic             ant2;
     logic             ant8;
     logic [1:0]       beats;
+    logic             apr;
     logic [RE_W-1:0]  index;
     logic [GS_W-1:0]  group_pos;
   } rx_state_t;
@@ -74,82 +81,89 @@ module lcw_align_rx
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
   localparam int unsigned Y_STAGES = OFS_ROT;
 
-  rx_state_t                                        state_r;
-  rx_state_t                                        pend_r;
-  rx_state_t                                        pend_nxt;
-  rx_state_t                                        cur;
-  act_e                                             act_r;
-  act_e                                             act_nxt;
-  lcw_slot_t                                        slot_pend_r;
-  lcw_slot_t                                        slot_nxt;
-  logic      [     ERR_N-1:0]                       err_pend_r;
-  logic      [     ERR_N-1:0]                       err_nxt;
-  logic      [     TAG_W-1:0]                       tag_pend_r;
-  logic                                             pop_pend_r;
-  logic                                             pop_nxt;
-  logic                                             drop_hold_pend_r;
-  logic                                             drop_hold_nxt;
-  logic                                             y_hold_pend_r;
-  logic                                             y_hold_nxt;
-  logic      [           1:0]                       grid_r;
-  logic                                             tready_r;
-  logic                                             exec;
-  logic                                             decide;
-  logic                                             skip;
+  rx_state_t                                           state_r;
+  rx_state_t                                           pend_r;
+  rx_state_t                                           pend_nxt;
+  rx_state_t                                           cur;
+  act_e                                                act_r;
+  act_e                                                act_nxt;
+  lcw_slot_t                                           slot_pend_r;
+  lcw_slot_t                                           slot_nxt;
+  logic         [     ERR_N-1:0]                       err_pend_r;
+  logic         [     ERR_N-1:0]                       err_nxt;
+  logic         [     TAG_W-1:0]                       tag_pend_r;
+  logic                                                pop_pend_r;
+  logic                                                pop_nxt;
+  logic                                                drop_hold_pend_r;
+  logic                                                drop_hold_nxt;
+  logic                                                y_hold_pend_r;
+  logic                                                y_hold_nxt;
+  logic                                                apr_pend_r;
+  logic                                                apr_nxt;
+  logic         [           1:0]                       grid_r;
+  logic                                                tready_r;
+  logic                                                exec;
+  logic                                                decide;
+  logic                                                skip;
 
   // LLR beats per RE of each context's job, set when the job is committed and zero before
-  logic      [     CTX_N-1:0][      1:0]            beats_r;
+  logic         [     CTX_N-1:0][      1:0]            beats_r;
 
   // Context state over every context number. Numbers from CTX_N up name no context and read
   // zero, so no read goes past the end of an array.
-  logic      [    RING_N-1:0]                       active_padded;
-  logic      [    RING_N-1:0][      1:0]            beats_padded;
+  logic         [    RING_N-1:0]                       active_padded;
+  logic         [    RING_N-1:0][      1:0]            beats_padded;
 
   // Hold register for the first beat of an eight-antenna RE
-  logic                                             hold_valid_r;
-  logic      [ RX_DATA_W-1:0]                       hold_data_r;
-  logic      [ RX_USER_W-1:0]                       hold_user_r;
-  logic                                             hold_last_r;
-  logic                                             hold_ready_r;
-  logic                                             hold_ready_nxt;
-  logic                                             hold_take;
-  logic                                             hold_valid_next;
-  logic                                             expect_pair;
-  logic                                             expect_pair_next;
+  logic                                                hold_valid_r;
+  logic         [ RX_DATA_W-1:0]                       hold_data_r;
+  logic         [ RX_USER_W-1:0]                       hold_user_r;
+  logic                                                hold_last_r;
+  logic                                                hold_ready_r;
+  logic                                                hold_ready_nxt;
+  logic                                                hold_take;
+  logic                                                hold_valid_next;
+  logic                                                expect_pair;
+  logic                                                expect_pair_next;
 
   // Queue search
-  logic      [     JOB_W-1:0]                       queue_head;
-  logic                                             queue_empty;
-  logic      [     CTX_W-1:0]                       head_ctx;
+  logic         [     JOB_W-1:0]                       queue_head;
+  logic                                                queue_empty;
+  logic         [     CTX_W-1:0]                       head_ctx;
   // Only the framing fields of a queued descriptor are read here
   // verilator lint_off UNUSEDSIGNAL
-  lcw_desc_t                                        head_desc;
+  lcw_desc_t                                           head_desc;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                             tag_hit;
-  logic                                             tag_hit_head;
+  logic                                                tag_hit;
+  logic                                                tag_hit_head;
 
   // Beat and slot checks
-  logic                                             beat_valid;
-  logic      [ RX_USER_W-1:0]                       beat_user;
-  logic                                             beat_start;
-  logic                                             beat_half;
-  logic                                             beat_last;
-  logic                                             second_start;
-  logic                                             second_half;
-  logic                                             last_re;
-  logic                                             group_end;
-  logic      [  LLR_BEAT_N:0]                       credit_by_beats;
-  logic      [ REC_PTR_W-1:0]                       rec_lead;
-  logic                                             rec_ok;
-  logic                                             rec_old;
-  logic      [     JOB_W-1:0]                       rec_age;
-  logic                                             slot_ok;
+  logic                                                beat_valid;
+  logic         [ RX_USER_W-1:0]                       beat_user;
+  logic                                                beat_start;
+  logic                                                beat_half;
+  logic                                                beat_last;
+  logic                                                second_start;
+  logic                                                second_half;
+  logic                                                last_re;
+  logic                                                group_end;
+  logic         [  LLR_BEAT_N:0]                       credit_by_beats;
+  logic         [ REC_PTR_W-1:0]                       rec_lead;
+  logic                                                rec_ok;
+  logic                                                rec_old;
+  logic         [     JOB_W-1:0]                       rec_age;
+  logic                                                slot_ok;
+  logic                                                apr_ok;
 
   // Received vector delay line
-  lcw_y_t    [  Y_STAGES-1:0][ANT_N-1:0][DIM_N-1:0] y_r;
-  lcw_y_t    [     ANT_N-1:0][DIM_N-1:0]            y_in;
-  lcw_y_t    [BEAT_ANT_N-1:0][DIM_N-1:0]            y_first;
-  lcw_y_t    [BEAT_ANT_N-1:0][DIM_N-1:0]            y_second;
+  lcw_y_t       [  Y_STAGES-1:0][ANT_N-1:0][DIM_N-1:0] y_r;
+  lcw_y_t       [     ANT_N-1:0][DIM_N-1:0]            y_in;
+  lcw_y_t       [BEAT_ANT_N-1:0][DIM_N-1:0]            y_first;
+  lcw_y_t       [BEAT_ANT_N-1:0][DIM_N-1:0]            y_second;
+
+  // Prior group delay line, beside the received vector's
+  lcw_apr_grp_t [  Y_STAGES-1:0]                       apr_r;
+  lcw_apr_grp_t                                        apr_in;
 
   assign queue_head = state_r.active ? state_r.job + 1'b1 : state_r.job;
 
@@ -200,6 +214,7 @@ module lcw_align_rx
       cur.ant2       = head_desc.ant2;
       cur.ant8       = head_desc.ant8;
       cur.beats      = beats_padded[head_ctx];
+      cur.apr        = head_desc.apr;
       cur.index      = '0;
       cur.group_pos  = '0;
     end
@@ -231,6 +246,9 @@ module lcw_align_rx
   assign slot_ok    = (grid_r == GRID_LAST) && credit_by_beats[cur.beats] &&
       active_padded[cur.ctx] && rec_ok;
 
+  // An RE of a prior job also needs its whole prior group at the head of the prior buffer
+  assign apr_ok = !cur.apr || (i_apr_valid && i_apr_job == cur.job);
+
   assign exec = !i_flush && ((act_r == ACT_STEP) || (tready_r && i_rx_tvalid));
   assign decide = !i_flush && (act_r == ACT_NONE) && beat_valid;
 
@@ -259,6 +277,7 @@ module lcw_align_rx
     pop_nxt = 1'b0;
     drop_hold_nxt = 1'b0;
     y_hold_nxt = hold_valid_r;
+    apr_nxt = 1'b0;
 
     is_re = state_r.active ? !beat_start : (beat_start && tag_hit_head);
     is_fill = beat_start && (state_r.active || (tag_hit && !tag_hit_head));
@@ -275,7 +294,7 @@ module lcw_align_rx
     lone = admit && job_last && cur.sfbc && !cur.index[0];
     raise = 1'b0;
 
-    if (decide && (admit || fill) && slot_ok) begin
+    if (decide && (admit || fill) && slot_ok && (fill || apr_ok)) begin
       // A one-beat RE found in the hold register is admitted from there
       act_nxt                = (admit && (cur.ant8 || !hold_valid_r)) ? ACT_TAKE : ACT_STEP;
       drop_hold_nxt          = hold_valid_r && !is_fill;
@@ -284,7 +303,7 @@ module lcw_align_rx
       slot_nxt.re_index      = cur.index;
       slot_nxt.job_last      = job_last;
       slot_nxt.parity        = cur.sfbc && cur.index[0];
-      slot_nxt.err           = fill || short_job || lone || i_rec_err;
+      slot_nxt.err           = fill || short_job || lone || i_rec_err || (cur.apr && i_apr_err);
       slot_nxt.fill          = fill;
       slot_nxt.rec           = i_rec_seq;
       slot_nxt.rec_last      = job_last || group_end;
@@ -295,6 +314,7 @@ module lcw_align_rx
       err_nxt[ERR_RX_START]  = is_fill && !state_r.active;
       err_nxt[ERR_RX_HALF]   = half_bad;
       pop_nxt                = slot_nxt.rec_last;
+      apr_nxt                = admit && cur.apr;
       pend_nxt               = cur;
       if (job_last) begin
         pend_nxt.active = 1'b0;
@@ -336,6 +356,7 @@ module lcw_align_rx
       pop_pend_r       <= 1'b0;
       drop_hold_pend_r <= 1'b0;
       y_hold_pend_r    <= 1'b0;
+      apr_pend_r       <= 1'b0;
       o_adm            <= '0;
       o_rec_skip       <= 1'b0;
     end else begin
@@ -348,6 +369,7 @@ module lcw_align_rx
       pop_pend_r       <= pop_nxt;
       drop_hold_pend_r <= drop_hold_nxt;
       y_hold_pend_r    <= y_hold_nxt;
+      apr_pend_r       <= apr_nxt;
       o_rec_skip       <= skip;
 
       if (exec) begin
@@ -413,6 +435,7 @@ module lcw_align_rx
   // A record of a finished job leaves the queue in a cycle without a slot
   assign skip        = rec_old && !exec && !i_flush;
   assign o_rec_pop   = (exec && pop_pend_r) || skip;
+  assign o_apr_pop   = exec && apr_pend_r;
   assign o_job       = state_r.job;
 
   // Errors of an executed beat or fill, registered by the aligner with those
@@ -445,6 +468,18 @@ module lcw_align_rx
   end
 
   assign o_adm_y = y_r[Y_STAGES-1];
+
+  // A fill RE and an RE of a job without priors carry zero priors
+  assign apr_in  = apr_pend_r ? i_apr_grp : '0;
+
+  always_ff @(posedge i_clk) begin
+    apr_r[0] <= apr_in;
+    for (int unsigned s = 1; s < Y_STAGES; s++) begin
+      apr_r[s] <= apr_r[s-1];
+    end
+  end
+
+  assign o_adm_apr = apr_r[Y_STAGES-1];
 
 `ifndef SYNTHESIS
   // A decided take is for a beat classified while held
@@ -480,6 +515,10 @@ module lcw_align_rx
   // The job queue never holds more jobs than contexts
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_job_tail - queue_head) <= JOB_W'(CTX_N));
+
+  // A prior group is taken only by an RE of its own job
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_apr_pop |-> i_apr_valid && i_apr_job == state_r.job);
 
   // Every job whose record is at the queue head has one to three LLR beats per RE, so no slot is
   // decided with beats 0

@@ -1,0 +1,403 @@
+// Prior stream receiver: group assembly, job framing and the three-group buffer
+//
+// Prior jobs enter a ring of their own at commit, so a start is matched only
+// against queued prior jobs. Beats are judged in their handshake cycle, with a
+// blind registered ready, and a beat that cannot be used yet (a start that cuts
+// a job or skips one, a start with the queue empty, a group's first beat with
+// the buffer full) waits in a one-beat hold register with the ready low. The
+// buffer holds three whole groups; the RX side takes its head at admission.
+module lcw_align_apr
+  import lcw_pkg::*;
+#(
+    parameter int unsigned JOB_W = 4
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic                          i_apr_tvalid,
+    output logic                          o_apr_tready,
+    input  logic         [APR_DATA_W-1:0] i_apr_tdata,
+    input  logic         [APR_USER_W-1:0] i_apr_tuser,
+    input  logic                          i_apr_tlast,
+    input  lcw_desc_t    [     CTX_N-1:0] i_ctx,
+    input  logic         [     JOB_W-1:0] i_job_tail,
+    input  logic                          i_job_alloc,
+    input  logic         [     CTX_W-1:0] i_alloc_ctx,
+    input  logic         [     JOB_W-1:0] i_rx_job,
+    output logic                          o_grp_valid,
+    output logic         [     JOB_W-1:0] o_grp_job,
+    output logic                          o_grp_err,
+    output lcw_apr_grp_t                  o_grp,
+    input  logic                          i_grp_pop,
+    output logic         [     ERR_N-1:0] o_err_set,
+    output logic         [     TAG_W-1:0] o_err_tag
+);
+
+  localparam int unsigned BUF_N = APR_BUF_GROUPS;
+  localparam int unsigned BUF_W = $clog2(BUF_N);
+  localparam int unsigned COUNT_W = $clog2(BUF_N + 1);
+  localparam int unsigned BEAT_BYTES = APR_DATA_W / PRIOR_W;
+  localparam int unsigned LLRS_W = $clog2(LLR_N + 1);
+  localparam int unsigned RING_W = CTX_W;
+  localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
+
+  typedef enum logic [1:0] {
+    APR_IDLE,
+    APR_RECV,
+    APR_ZERO
+  } apr_mode_e;
+
+  typedef struct packed {
+    apr_mode_e         mode;
+    logic              quiet;
+    logic [JOB_W-1:0]  pos;
+    logic [JOB_W-1:0]  job;
+    logic [TAG_W-1:0]  tag;
+    logic [RE_W-1:0]   remain;
+    logic [1:0]        group_beats;
+    logic [LLRS_W-1:0] llrs;
+    logic [1:0]        beat;
+  } apr_state_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic             err;
+  } apr_meta_t;
+
+  // LLRs of every RE of a job, as job_beats counts them
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LLRS_W-1:0] job_llrs(lcw_desc_t desc);
+    int unsigned llrs;
+    llrs = 0;
+    case (desc.mode)
+      MODE_SU: begin
+        for (int unsigned l = 0; l < LAYER_N; l++) begin
+          if (l <= 32'(desc.rank_m1)) llrs += mod_bits(desc.mods[l]);
+        end
+      end
+      MODE_MU: llrs = mod_bits(desc.mods[desc.wanted]);
+      default: llrs = mod_bits(desc.mods[0]);
+    endcase
+    return LLRS_W'(llrs);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [BUF_W-1:0] buf_next(logic [BUF_W-1:0] index);
+    return (index == BUF_W'(BUF_N - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // Prior job ring, with each job's sequence number in the aligner's job ring
+  logic         [    RING_N-1:0][CTX_W-1:0] ring_r;
+  logic         [    RING_N-1:0][JOB_W-1:0] seq_r;
+  logic         [     JOB_W-1:0]            tail_r;
+
+  apr_state_t                               state_r;
+  apr_state_t                               state_nxt;
+  apr_state_t                               cur;
+  logic                                     tready_r;
+
+  // Queue search
+  logic         [     JOB_W-1:0]            queue_head;
+  logic                                     queue_empty;
+  // Only the framing fields of a queued descriptor are read here, and the search's own ring
+  // gives the context
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [     CTX_W-1:0]            head_ctx;
+  lcw_desc_t                                head_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                     tag_hit;
+  logic                                     tag_hit_head;
+
+  // Beat on the port or in the hold register
+  logic                                     hold_valid_r;
+  logic         [APR_DATA_W-1:0]            hold_data_r;
+  logic         [APR_USER_W-1:0]            hold_user_r;
+  logic                                     hold_last_r;
+  logic                                     hold_take;
+  logic                                     hold_valid_nxt;
+  logic                                     port_beat;
+  logic                                     beat_valid;
+  logic         [APR_DATA_W-1:0]            beat_data;
+  logic         [APR_USER_W-1:0]            beat_user;
+  logic                                     beat_last;
+  logic                                     beat_start;
+  logic                                     consume;
+
+  // Beat checks
+  logic                                     last_group;
+  logic                                     last_in_group;
+  logic         [     JOB_W-1:0]            rx_age;
+  logic                                     discard;
+  logic                                     room;
+  logic         [     ERR_N-1:0]            err_nxt;
+
+  // Buffer
+  lcw_apr_grp_t [     BUF_N-1:0]            slot_r;
+  apr_meta_t    [     BUF_N-1:0]            meta_r;
+  logic         [     BUF_W-1:0]            wr_r;
+  logic         [     BUF_W-1:0]            rd_r;
+  logic         [   COUNT_W-1:0]            count_r;
+  logic                                     write_beat;
+  logic                                     push;
+  logic                                     push_zero;
+  logic                                     push_err;
+  logic                                     drop;
+  logic         [     JOB_W-1:0]            head_age;
+
+  // Prior jobs in commit order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tail_r <= '0;
+      ring_r <= '0;
+      seq_r  <= '0;
+    end else if (i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr) begin
+      tail_r                     <= tail_r + 1'b1;
+      ring_r[tail_r[RING_W-1:0]] <= i_alloc_ctx;
+      seq_r[tail_r[RING_W-1:0]]  <= i_job_tail;
+    end
+  end
+
+  assign queue_head = (state_r.mode == APR_IDLE) ? state_r.pos : state_r.pos + 1'b1;
+
+  lcw_align_match #(
+      .JOB_W(JOB_W)
+  ) u_match (
+      .i_ctx      (i_ctx),
+      .i_ring     (ring_r),
+      .i_head     (queue_head),
+      .i_tail     (tail_r),
+      .i_tag      (beat_user[APR_USER_TAG+:TAG_W]),
+      .o_empty    (queue_empty),
+      .o_head_ctx (head_ctx),
+      .o_head_desc(head_desc),
+      .o_hit      (tag_hit),
+      .o_hit_head (tag_hit_head)
+  );
+
+  // Job of the next beat: the current one, or the oldest queued one when idle
+  always_comb begin
+    cur = state_r;
+    if (state_r.mode == APR_IDLE) begin
+      cur.job         = seq_r[queue_head[RING_W-1:0]];
+      cur.tag         = head_desc.tag;
+      cur.remain      = head_desc.re_count;
+      cur.group_beats = job_beats(head_desc);
+      cur.llrs        = job_llrs(head_desc);
+      cur.beat        = '0;
+    end
+  end
+
+  assign port_beat     = !hold_valid_r && tready_r && i_apr_tvalid;
+  assign beat_valid    = !i_flush && (hold_valid_r || port_beat);
+  assign beat_data     = hold_valid_r ? hold_data_r : i_apr_tdata;
+  assign beat_user     = hold_valid_r ? hold_user_r : i_apr_tuser;
+  assign beat_last     = hold_valid_r ? hold_last_r : i_apr_tlast;
+  assign beat_start    = beat_user[APR_USER_START];
+
+  assign last_group    = (cur.remain == RE_W'(1));
+  assign last_in_group = (cur.beat == cur.group_beats - 1'b1);
+  assign rx_age        = i_rx_job - cur.job;
+  assign discard       = (rx_age != '0) && (rx_age <= JOB_AGE_MAX);
+  assign room          = (count_r != COUNT_W'(BUF_N));
+
+  always_comb begin
+    logic data_beat;
+    logic raise;
+
+    state_nxt  = state_r;
+    consume    = 1'b0;
+    data_beat  = 1'b0;
+    write_beat = 1'b0;
+    push       = 1'b0;
+    push_zero  = 1'b0;
+    push_err   = 1'b0;
+    err_nxt    = '0;
+    raise      = 1'b0;
+
+    if (i_flush) begin
+      state_nxt = state_r;
+    end else if (state_r.mode == APR_ZERO) begin
+      // Zero groups, one per cycle while the buffer has room, none once the RX side has
+      // finished the job
+      if (discard) begin
+        state_nxt.mode = APR_IDLE;
+        state_nxt.pos  = state_r.pos + 1'b1;
+      end else if (room) begin
+        push             = 1'b1;
+        push_zero        = 1'b1;
+        push_err         = 1'b1;
+        state_nxt.remain = state_r.remain - 1'b1;
+        if (last_group) begin
+          state_nxt.mode = APR_IDLE;
+          state_nxt.pos  = state_r.pos + 1'b1;
+        end
+      end
+
+      // A beat behind an early TLAST is a missing start
+      if (beat_valid && !beat_start) begin
+        raise                  = !state_r.quiet && !queue_empty;
+        consume                = 1'b1;
+        err_nxt[ERR_APR_START] = raise;
+        state_nxt.quiet        = state_r.quiet || raise;
+      end
+    end else if (state_r.mode == APR_RECV && beat_valid && beat_start) begin
+      // Start inside a job: the group in progress and the rest are zero, then the start
+      // is judged again
+      err_nxt[ERR_APR_CUT] = 1'b1;
+      state_nxt.mode       = APR_ZERO;
+      state_nxt.beat       = '0;
+    end else if (state_r.mode == APR_RECV && beat_valid) begin
+      data_beat = 1'b1;
+    end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start) begin
+      raise                  = !state_r.quiet && !queue_empty;
+      consume                = 1'b1;
+      err_nxt[ERR_APR_START] = raise;
+      state_nxt.quiet        = state_r.quiet || raise;
+    end else if (state_r.mode == APR_IDLE && beat_valid && !queue_empty && !tag_hit &&
+                 !i_job_alloc) begin
+      // Start of no queued prior job, judged once no job is entering the queue
+      consume                = 1'b1;
+      err_nxt[ERR_APR_START] = 1'b1;
+      state_nxt.quiet        = 1'b1;
+    end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit && !tag_hit_head) begin
+      // Start of a later prior job: the oldest one gets zero groups
+      err_nxt[ERR_APR_START] = 1'b1;
+      state_nxt              = cur;
+      state_nxt.mode         = APR_ZERO;
+    end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit_head) begin
+      data_beat = 1'b1;
+    end
+
+    // Beat of the current group, the first one of a job included. A group's first beat
+    // needs a free buffer entry unless the job is discarded.
+    if (data_beat && (cur.beat != '0 || room || discard)) begin
+      consume         = 1'b1;
+      write_beat      = !discard;
+      state_nxt       = cur;
+      state_nxt.mode  = APR_RECV;
+      state_nxt.quiet = 1'b0;
+      if (beat_last && !(last_group && last_in_group)) begin
+        err_nxt[ERR_APR_SHORT] = 1'b1;
+        state_nxt.mode         = APR_ZERO;
+        state_nxt.beat         = '0;
+      end else if (last_in_group) begin
+        push             = !discard;
+        state_nxt.beat   = '0;
+        state_nxt.remain = cur.remain - 1'b1;
+        if (last_group) begin
+          err_nxt[ERR_APR_LONG] = !beat_last;
+          state_nxt.mode        = APR_IDLE;
+          state_nxt.pos         = cur.pos + 1'b1;
+          state_nxt.quiet       = !beat_last;
+        end
+      end else begin
+        state_nxt.beat = cur.beat + 1'b1;
+      end
+    end
+  end
+
+  assign hold_take      = port_beat && !consume;
+  assign hold_valid_nxt = hold_take || (hold_valid_r && !consume);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r       <= '0;
+      state_r.quiet <= 1'b1;
+      tready_r      <= 1'b0;
+      hold_valid_r  <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      tready_r     <= !hold_valid_nxt;
+      hold_valid_r <= hold_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_take) begin
+      hold_data_r <= i_apr_tdata;
+      hold_user_r <= i_apr_tuser;
+      hold_last_r <= i_apr_tlast;
+    end
+  end
+
+  // Buffer entries in order. The entry at the write index is assembled in place and counts
+  // only once its group is complete, so a flush, a reset or a discard drops a partial group
+  // whole.
+  assign head_age = i_rx_job - meta_r[rd_r].job;
+  assign drop     = (count_r != '0) && !i_grp_pop && (head_age != '0) && (head_age <= JOB_AGE_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wr_r    <= '0;
+      rd_r    <= '0;
+      count_r <= '0;
+    end else begin
+      if (push) begin
+        wr_r <= buf_next(wr_r);
+      end
+      if (i_grp_pop || drop) begin
+        rd_r <= buf_next(rd_r);
+      end
+      count_r <= count_r + COUNT_W'(push) - COUNT_W'(i_grp_pop || drop);
+    end
+  end
+
+  // Bytes past the job's LLR count read zero, and a group's first beat clears the later ones
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < LLR_N; j++) begin
+      if (push_zero) begin
+        slot_r[wr_r][j] <= '0;
+      end else if (write_beat && cur.beat == 2'(j / BEAT_BYTES)) begin
+        slot_r[wr_r][j] <= (LLRS_W'(j) < cur.llrs) ?
+            beat_data[PRIOR_W*(j%BEAT_BYTES)+:PRIOR_W] : '0;
+      end else if (write_beat && cur.beat == '0) begin
+        slot_r[wr_r][j] <= '0;
+      end
+    end
+    if (push) begin
+      meta_r[wr_r] <= '{job: cur.job, err: push_err};
+    end
+  end
+
+  assign o_apr_tready = tready_r && !i_flush && i_rst_n;
+  assign o_grp_valid  = (count_r != '0);
+  assign o_grp_job    = meta_r[rd_r].job;
+  assign o_grp_err    = meta_r[rd_r].err;
+  assign o_grp        = slot_r[rd_r];
+  assign o_err_set    = err_nxt;
+  assign o_err_tag    = cur.tag;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_apr_tready);
+
+  // The port is closed while a beat is held
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_valid_r |-> !tready_r);
+
+  // Buffer bounds: a pop finds a group, a push finds room, and a pop is never a drop
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_grp_pop |-> count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) push |-> room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(i_grp_pop && drop));
+
+  // The entries between the read and write indices are the counted ones
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      count_r == COUNT_W'((32'(wr_r) + BUF_N - 32'(rd_r)) % BUF_N) ||
+      (count_r == COUNT_W'(BUF_N) && wr_r == rd_r));
+
+  // A head entry holds until popped or dropped
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_grp_valid && !i_grp_pop && !drop |=> o_grp_valid && $stable(
+      o_grp
+  ) && $stable(
+      o_grp_job
+  ) && $stable(
+      o_grp_err
+  ));
+
+  // The prior job queue never holds more jobs than contexts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r - queue_head) <= JOB_W'(CTX_N));
+
+  // A zero group is always flagged, and a data group never is
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_err == push_zero);
+`endif
+
+endmodule
