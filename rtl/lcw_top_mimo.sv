@@ -113,9 +113,6 @@ module lcw_top_mimo
   lcw_soft_t                                chyp_soft;
   lcw_llrs_t                                llrs;
 
-  // Prior stream, not yet taken
-  assign o_apr_tready = 1'b0;
-
   lcw_regs u_regs (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -182,6 +179,9 @@ module lcw_top_mimo
       .o_job_done_tag    (job_done_tag)
   );
 
+  // Prior group of the admitted RE
+  lcw_apr_grp_t adm_apr;
+
   lcw_align u_align (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -196,6 +196,11 @@ module lcw_top_mimo
       .i_ch_tdata   (i_ch_tdata),
       .i_ch_tuser   (i_ch_tuser),
       .i_ch_tlast   (i_ch_tlast),
+      .i_apr_tvalid (i_apr_tvalid),
+      .o_apr_tready (o_apr_tready),
+      .i_apr_tdata  (i_apr_tdata),
+      .i_apr_tuser  (i_apr_tuser),
+      .i_apr_tlast  (i_apr_tlast),
       .i_ctx        (ctx),
       .i_ctx_active (ctx_active),
       .i_alloc_valid(alloc_valid),
@@ -208,6 +213,7 @@ module lcw_top_mimo
       .i_credit_ok  (credit_ok),
       .o_adm        (adm),
       .o_adm_y      (adm_y),
+      .o_adm_apr    (adm_apr),
       .o_err_set    (err_set),
       .o_err_tag    (err_tag)
   );
