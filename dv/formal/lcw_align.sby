@@ -21,7 +21,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top lcw_align_formal lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_ch.sv lcw_align.sv lcw_align_formal.sv
+read_slang --top lcw_align_formal lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_ch.sv lcw_align_apr.sv lcw_align.sv lcw_align_formal.sv
 prep -top lcw_align_formal
 
 [files]
@@ -29,5 +29,6 @@ prep -top lcw_align_formal
 ../../rtl/lcw_align_match.sv
 ../../rtl/lcw_align_rx.sv
 ../../rtl/lcw_align_ch.sv
+../../rtl/lcw_align_apr.sv
 ../../rtl/lcw_align.sv
 lcw_align_formal.sv

@@ -4,7 +4,9 @@
 // antennas. Jobs are numbered in
 // commit order, and one free record position (i_watch) stands for every record: the REs paired
 // with it must belong to the job and group it was sent for. Every check is a clocked property of
-// one expression, so the proof tool and the simulators read the same text.
+// one expression, so the proof tool and the simulators read the same text. While i_apr_rules is
+// set, the prior source keeps the framing rules and marks each group with its RE index and job
+// tag, which lets the properties follow every group to its RE.
 module lcw_align_formal
   import lcw_pkg::*;
 #(
@@ -13,6 +15,7 @@ module lcw_align_formal
     parameter int unsigned MAX_JOBS  = 2,
     parameter int unsigned CH_WAIT   = 2 * MAX_JOBS * MAX_RES + 16,
     parameter int unsigned RX_WAIT   = 12,
+    parameter int unsigned APR_WAIT  = 8,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
     input logic                       i_clk,
@@ -26,6 +29,11 @@ module lcw_align_formal
     input logic      [ CH_DATA_W-1:0] i_ch_tdata,
     input logic      [ CH_USER_W-1:0] i_ch_tuser,
     input logic                       i_ch_tlast,
+    input logic                       i_apr_tvalid,
+    input logic      [APR_DATA_W-1:0] i_apr_tdata,
+    input logic      [APR_USER_W-1:0] i_apr_tuser,
+    input logic                       i_apr_tlast,
+    input logic                       i_apr_rules,
     input lcw_desc_t [     CTX_N-1:0] i_ctx,
     input logic                       i_alloc_valid,
     input logic      [     CTX_W-1:0] i_alloc_ctx,
@@ -46,16 +54,18 @@ module lcw_align_formal
   localparam int unsigned REC_BUFFERS = 3;
   localparam int unsigned Y_DELAY = OFS_ROT - 1;
 
-  logic                             rx_tready;
-  logic                             ch_tready;
-  logic                             grp_valid;
-  lcw_grp_t                         grp;
-  logic                             rec_skip;
-  lcw_slot_t                        adm;
-  lcw_y_t    [ANT_N-1:0][DIM_N-1:0] adm_y;
-  logic      [ERR_N-1:0]            err_set;
-  logic      [TAG_W-1:0]            err_tag;
-  logic      [CTX_N-1:0]            active_r;
+  logic                                rx_tready;
+  logic                                ch_tready;
+  logic                                apr_tready;
+  lcw_apr_grp_t                        adm_apr;
+  logic                                grp_valid;
+  lcw_grp_t                            grp;
+  logic                                rec_skip;
+  lcw_slot_t                           adm;
+  lcw_y_t       [ANT_N-1:0][DIM_N-1:0] adm_y;
+  logic         [ERR_N-1:0]            err_set;
+  logic         [TAG_W-1:0]            err_tag;
+  logic         [CTX_N-1:0]            active_r;
 
   lcw_align u_align (
       .i_clk        (i_clk),
@@ -71,6 +81,11 @@ module lcw_align_formal
       .i_ch_tdata   (i_ch_tdata),
       .i_ch_tuser   (i_ch_tuser),
       .i_ch_tlast   (i_ch_tlast),
+      .i_apr_tvalid (i_apr_tvalid),
+      .o_apr_tready (apr_tready),
+      .i_apr_tdata  (i_apr_tdata),
+      .i_apr_tuser  (i_apr_tuser),
+      .i_apr_tlast  (i_apr_tlast),
       .i_ctx        (i_ctx),
       .i_ctx_active (active_r),
       .i_alloc_valid(i_alloc_valid),
@@ -83,12 +98,14 @@ module lcw_align_formal
       .i_credit_ok  (i_credit_ok),
       .o_adm        (adm),
       .o_adm_y      (adm_y),
+      .o_adm_apr    (adm_apr),
       .o_err_set    (err_set),
       .o_err_tag    (err_tag)
   );
 
   // Descriptor fields the framing reads
   typedef struct packed {
+    logic apr;
     lcw_mode_e mode;
     logic [1:0] rank_m1;
     logic ant2;
@@ -133,6 +150,7 @@ module lcw_align_formal
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
       ctx_view[c] = '{
+          apr: i_ctx[c].apr,
           mode: i_ctx[c].mode,
           rank_m1: i_ctx[c].rank_m1,
           ant2: i_ctx[c].ant2,
@@ -188,11 +206,13 @@ module lcw_align_formal
   // Handshakes
   logic rx_take;
   logic ch_take;
+  logic apr_take;
   logic grp_take;
   logic clear;
 
   assign rx_take  = i_rst_n && i_rx_tvalid && rx_tready;
   assign ch_take  = i_rst_n && i_ch_tvalid && ch_tready;
+  assign apr_take = i_rst_n && i_apr_tvalid && apr_tready;
   assign grp_take = i_rst_n && grp_valid && i_grp_ready;
   assign clear    = !i_rst_n || i_flush;
 
@@ -219,6 +239,7 @@ module lcw_align_formal
   logic [   CTX_N-1:0][ JOB_ID_W-1:0] job_r;
   logic [   CTX_N-1:0]                rx_queued_r;
   logic [   CTX_N-1:0]                ch_queued_r;
+  logic [   CTX_N-1:0]                apr_queued_r;
   logic [   CTX_N-1:0]                ended_r;
   logic [   CTX_N-1:0][  COUNT_W-1:0] groups_r;
   logic [   CTX_N-1:0][  COUNT_W-1:0] next_re_r;
@@ -289,14 +310,22 @@ module lcw_align_formal
   logic [CTX_N-1:0] rx_hits;
   logic [CTX_N-1:0] ch_hits;
   logic [CTX_N-1:0] rx_head;
+  logic             apr_start;
+  logic [TAG_W-1:0] apr_tag;
+  logic [CTX_N-1:0] apr_hits;
+  logic [CTX_N-1:0] apr_head;
 
   assign rx_start = i_rx_tuser[RX_USER_START];
   assign ch_start = i_ch_tuser[CH_USER_START];
-  assign rx_tag   = i_rx_tuser[RX_USER_TAG+:TAG_W];
-  assign ch_tag   = i_ch_tuser[CH_USER_TAG+:TAG_W];
-  assign rx_hits  = tag_hits(rx_queued_r, rx_tag, ctx_view);
-  assign ch_hits  = tag_hits(ch_queued_r, ch_tag, ctx_view);
-  assign rx_head  = oldest(rx_queued_r, job_r);
+  assign rx_tag = i_rx_tuser[RX_USER_TAG+:TAG_W];
+  assign ch_tag = i_ch_tuser[CH_USER_TAG+:TAG_W];
+  assign rx_hits = tag_hits(rx_queued_r, rx_tag, ctx_view);
+  assign ch_hits = tag_hits(ch_queued_r, ch_tag, ctx_view);
+  assign rx_head = oldest(rx_queued_r, job_r);
+  assign apr_start = i_apr_tuser[APR_USER_START];
+  assign apr_tag = i_apr_tuser[APR_USER_TAG+:TAG_W];
+  assign apr_hits = tag_hits(apr_queued_r, apr_tag, ctx_view);
+  assign apr_head = oldest(apr_queued_r, job_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,16 +337,20 @@ module lcw_align_formal
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
-      active_r    <= '0;
-      rx_queued_r <= '0;
-      ch_queued_r <= '0;
-      ended_r     <= '0;
+      active_r     <= '0;
+      rx_queued_r  <= '0;
+      ch_queued_r  <= '0;
+      apr_queued_r <= '0;
+      ended_r      <= '0;
     end else begin
       if (rx_take && rx_start) begin
         rx_queued_r <= after_start(rx_queued_r, rx_hits, job_r);
       end
       if (ch_take && ch_start) begin
         ch_queued_r <= after_start(ch_queued_r, ch_hits, job_r);
+      end
+      if (apr_take && apr_start) begin
+        apr_queued_r <= after_start(apr_queued_r, apr_hits, job_r);
       end
       if (adm.valid && adm.job_last) begin
         ended_r[adm.ctx] <= 1'b1;
@@ -326,10 +359,11 @@ module lcw_align_formal
         active_r[i_retire_ctx] <= 1'b0;
       end
       if (i_alloc_valid) begin
-        active_r[i_alloc_ctx]    <= 1'b1;
-        rx_queued_r[i_alloc_ctx] <= 1'b1;
-        ch_queued_r[i_alloc_ctx] <= 1'b1;
-        ended_r[i_alloc_ctx]     <= 1'b0;
+        active_r[i_alloc_ctx]     <= 1'b1;
+        rx_queued_r[i_alloc_ctx]  <= 1'b1;
+        ch_queued_r[i_alloc_ctx]  <= 1'b1;
+        apr_queued_r[i_alloc_ctx] <= ctx_view[i_alloc_ctx].apr;
+        ended_r[i_alloc_ctx]      <= 1'b0;
       end
     end
   end
@@ -415,6 +449,7 @@ module lcw_align_formal
 
   // The head job's first record is loaded, and credits and the context are there
   assign rx_ready_to_start = (rx_hits & rx_head) != '0 && groups_r[rx_head_ctx] != '0 &&
+      (!ctx_view[rx_head_ctx].apr || (i_apr_rules && apr_done_seen_r[rx_head_ctx] != '0)) &&
       REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) != '0 &&
       REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) <= REC_PTR_W'(REC_N) && i_credit_ok == '1;
 
@@ -435,29 +470,40 @@ module lcw_align_formal
   end
 
   // Stream beats, for the hold rules
-  logic                 rx_stall_r;
-  logic                 ch_stall_r;
-  logic [RX_DATA_W-1:0] rx_tdata_r;
-  logic [RX_USER_W-1:0] rx_tuser_r;
-  logic                 rx_tlast_r;
-  logic [CH_DATA_W-1:0] ch_tdata_r;
-  logic [CH_USER_W-1:0] ch_tuser_r;
-  logic                 ch_tlast_r;
+  logic                  rx_stall_r;
+  logic                  ch_stall_r;
+  logic                  apr_stall_r;
+  logic                  apr_rules_r;
+  logic [APR_DATA_W-1:0] apr_tdata_r;
+  logic [APR_USER_W-1:0] apr_tuser_r;
+  logic                  apr_tlast_r;
+  logic [ RX_DATA_W-1:0] rx_tdata_r;
+  logic [ RX_USER_W-1:0] rx_tuser_r;
+  logic                  rx_tlast_r;
+  logic [ CH_DATA_W-1:0] ch_tdata_r;
+  logic [ CH_USER_W-1:0] ch_tuser_r;
+  logic                  ch_tlast_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_stall_r <= 1'b0;
-      ch_stall_r <= 1'b0;
+      rx_stall_r  <= 1'b0;
+      ch_stall_r  <= 1'b0;
+      apr_stall_r <= 1'b0;
     end else begin
-      rx_stall_r <= i_rx_tvalid && !rx_tready;
-      ch_stall_r <= i_ch_tvalid && !ch_tready;
+      rx_stall_r  <= i_rx_tvalid && !rx_tready;
+      ch_stall_r  <= i_ch_tvalid && !ch_tready;
+      apr_stall_r <= i_apr_tvalid && !apr_tready;
     end
-    rx_tdata_r <= i_rx_tdata;
-    rx_tuser_r <= i_rx_tuser;
-    rx_tlast_r <= i_rx_tlast;
-    ch_tdata_r <= i_ch_tdata;
-    ch_tuser_r <= i_ch_tuser;
-    ch_tlast_r <= i_ch_tlast;
+    apr_rules_r <= i_apr_rules;
+    apr_tdata_r <= i_apr_tdata;
+    apr_tuser_r <= i_apr_tuser;
+    apr_tlast_r <= i_apr_tlast;
+    rx_tdata_r  <= i_rx_tdata;
+    rx_tuser_r  <= i_rx_tuser;
+    rx_tlast_r  <= i_rx_tlast;
+    ch_tdata_r  <= i_ch_tdata;
+    ch_tuser_r  <= i_ch_tuser;
+    ch_tlast_r  <= i_ch_tlast;
   end
 
   // The last two RX beats taken, and the admission record and expected vector
@@ -506,9 +552,95 @@ module lcw_align_formal
     end
   end
 
+  // Prior flag and tag of each admitted RE's job, kept since its context may be reused before the
+  // vector leaves
+  logic [Y_DELAY-1:0]            apr_hist_r;
+  logic [Y_DELAY-1:0][TAG_W-1:0] tag_hist_r;
+
   always_ff @(posedge i_clk) begin
     adm_hist_r <= {adm_hist_r[Y_DELAY-2:0], clear ? '0 : adm};
+    apr_hist_r <= {apr_hist_r[Y_DELAY-2:0], ctx_view[adm.ctx].apr};
+    tag_hist_r <= {tag_hist_r[Y_DELAY-2:0], ctx_view[adm.ctx].tag};
     y_expect_r <= {y_expect_r[Y_DELAY-2:0], y_expect};
+  end
+
+  // Prior source position under the rules: the job in progress, its beats left, the beat of the
+  // group and the RE. Groups complete per context count the REs whose prior group is in.
+  logic                          apr_in_job_r;
+  logic [CTX_W-1:0]              apr_ctx_r;
+  logic [      8:0]              apr_left_r;
+  logic [      1:0]              apr_beat_r;
+  logic [ RE_W-1:0]              apr_re_r;
+  logic [CTX_N-1:0][COUNT_W-1:0] apr_done_r;
+  logic [CTX_N-1:0][COUNT_W-1:0] apr_done_seen_r;
+  logic [CTX_W-1:0]              apr_head_ctx;
+  logic [CTX_W-1:0]              apr_beat_ctx;
+  logic [      1:0]              apr_group_beats;
+  logic [      8:0]              apr_job_beats;
+  logic                          apr_group_end;
+
+  always_comb begin
+    apr_head_ctx = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (apr_head[c]) begin
+        apr_head_ctx = CTX_W'(c);
+      end
+    end
+  end
+
+  assign apr_beat_ctx = apr_in_job_r ? apr_ctx_r : apr_head_ctx;
+  assign apr_group_beats = job_beats(i_ctx[apr_beat_ctx]);
+  assign apr_job_beats = 9'(apr_group_beats) * 9'(i_ctx[apr_beat_ctx].re_count);
+  assign apr_group_end = (apr_in_job_r ? apr_beat_r : 2'd0) == apr_group_beats - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    apr_done_seen_r <= apr_done_r;
+    if (clear) begin
+      apr_in_job_r <= 1'b0;
+      apr_beat_r   <= '0;
+      apr_re_r     <= '0;
+      apr_left_r   <= '0;
+    end else if (apr_take && i_apr_rules) begin
+      apr_ctx_r    <= apr_beat_ctx;
+      apr_in_job_r <= !i_apr_tlast;
+      apr_left_r   <= (apr_in_job_r ? apr_left_r : apr_job_beats) - 1'b1;
+      apr_beat_r   <= apr_group_end ? '0 : (apr_in_job_r ? apr_beat_r : '0) + 1'b1;
+      if (!apr_in_job_r) begin
+        apr_re_r <= RE_W'(apr_group_end);
+      end else if (apr_group_end) begin
+        apr_re_r <= apr_re_r + 1'b1;
+      end
+    end
+    for (int c = 0; c < CTX_N; c++) begin
+      if (clear || (i_alloc_valid && i_alloc_ctx == CTX_W'(c))) begin
+        apr_done_r[c] <= '0;
+      end else if (apr_take && i_apr_rules && apr_group_end && apr_beat_ctx == CTX_W'(c)) begin
+        apr_done_r[c] <= apr_done_r[c] + 1'b1;
+      end
+    end
+  end
+
+  // Prior groups in the aligner whose RE is not yet admitted
+  logic [COUNT_W+3:0] apr_pending;
+
+  always_comb begin
+    apr_pending = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (active_r[c] && !ended_r[c] && ctx_view[c].apr) begin
+        apr_pending = apr_pending + (COUNT_W + 4)'(apr_done_r[c] - next_re_r[c]);
+      end
+    end
+  end
+
+  // Waits of a prior beat under the rules, counted while fewer than three groups are pending
+  logic [WAIT_W-1:0] apr_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_apr_tvalid || apr_take || !i_apr_rules) begin
+      apr_wait_r <= '0;
+    end else if (apr_pending < (COUNT_W + 4)'(APR_BUF_GROUPS) && apr_wait_r != '1) begin
+      apr_wait_r <= apr_wait_r + 1'b1;
+    end
   end
 
   // Environment
@@ -529,6 +661,30 @@ module lcw_align_formal
 
   m_ch_quiet_in_reset :
   assume property (@(posedge i_clk) i_rst_n || !i_ch_tvalid);
+
+  m_apr_quiet_in_reset :
+  assume property (@(posedge i_clk) i_rst_n || !i_apr_tvalid);
+
+  m_apr_held :
+  assume property (@(posedge i_clk) !i_rst_n || !apr_stall_r ||
+    (i_apr_tvalid && i_apr_tdata == apr_tdata_r && i_apr_tuser == apr_tuser_r &&
+     i_apr_tlast == apr_tlast_r));
+
+  // The rules are chosen in reset
+  m_apr_rules_held :
+  assume property (@(posedge i_clk) !i_rst_n || !started_r || i_apr_rules == apr_rules_r);
+
+  // Under the rules a beat starts the oldest queued prior job, or continues the job in progress
+  // with TLAST on its last beat, and a group's first beat carries its RE index and job tag
+  m_apr_rules_start :
+  assume property (@(posedge i_clk) !i_apr_rules || !i_apr_tvalid || apr_in_job_r ||
+    (apr_start && (apr_hits & apr_head) != '0 && i_apr_tlast == (apr_job_beats == 9'd1) &&
+     i_apr_tdata[15:0] == {ctx_view[apr_head_ctx].tag, 8'h00}));
+
+  m_apr_rules_body :
+  assume property (@(posedge i_clk) !i_apr_rules || !i_apr_tvalid || !apr_in_job_r ||
+    (!apr_start && i_apr_tlast == (apr_left_r == 9'd1) &&
+     (apr_beat_r != '0 || i_apr_tdata[15:0] == {ctx_view[apr_ctx_r].tag, apr_re_r[7:0]})));
 
   m_rx_held :
   assume property (@(posedge i_clk) !i_rst_n || !rx_stall_r ||
@@ -562,7 +718,8 @@ module lcw_align_formal
   m_retire_ended :
   assume property (@(posedge i_clk) !i_retire ||
     (i_rst_n && !i_flush && 32'(i_retire_ctx) < CTX_N && active_r[i_retire_ctx] &&
-     ended_r[i_retire_ctx] &&
+     ended_r[i_retire_ctx] && !apr_queued_r[i_retire_ctx] &&
+     !(apr_in_job_r && apr_ctx_r == i_retire_ctx) &&
      groups_r[i_retire_ctx] == group_count(
       ctx_view[i_retire_ctx]
   )));
@@ -593,6 +750,29 @@ module lcw_align_formal
 
   a_ch_closed :
   assert property (@(posedge i_clk) !ch_tready || (i_rst_n && !after_reset && !i_flush));
+
+  a_apr_closed :
+  assert property (@(posedge i_clk) !apr_tready || (i_rst_n && !after_reset && !i_flush));
+
+  // Every RE of a prior job leaves with its own prior group under the rules, and every other RE,
+  // a fill included, with zero priors
+  a_apr_group :
+  assert property (@(posedge i_clk) clear || !adm_hist_r[Y_DELAY-1].valid ||
+    adm_hist_r[Y_DELAY-1].fill || !apr_hist_r[Y_DELAY-1] || !i_apr_rules ||
+    (adm_apr[0] == adm_hist_r[Y_DELAY-1].re_index[7:0] && adm_apr[1] == tag_hist_r[Y_DELAY-1]));
+
+  a_apr_zero :
+  assert property (@(posedge i_clk) clear || !adm_hist_r[Y_DELAY-1].valid ||
+    !(adm_hist_r[Y_DELAY-1].fill || !apr_hist_r[Y_DELAY-1]) || adm_apr == '0);
+
+  // No prior error under the rules
+  a_apr_no_error :
+  assert property (@(posedge i_clk) clear || !i_apr_rules ||
+    err_set[ERR_APR_CUT:ERR_APR_SHORT] == '0);
+
+  // A prior beat under the rules is taken within its bound while fewer than three groups wait
+  a_apr_taken :
+  assert property (@(posedge i_clk) !i_rst_n || apr_wait_r < WAIT_W'(APR_WAIT));
 
   // Groups go to jobs that hold a context, no more than the job's count
   a_group_job :
@@ -678,6 +858,14 @@ module lcw_align_formal
 
   c_half_error :
   cover property (@(posedge i_clk) i_rst_n && err_set[ERR_RX_HALF]);
+
+  c_apr_group :
+  cover property (@(posedge i_clk) i_rst_n && adm_hist_r[Y_DELAY-1].valid &&
+    !adm_hist_r[Y_DELAY-1].fill && apr_hist_r[Y_DELAY-1] && i_apr_rules &&
+    adm_hist_r[Y_DELAY-1].re_index != '0);
+
+  c_apr_error :
+  cover property (@(posedge i_clk) i_rst_n && err_set[ERR_APR_SHORT]);
 
   c_later_job_start :
   cover property (@(posedge i_clk) ch_take && ch_start && (ch_hits & oldest(

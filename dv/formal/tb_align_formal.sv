@@ -13,6 +13,7 @@ module tb_align_formal;
     int unsigned      groups;
     int unsigned      re_beats;
     int unsigned      grp_beats;
+    int unsigned      apr_beats;
   } job_t;
 
   logic                         i_clk;
@@ -26,6 +27,11 @@ module tb_align_formal;
   logic        [ CH_DATA_W-1:0] i_ch_tdata;
   logic        [ CH_USER_W-1:0] i_ch_tuser;
   logic                         i_ch_tlast;
+  logic                         i_apr_tvalid;
+  logic        [APR_DATA_W-1:0] i_apr_tdata;
+  logic        [APR_USER_W-1:0] i_apr_tuser;
+  logic                         i_apr_tlast;
+  logic                         i_apr_rules;
   lcw_desc_t   [     CTX_N-1:0] i_ctx;
   logic                         i_alloc_valid;
   logic        [     CTX_W-1:0] i_alloc_ctx;
@@ -36,8 +42,14 @@ module tb_align_formal;
   logic        [LLR_BEAT_N-1:0] i_credit_ok;
   logic        [ REC_PTR_W-1:0] i_watch;
 
-  job_t                         rx_jobs         [    $];
-  job_t                         ch_jobs         [    $];
+  job_t                         rx_jobs          [    $];
+  job_t                         ch_jobs          [    $];
+  job_t                         apr_jobs         [    $];
+  int unsigned                  apr_pos;
+  logic                         apr_new;
+  int unsigned                  seen_apr_groups;
+  int unsigned                  seen_apr_errors;
+  int unsigned                  longest_apr_wait;
   int unsigned                  rx_pos;
   int unsigned                  ch_pos;
   int unsigned                  seen_pairs;
@@ -49,7 +61,7 @@ module tb_align_formal;
   int unsigned                  seen_half;
   int unsigned                  longest_ch_wait;
   int unsigned                  longest_rx_wait;
-  int unsigned                  allocs          [CTX_N];
+  int unsigned                  allocs           [CTX_N];
   logic                         in_flush;
 
   lcw_align_formal #(
@@ -68,6 +80,11 @@ module tb_align_formal;
       .i_ch_tdata   (i_ch_tdata),
       .i_ch_tuser   (i_ch_tuser),
       .i_ch_tlast   (i_ch_tlast),
+      .i_apr_tvalid (i_apr_tvalid),
+      .i_apr_tdata  (i_apr_tdata),
+      .i_apr_tuser  (i_apr_tuser),
+      .i_apr_tlast  (i_apr_tlast),
+      .i_apr_rules  (i_apr_rules),
       .i_ctx        (i_ctx),
       .i_alloc_valid(i_alloc_valid),
       .i_alloc_ctx  (i_alloc_ctx),
@@ -135,13 +152,17 @@ module tb_align_formal;
     i_flush = 1'b0;
     i_rx_tvalid = 1'b0;
     i_ch_tvalid = 1'b0;
+    i_apr_tvalid = 1'b0;
+    i_apr_rules = !i_apr_rules;
     i_alloc_valid = 1'b0;
     i_retire = 1'b0;
     i_rec_loaded = '0;
     rx_jobs.delete();
     ch_jobs.delete();
-    rx_pos = 0;
-    ch_pos = 0;
+    apr_jobs.delete();
+    rx_pos  = 0;
+    ch_pos  = 0;
+    apr_pos = 0;
     repeat (cycles) @(negedge i_clk);
     i_rst_n = 1'b1;
   endtask
@@ -213,6 +234,40 @@ module tb_align_formal;
     end
   endtask
 
+  // Next prior beat: one to three per group, the start flag on the job's first beat and TLAST on
+  // its last. A group's first beat carries its RE index and job tag. Without the rules, now and
+  // then a beat is lost or repeated, or TLAST, the start flag or the tag is wrong.
+  task automatic next_apr_beat();
+    job_t job;
+    job = apr_jobs[0];
+    for (int b = 0; b < APR_DATA_W; b++) begin
+      i_apr_tdata[b] = 1'($urandom);
+    end
+    if (apr_pos % job.apr_beats == 0) begin
+      i_apr_tdata[15:0] = {job.tag, 8'(apr_pos / job.apr_beats)};
+    end
+    i_apr_tuser = {(apr_pos == 0) ? job.tag : TAG_W'($urandom), 1'(apr_pos == 0)};
+    i_apr_tlast = apr_pos == job.apr_beats * job.res - 1;
+    if (!i_apr_rules) begin
+      case ($urandom_range(
+          199
+      ))
+        0: i_apr_tlast = 1'b1;
+        1: i_apr_tlast = 1'b0;
+        2: i_apr_tuser[APR_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
+        3: i_apr_tuser[APR_USER_START] = 1'b1;
+        4: if (apr_pos != 0) apr_pos--;
+        5: if (apr_pos + 1 < job.apr_beats * job.res) apr_pos++;
+        default: ;
+      endcase
+    end
+    apr_pos++;
+    if (apr_pos == job.apr_beats * job.res) begin
+      void'(apr_jobs.pop_front());
+      apr_pos = 0;
+    end
+  endtask
+
   // Inputs for one cycle, set at the falling edge from the harness's registered state
   task automatic drive_cycle();
     logic clear;
@@ -221,19 +276,24 @@ module tb_align_formal;
     i_flush = 1'b0;
     if (u_harness.flush_left_r != '0) begin
       i_flush = 1'b1;
-    end else if (u_harness.rst_n_hist_r[0] && !u_harness.flush_r && $urandom_range(2999) == 0) begin
+    end else if (u_harness.rst_n_hist_r[0] && !u_harness.flush_r && $urandom_range(
+            2999
+        ) == 0 && !(i_apr_rules && u_harness.apr_stall_r)) begin
       i_flush = 1'b1;
       seen_flush++;
       rx_jobs.delete();
       ch_jobs.delete();
-      rx_pos = 0;
-      ch_pos = 0;
+      apr_jobs.delete();
+      rx_pos  = 0;
+      ch_pos  = 0;
+      apr_pos = 0;
     end
     clear = i_flush;
 
     // Commit and retire
     i_alloc_valid = 1'b0;
     i_retire = 1'b0;
+    apr_new = 1'b0;
     if (!clear && $urandom_range(9) < 2) begin
       for (int c = 0; c < CTX_N; c++) begin
         if (!u_harness.active_r[c]) begin
@@ -247,8 +307,13 @@ module tb_align_formal;
           job.groups = (job.res + int'(i_ctx[c].group_size) - 1) / int'(i_ctx[c].group_size);
           job.re_beats = i_ctx[c].ant8 ? 2 : 1;
           job.grp_beats = i_ctx[c].ant8 ? 5 : 3;
+          job.apr_beats = int'(job_beats(i_ctx[c]));
           rx_jobs.push_back(job);
           ch_jobs.push_back(job);
+          if (i_ctx[c].apr) begin
+            apr_new = apr_jobs.size() == 0;
+            apr_jobs.push_back(job);
+          end
           break;
         end
       end
@@ -259,7 +324,8 @@ module tb_align_formal;
       for (int step = 0; step < CTX_N; step++) begin
         int unsigned c;
         c = (start + step) % CTX_N;
-        if (u_harness.active_r[c] && u_harness.ended_r[c] &&
+        if (u_harness.active_r[c] && u_harness.ended_r[c] && !u_harness.apr_queued_r[c] &&
+            !(u_harness.apr_in_job_r && u_harness.apr_ctx_r == CTX_W'(c)) &&
             u_harness.groups_r[c] == u_harness.group_count(
                 u_harness.ctx_view[c]
             )) begin
@@ -276,6 +342,14 @@ module tb_align_formal;
       if (rx_jobs.size() != 0 && $urandom_range(9) < 6) begin
         next_rx_beat();
         i_rx_tvalid = 1'b1;
+      end
+    end
+    if (!u_harness.apr_stall_r) begin
+      i_apr_tvalid = 1'b0;
+      // A job's start waits for the cycle after its commit, as the rules ask
+      if (apr_jobs.size() != 0 && !(apr_new && apr_pos == 0) && $urandom_range(9) < 8) begin
+        next_apr_beat();
+        i_apr_tvalid = 1'b1;
       end
     end
     if (!u_harness.ch_stall_r) begin
@@ -321,6 +395,16 @@ module tb_align_formal;
     if (int'(u_harness.rx_wait_r) > longest_rx_wait) begin
       longest_rx_wait <= int'(u_harness.rx_wait_r);
     end
+    if (int'(u_harness.apr_wait_r) > longest_apr_wait) begin
+      longest_apr_wait <= int'(u_harness.apr_wait_r);
+    end
+    if (u_harness.adm_hist_r[1].valid && !u_harness.adm_hist_r[1].fill &&
+        u_harness.apr_hist_r[1] && i_apr_rules) begin
+      seen_apr_groups <= seen_apr_groups + 1;
+    end
+    if (i_rst_n && u_harness.err_set[ERR_APR_CUT:ERR_APR_SHORT] != '0) begin
+      seen_apr_errors <= seen_apr_errors + 1;
+    end
     if (u_harness.pair_re) begin
       seen_pair_res <= seen_pair_res + 1;
     end
@@ -356,6 +440,13 @@ module tb_align_formal;
     seen_half = 0;
     longest_ch_wait = 0;
     longest_rx_wait = 0;
+    seen_apr_groups = 0;
+    seen_apr_errors = 0;
+    longest_apr_wait = 0;
+    i_apr_tdata = '0;
+    i_apr_tuser = '0;
+    i_apr_tlast = 1'b0;
+    i_apr_rules = 1'b0;
     i_watch = '0;
     i_retire_ctx = '0;
     i_alloc_ctx = '0;
@@ -385,9 +476,11 @@ module tb_align_formal;
     $display("%0d eight-antenna REs admitted, %0d RX_HALF errors", seen_pair_res, seen_half);
     $display("longest start waits: %0d cycles on the channel input, %0d on the RX input",
              longest_ch_wait, longest_rx_wait);
+    $display("%0d prior groups checked, %0d prior errors, longest prior beat wait %0d cycles",
+             seen_apr_groups, seen_apr_errors, longest_apr_wait);
     if (seen_pairs < 100 || seen_reused < 50 || seen_jobs < 500 || seen_starts < 500 ||
         seen_flush < 5 || longest_ch_wait < 8 || longest_rx_wait < 3 || seen_pair_res < 1000 ||
-        seen_half < 50) begin
+        seen_half < 50 || seen_apr_groups < 1000 || seen_apr_errors < 50) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
