@@ -430,6 +430,85 @@ module lcw_align_formal
     end
   end
 
+  // Prior source position under the rules: the job in progress, its beats left, the beat of the
+  // group and the RE. Groups complete per context count the REs whose prior group is in.
+  logic                          apr_in_job_r;
+  logic [CTX_W-1:0]              apr_ctx_r;
+  logic [      8:0]              apr_left_r;
+  logic [      1:0]              apr_beat_r;
+  logic [ RE_W-1:0]              apr_re_r;
+  logic [CTX_N-1:0][COUNT_W-1:0] apr_done_r;
+  logic [CTX_N-1:0][COUNT_W-1:0] apr_done_seen_r;
+  logic [CTX_W-1:0]              apr_head_ctx;
+  logic [CTX_W-1:0]              apr_beat_ctx;
+  logic [      1:0]              apr_group_beats;
+  logic [      8:0]              apr_job_beats;
+  logic                          apr_group_end;
+
+  always_comb begin
+    apr_head_ctx = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (apr_head[c]) begin
+        apr_head_ctx = CTX_W'(c);
+      end
+    end
+  end
+
+  assign apr_beat_ctx = apr_in_job_r ? apr_ctx_r : apr_head_ctx;
+  assign apr_group_beats = job_beats(i_ctx[apr_beat_ctx]);
+  assign apr_job_beats = 9'(apr_group_beats) * 9'(i_ctx[apr_beat_ctx].re_count);
+  assign apr_group_end = (apr_in_job_r ? apr_beat_r : 2'd0) == apr_group_beats - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    apr_done_seen_r <= apr_done_r;
+    if (clear) begin
+      apr_in_job_r <= 1'b0;
+      apr_beat_r   <= '0;
+      apr_re_r     <= '0;
+      apr_left_r   <= '0;
+    end else if (apr_take && i_apr_rules) begin
+      apr_ctx_r    <= apr_beat_ctx;
+      apr_in_job_r <= !i_apr_tlast;
+      apr_left_r   <= (apr_in_job_r ? apr_left_r : apr_job_beats) - 1'b1;
+      apr_beat_r   <= apr_group_end ? '0 : (apr_in_job_r ? apr_beat_r : '0) + 1'b1;
+      if (!apr_in_job_r) begin
+        apr_re_r <= RE_W'(apr_group_end);
+      end else if (apr_group_end) begin
+        apr_re_r <= apr_re_r + 1'b1;
+      end
+    end
+    for (int c = 0; c < CTX_N; c++) begin
+      if (clear || (i_alloc_valid && i_alloc_ctx == CTX_W'(c))) begin
+        apr_done_r[c] <= '0;
+      end else if (apr_take && i_apr_rules && apr_group_end && apr_beat_ctx == CTX_W'(c)) begin
+        apr_done_r[c] <= apr_done_r[c] + 1'b1;
+      end
+    end
+  end
+
+  // Prior groups in the aligner whose RE is not yet admitted
+  logic [COUNT_W+3:0] apr_pending;
+
+  always_comb begin
+    apr_pending = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (active_r[c] && !ended_r[c] && ctx_view[c].apr) begin
+        apr_pending = apr_pending + (COUNT_W + 4)'(apr_done_r[c] - next_re_r[c]);
+      end
+    end
+  end
+
+  // Waits of a prior beat under the rules, counted while fewer than three groups are pending
+  logic [WAIT_W-1:0] apr_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_apr_tvalid || apr_take || !i_apr_rules) begin
+      apr_wait_r <= '0;
+    end else if (apr_pending < (COUNT_W + 4)'(APR_BUF_GROUPS) && apr_wait_r != '1) begin
+      apr_wait_r <= apr_wait_r + 1'b1;
+    end
+  end
+
   // Waits of a start beat that carries a queued job's tag, counted in the cycles in which the QR
   // unit is ready (channel input), or the head job's first record is loaded and a credit is
   // there (RX input)
@@ -562,85 +641,6 @@ module lcw_align_formal
     apr_hist_r <= {apr_hist_r[Y_DELAY-2:0], ctx_view[adm.ctx].apr};
     tag_hist_r <= {tag_hist_r[Y_DELAY-2:0], ctx_view[adm.ctx].tag};
     y_expect_r <= {y_expect_r[Y_DELAY-2:0], y_expect};
-  end
-
-  // Prior source position under the rules: the job in progress, its beats left, the beat of the
-  // group and the RE. Groups complete per context count the REs whose prior group is in.
-  logic                          apr_in_job_r;
-  logic [CTX_W-1:0]              apr_ctx_r;
-  logic [      8:0]              apr_left_r;
-  logic [      1:0]              apr_beat_r;
-  logic [ RE_W-1:0]              apr_re_r;
-  logic [CTX_N-1:0][COUNT_W-1:0] apr_done_r;
-  logic [CTX_N-1:0][COUNT_W-1:0] apr_done_seen_r;
-  logic [CTX_W-1:0]              apr_head_ctx;
-  logic [CTX_W-1:0]              apr_beat_ctx;
-  logic [      1:0]              apr_group_beats;
-  logic [      8:0]              apr_job_beats;
-  logic                          apr_group_end;
-
-  always_comb begin
-    apr_head_ctx = '0;
-    for (int c = 0; c < CTX_N; c++) begin
-      if (apr_head[c]) begin
-        apr_head_ctx = CTX_W'(c);
-      end
-    end
-  end
-
-  assign apr_beat_ctx = apr_in_job_r ? apr_ctx_r : apr_head_ctx;
-  assign apr_group_beats = job_beats(i_ctx[apr_beat_ctx]);
-  assign apr_job_beats = 9'(apr_group_beats) * 9'(i_ctx[apr_beat_ctx].re_count);
-  assign apr_group_end = (apr_in_job_r ? apr_beat_r : 2'd0) == apr_group_beats - 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    apr_done_seen_r <= apr_done_r;
-    if (clear) begin
-      apr_in_job_r <= 1'b0;
-      apr_beat_r   <= '0;
-      apr_re_r     <= '0;
-      apr_left_r   <= '0;
-    end else if (apr_take && i_apr_rules) begin
-      apr_ctx_r    <= apr_beat_ctx;
-      apr_in_job_r <= !i_apr_tlast;
-      apr_left_r   <= (apr_in_job_r ? apr_left_r : apr_job_beats) - 1'b1;
-      apr_beat_r   <= apr_group_end ? '0 : (apr_in_job_r ? apr_beat_r : '0) + 1'b1;
-      if (!apr_in_job_r) begin
-        apr_re_r <= RE_W'(apr_group_end);
-      end else if (apr_group_end) begin
-        apr_re_r <= apr_re_r + 1'b1;
-      end
-    end
-    for (int c = 0; c < CTX_N; c++) begin
-      if (clear || (i_alloc_valid && i_alloc_ctx == CTX_W'(c))) begin
-        apr_done_r[c] <= '0;
-      end else if (apr_take && i_apr_rules && apr_group_end && apr_beat_ctx == CTX_W'(c)) begin
-        apr_done_r[c] <= apr_done_r[c] + 1'b1;
-      end
-    end
-  end
-
-  // Prior groups in the aligner whose RE is not yet admitted
-  logic [COUNT_W+3:0] apr_pending;
-
-  always_comb begin
-    apr_pending = '0;
-    for (int c = 0; c < CTX_N; c++) begin
-      if (active_r[c] && !ended_r[c] && ctx_view[c].apr) begin
-        apr_pending = apr_pending + (COUNT_W + 4)'(apr_done_r[c] - next_re_r[c]);
-      end
-    end
-  end
-
-  // Waits of a prior beat under the rules, counted while fewer than three groups are pending
-  logic [WAIT_W-1:0] apr_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (clear || !i_apr_tvalid || apr_take || !i_apr_rules) begin
-      apr_wait_r <= '0;
-    end else if (apr_pending < (COUNT_W + 4)'(APR_BUF_GROUPS) && apr_wait_r != '1) begin
-      apr_wait_r <= apr_wait_r + 1'b1;
-    end
   end
 
   // Environment

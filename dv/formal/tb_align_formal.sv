@@ -47,6 +47,9 @@ module tb_align_formal;
   job_t                         apr_jobs         [    $];
   int unsigned                  apr_pos;
   logic                         apr_new;
+  logic                         full_rate;
+  int                           cycle_count;
+  int                           adm_cycles       [    $];
   int unsigned                  seen_apr_groups;
   int unsigned                  seen_apr_errors;
   int unsigned                  longest_apr_wait;
@@ -186,7 +189,7 @@ module tb_align_formal;
       end
     end
     i_rx_tlast = rx_pos == beats - 1;
-    case ($urandom_range(
+    case (full_rate ? 99 : $urandom_range(
         99
     ))
       0: i_rx_tlast = 1'b1;
@@ -217,7 +220,7 @@ module tb_align_formal;
     end
     i_ch_tuser = {job.tag, 1'(group == job.groups - 1), 1'(ch_pos == 0)};
     i_ch_tlast = ch_pos % job.grp_beats == job.grp_beats - 1;
-    case ($urandom_range(
+    case (full_rate ? 99 : $urandom_range(
         99
     ))
       0: i_ch_tlast = 1'b1;
@@ -276,7 +279,7 @@ module tb_align_formal;
     i_flush = 1'b0;
     if (u_harness.flush_left_r != '0) begin
       i_flush = 1'b1;
-    end else if (u_harness.rst_n_hist_r[0] && !u_harness.flush_r && $urandom_range(
+    end else if (!full_rate && u_harness.rst_n_hist_r[0] && !u_harness.flush_r && $urandom_range(
             2999
         ) == 0 && !(i_apr_rules && u_harness.apr_stall_r)) begin
       i_flush = 1'b1;
@@ -294,7 +297,7 @@ module tb_align_formal;
     i_alloc_valid = 1'b0;
     i_retire = 1'b0;
     apr_new = 1'b0;
-    if (!clear && $urandom_range(9) < 2) begin
+    if (!clear && !full_rate && $urandom_range(9) < 2) begin
       for (int c = 0; c < CTX_N; c++) begin
         if (!u_harness.active_r[c]) begin
           job_t job;
@@ -339,7 +342,7 @@ module tb_align_formal;
     // Streams: a beat left waiting is held, otherwise a new one may follow
     if (!u_harness.rx_stall_r) begin
       i_rx_tvalid = 1'b0;
-      if (rx_jobs.size() != 0 && $urandom_range(9) < 6) begin
+      if (rx_jobs.size() != 0 && (full_rate || $urandom_range(9) < 6)) begin
         next_rx_beat();
         i_rx_tvalid = 1'b1;
       end
@@ -347,21 +350,23 @@ module tb_align_formal;
     if (!u_harness.apr_stall_r) begin
       i_apr_tvalid = 1'b0;
       // A job's start waits for the cycle after its commit, as the rules ask
-      if (apr_jobs.size() != 0 && !(apr_new && apr_pos == 0) && $urandom_range(9) < 8) begin
+      if (apr_jobs.size() != 0 && !(apr_new && apr_pos == 0) && (full_rate || $urandom_range(
+              9
+          ) < 8)) begin
         next_apr_beat();
         i_apr_tvalid = 1'b1;
       end
     end
     if (!u_harness.ch_stall_r) begin
       i_ch_tvalid = 1'b0;
-      if (ch_jobs.size() != 0 && $urandom_range(9) < 7) begin
+      if (ch_jobs.size() != 0 && (full_rate || $urandom_range(9) < 7)) begin
         next_ch_beat();
         i_ch_tvalid = 1'b1;
       end
     end
 
     // QR unit, rotation unit and credits
-    i_grp_ready = $urandom_range(9) < 6;
+    i_grp_ready = full_rate || $urandom_range(9) < 6;
     case ($urandom_range(
         19
     ))
@@ -370,15 +375,17 @@ module tb_align_formal;
       2: i_credit_ok = 3'b011;
       default: i_credit_ok = '1;
     endcase
+    if (full_rate) begin
+      i_credit_ok = '1;
+    end
     if (clear) begin
       i_rec_loaded = '0;
     end else begin
       i_rec_loaded = u_harness.loaded_r;
       if (u_harness.loaded_r != u_harness.sent_r &&
-          u_harness.buffers_held < REC_PTR_W'(3) &&
-          $urandom_range(
+          u_harness.buffers_held < REC_PTR_W'(3) && (full_rate || $urandom_range(
               9
-          ) < 7) begin
+          ) < 7)) begin
         i_rec_loaded = u_harness.loaded_r + 1'b1;
       end
     end
@@ -430,7 +437,70 @@ module tb_align_formal;
     end
   end
 
+  // One prior job of 24 REs in groups of six, three prior beats per RE, with every source
+  // presenting a beat in every cycle and nothing else holding the RX input back. From the second
+  // RE on, every RE must be admitted three cycles after the one before.
+  task automatic check_full_rate();
+    job_t job;
+    lcw_desc_t desc;
+    int late;
+    desc = '0;
+    desc.apr = 1'b1;
+    desc.mode = MODE_SU;
+    desc.rank_m1 = 2'd3;
+    desc.mods = {MOD_QAM256, MOD_QAM256, MOD_QAM256, MOD_QAM1024};
+    desc.tag = 8'h5A;
+    desc.re_count = RE_W'(MAX_RES);
+    desc.group_size = GS_W'(MAX_GROUP);
+    i_apr_rules = 1'b0;
+    reset_for(3);
+    @(negedge i_clk);
+    full_rate = 1'b1;
+    i_ctx[0] = desc;
+    job.ctx = '0;
+    job.tag = desc.tag;
+    job.res = MAX_RES;
+    job.groups = MAX_RES / MAX_GROUP;
+    job.re_beats = 1;
+    job.grp_beats = 3;
+    job.apr_beats = int'(job_beats(desc));
+    rx_jobs.push_back(job);
+    ch_jobs.push_back(job);
+    apr_jobs.push_back(job);
+    adm_cycles.delete();
+    i_alloc_valid = 1'b1;
+    i_alloc_ctx   = '0;
+    @(negedge i_clk);
+    for (int cycle = 0; cycle < 1000 && adm_cycles.size() < MAX_RES; cycle++) begin
+      drive_cycle();
+      @(negedge i_clk);
+    end
+    full_rate = 1'b0;
+    late = 0;
+    for (int re = 1; re < adm_cycles.size(); re++) begin
+      if (adm_cycles[re] - adm_cycles[re-1] != 3) begin
+        late++;
+      end
+    end
+    $display(
+        "full rate with three prior beats per RE: %0d REs, %0d cycles from the first to the last, %0d late",
+        adm_cycles.size(), adm_cycles[$] - adm_cycles[0], late);
+    if (job.apr_beats != 3 || adm_cycles.size() != MAX_RES || late != 0) begin
+      $display("TEST FAILED: prior job below full rate");
+      $fatal(1);
+    end
+  endtask
+
+  always @(posedge i_clk) begin
+    cycle_count <= cycle_count + 1;
+    if (full_rate && i_rst_n && u_harness.adm.valid && !u_harness.adm.fill) begin
+      adm_cycles.push_back(cycle_count);
+    end
+  end
+
   initial begin
+    full_rate = 1'b0;
+    cycle_count = 0;
     seen_pairs = 0;
     seen_jobs = 0;
     seen_flush = 0;
@@ -469,6 +539,7 @@ module tb_align_formal;
       drive_cycle();
       @(negedge i_clk);
     end
+    check_full_rate();
 
     $display(
         "%0d watched pairs (%0d in a reused context), %0d jobs ended, %0d RX starts, %0d flushes",
