@@ -1,8 +1,9 @@
 # Input aligner framing with jobs of at most four REs in groups of at most two, at two, four or
-# eight antennas, at most two jobs held in the package's twelve contexts, and a free watched record
-# position. Both tasks are bounded at 18 cycles from reset, which reaches the first REs of the first
-# jobs, a two-beat RE and an RX_HALF fill (cover steps 10 to 13). PDR did not close within the time
-# of a CI run.
+# eight antennas, at most two jobs held in the package's twelve contexts, a free watched record
+# position, and a prior stream that either keeps the framing rules or is free. Both tasks are
+# bounded at 18 cycles from reset, which reaches the first REs of the first jobs, a two-beat RE,
+# an RX_HALF fill (cover steps 10 to 13) and the second RE of a prior job with its prior group
+# (step 15). PDR did not close within the time of a CI run.
 [tasks]
 prove
 cover
@@ -13,9 +14,8 @@ prove: depth 18
 cover: mode cover
 cover: depth 18
 
-# Bitwuzla takes about two minutes here, two thirds of the time of ABC's bmc3. Split into three
-# tasks it took one minute each, with half as much processor time again, which gains nothing
-# while the packer's a_packet_tag task takes two minutes, so the proof stays whole.
+# Bitwuzla takes about six minutes here with the prior stream, most of it in the last two steps.
+# Without the prior stream it took about two minutes, two thirds of the time of ABC's bmc3.
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
