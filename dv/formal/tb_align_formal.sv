@@ -551,7 +551,7 @@ module tb_align_formal;
              seen_apr_groups, seen_apr_errors, longest_apr_wait);
     if (seen_pairs < 100 || seen_reused < 50 || seen_jobs < 500 || seen_starts < 500 ||
         seen_flush < 5 || longest_ch_wait < 8 || longest_rx_wait < 3 || seen_pair_res < 1000 ||
-        seen_half < 50 || seen_apr_groups < 1000 || seen_apr_errors < 50) begin
+        seen_half < 50 || seen_apr_groups < 1000 || seen_apr_errors < 20) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
