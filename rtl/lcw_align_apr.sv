@@ -1,7 +1,7 @@
 // Prior stream receiver: group assembly, job framing and the three-group buffer
 //
-// Prior jobs enter a ring of their own at commit, so a start is matched only
-// against queued prior jobs. Beats are judged in their handshake cycle, with a
+// Prior jobs enter a ring of their own at commit, with their tags, so a start
+// is matched only against queued prior jobs. Beats are judged in their handshake cycle, with a
 // blind registered ready, and a beat that cannot be used yet (a start that cuts
 // a job or skips one, a start with the queue empty, a group's first beat with
 // the buffer full) waits in a one-beat hold register with the ready low. The
@@ -89,6 +89,7 @@ module lcw_align_apr
   // Prior job ring, with each job's sequence number in the aligner's job ring
   logic         [    RING_N-1:0][CTX_W-1:0] ring_r;
   logic         [    RING_N-1:0][JOB_W-1:0] seq_r;
+  logic         [    RING_N-1:0][TAG_W-1:0] tag_r;
   logic         [     JOB_W-1:0]            tail_r;
 
   apr_state_t                               state_r;
@@ -98,13 +99,14 @@ module lcw_align_apr
 
   // Queue search
   logic         [     JOB_W-1:0]            queue_head;
+  logic         [     JOB_W-1:0]            queue_count;
   logic                                     queue_empty;
-  // Only the framing fields of a queued descriptor are read here, and the search's own ring
-  // gives the context
+  // Only the framing fields of a queued descriptor are read here
   // verilator lint_off UNUSEDSIGNAL
-  logic         [     CTX_W-1:0]            head_ctx;
   lcw_desc_t                                head_desc;
   // verilator lint_on UNUSEDSIGNAL
+  logic         [    RING_N-1:0]            tag_equal;
+  logic         [     CTX_N-1:0]            match;
   logic                                     tag_hit;
   logic                                     tag_hit_head;
 
@@ -150,36 +152,47 @@ module lcw_align_apr
       tail_r <= '0;
       ring_r <= '0;
       seq_r  <= '0;
+      tag_r  <= '0;
     end else if (i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr) begin
       tail_r                     <= tail_r + 1'b1;
       ring_r[tail_r[RING_W-1:0]] <= i_alloc_ctx;
       seq_r[tail_r[RING_W-1:0]]  <= i_job_tail;
+      tag_r[tail_r[RING_W-1:0]]  <= ctx_desc(i_ctx, i_alloc_ctx).tag;
     end
   end
 
   assign queue_head = (state_r.mode == APR_IDLE) ? state_r.pos : state_r.pos + 1'b1;
 
-  lcw_align_match #(
-      .JOB_W(JOB_W)
-  ) u_match (
-      .i_ctx      (i_ctx),
-      .i_ring     (ring_r),
-      .i_head     (queue_head),
-      .i_tail     (tail_r),
-      .i_tag      (beat_user[APR_USER_TAG+:TAG_W]),
-      .o_empty    (queue_empty),
-      .o_head_ctx (head_ctx),
-      .o_head_desc(head_desc),
-      .o_hit      (tag_hit),
-      .o_hit_head (tag_hit_head)
-  );
+  // Tag search over the tags kept at commit. A context can be reused while the prior stream
+  // still owes beats of its old job (a job that the RX side ended early), so we never match a
+  // start against a context's present tag. Only framing fields are read from the context.
+  always_comb begin
+    for (int unsigned e = 0; e < RING_N; e++) begin
+      tag_equal[e] = (tag_r[e] == beat_user[APR_USER_TAG+:TAG_W]);
+    end
+  end
+
+  assign queue_count = tail_r - queue_head;
+
+  always_comb begin
+    for (int unsigned k = 0; k < CTX_N; k++) begin
+      logic [RING_W-1:0] entry;
+      entry = queue_head[RING_W-1:0] + RING_W'(k);
+      match[k] = (JOB_W'(k) < queue_count) && tag_equal[entry];
+    end
+  end
+
+  assign queue_empty  = (queue_count == '0);
+  assign tag_hit      = |match;
+  assign tag_hit_head = match[0];
+  assign head_desc    = ctx_desc(i_ctx, ring_r[queue_head[RING_W-1:0]]);
 
   // Job of the next beat: the current one, or the oldest queued one when idle
   always_comb begin
     cur = state_r;
     if (state_r.mode == APR_IDLE) begin
       cur.job         = seq_r[queue_head[RING_W-1:0]];
-      cur.tag         = head_desc.tag;
+      cur.tag         = tag_r[queue_head[RING_W-1:0]];
       cur.remain      = head_desc.re_count;
       cur.group_beats = job_beats(head_desc);
       cur.llrs        = job_llrs(head_desc);
