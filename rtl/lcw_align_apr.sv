@@ -1,11 +1,10 @@
-// Prior stream receiver: group assembly, job framing and the three-group buffer
+// Prior stream receiver: job framing, group assembly and the three-group buffer
 //
-// Prior jobs enter a ring of their own at commit, with their tags, so a start
-// is matched only against queued prior jobs. Beats are judged in their handshake cycle, with a
-// blind registered ready, and a beat that cannot be used yet (a start that cuts
-// a job or skips one, a start with the queue empty, a group's first beat with
-// the buffer full) waits in a one-beat hold register with the ready low. The
-// buffer holds three whole groups; the RX side takes its head at admission.
+// Prior jobs enter a ring of their own at commit, with their tags, so a start is matched only
+// against queued prior jobs. The ready is a register that does not look at the beat, and a beat
+// is judged in its handshake cycle. A beat that cannot be used yet (a start that cuts or skips a
+// job, a start with no prior job queued, a group's first beat with the buffer full) waits in a
+// one-beat hold register with the ready low.
 module lcw_align_apr
   import lcw_pkg::*;
 #(
@@ -163,9 +162,9 @@ module lcw_align_apr
 
   assign queue_head = (state_r.mode == APR_IDLE) ? state_r.pos : state_r.pos + 1'b1;
 
-  // Tag search over the tags kept at commit. A context can be reused while the prior stream
-  // still owes beats of its old job (a job that the RX side ended early), so we never match a
-  // start against a context's present tag. Only framing fields are read from the context.
+  // Tag search. A context can be reused while the prior stream still owes beats of its old job
+  // (one that the RX side ended early), so starts are matched against the tags kept at commit
+  // and only framing fields are read from the context.
   always_comb begin
     for (int unsigned e = 0; e < RING_N; e++) begin
       tag_equal[e] = (tag_r[e] == beat_user[APR_USER_TAG+:TAG_W]);
