@@ -1,10 +1,11 @@
 // Input aligner: the three stream receivers, the job queue and the record queue
 //
-// Committed jobs enter one ring in commit order, and each receiver keeps its
-// own position in it, so the channel stream can run jobs ahead of the RX
-// stream. Every group sent to the QR unit leaves an entry in the record queue
-// (its job and error flag); the RX side takes a group's record from the queue
-// head, which also gives the record sequence number.
+// Committed jobs enter one ring in commit order, and the RX and channel receivers each keep
+// their own position in it, so the channel stream can run jobs ahead of the RX stream. The prior
+// receiver keeps a ring of prior jobs alone, and the RX side takes a prior group from its buffer
+// at admission. Every group sent to the QR unit leaves an entry in the record queue (its job and
+// error flag); the RX side takes a group's record from the queue head, which also gives the
+// record sequence number.
 module lcw_align
   import lcw_pkg::*;
 (
