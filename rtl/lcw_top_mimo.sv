@@ -179,9 +179,6 @@ module lcw_top_mimo
       .o_job_done_tag    (job_done_tag)
   );
 
-  // Prior group of the admitted RE
-  lcw_apr_grp_t adm_apr;
-
   lcw_align u_align (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
