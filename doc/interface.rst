@@ -330,8 +330,20 @@ dropping is silent from the start after reset, a flush and APR_LONG. When the
 RX stream ends a job with priors early, the job's remaining prior beats are
 framed, checked and discarded up to its last beat or the next start, as the
 channel input discards its packets, and only the prior errors that they show
-are raised. A fill RE has zero priors. The prior input takes at most one beat
-per cycle.
+are raised. A fill RE has zero priors.
+
+The prior input takes at most one beat per cycle. Its ready is registered and
+does not look at the beat, so a beat is judged in the cycle it is taken. A
+beat that can't be used yet is taken into a hold register of one beat and the
+ready then stays low until it is used: a start inside a job, a start that
+skips queued jobs, a start while no job with priors is queued (it waits there
+until one is committed), and a group's first beat while three whole groups are
+held. A group counts as whole in the cycle after its last beat is taken, and
+its RE can be admitted two cycles after that handshake at the earliest. The
+input can therefore run at most three groups and one beat ahead of admission.
+Groups replaced by zeros after a cut or a skip are written one per cycle while
+there is room. Note that a job with priors whose prior beats are never sent,
+and that no later start skips, waits for them like any missing input.
 
 Errors
 ------
