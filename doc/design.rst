@@ -427,6 +427,21 @@ example, when no job is queued after reset, the head of the ring is entry 0,
 which names context 0, and its tag search matches nothing because the queue
 count is zero.
 
+The prior input (``lcw_align_apr``) keeps its own queue of the jobs with
+priors, filled at commit with each job's sequence number and tag, so that a
+context reused by a later job can't take an old job's start. It builds each
+group in place in a buffer of three groups (nine beats) and counts it only once
+its last beat is in, so a flush, a reset or a discard drops a partial group
+whole. Groups of jobs that the RX side has already ended are dropped from the
+head, one per cycle. The RX receiver admits an RE of a job with priors only
+while the buffer's head group belongs to that RE, and the group then leaves on
+``o_adm_apr`` through a delay line of three stages beside ``o_adm_y``. A group
+replaced by zeros sets the RE's error flag. Three groups are what three beats
+per RE need with a registered ready and a registered group-complete flag
+(design review P3). Note that the full-rate test also passes with two groups,
+because the source there starts ahead of the RX stream, so the third group is
+margin that the test does not measure. The aligner has no clock gates.
+
 Records and admission
 ---------------------
 
