@@ -629,3 +629,49 @@ prior stream's framing.
      - ``top_apr_stall``: output stalls while the prior stream pauses at the
        start of a job with priors and then resumes, every group bit-exact and
        none lost
+   * - P6
+     - A single-user or multi-user search job with priors on an all-zero
+       channel, for example 2x2 QPSK with ``NVI_M = 0x8000``, ``NVI_E = 16``,
+       scale 1.0 and priors -128, -102, -68 and +108 in group order. Exact
+       max-log MAP sends extrinsic 0 for every bit, and the block sends -108,
+       -108, -108 and 0. The lower stages and the redetection lanes slice by
+       distance alone, as the plan fixes, so with a zero or a tiny noise
+       weight the list and the flip paths below the top hold only values that
+       the priors rule out, and a prior outweighs every distance. With
+       consistent priors the same effect costs the a posteriori BER of 4x4
+       16-QAM 1.13 dB against max-log MAP at a mutual information of 0.5
+       (1.08 dB with another seed), against the target of 1.0 dB, and 2.51 dB
+       at 0.75. 2x2 256-QAM meets at 0.5 (0.62 dB).
+     - High
+     - Open. The lower stages and redetection lanes need a second value per
+       dimension, the sliced value with the label bits that have priors set
+       to their priors' signs, kept when its distance plus penalty is lower,
+       and the top stage must rank by distance plus penalty where its L
+       vector does not expand fully. On an earlier model of the same
+       arithmetic the second value brought the gaps at 0.75 to 0.62 and
+       0.85 dB, and both changes together to 0.63 and 0.54 dB and made every
+       mode exact on a zero channel. The lane pipeline must keep its eight
+       stages (Stage timing), so the second value does not fit as it stands.
+       The miss and the zero-channel cases are listed in the README's known
+       issues.
+     - ``make ber`` (the 4x4 16-QAM prior case at 0.5 misses, and the run
+       exits non-zero), the model's checks ``zero_channel_priors_search_modes``
+       and ``tiny_noise_weight_search_modes`` in ``dv/model/check_model.py``,
+       listed there as known failures
+   * - P7
+     - A four-layer 256-QAM job with priors (32 LLRs, two prior beats per RE)
+       whose decoder drops one prior beat of RE 3. The prior input frames
+       groups by count, so every later group of the job is formed from the
+       second beat of one RE and the first of the next, is used, and leaves
+       with no error flag. The job's end is seen at TLAST, one beat early,
+       which raises APR_SHORT and zeroes only the last group.
+     - Medium
+     - Open in this release. The prior stream has no boundary mark, unlike
+       the received vectors of eight-antenna REs (D7). A TUSER bit that
+       non-start beats leave unused could mark a group's first beat, as the
+       half flag does, and a mismatch would take the APR_SHORT path. The
+       weakness is listed in the README's known issues.
+     - ``top_apr_err_short_mid``: a group cut short in the middle of a job
+       zeroes and flags that group and the rest, bit-exact. No test drops a
+       beat inside a job that keeps its TLAST, because the outcome above is
+       what the interface allows
