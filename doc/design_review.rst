@@ -489,14 +489,16 @@ count and the output schedule.
        layer barely spans, so the target is missed on a normal multi-user
        channel that the accuracy mixes, all at equal power, did not contain.
      - Medium
-     - Open. The distances need more precision for a weak wanted layer. On the
-       model a PED shift of 10 (metrics two bits wider,
-       ``T = NVI_E + 10 - 2g``) gives 0.93% at 6 dB and 4.44% at 12 dB, and a
-       column shift capped at 6 gives 1.78% and 6.73%. Neither meets the
-       target at 12 dB, and neither is built. The miss is listed in the
-       README's known issues.
+     - Fixed in release 1.3. The PED shift is chosen per group from the factor
+       that maps a metric to an LLR, so an LLR unit spans four to eight metric
+       units in every group (``detection.rst``, Metric scale), with metrics of
+       28 bits and distances of 21. The column shift's cap rose from 3 to 7,
+       and R and the rotated vector keep one more fraction bit. The shift
+       alone gave 2.14% and 6.63% on the model. Release 1.2 left the miss
+       open after a PED shift of 10 (0.93% and 4.44%) and a column shift
+       capped at 6 (1.78% and 6.73%).
      - ``make accuracy``: mixes ``mu-1024qam-qpsk-4x4-6db`` and
-       ``mu-1024qam-qpsk-4x4-12db`` at 30 and 36 dB, which miss the target
+       ``mu-1024qam-qpsk-4x4-12db`` at 30 and 36 dB, 0.83% and 1.26%
    * - A2
      - Any SFBC job, whose rank is always 2. The rotation step clamps ``z_2``
        and ``z_3`` (``F_odd``, the odd RE's factorization) to ``B_2`` and
