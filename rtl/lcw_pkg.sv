@@ -6,7 +6,7 @@ package lcw_pkg;
 
   // Block identity
   localparam logic [31:0] LCW_ID = 32'h4C43_5731;
-  localparam logic [31:0] LCW_VERSION = 32'h0001_0200;
+  localparam logic [31:0] LCW_VERSION = 32'h0001_0300;
 
   // Array sizes
   localparam int unsigned ANT_N = 8;

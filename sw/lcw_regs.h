@@ -24,7 +24,7 @@
 
 /* Identity */
 #define LCW_ID_VALUE      0x4C435731u
-#define LCW_VERSION_VALUE 0x00010200u
+#define LCW_VERSION_VALUE 0x00010300u
 
 /* CTRL */
 #define LCW_CTRL_FLUSH (1u << 0)

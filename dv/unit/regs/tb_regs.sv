@@ -45,7 +45,7 @@ module tb_regs;
   localparam int E_APR_CUT = 16;
   localparam int ERRORS = 17;
   localparam logic [31:0] ERR_ALL = 32'((1 << ERRORS) - 1);
-  localparam logic [31:0] VERSION = 32'h0001_0200;
+  localparam logic [31:0] VERSION = 32'h0001_0300;
   localparam int BEATS = 3;
   localparam int DROPPED = -1;
 
