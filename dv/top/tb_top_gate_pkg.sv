@@ -3,7 +3,7 @@ package tb_top_gate_pkg;
 
   localparam int GATE_MAX = 2048;
   localparam int PASS_MAX = 8;
-  localparam int PART_MAX = 64;
+  localparam int PART_MAX = 128;
   localparam int POS_N = 4;
   localparam int MOD_N = 5;
 
@@ -27,9 +27,26 @@ package tb_top_gate_pkg;
     ROT_ANT_HI,
     ROT_ANT_MID,
     QR_ROW_HI,
-    QR_ROW_MID
+    QR_ROW_MID,
+    ROT_APR,
+    TOP_PRI,
+    TOP_PEN,
+    TOP_APR_OUT,
+    SB_APR,
+    LOWER_PRI,
+    LOWER_PEN,
+    CHYP_OBS_PEN,
+    CHYP_FLIP_PRIOR,
+    CHYP_FLIP_LANE_PRIOR,
+    CHYP_REDETECT_A_PEN,
+    CHYP_REDETECT_B_PEN,
+    CHYP_PASS_PRIOR,
+    CHYP_APR_LINE,
+    CHYP_APR_DELAY,
+    LLR_APR,
+    LLR_SEARCH_PRE
   } group_e;
-  localparam int GROUP_N = 19;
+  localparam int GROUP_N = 36;
 
   // Modes of the cover points
   typedef enum int {
@@ -42,7 +59,8 @@ package tb_top_gate_pkg;
   // What opens a gate in one pass: the RE searches, its lane carries a candidate in that
   // phase (and the lower stage has a position), the lower stage has a position, a bit of a
   // position is sent, the RE combines, it is an SFBC odd RE, or its group has eight antennas
-  // (E) or more than two (M)
+  // (E) or more than two (M). The APR rules add that the RE's job has priors, and the prior
+  // penalty rules that the position's converted priors are not all zero.
   typedef enum int {
     RULE_SEARCH,
     RULE_LANE,
@@ -52,7 +70,19 @@ package tb_top_gate_pkg;
     RULE_COMB,
     RULE_COMB_X2,
     RULE_E,
-    RULE_M
+    RULE_M,
+    RULE_APR,
+    RULE_APR_SEARCH,
+    RULE_APR_SEARCH_REAL,
+    RULE_APR_LANE,
+    RULE_APR_STAGE,
+    RULE_APR_SENT,
+    RULE_APR_ANY_SENT,
+    RULE_APR_COMB,
+    RULE_APR_EVEN,
+    RULE_PEN_LANE,
+    RULE_PEN_SENT,
+    RULE_NEVER
   } rule_e;
 
   // One gate instance and the cycles after the RX handshake in which it may open for an RE
@@ -63,6 +93,8 @@ package tb_top_gate_pkg;
     int lane;
     int unit;
     bit lane_gate;
+    bit shared_entry;
+    int follows;
     int offset_n;
     int offsets[PASS_MAX];
     rule_e rules[PASS_MAX];
@@ -79,6 +111,8 @@ package tb_top_gate_pkg;
     int rank;
     bit ant2;
     bit ant8;
+    bit apr;
+    int prior_nz;
     int wanted;
     int mods[POS_N];
     int candidates;

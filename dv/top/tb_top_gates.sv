@@ -39,9 +39,10 @@ module tb_top_gates
   localparam int MODE_SFBC = 2;
   localparam int LANE_N = 8;
   localparam int ERROR_LIMIT = 20;
+  localparam int APR_DELAY_OPEN[7] = '{99, 102, 105, 108, 111, 114, 115};
 
   // Words of an re line of gates.txt ahead of the part counts
-  localparam int CONTEXT_WORDS = 11 + POS_N + MOD_N;
+  localparam int CONTEXT_WORDS = 13 + POS_N + MOD_N;
 
   bind lcw_clock_gate tb_top_gate_probe u_gate_probe (
       .i_clk (i_clk),
@@ -137,10 +138,11 @@ module tb_top_gates
   // own. PATH names every gate by {k} for the unit, {l} for the lane and {s} for the stage.
   // FIRST holds, per unit, the offset of the first stage in the first pass, and each further
   // stage opens a cycle later. Every pass adds its offset of PASSES and has its own word of
-  // RULES, or the one word given: search, lane, lane_stage, stage, sentK, comb or comb_x2.
+  // RULES, or the one word given (see rule_of). With SHARED_ENTRY the lanes are the entries
+  // of a store, of which the write pointer opens exactly one per pass.
   function automatic void add_row(group_e group, string part, string path, string unit_list,
                                   int lanes, string stages, string first, string passes,
-                                  string rules);
+                                  string rules, bit shared_entry = 0);
     string unit_words [$];
     string stage_words[$];
     string first_words[$];
@@ -176,7 +178,11 @@ module tb_top_gates
           gate.part = part_index;
           gate.lane = l;
           gate.unit = unit_words[u].atoi();
-          gate.lane_gate = lanes > 0;
+          // The gated share counts the search path's lanes of release 1.2 only
+          gate.lane_gate = lanes > 0 && group inside {TOP_LANE, LOWER_IN, LOWER_POS, LOWER_WAIT,
+              CHYP_FLIP_LANE, CHYP_REDETECT_A, CHYP_REDETECT_B};
+          gate.shared_entry = shared_entry;
+          gate.follows = -1;
           gate.offset_n = pass_words.size();
           gate.probe = -1;
           foreach (pass_words[i]) begin
@@ -184,23 +190,63 @@ module tb_top_gates
             gate.offsets[i] = first_words[u].atoi() + s + pass_words[i].atoi();
             rule = rule_words.size() == 1 ? rule_words[0] : rule_words[i];
             gate.positions[i] = 0;
-            if (rule == "search") gate.rules[i] = RULE_SEARCH;
-            else if (rule == "lane") gate.rules[i] = RULE_LANE;
-            else if (rule == "lane_stage") gate.rules[i] = RULE_LANE_STAGE;
-            else if (rule == "stage") gate.rules[i] = RULE_STAGE;
-            else if (rule == "comb") gate.rules[i] = RULE_COMB;
-            else if (rule == "comb_x2") gate.rules[i] = RULE_COMB_X2;
-            else if (rule == "e") gate.rules[i] = RULE_E;
-            else if (rule == "m") gate.rules[i] = RULE_M;
-            else if (rule.len() == 5 && rule.substr(0, 3) == "sent") begin
-              gate.rules[i] = RULE_SENT;
-              gate.positions[i] = rule.substr(4, 4).atoi();
-            end else $fatal(1, "gate table row %s%s: rule %s", group_name(group), part, rule);
+            if (!rule_of(rule, gate.rules[i], gate.positions[i]))
+              $fatal(1, "gate table row %s%s: rule %s", group_name(group), part, rule);
           end
+          // A later prior penalty stage opens exactly when the stage before it did
+          if (gate.rules[0] inside {RULE_PEN_LANE, RULE_PEN_SENT} && s > 0)
+            gate.follows = gates.size() - 1;
           gates.push_back(gate);
         end
       end
     end
+  endfunction
+
+  // Rule words: search, lane, lane_stage, stage, sentK, comb, comb_x2, e, m, apr, apr_search,
+  // apr_search_re (not a fill RE), apr_lane, apr_stage, apr_sentK, apr_anyK (a bit of position
+  // K is sent), apr_comb, apr_even, pen_lane (the lane's position has a non-zero converted
+  // prior), pen_sentKJ (bit f of position K is sent and position J has a non-zero converted
+  // prior) and never
+  function automatic bit rule_of(string word, output rule_e rule, output int position);
+    string stem;
+    position = 0;
+    stem = word;
+    if (word.len() == 10 && word.substr(0, 7) == "pen_sent") begin
+      rule = RULE_PEN_SENT;
+      position = word.substr(8, 9).atoi();
+      return 1;
+    end
+    if (word.len() > 1 && word[word.len()-1] inside {["0" : "3"]} && word.substr(
+            0, word.len() - 2
+        ) inside {"sent", "apr_sent", "apr_any"}) begin
+      stem = word.substr(0, word.len() - 2);
+      position = word.substr(word.len() - 1, word.len() - 1).atoi();
+    end
+    case (stem)
+      "search": rule = RULE_SEARCH;
+      "lane": rule = RULE_LANE;
+      "lane_stage": rule = RULE_LANE_STAGE;
+      "stage": rule = RULE_STAGE;
+      "sent": rule = RULE_SENT;
+      "comb": rule = RULE_COMB;
+      "comb_x2": rule = RULE_COMB_X2;
+      "e": rule = RULE_E;
+      "m": rule = RULE_M;
+      "apr": rule = RULE_APR;
+      "apr_search": rule = RULE_APR_SEARCH;
+      "apr_search_re": rule = RULE_APR_SEARCH_REAL;
+      "apr_lane": rule = RULE_APR_LANE;
+      "apr_stage": rule = RULE_APR_STAGE;
+      "apr_sent": rule = RULE_APR_SENT;
+      "apr_any": rule = RULE_APR_ANY_SENT;
+      "apr_comb": rule = RULE_APR_COMB;
+      "apr_even": rule = RULE_APR_EVEN;
+      "pen_lane": rule = RULE_PEN_LANE;
+      "pen_sent": rule = RULE_PEN_SENT;
+      "never": rule = RULE_NEVER;
+      default: return 0;
+    endcase
+    return stem != word || !(stem inside {"sent", "apr_sent", "apr_any"});
   endfunction
 
   // The gate table of the specification, with the flip lanes and redetection pipelines of
@@ -217,12 +263,12 @@ module tb_top_gates
     add_row(LOWER_POS,        ".{k}", "u_lower{k}.g_lane[{l}].u_lane_pos.g_stage[{s}].u_gate",   "1 2 3", 8,    "1:8",               "28 40 52", "0 1 2",  "lane_stage");
     add_row(LOWER_WAIT,       ".{k}", "u_lower{k}.g_lane[{l}].g_wait[{s}].u_gate",               "1 2 3", 8,    "1:10",              "28 40 52", "0 1 2",  "lane");
     add_row(CHYP_OBS,         "",     "u_chyp.u_m_obs.g_stage[{s}].u_gate",                      "",      0,    "1:8",               "71",       "0 1 2",  "search");
-    add_row(CHYP_FLIP_SHARED, ".top", "u_chyp.u_flip_top.g_stage[{s}].u_gate",                   "",      0,    "1:6",               "70",       "0",      "search");
-    add_row(CHYP_FLIP_SHARED, ".low", "u_chyp.u_flip_low.g_stage[{s}].u_gate",                   "",      0,    "1:6",               "79",       "0 1 2",  "search");
-    add_row(CHYP_FLIP_LANE,   ".top", "u_chyp.u_flip_top.g_flip[{l}].g_stage[{s}].u_gate",       "",      10,   "2:6",               "71",       "0",      "sent3");
-    add_row(CHYP_FLIP_LANE,   ".low", "u_chyp.u_flip_low.g_flip[{l}].g_stage[{s}].u_gate",       "",      10,   "2:6",               "80",       "0 1 2",  "sent2 sent1 sent0");
-    add_row(CHYP_REDETECT_A,  "",     "u_chyp.u_redetect.g_lane[{l}].u_a.g_stage[{s}].u_gate",   "",      10,   "1:8",               "76",       "0 8 16", "sent3");
-    add_row(CHYP_REDETECT_B,  "",     "u_chyp.u_redetect.g_lane[{l}].u_b.g_stage[{s}].u_gate",   "",      10,   "1:8",               "85",       "0 1 8",  "sent2 sent1 sent2");
+    add_row(CHYP_FLIP_SHARED, ".top", "u_chyp.u_flip_top.g_stage[{s}].u_gate",                   "",      0,    "1:7",               "70",       "0",      "search");
+    add_row(CHYP_FLIP_SHARED, ".low", "u_chyp.u_flip_low.g_stage[{s}].u_gate",                   "",      0,    "1:7",               "79",       "0 1 2",  "search");
+    add_row(CHYP_FLIP_LANE,   ".top", "u_chyp.u_flip_top.g_flip[{l}].g_stage[{s}].u_gate",       "",      10,   "2:7",               "71",       "0",      "sent3");
+    add_row(CHYP_FLIP_LANE,   ".low", "u_chyp.u_flip_low.g_flip[{l}].g_stage[{s}].u_gate",       "",      10,   "2:7",               "80",       "0 1 2",  "sent2 sent1 sent0");
+    add_row(CHYP_REDETECT_A,  "",     "u_chyp.u_redetect.g_lane[{l}].u_a.g_stage[{s}].u_gate",   "",      10,   "1:8",               "77",       "0 8 16", "sent3");
+    add_row(CHYP_REDETECT_B,  "",     "u_chyp.u_redetect.g_lane[{l}].u_b.g_stage[{s}].u_gate",   "",      10,   "1:8",               "86",       "0 1 8",  "sent2 sent1 sent2");
     add_row(LLR_COMB,         "",     "u_llr.g_comb[{s}].u_gate",                                "",      0,    "1:8",               "117",      "0",      "comb");
     add_row(LLR_COMB_SCALE,   "",     "u_llr.g_comb_scale[{s}].u_gate",                          "",      0,    "1:2",               "122",      "0 3",    "comb_x2 comb");
     add_row(LLR_SEARCH_SCALE, "",     "u_llr.g_search_scale[{s}].u_gate",                        "",      0,    "1:2",               "119",      "0 1 2",  "search");
@@ -232,7 +278,53 @@ module tb_top_gates
     add_row(ROT_ANT_MID,      "",     "u_rot.u_mid_in_gate",                                     "",      0,    "",                  "3",        "0 1 2",  "m");
     add_row(ROT_ANT_MID,      "",     "u_rot.u_mid_prod_gate",                                   "",      0,    "",                  "4",        "0 1 2",  "m");
     add_row(ROT_ANT_MID,      "",     "u_rot.u_mid_sum_gate",                                    "",      0,    "",                  "7",        "0",      "m");
+
+    // Priors
+    add_row(ROT_APR,          "",     "u_rot.u_apr.u_in_gate",                                   "",      0,    "",                  "3",        "0",      "apr");
+    add_row(ROT_APR,          "",     "u_rot.u_apr.u_map_gate",                                  "",      0,    "",                  "6",        "0",      "apr");
+    add_row(ROT_APR,          "",     "u_rot.u_apr.u_oper_gate",                                 "",      0,    "",                  "7",        "0 1 2",  "apr");
+    add_row(ROT_APR,          "",     "u_rot.u_apr.u_prod_gate",                                 "",      0,    "",                  "8",        "0 1 2",  "apr");
+    add_row(ROT_APR,          "",     "u_rot.u_apr.u_pen_gate",                                  "",      0,    "",                  "9",        "0 1 2",  "apr");
+    add_row(ROT_APR,          "",     "u_rot.u_apr.u_out_gate",                                  "",      0,    "",                  "12",       "0",      "apr");
+    add_row(TOP_PRI,          ".entry", "u_top.g_pri_entry[{l}].u_gate",                         "",      4,    "",                  "13",       "0",      "apr_search", 1);
+    add_row(TOP_PRI,          ".hold", "u_top.u_pri_hold_gate",                                  "",      0,    "",                  "23",       "0",      "apr_search");
+    add_row(TOP_PEN,          "",     "u_top.g_lane[{l}].u_pen_gate",                            "",      8,    "",                  "24",       "0 1 2",  "apr_lane");
+    add_row(TOP_APR_OUT,      "",     "u_top.u_apr_out_gate",                                    "",      0,    "",                  "26",       "0",      "apr");
+    add_row(SB_APR,           ".top_entry", "u_top.u_sb_store.g_apr_entry[{l}].u_gate",          "",      4,    "",                  "13",       "0",      "apr", 1);
+    add_row(SB_APR,           ".top_read", "u_top.u_sb_store.u_read_gate",                       "",      0,    "",                  "25",       "0",      "apr");
+    add_row(SB_APR,           ".lower{k}_entry", "u_lower{k}.u_sb_store.g_apr_entry[{l}].u_gate", "1 2 3", 4,   "",                  "27 39 51", "0",      "apr", 1);
+    add_row(SB_APR,           ".lower{k}_read", "u_lower{k}.u_sb_store.u_read_gate",             "1 2 3", 0,    "",                  "38 50 62", "0",      "apr");
+    add_row(LOWER_PRI,        ".{k}", "u_lower{k}.g_pri_copy[0].u_gate",                         "1 2 3", 0,    "",                  "27 39 51", "0",      "apr_stage");
+    add_row(LOWER_PRI,        ".{k}", "u_lower{k}.g_pri_copy[1].u_gate",                         "1 2 3", 0,    "",                  "29 41 53", "0",      "apr_stage");
+    add_row(LOWER_PRI,        ".{k}", "u_lower{k}.g_pri_copy[2].u_gate",                         "1 2 3", 0,    "",                  "31 43 55", "0",      "apr_stage");
+    add_row(LOWER_PEN,        ".{k}", "u_lower{k}.g_lane[{l}].u_lane_pos.g_pen_stage[{s}].u_gate", "1 2 3", 8,  "5:7",               "32 44 56", "0 1 2",  "pen_lane");
+    add_row(CHYP_OBS_PEN,     "",     "u_chyp.u_m_obs.g_pen_stage[{s}].u_gate",                  "",      0,    "5:7",               "75",       "0 1 2",  "never");
+    add_row(CHYP_FLIP_PRIOR,  ".top", "u_chyp.u_flip_top.g_prior_stage[{s}].u_gate",             "",      0,    "2:4",               "71",       "0",      "apr_search");
+    add_row(CHYP_FLIP_PRIOR,  ".low", "u_chyp.u_flip_low.g_prior_stage[{s}].u_gate",             "",      0,    "2:4",               "80",       "0 1 2",  "apr_search");
+    add_row(CHYP_FLIP_LANE_PRIOR, ".top", "u_chyp.u_flip_top.g_flip[{l}].g_prior_stage[{s}].u_gate", "",  10,   "2:6",               "71",       "0",      "apr_sent3");
+    add_row(CHYP_FLIP_LANE_PRIOR, ".low", "u_chyp.u_flip_low.g_flip[{l}].g_prior_stage[{s}].u_gate", "",  10,   "2:6",               "80",       "0 1 2",  "apr_sent2 apr_sent1 apr_sent0");
+    add_row(CHYP_REDETECT_A_PEN, "",  "u_chyp.u_redetect.g_lane[{l}].u_a.g_pen_stage[{s}].u_gate", "",    10,   "5:7",               "81",       "0 8 16", "pen_sent32 pen_sent31 pen_sent30");
+    add_row(CHYP_REDETECT_B_PEN, "",  "u_chyp.u_redetect.g_lane[{l}].u_b.g_pen_stage[{s}].u_gate", "",    10,   "5:7",               "90",       "0 1 8",  "pen_sent21 pen_sent10 pen_sent20");
+    add_row(CHYP_PASS_PRIOR,  "",     "u_chyp.u_a_prior_gate",                                   "",      0,    "",                  "80",       "0 8 16", "apr_any3");
+    add_row(CHYP_PASS_PRIOR,  "",     "u_chyp.u_b_prior_gate",                                   "",      0,    "",                  "89",       "0 1 8",  "apr_any2 apr_any1 apr_any2");
+    add_row(LLR_APR,          ".in",  "u_llr.u_apr_gate",                                        "",      0,    "",                  "116",      "0",      "apr");
+    add_row(LLR_APR,          ".store", "u_llr.u_store_apr_gate",                                "",      0,    "",                  "117",      "0",      "apr_even");
+    add_row(LLR_APR,          ".comb", "u_llr.u_prior.u_prior_a_gate",                           "",      0,    "",                  "117",      "0",      "apr_comb");
+    add_row(LLR_APR,          ".comb", "u_llr.u_prior.u_pen_odd_gate",                           "",      0,    "",                  "118",      "0",      "apr_comb");
+    add_row(LLR_APR,          ".comb", "u_llr.u_prior.u_prior_b_gate",                           "",      0,    "",                  "120",      "0",      "apr_comb");
+    add_row(LLR_APR,          ".comb", "u_llr.u_prior.u_pen_even_gate",                          "",      0,    "",                  "121",      "0",      "apr_comb");
+    add_row(LLR_APR,          ".search", "u_llr.u_search.u_search_prior_gate",                   "",      0,    "",                  "117",      "0",      "apr_search_re");
+    add_row(LLR_SEARCH_PRE,   "",     "u_llr.u_search.u_search_pre_gate",                        "",      0,    "",                  "118",      "0 1 2",  "search");
     // verilog_format: on
+
+    // The counter-hypothesis unit's valid line of priors, one line a cycle apart per slot, and
+    // the delay line of priors beside its sideband
+    for (int m = 0; m < 12; m++)
+    add_row(CHYP_APR_LINE, "", $sformatf("u_chyp.g_apr_line[%0d].u_gate", m), "", 0, "", $sformatf(
+            "%0d", 63 + 3 * m), "0", "apr");
+    foreach (APR_DELAY_OPEN[m])
+    add_row(CHYP_APR_DELAY, "", $sformatf("u_chyp.u_apr.g_line[%0d].u_gate", m), "", 0, "",
+            $sformatf("%0d", APR_DELAY_OPEN[m]), "0", "apr");
   endfunction
 
   // The QR unit's gate table. Projection block k takes the group in cycle 21 + 25 k.
@@ -377,6 +469,22 @@ module tb_top_gates
         RULE_COMB: open = combines(re);
         RULE_E: open = re.ant8;
         RULE_M: open = !re.ant2;
+        RULE_APR: open = re.apr;
+        RULE_APR_SEARCH: open = re.apr && searches(re);
+        RULE_APR_SEARCH_REAL: open = re.apr && searches(re) && !re.fill;
+        RULE_APR_LANE: open = re.apr && lane_on(re, i, gate.lane);
+        RULE_APR_STAGE: open = re.apr && searches(re) && re.rank - 1 >= gate.unit;
+        RULE_APR_SENT: open = re.apr && sent(re, gate.positions[i], gate.lane);
+        RULE_APR_ANY_SENT: open = re.apr && sent(re, gate.positions[i], 0);
+        RULE_APR_COMB: open = re.apr && combines(re);
+        RULE_APR_EVEN: open = re.apr && re.sfbc_role == ROLE_EVEN && !re.fill;
+        RULE_PEN_LANE:
+        open = re.apr && lane_on(re, i, gate.lane) && re.rank - 1 >= gate.unit &&
+            re.prior_nz[re.rank-1-gate.unit];
+        RULE_PEN_SENT:
+        open = re.apr && sent(re, gate.positions[i] / 10, gate.lane) &&
+            re.prior_nz[gate.positions[i]%10];
+        RULE_NEVER: open = 0;
         default: open = re.sfbc_role == ROLE_ODD;
       endcase
       if (open) mask |= 1 << i;
@@ -430,8 +538,10 @@ module tb_top_gates
       re.mode = words[4].atoi();
       re.rank = words[5].atoi();
       re.ant2 = words[6].atoi() != 0;
-      re.wanted = words[7].atoi();
-      field = 8;
+      re.apr = words[7].atoi() != 0;
+      re.prior_nz = words[8].atohex();
+      re.wanted = words[9].atoi();
+      field = 10;
       foreach (re.mods[k]) re.mods[k] = words[field++].atoi();
       re.candidates = words[field++].atoi();
       foreach (re.l_totals[m]) re.l_totals[m] = words[field++].atoi();
@@ -797,8 +907,20 @@ module tb_top_gates
 
   function automatic bit differs(int slot, re_ctx_t re);
     foreach (gates[g])
-    if (gates[g].probe >= 0 && int'(slot_seen[slot][g]) != expected_mask(gates[g], re)) return 1;
+    if (gates[g].probe >= 0 && !gate_matches(g, slot, expected_mask(gates[g], re), 0)) return 1;
     return 0;
+  endfunction
+
+  // A store entry may open wherever the rule allows, and the part's sum is checked apart. A
+  // later prior penalty stage must open exactly with the stage before it.
+  function automatic bit gate_matches(int g, int slot, int mask, bit cut);
+    int seen;
+    seen = int'(slot_seen[slot][g]);
+    if (cut || gates[g].shared_entry) return (seen & ~mask) == 0;
+    if (gates[g].follows >= 0 && gates[gates[g].follows].probe >= 0 &&
+        seen != int'(slot_seen[slot][gates[g].follows]))
+      return 0;
+    return seen == mask;
   endfunction
 
   // A fill RE has no group, so the specification leaves its modulations by position open. We
@@ -861,6 +983,8 @@ module tb_top_gates
     int open_count[GROUP_N];
     int expected_count[GROUP_N];
     int part_count[];
+    int entry_seen[];
+    int entry_want[];
     int lane_total;
     int lane_open;
     int mismatches;
@@ -897,14 +1021,30 @@ module tb_top_gates
     mismatches = 0;
     o_cover_open = '0;
     o_cover_closed = '0;
+    entry_seen = new[part_names.size()];
+    entry_want = new[part_names.size()];
+    foreach (entry_seen[p]) begin
+      entry_seen[p] = 0;
+      entry_want[p] = -1;
+    end
     foreach (gates[g]) begin
       int mask;
       int seen;
       mask = expected_mask(gates[g], re);
       seen = int'(slot_seen[slot][g]);
       open_count[gates[g].group] += $countones(seen);
-      expected_count[gates[g].group] += $countones(mask);
-      part_count[gates[g].part] += $countones(mask);
+      // The write pointer opens one entry of a store per pass
+      if (gates[g].shared_entry) begin
+        if (entry_want[gates[g].part] < 0) begin
+          entry_want[gates[g].part] = $countones(mask);
+          expected_count[gates[g].group] += $countones(mask);
+          part_count[gates[g].part] += $countones(mask);
+        end
+        entry_seen[gates[g].part] += $countones(seen);
+      end else begin
+        expected_count[gates[g].group] += $countones(mask);
+        part_count[gates[g].part] += $countones(mask);
+      end
       // A lane gate missing from the design leaves its registers on the clock
       if (gates[g].lane_gate) begin
         lane_total += gates[g].offset_n;
@@ -912,7 +1052,7 @@ module tb_top_gates
       end
       if (seen != 0) o_cover_open[gates[g].group] = 1;
       if (seen == 0) o_cover_closed[gates[g].group] = 1;
-      if (gates[g].probe >= 0 && (cut ? (seen & ~mask) != 0 : seen != mask)) begin
+      if (gates[g].probe >= 0 && !gate_matches(g, slot, mask, cut)) begin
         mismatches++;
         if (mismatches <= 3)
           fail($sformatf(
@@ -932,6 +1072,19 @@ module tb_top_gates
                cut ? " in flight at a flush" : ""
                ));
       end
+    end
+    foreach (entry_want[p]) begin
+      if (entry_want[p] < 0 || cut || entry_seen[p] == entry_want[p]) continue;
+      mismatches++;
+      fail($sformatf(
+           "%s: the entries of %s open %0d cycles together, expected %0d",
+           describe(
+               slot
+           ),
+           part_names[p],
+           entry_seen[p],
+           entry_want[p]
+           ));
     end
     // The model's counts hold for its own order of a fill RE's modulations
     if (!reordered) check_counts(slot, re, part_count);
