@@ -806,7 +806,10 @@ Clock gating
 The search path runs a fixed schedule whatever the job, so a candidate lane or
 a tree position that an RE does not use would still clock its registers. We
 switch those registers off per RE instead, and leave every valid line, pointer
-and control register on the free-running clock. Gating never moves a cycle of the
+and control register on the free-running clock. The prior path (conversion
+multipliers, prior sideband registers and penalty adders) has gates of its own
+that open only for REs of jobs with priors, so a job without priors pays no
+clock power for it. Gating never moves a cycle of the
 schedule, and every output is the same as without it.
 
 Every gate is an ``lcw_clock_gate``. Its ``i_test_en`` pin comes straight from
@@ -888,6 +891,20 @@ ordering. For an RE of rank ``r`` (``rank_m1 + 1``) let
   ``k = r - 1`` in multi-user mode. Flip lane ``f`` of a position carries bit
   ``f``, and ``b`` and ``f`` run over 0 to 9. ``B_k`` is the number of sent
   bits at position ``k``.
+* ``P``, the RE's job has priors (``DESC_CFG.APR``, ``apr`` of
+  ``lcw_desc_t``). ``P`` holds for the fill REs of such a job as well, because
+  the gates read the job context, not the prior stream.
+* ``Z_k``, position ``k`` has a non-zero converted prior: ``P`` and at least
+  one of the position's converted magnitudes (``lcw_apr_t``) is not zero. A
+  fill RE converts zero priors, so ``Z_k`` is false for it.
+* ``F``, the RE is a fill RE.
+
+The penalty stages of a lane pipeline open on ``Z_k`` of the position that the
+pipeline slices, because their enable is the run line and a non-zero prior
+input. Every other prior gate follows ``P`` alone, so an RE of a prior job
+opens it even where all its prior bytes are zero. The unit that drives a lane
+pipeline gives it zero priors for an RE without priors, and an ungated flag
+forces those penalties to zero where they are added.
 
 The rotation unit's gates follow the antenna count of the RE's group, which
 it reads from the record at the rotation tap. They apply to every RE that
@@ -973,14 +990,14 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
      - run bit, then the pipeline's run line
    * - chyp_flip_shared
      - ``u_chyp.u_flip_top.g_stage[s].u_gate`` and
-       ``u_chyp.u_flip_low.g_stage[s].u_gate``, ``s`` = 1 to 6
-     - 12
+       ``u_chyp.u_flip_low.g_stage[s].u_gate``, ``s`` = 1 to 7
+     - 14
      - the flip block's differences, M's distance chain and the metric above
      - run bit, then the block's run line
    * - chyp_flip_lane
      - ``u_chyp.u_flip_top.g_flip[f].g_stage[s].u_gate`` and the same in
-       ``u_flip_low``, ``s`` = 2 to 6
-     - 100
+       ``u_flip_low``, ``s`` = 2 to 7
+     - 120
      - stage ``s`` of flip lane ``f``: nearest values, distance, PED, partial
        and full metric and the flipped value
      - the position's sent bit ``f``, then the block's sent line
@@ -1045,14 +1062,126 @@ and ``f`` over 0 to 9, and ``OFS_K`` is 27, 39 or 51 for ``u_lower1`` to
      - 10
      - the products and A' of antennas 2 and 3, and their first sums
      - ``M`` and the bank schedule (``mid_prod_open_r``, ``mid_sum_open_r``)
+   * - rot_apr
+     - ``u_rot.u_apr.u_in_gate``, ``.u_map_gate``, ``.u_oper_gate``,
+       ``.u_prod_gate``, ``.u_pen_gate``, ``.u_out_gate``
+     - 6
+     - ``u_in_gate``: the copies taken at the tap (``grp_r``, ``mode_r``,
+       ``rank_m1_r``, ``wanted_r``, ``mods_r``, ``first_r``, ``layer_r``,
+       ``wy_r``, ``wsh_r``). ``u_map_gate``: the per-position windows
+       (``map_*``). ``u_oper_gate``: the multiplier operands.
+       ``u_prod_gate``: ``prod_r``, ``prod_neg_r``, ``prod_nz_r``,
+       ``prod_wsh_r``. ``u_pen_gate``: ``pen_r``, ``pen_neg_r``, ``pen_nz_r``.
+       ``u_out_gate``: ``out_r``
+     - the tap's valid and ``P``, then the unit's valid line with ``P``
+   * - top_pri
+     - ``u_top.g_pri_entry[e].u_gate``, ``e`` = 0 to 3, and
+       ``u_top.u_pri_hold_gate``
+     - 5
+     - ``pri_r`` of entry ``e`` of the prior store, and ``pri_hold_r``
+     - tap valid, the write pointer at ``e``, ``S`` and ``P``. The hold takes
+       the written entry's flag
+   * - top_pen
+     - ``u_top.g_lane[l].u_pen_gate``
+     - 8
+     - ``pen_r``, the penalty of the lane's chosen symbols
+     - the lane's choice valid and ``P``
+   * - top_apr_out
+     - ``u_top.u_apr_out_gate``
+     - 1
+     - ``apr_out_r``, the RE's priors at the stage output
+     - ``P`` of the sideband entry read for the output
+   * - sb_apr
+     - ``u_top.u_sb_store.g_apr_entry[e].u_gate``,
+       ``u_lowerK.u_sb_store.g_apr_entry[e].u_gate``, ``e`` = 0 to 3, and
+       ``u_top.u_sb_store.u_read_gate``, ``u_lowerK.u_sb_store.u_read_gate``
+     - 20
+     - ``apr_r`` of entry ``e`` of the sideband store, and ``read_apr_r``
+     - tap valid, the write pointer at ``e`` and ``P``. The read gate takes
+       the read entry's flag
+   * - lower_pri
+     - ``u_lowerK.g_pri_copy[c].u_gate``, ``c`` = 0 to 2
+     - 9
+     - ``copy_r`` of copy ``c``
+     - tap valid, ``A_K`` and ``P``, formed from the tap in the same cycle,
+       then the copy before
+   * - lower_pen
+     - ``u_lowerK.g_lane[l].u_lane_pos.g_pen_stage[s].u_gate``, ``s`` = 5 to
+       7
+     - 72
+     - ``neg_r5`` and ``pen_r5`` (5), ``pen_dim_r6`` (6), ``pen_sum_r7`` (7)
+     - ``run_r[4]`` and a non-zero ``i_pen``, then the penalty stage before
+   * - chyp_obs_pen
+     - ``u_chyp.u_m_obs.g_pen_stage[s].u_gate``, ``s`` = 5 to 7
+     - 3
+     - as ``lower_pen``
+     - as ``lower_pen``. ``u_m_obs`` gets zero priors, so these never open
+   * - chyp_flip_prior
+     - ``u_chyp.u_flip_top.g_prior_stage[s].u_gate`` and the same in
+       ``u_flip_low``, ``s`` = 2 to 4
+     - 6
+     - stage ``s`` of the block's registers for the second flip value
+     - the block's run line and ``P``
+   * - chyp_flip_lane_prior
+     - ``u_chyp.u_flip_top.g_flip[f].g_prior_stage[s].u_gate`` and the same
+       in ``u_flip_low``, ``s`` = 2 to 6
+     - 100
+     - stage ``s`` of flip lane ``f`` for the second flip value: label match,
+       distance, square, penalty and cost
+     - the lane's sent line and ``P``
+   * - chyp_redetect_a_pen
+     - ``u_chyp.u_redetect.g_lane[f].u_a.g_pen_stage[s].u_gate``, ``s`` = 5
+       to 7
+     - 30
+     - as ``lower_pen``
+     - as ``lower_pen``
+   * - chyp_redetect_b_pen
+     - ``u_chyp.u_redetect.g_lane[f].u_b.g_pen_stage[s].u_gate``, ``s`` = 5
+       to 7
+     - 30
+     - as ``lower_pen``
+     - as ``lower_pen``
+   * - chyp_pass_prior
+     - ``u_chyp.u_a_prior_gate``, ``u_chyp.u_b_prior_gate``
+     - 2
+     - ``a_prior_r`` and ``b_prior_r``, the priors of the position that a
+       redetection pass slices
+     - ``P`` and a sent bit of the pass's flipped position
+   * - chyp_apr_line
+     - ``u_chyp.g_apr_line[m].u_gate``, ``m`` = 0 to 11
+     - 12
+     - ``apr_q`` of line ``m``, the priors beside the unit's valid line
+     - the valid line's RE and ``P``
+   * - chyp_apr_delay
+     - ``u_chyp.u_apr.g_line[m].u_gate``, ``m`` = 0 to 6
+     - 7
+     - ``apr_q`` of line ``m`` of ``lcw_chyp_apr_delay``
+     - the RE on the line and ``P``
+   * - llr_apr
+     - ``u_llr.u_apr_gate``, ``u_llr.u_store_apr_gate``,
+       ``u_llr.u_prior.u_prior_a_gate``, ``.u_pen_odd_gate``,
+       ``.u_prior_b_gate``, ``.u_pen_even_gate`` and
+       ``u_llr.u_search.u_search_prior_gate``
+     - 7
+     - ``in_apr_r``, ``store_prior_r`` (the held even RE's priors),
+       ``prior_a``, ``pen_odd_r``, ``prior_b``, ``pen_even_r`` and
+       ``search_prior_r``
+     - the early tap's valid and ``P``, then the combining or search line
+       with ``P``
+   * - llr_search_pre
+     - ``u_llr.u_search.u_search_pre_gate``
+     - 1
+     - ``phase_mag_r``, ``phase_negative_r``, ``phase_extrinsic_r`` and
+       ``phase_valid``, the extrinsic stage of the search path
+     - the search line (``S``, with or without priors)
    * - Total
      -
-     - 812
+     - 1153
      -
      -
 
-The counter-hypothesis unit holds 280 of these gates, the groups ``chyp_obs``
-to ``chyp_redetect_b``.
+The counter-hypothesis unit holds 492 of these gates, the groups ``chyp_obs``
+to ``chyp_redetect_b`` and ``chyp_obs_pen`` to ``chyp_apr_delay``.
 
 The sideband stores and lines of every stage, the top stage's slot-value store
 and top position registers, and the counter-hypothesis unit's list minimum,
@@ -1067,6 +1196,13 @@ and ``u_chyp.u_redetect.u_b_rmul``, the registers ``m_op``, ``m_r_r``,
 In the rotation unit the record buffers, the valid line and its antenna bits,
 the whole datapath of antennas 0 and 1, the sums from the second level on, the
 rounding, the saturation and the sideband are not gated.
+
+The prior path keeps its flags on the free clock: the APR bit that travels
+with each RE, the flag of every lane pipeline that masks the penalty at its last
+add, and the rotation unit's flag that forces ``o_apr`` to zero for REs without
+priors and for fill REs. A register behind a closed prior gate keeps the priors
+of the last prior RE, and these flags keep them out of every metric and
+output, with ``i_test_en`` high or low.
 
 In the QR unit the group state of every block (columns, norms, column shifts,
 Q and R included), the scaling block's column magnitudes and rounding shifts,
@@ -1135,12 +1271,12 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
      - ``78 + j + s``, pass ``j`` for position ``2 - j``
      - ``sent[2-j][f]``
    * - chyp_redetect_a, lane ``f``, stage ``s``
-     - ``75 + s``, ``83 + s``, ``91 + s`` (flips of position 3 at positions
+     - ``76 + s``, ``84 + s``, ``92 + s`` (flips of position 3 at positions
        2, 1 and 0)
      - ``sent[3][f]``
    * - chyp_redetect_b, lane ``f``, stage ``s``
-     - ``84 + s`` (flips of position 2 at position 1), ``85 + s`` (flips of
-       position 1 at position 0), ``92 + s`` (flips of position 2 at
+     - ``85 + s`` (flips of position 2 at position 1), ``86 + s`` (flips of
+       position 1 at position 0), ``93 + s`` (flips of position 2 at
        position 0)
      - ``sent[2][f]``, ``sent[1][f]`` and ``sent[2][f]`` in that order
    * - llr_comb, stage ``s``
@@ -1167,9 +1303,93 @@ Pass ``j`` of a pipeline shared over the three cycles of a slot runs over 0 to
        ``u_mid_sum_gate``
      - 3 to 5, 4 to 6 and 7
      - ``M``
+   * - rot_apr, ``u_in_gate``, ``u_map_gate``
+     - 3, 6
+     - ``P``
+   * - rot_apr, ``u_oper_gate``, ``u_prod_gate``, ``u_pen_gate``
+     - 7 to 9, 8 to 10, 9 to 11
+     - ``P``
+   * - rot_apr, ``u_out_gate``
+     - 12
+     - ``P``
+   * - top_pri, entry ``e``
+     - 13
+     - ``S`` and ``P``, in the one entry that the write pointer selects
+   * - top_pri, ``u_pri_hold_gate``
+     - 23
+     - ``S`` and ``P``
+   * - top_pen, lane ``l``
+     - ``24 + p``
+     - ``on(p, l)`` and ``P``
+   * - top_apr_out
+     - 26
+     - ``P``
+   * - sb_apr, entry ``e`` of the top stage or of lower stage ``K``
+     - 13 or ``OFS_K``
+     - ``P``, in the one entry that the write pointer selects
+   * - sb_apr, ``u_read_gate`` of the top stage or of lower stage ``K``
+     - 25 or ``OFS_K + 11``
+     - ``P``
+   * - lower_pri of stage ``K``, copy ``c``
+     - ``OFS_K + 2 c``
+     - ``A_K`` and ``P``
+   * - lower_pen, lane ``l``, stage ``s``
+     - ``OFS_K + s + p``
+     - ``on(p, l)``, ``A_K`` and ``Z_k`` for the stage's position
+       ``k = r - 1 - K``
+   * - chyp_obs_pen
+     - never
+     -
+   * - chyp_flip_prior, ``u_flip_top``, stage ``s``
+     - ``69 + s``
+     - ``S`` and ``P``
+   * - chyp_flip_prior, ``u_flip_low``, stage ``s``
+     - ``78 + j + s``
+     - ``S`` and ``P``
+   * - chyp_flip_lane_prior, ``u_flip_top``, lane ``f``, stage ``s``
+     - ``69 + s``
+     - ``sent[3][f]`` and ``P``
+   * - chyp_flip_lane_prior, ``u_flip_low``, lane ``f``, stage ``s``
+     - ``78 + j + s``
+     - ``sent[2-j][f]`` and ``P``
+   * - chyp_redetect_a_pen, lane ``f``, stage ``s``
+     - ``76 + s``, ``84 + s``, ``92 + s``
+     - ``sent[3][f]`` and ``Z_2``, ``Z_1`` and ``Z_0`` in that order
+   * - chyp_redetect_b_pen, lane ``f``, stage ``s``
+     - ``85 + s``, ``86 + s``, ``93 + s``
+     - ``sent[2][f]`` and ``Z_1``, ``sent[1][f]`` and ``Z_0``, and
+       ``sent[2][f]`` and ``Z_0``
+   * - chyp_pass_prior, ``u_a_prior_gate``
+     - 80, 88, 96
+     - ``P`` and ``B_3 > 0``
+   * - chyp_pass_prior, ``u_b_prior_gate``
+     - 89, 90, 97
+     - ``P`` and ``B_2 > 0``, ``B_1 > 0`` and ``B_2 > 0`` in that order
+   * - chyp_apr_line, line ``m``
+     - ``63 + 3 m``
+     - ``P``
+   * - chyp_apr_delay, line ``m``
+     - 99, 102, 105, 108, 111, 114 and 115 for ``m`` = 0 to 6
+     - ``P``
+   * - llr_apr, ``u_apr_gate``
+     - 116
+     - ``P``
+   * - llr_apr, ``u_store_apr_gate``
+     - 117
+     - ``P``, an SFBC even RE held for its odd RE, not ``F``
+   * - llr_apr, ``u_prior_a_gate``, ``u_pen_odd_gate``, ``u_prior_b_gate``,
+       ``u_pen_even_gate``
+     - 117, 118, 120, 121
+     - ``P`` and as ``llr_comb``
+   * - llr_apr, ``u_search_prior_gate``
+     - 117
+     - ``S``, ``P`` and not ``F``
+   * - llr_search_pre
+     - ``118 + p``
+     - ``S``
 
 Handshakes are a multiple of three cycles apart, and the passes of a shared
-pipeline have offsets that differ modulo 3 (for example 76, 84 and 92 in bank
+pipeline have offsets that differ modulo 3 (for example 77, 85 and 93 in bank
 A). Every open cycle of a gate therefore belongs to exactly one RE and one
 phase or pass, and a monitor finds it by subtracting the offsets of the table.
 The combining scaler is no exception, because the RE one slot before an SFBC
@@ -1243,8 +1463,8 @@ lower_in           ``N`` per stage
 lower_pos          ``8 N A_K`` per stage
 lower_wait         ``10 N`` per stage
 chyp_obs           ``24 S``
-chyp_flip_shared   ``6 S`` in ``u_flip_top`` and ``18 S`` in ``u_flip_low``
-chyp_flip_lane     ``5 B_3`` in ``u_flip_top`` and ``5 (B_2 + B_1 + B_0)``
+chyp_flip_shared   ``7 S`` in ``u_flip_top`` and ``21 S`` in ``u_flip_low``
+chyp_flip_lane     ``6 B_3`` in ``u_flip_top`` and ``6 (B_2 + B_1 + B_0)``
                    in ``u_flip_low``
 chyp_redetect_a    ``24 B_3``
 chyp_redetect_b    ``8 (2 B_2 + B_1)``
@@ -1260,6 +1480,40 @@ qr_row_hi          ``81 E`` per channel group, 40 in the product gates and
 qr_row_mid         ``73 M`` per channel group, 40 in the product gates and
                    33 in the sum gates
 ================== ====================================================
+
+The prior gates add the following. An RE without priors opens none of them,
+and ``[x]`` is 1 when ``x`` holds and 0 otherwise.
+
+==================== ==================================================
+Group                Cycles per RE
+==================== ==================================================
+rot_apr              ``12 P``, 1 in ``u_in_gate`` and in ``u_map_gate``,
+                     3 in each of ``u_oper_gate``, ``u_prod_gate`` and
+                     ``u_pen_gate``, 1 in ``u_out_gate``
+top_pri              ``2 S P``, 1 over the four entries and 1 in the hold
+top_pen              ``N P``, of which ``n_l`` in lane ``l``
+top_apr_out          ``P``
+sb_apr               ``2 P`` per stage (top and every lower stage), 1 over
+                     the four entries and 1 in the read gate
+lower_pri            ``3 A_K P`` per stage
+lower_pen            ``3 N A_K Z_k`` per stage, ``k = r - 1 - K``
+chyp_obs_pen         0
+chyp_flip_prior      ``3 S P`` in ``u_flip_top`` and ``9 S P`` in
+                     ``u_flip_low``
+chyp_flip_lane_prior ``5 B_3 P`` in ``u_flip_top`` and
+                     ``5 (B_2 + B_1 + B_0) P`` in ``u_flip_low``
+chyp_redetect_a_pen  ``3 B_3 (Z_2 + Z_1 + Z_0)``
+chyp_redetect_b_pen  ``3 (B_2 (Z_1 + Z_0) + B_1 Z_0)``
+chyp_pass_prior      ``P (3 [B_3 > 0] + 2 [B_2 > 0] + [B_1 > 0])``
+chyp_apr_line        ``12 P``
+chyp_apr_delay       ``7 P``
+llr_apr              ``P`` in ``u_apr_gate``, 1 in ``u_store_apr_gate`` for
+                     a held SFBC even RE, 4 in the combining prior gates
+                     for an RE that opens ``llr_comb``, and ``S`` in
+                     ``u_search_prior_gate``, all with ``P`` and the last
+                     two without ``F``
+llr_search_pre       ``3 S``
+==================== ==================================================
 
 The rotation gates thus open 14 cycles for an eight-antenna RE (7 in each
 group), 7 for a four-antenna RE (``rot_ant_mid`` only) and none for a
@@ -1277,12 +1531,22 @@ lower stage has a position and opens ``lower_pos`` 160 cycles and
 RE with 256-QAM on top and the default 256-QAM L vector has ``N = 24``, opens
 ``lower_pos`` 192 cycles in lower stage 1 and none in stages 2 and 3, and opens
 no flip lane at position 3 and no bank A cycle. A 4x4 single-user RE with
-1024-QAM at every position has ``B_k = 10``, so ``chyp_flip_lane`` opens 50
-cycles in ``u_flip_top`` and 150 in ``u_flip_low``, and banks A and B open 240
+1024-QAM at every position has ``B_k = 10``, so ``chyp_flip_lane`` opens 60
+cycles in ``u_flip_top`` and 180 in ``u_flip_low``, and banks A and B open 240
 each.
 
-The enable of lower_slot is formed from the tap in the same cycle, because
-those registers load with the tap. Every other enable is a register output. The
+With priors on every position, the 4x4 64-QAM RE above opens ``lower_pen`` 60
+cycles in every lower stage, ``top_pen`` 20, ``chyp_flip_lane_prior`` 30 in
+``u_flip_top`` and 90 in ``u_flip_low``, and the redetection penalty stages 54
+in bank A and 54 in bank B. The same RE with all its prior bytes zero has no
+``Z_k``, so it opens no lane penalty stage (``lower_pen`` and both redetection
+groups) but every other prior gate: 52 cycles in the rotation unit and the
+search stages, 157 in the counter-hypothesis unit and 2 in the LLR unit.
+
+The enables of lower_slot, of the prior store entries (``top_pri``,
+``sb_apr``), of the first prior copy of a lower stage and of ``u_llr.u_apr_gate``
+are formed from the tap in the same cycle, because those registers load with
+the tap. Every other enable is a register output. The
 first llr_comb stage takes its enable from the LLR unit's early tap, registered
 in cycle 116, so it doesn't see a flush that starts in cycle 117. The stage can
 then open in 117 for an RE the flush removes, which is one of that RE's own
