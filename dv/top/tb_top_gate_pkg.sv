@@ -1,7 +1,7 @@
 // Clock gates of the design, their enables and gated clock pulses, and the gating monitor's types
 package tb_top_gate_pkg;
 
-  localparam int GATE_MAX = 2048;
+  localparam int GATE_MAX = 4096;
   localparam int PASS_MAX = 8;
   localparam int PART_MAX = 128;
   localparam int POS_N = 4;

@@ -317,8 +317,8 @@ module tb_top_gates
     add_row(LLR_SEARCH_PRE,   "",     "u_llr.u_search.u_search_pre_gate",                        "",      0,    "",                  "118",      "0 1 2",  "search");
     // verilog_format: on
 
-    // The counter-hypothesis unit's valid line of priors, one line a cycle apart per slot, and
-    // the delay line of priors beside its sideband
+    // The counter-hypothesis unit's prior lines, three cycles apart, and the delay line of
+    // priors beside its sideband
     for (int m = 0; m < 12; m++)
     add_row(CHYP_APR_LINE, "", $sformatf("u_chyp.g_apr_line[%0d].u_gate", m), "", 0, "", $sformatf(
             "%0d", 63 + 3 * m), "0", "apr");
