@@ -1197,8 +1197,8 @@ In the rotation unit the record buffers, the valid line and its antenna bits,
 the whole datapath of antennas 0 and 1, the sums from the second level on, the
 rounding, the saturation and the sideband are not gated.
 
-The prior path keeps its flags on the free clock: the APR bit that travels
-with each RE, the flag of every lane pipeline that masks the penalty at its last
+The prior path keeps its flags on the free clock: the APR bit that each unit
+takes from the job context, the flag of every lane pipeline that masks the penalty at its last
 add, and the rotation unit's flag that forces ``o_apr`` to zero for REs without
 priors and for fill REs. A register behind a closed prior gate keeps the priors
 of the last prior RE, and these flags keep them out of every metric and
@@ -1481,8 +1481,10 @@ qr_row_mid         ``73 M`` per channel group, 40 in the product gates and
                    33 in the sum gates
 ================== ====================================================
 
-The prior gates add the following. An RE without priors opens none of them,
-and ``[x]`` is 1 when ``x`` holds and 0 otherwise.
+The prior gates and the LLR unit's extrinsic stage of the search path
+(``llr_search_pre``) add the following. An RE without priors opens none of
+them but ``llr_search_pre``, and ``[x]`` is 1 when ``x`` holds and 0
+otherwise.
 
 ==================== ==================================================
 Group                Cycles per RE
