@@ -391,11 +391,15 @@ module lcw_llr
   lcw_pen_t [DIM_N-1:0][LABEL_N-1:0] x1_prior_pen;
 
   logic [COMB_STAGE_N:1] comb_clk;
+  logic [COMB_STAGE_N:1] comb_en;
   logic [SCALE_LAT:1] comb_scale_clk;
   logic [SCALE_LAT:1] search_scale_clk;
 
   lcw_llr_comb u_comb (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_stage_clk   (comb_clk),
+      .i_tree_load   ({comb_en[X1_DONE], comb_en[X2_DONE]}),
       .i_mod         (job_r.mods[0]),
       .i_cancel      (is_sfbc),
       .i_pshift      (comb_pshift),
@@ -441,7 +445,6 @@ module lcw_llr
   // two register stages. All of them are formed one cycle ahead, so every enable is a register.
   logic comb_in;
   logic [COMB_STAGE_N-1:1] comb_run_r;
-  logic [COMB_STAGE_N:1] comb_en;
   logic [SCALE_LAT:1] comb_scale_run_r;
 
   assign comb_in = lone_in || odd_in || rank1_in;

@@ -16,7 +16,11 @@ module lcw_llr_comb
     localparam int unsigned SLOT_W  = $clog2(VAL_N),
     localparam int unsigned SIDE_N  = 2
 ) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
     input  logic      [       8:1]                         i_stage_clk,
+    // The x2 and x1 trees' last stages load in this cycle, for the checks only
+    input  logic      [       1:0]                         i_tree_load,
     input  lcw_mod_e                                       i_mod,
     input  logic                                           i_cancel,
     input  lcw_psh_t                                       i_pshift,
@@ -169,18 +173,21 @@ module lcw_llr_comb
   // x2 minimum trees
   for (genvar dim = 0; dim < DIM_N; dim++) begin : g_x2_min
     lcw_llr_min u_min (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_stage_clk(i_stage_clk[5:3]),
-        .i_mod   (mod_r2),
-        .i_ped_a (x2_ped_r2[EVEN][dim]),
-        .i_ped_b (x2_ped_r2[ODD][dim]),
-        .i_pen   (i_x2_pen[dim]),
-        .i_nz(i_x2_nz[dim]),
-        .i_neg(i_x2_neg[dim]),
+        .i_check    (i_tree_load[0]),
+        .i_mod      (mod_r2),
+        .i_ped_a    (x2_ped_r2[EVEN][dim]),
+        .i_ped_b    (x2_ped_r2[ODD][dim]),
+        .i_pen      (i_x2_pen[dim]),
+        .i_nz       (i_x2_nz[dim]),
+        .i_neg      (i_x2_neg[dim]),
         .i_prior_pen(i_x2_prior_pen[dim]),
-        .o_mag(o_x2_mag[dim]),
-        .o_negative(o_x2_negative[dim]),
+        .o_mag      (o_x2_mag[dim]),
+        .o_negative (o_x2_negative[dim]),
         .o_extrinsic(o_x2_extrinsic[dim]),
-        .o_argmin(o_x2_argmin[dim])
+        .o_argmin   (o_x2_argmin[dim])
     );
   end
 
@@ -395,18 +402,21 @@ module lcw_llr_comb
   // x1 minimum trees
   for (genvar dim = 0; dim < DIM_N; dim++) begin : g_x1_min
     lcw_llr_min u_min (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_stage_clk(i_stage_clk[8:6]),
-        .i_mod   (mod_r5),
-        .i_ped_a (x1_ped_r5[EVEN][dim]),
-        .i_ped_b (x1_ped_r5[ODD][dim]),
-        .i_pen   (i_x1_pen[dim]),
-        .i_nz(i_x1_nz[dim]),
-        .i_neg(i_x1_neg[dim]),
+        .i_check    (i_tree_load[1]),
+        .i_mod      (mod_r5),
+        .i_ped_a    (x1_ped_r5[EVEN][dim]),
+        .i_ped_b    (x1_ped_r5[ODD][dim]),
+        .i_pen      (i_x1_pen[dim]),
+        .i_nz       (i_x1_nz[dim]),
+        .i_neg      (i_x1_neg[dim]),
         .i_prior_pen(i_x1_prior_pen[dim]),
-        .o_mag(o_x1_mag[dim]),
-        .o_negative(o_x1_negative[dim]),
+        .o_mag      (o_x1_mag[dim]),
+        .o_negative (o_x1_negative[dim]),
         .o_extrinsic(o_x1_extrinsic[dim]),
-        .o_argmin(o_x1_argmin[dim])
+        .o_argmin   (o_x1_argmin[dim])
     );
   end
 

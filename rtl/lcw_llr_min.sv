@@ -15,7 +15,11 @@ module lcw_llr_min
     localparam int unsigned LABEL_N = BIT_N / DIM_N,
     localparam int unsigned SLOT_W  = $clog2(VAL_N)
 ) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     input  logic      [        3:1]          i_stage_clk,
+    // Stage 3 loads in this cycle, for the checks only
+    input  logic                             i_check,
     input  lcw_mod_e                         i_mod,
     input  lcw_met_t  [  VAL_N-1:0]          i_ped_a,
     input  lcw_met_t  [  VAL_N-1:0]          i_ped_b,
@@ -404,7 +408,7 @@ module lcw_llr_min
   end
 
   a_post_sign :
-  assert property (@(posedge i_stage_clk[3]) post_agrees == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> post_agrees == '1);
 `endif
 
 endmodule
