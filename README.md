@@ -9,31 +9,33 @@ AXI4-Stream output, one RE every three cycles at a constant latency. Software
 configures jobs through an AXI4-Lite register window. The design is
 SystemVerilog on one clock and targets ASAP7 at 400 MHz.
 
-This is release 1.2, which the VERSION register reads as 0x00010200. It adds
-eight receive antennas to release 1.1, chosen per job in every mode and with
-every modulation, and an output lag count that credits the free beat cycles of
-every slot. It also meets the accuracy target on every mix of equal layer
-power, those that 1.1 missed included, with a shift per column in the QR, a
-bound on the rotated vector and 20-bit distances (`doc/detection.rst`). These change the LLR values
-of every mode at every antenna count, within the accuracy and BER targets. No
-port changes width, and software and wiring made for 1.0 or 1.1 keep working,
-with one exception: a driver that wrote 1 to the unused bit 5 of DESC_CFG now
-selects eight antennas.
+This is release 1.3, which the VERSION register reads as 0x00010300. It adds
+iterative detection: a job can take one group of a priori LLRs per RE from the
+channel decoder on a third AXI4-Stream input and then sends extrinsic LLRs, in
+every mode, at every antenna count and with every modulation. The prior bytes
+are converted into metric units per group and added as penalties wherever a
+candidate's distances are added, and the bit's own prior is taken out of its
+metric difference before the scaling (`doc/detection.rst`, Priors and LLRs).
+Release 1.3 also chooses the PED shift per group from the LLR factor, widens
+the metrics to 28 bits, the distances to 21 and R to 17, and lets a weak column
+keep up to seven more bits. That closes the accuracy miss of a multi-user
+1024-QAM wanted layer below strong QPSK interferers, and it changes the LLR
+values of every mode within the accuracy and BER targets. Jobs without priors
+never wait on the new input, so an integration of 1.2 that ties its TVALID low
+keeps working, and so does 1.2 software, which never sets the new DESC_CFG bit.
+The job contexts grew from eight to twelve after release 1.2, so back-to-back
+jobs of 12 REs run at one RE every three cycles at every antenna count.
 
-Since the release, the job contexts have grown from eight to twelve, so
-back-to-back jobs of 12 REs run at one RE every three cycles at every antenna
-count, eight included, which release 1.2 missed. STATUS[7:4] counts up to 12
-contexts in use, in the same field. VERSION still reads 0x00010200, and
-release 1.3 will carry the change. The results table gives the figures of the
-release's sign-off runs and of the runs made on the twelve-context RTL, each
-with the make target that measured it, and the known issues at the end list
-what those runs did not show or missed. One target is still missed: the
-accuracy of a multi-user 1024-QAM wanted layer 6 dB or more below its QPSK
-interferers (2.82% of the clip at 6 dB).
+One target of the release is missed, and the known issues at the end list it
+with what the runs did not show: the a posteriori BER of 4x4 16-QAM with priors
+at a mutual information of 0.5 is 1.13 dB from max-log MAP against the 1.0 dB
+target, because the search below the top still slices by distance alone
+(design review P6).
 
 ```
  s_axis_ch (256b) --> lcw_align --> lcw_qr --(factorization store, 16 records)--+
  s_axis_rx (128b) --> lcw_align -----------------------------------------------+--> lcw_rot
+ s_axis_apr (128b) -> lcw_align (priors) ----------------------------------------+
  lcw_rot --> lcw_top --> lcw_lower x3 --> lcw_chyp --> lcw_llr --> lcw_pack --> m_axis_llr (128b)
  s_axil <--> lcw_regs <--> lcw_ctrl (contexts, credits, output schedule, slot line, flush)
 ```
@@ -56,14 +58,17 @@ interferers (2.82% of the clip at 6 dB).
   ordering rule, an inverse square root from a seed table and two Newton
   steps, one group every 18 cycles at every antenna count, and a 16-record
   factorization store of 512-bit words, three words a record. Each column is
-  scaled with up to three bits more than the group's common shift, so a weak
-  column beside a strong one keeps its precision.
+  scaled with up to seven bits more than the group's common shift, so a weak
+  column beside a strong one keeps its precision. The QR unit also forms each
+  group's LLR factor, PED shift and prior weight.
 - Each part of the rotated vector is clamped to a bound from R and the
   modulations, which keeps saturated received samples from collapsing the
-  LLRs. Distances saturate at 20 bits.
+  LLRs. Distances saturate at 21 bits, and every squared distance is shifted
+  by its group's PED shift into a 28-bit metric.
 - Early-pruned fixed-complexity search with a per-parent L vector of up to 24
   candidates (32 entries for 1024-QAM), a flip path for every sent bit (up to
-  40 per RE), and max-log LLRs whose sign always matches the decision.
+  40 per RE), and max-log LLRs whose sign always matches the decision (without
+  priors).
 - R(k,k) times every PAM level formed once per tree position and slot, and
   shared by the eight lanes of a lower stage and the ten pipelines of a
   redetection bank (`doc/design.rst`, Shared level products).
@@ -75,8 +80,23 @@ interferers (2.82% of the clip at 6 dB).
   jobs lose no admission slot to sparse refusals, a three-beat job loses at
   most one per refused beat, and every RE admitted three or more cycles after
   the last refused beat leaves at LAT (`doc/interface.rst`, Output schedule).
+- A priori LLRs per job (DESC_CFG bit APR) on the 128-bit prior stream, one
+  group per RE laid out as the RE's LLR group, so the decoder's output can be
+  fed back as it is. The aligner holds three groups ahead of admission, which
+  sustains three prior beats per RE at full rate, and an RE waits for its
+  whole group, so the latency is the same with and without priors. Prior
+  errors (short, long, missing start or unknown tag, cut) replace the missing
+  groups by zeros, flag them and set ERR_STATUS bits 13 to 16.
+- Extrinsic output: the bit's own converted prior is taken out of its metric
+  difference in position order, so a zero noise weight sends 0 and a job
+  whose priors are all zero sends exactly the LLRs of the same job without
+  priors. The conversion weight is a reciprocal from a 64-entry seed table and
+  one Newton step, capped, with no divide.
+- Every flip path scores a second value at its own position, whose other
+  label bits follow their priors, so a sibling bit's prior cannot decide a
+  bit's counter-hypothesis.
 - Twelve job contexts, framing by count, and recovery from malformed, short and
-  long jobs on both inputs without hanging.
+  long jobs on all three inputs without hanging.
 - Software flush, and per-entry tags in the 64-entry output buffer.
 - Clock gating of every candidate lane, re-detection lane, flip path, idle
   search stage, the lower stages' shared products, and the antenna rows 2 and 3
@@ -95,10 +115,11 @@ pipeline controller (`lcw_ctrl`), the input aligner (`lcw_align`), the sorted
 QR unit with its factorization store (`lcw_qr`), the rotation unit
 (`lcw_rot`), the top stage (`lcw_top`), three lower stages (`lcw_lower`), the
 counter-hypothesis unit (`lcw_chyp`), the LLR unit with the rank-1 and SFBC
-combining paths (`lcw_llr`) and the output packer (`lcw_pack`). Release 1.2
-changes the register unit, the controller, the aligner, the QR unit and the
-rotation unit for eight antennas, and the QR, rotation, top, lower,
-counter-hypothesis and LLR units for accuracy. The packer is that of 1.1.
+combining paths (`lcw_llr`) and the output packer (`lcw_pack`). Release 1.3
+changes the register unit and the aligner for the prior stream, and the QR,
+rotation, top, lower, counter-hypothesis and LLR units for the priors and the
+metric scale. The controller and the packer change only through the package
+(the descriptor's new bit).
 
 The specification is in `doc/`: `interface.rst` (ports, streams, registers,
 errors, reset and flush), `detection.rst` (the bit-exact arithmetic) and
