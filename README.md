@@ -362,15 +362,41 @@ output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
   all at the top position. The floating-point run of `make accuracy` shares the
   bound, so the accuracy figures cannot show what it costs. The BER figures
   against exact max-log ML include it.
-- Two accuracy mixes miss the 2% target: multi-user 4x4 with a 1024-QAM
-  wanted layer 6 dB below three QPSK interferers (2.82% of the clip) and 12 dB
-  below (9.84%), against 0.89% at equal power (`make accuracy`, design review
-  A1). The column shift keeps the weak column's bits through Q, but R, the
-  rotated vector and the distances stay in the common scale of the strong
-  columns, and the PED's shift of 12 floors the weak layer's distances. On
-  the model a PED shift of 10 with two more metric bits gives 0.93% and 4.44%,
-  and a column shift capped at 6 gives 1.78% and 6.73%. Neither meets the
-  target at 12 dB, and neither is built.
+- The a posteriori BER of 4x4 16-QAM with consistent priors at a mutual
+  information of 0.5 is 1.13 dB from exact max-log MAP at 1e-2 (1.08 dB with
+  another seed), against the target of 1.0 dB (`make ber`, which exits
+  non-zero for it). 2x2 256-QAM meets at 0.62 dB. The figures at 0.75 are 2.51
+  and 2.34 dB. The lower stages and the redetection lanes slice by distance
+  alone, so once the priors outweigh the distances the list and the flip paths
+  below the top hold values that the priors rule out (design review P6). For
+  the same reason a search job with priors on an all-zero channel, or with a
+  tiny noise weight, does not send the extrinsic 0 that exact max-log MAP
+  sends: 11 of 22 single-user and multi-user cases of the model's check differ
+  (`dv/model/check_model.py`, two checks listed there as known failures). Rank
+  1, SFBC and the case of design review P2 are exact. A second value per
+  dimension in the lanes is the identified fix, and it does not fit the lane
+  pipeline's eight stages as they stand. This is the first attempt at the
+  target.
+- The prior stream has no mark between groups. A beat lost inside a job that
+  keeps its TLAST shifts every later group of the job by one beat, and those
+  REs are detected with the wrong priors and no error flag, until TLAST comes
+  one beat early and raises APR_SHORT (design review P7).
+- The full-rate test of three prior beats per RE (`top_apr_rate`) also passes
+  with a buffer of two groups, because its source runs ahead of the RX stream,
+  so it does not show the need for the third group that design review P3
+  states.
+- A job with priors whose prior beats never come, and which no later start
+  skips, waits for them, as a job waits for any missing input.
+- The channel input matches a start against a context's current tag. A
+  context reused by a later job while the channel stream still owes beats of
+  an ended job could make that input wait on the wrong job. The prior input
+  keeps each job's tag from its commit and is not affected. No test shows the
+  case, and it was found by reading.
+- For the odd RE of an SFBC pair the LLR unit takes the factor and shift of
+  x2's LLRs from the odd RE's own sideband, and the model from the even RE's.
+  They are equal because a pair never spans two groups, and a fill RE at an
+  odd position takes the fill rules of `doc/detection.rst`. Every SFBC test
+  is bit-exact, but no test was written for the difference.
 - The aligner takes the first beat of an eight-antenna RE into its hold
   register before it sees it, so that a pair can be judged in one slot. A
   start beat can therefore land in the register when a start cuts or skips an
