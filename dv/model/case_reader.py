@@ -122,7 +122,8 @@ def read_case(folder, check=True):
             prior, prior_flags = fr.re_priors(job, out.priors.get(index, {}), taken)
             llr, flags = gtc.job_llrs(job, taken, out.groups[index], set(out.errors),
                                       prior if job.apr else None)
-            lines += gtc.llr_beats(job, taken, llr, flags | prior_flags)
+            lines += gtc.llr_beats(job, taken, llr, flags | prior_flags,
+                                   prior if job.apr else None)
         rec = _records(job, taken, out.groups[index])
         for i, re in enumerate(taken):
             res.append(TakenRe(job_index=index, job=job, index=re.index, fill=re.fill,

@@ -330,8 +330,10 @@ def beat_sizes(count):
     return [min(BEAT_BYTES, count - start) for start in range(0, max(count, 1), BEAT_BYTES)]
 
 
-def llr_beats(j, taken, llr, flags):
-    """Expected lines 'tdata tkeep tuser tlast' of every LLR beat of a job's REs."""
+def llr_beats(j, taken, llr, flags, prior=None):
+    """Expected lines 'tdata tkeep tuser tlast' of every LLR beat of a job's REs. With the
+    prior bytes of a job with priors, each line also gets the bytes whose LLR has a prior of
+    its own, which are the only LLRs that may be 0."""
     lines = []
     count = j.llr_count()
     for i, re in enumerate(taken):
@@ -339,10 +341,16 @@ def llr_beats(j, taken, llr, flags):
         sizes = beat_sizes(count)
         for b, size in enumerate(sizes):
             data = 0
+            own = 0
             for k in range(size):
                 data |= values[BEAT_BYTES * b + k] << (8 * k)
+                if prior is not None and prior[i][BEAT_BYTES * b + k] != 0:
+                    own |= 1 << k
             eog = b == len(sizes) - 1
             user = j.tag | re.index << TUSER_RE | int(eog) << TUSER_EOG | int(flags[i]) << TUSER_ERR
             last = eog and i == len(taken) - 1
-            lines.append(f"{data:032x} {(1 << size) - 1:04x} {user:07x} {int(last)}")
+            line = f"{data:032x} {(1 << size) - 1:04x} {user:07x} {int(last)}"
+            if prior is not None:
+                line += f" {own:04x}"
+            lines.append(line)
     return lines

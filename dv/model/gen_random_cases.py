@@ -426,7 +426,8 @@ def build(seed, res_target):
         prior, prior_flags = fr.re_priors(j, out.priors.get(index, {}), taken)
         llr, flags = gt.job_llrs(j, taken, out.groups[index], out.errors,
                                  prior if j.apr else None)
-        expected += gt.llr_beats(j, taken, llr, flags | prior_flags)
+        expected += gt.llr_beats(j, taken, llr, flags | prior_flags,
+                                 prior if j.apr else None)
         res += len(taken)
 
     regs, ends = regs_lines(rng, jobs, refuse_rate)

@@ -517,7 +517,7 @@ def build(test, seed):
                                  " the same job without priors")
         if test.all_minus_one and np.any(llr != -1):
             raise ValueError(f"{test.name}: job {j.tag:#x} has LLRs other than -1")
-        expected += llr_beats(j, taken, llr, flags)
+        expected += llr_beats(j, taken, llr, flags, prior if has_priors(j) else None)
         if dp.QAM1024 in j.mods[:j.layers] and j.mode != dp.SFBC:
             counts = qam1024_positions(j, taken, out.groups[index])
             positions.append(f"{j.tag:02x} " + " ".join(f"{p}:{c}" for p, c in counts.items()))

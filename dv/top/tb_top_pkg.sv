@@ -10,7 +10,9 @@
 //   ch.txt        <tdata> <tuser> <tlast> [<gate>] per channel beat, where the optional
 //                 decimal gate holds the beat back until that many commits were accepted
 //   apr.txt       <tdata> <tuser> <tlast> [<gate>] per prior beat, optional (no beats)
-//   expected.txt  <tdata> <tkeep> <tuser> <tlast> per LLR beat, tdata outside TKEEP ignored
+//   expected.txt  <tdata> <tkeep> <tuser> <tlast> [<own>] per LLR beat, tdata outside TKEEP
+//                 ignored, where the optional own marks the bytes of a job with priors whose
+//                 LLR has a non-zero prior of its own (0 when absent)
 //   meta.txt      key=value per line: rx_valid, ch_valid, llr_ready (percent per cycle, 100
 //                 when absent), llr_stall (length of long TREADY stalls, 0 for none),
 //                 llr_sparse (bursts of single TREADY-low cycles between quiet runs of at least
@@ -86,6 +88,7 @@ package tb_top_pkg;
     logic [15:0] keep;
     logic [26:0] user;
     logic last;
+    logic [15:0] own_prior;
   } out_beat_t;
 
   typedef enum int {
@@ -309,7 +312,9 @@ package tb_top_pkg;
       line_number++;
       if (is_blank(line)) continue;
       split(line, words);
-      if (words.size() != 4 || !is_hex(
+      if (!(words.size() == 4 || (words.size() == 5 && is_hex(
+              words[4]
+          ) && words[4].len() <= 4)) || !is_hex(
               words[0]
           ) || !is_hex(
               words[1]
@@ -324,6 +329,7 @@ package tb_top_pkg;
       void'($sscanf(words[1], "%h", beat.keep));
       void'($sscanf(words[2], "%h", beat.user));
       beat.last = words[3] == "1";
+      beat.own_prior = words.size() == 5 ? 16'(words[4].atohex()) : '0;
       beats.push_back(beat);
     end
     $fclose(fd);

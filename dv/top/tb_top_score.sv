@@ -293,14 +293,15 @@ module tb_top_score
     end
   endfunction
 
-  // Compare one beat with the next expected one
-  function automatic void compare(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
-                                  logic last);
+  // Compare one beat with the next expected one. Returns the bytes that have a prior of their
+  // own, none for an extra beat.
+  function automatic logic [15:0] compare(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
+                                          logic last);
     out_beat_t exp;
     logic [127:0] mask;
     if (expected.size() == 0) begin
       fail($sformatf("extra LLR beat tdata=%h tkeep=%h tuser=%h tlast=%b", data, keep, user, last));
-      return;
+      return '0;
     end
     exp = expected.pop_front();
     for (int i = 0; i < 16; i++) mask[8*i+:8] = {8{exp.keep[i]}};
@@ -312,6 +313,7 @@ module tb_top_score
                exp.user, exp.last);
       $display("  seen     tdata=%h tkeep=%h tuser=%h tlast=%b", data & mask, keep, user, last);
     end
+    return exp.own_prior;
   endfunction
 
   function automatic bit has_handshake(int tag, int re);
@@ -405,9 +407,9 @@ module tb_top_score
            ));
   endfunction
 
-  // Framing, clip and sign checks of one beat
+  // Framing, clip and zero checks of one beat
   function automatic void frame(logic [127:0] data, logic [15:0] keep, logic [26:0] user,
-                                logic last);
+                                logic last, logic [15:0] own_prior);
     job_t job;
     int tag;
     int re;
@@ -463,8 +465,15 @@ module tb_top_score
                16 * beat_index + i,
                llr
                ));
-        if (llr == 0)
-          fail($sformatf("tag %0d RE %0d: LLR %0d is zero", tag, re, 16 * beat_index + i));
+        // An extrinsic LLR is 0 when the channel says nothing about its bit, which only a bit
+        // with a non-zero prior of its own can send
+        if (llr == 0 && !(job.apr && own_prior[i]))
+          fail($sformatf(
+               "tag %0d RE %0d: LLR %0d is zero without a prior of its own",
+               tag,
+               re,
+               16 * beat_index + i
+               ));
         if (int'(llr) > job.clip || -int'(llr) > job.clip)
           fail($sformatf(
                "tag %0d RE %0d: LLR %0d is %0d, clip %0d",
@@ -535,6 +544,7 @@ module tb_top_score
 
   // Output beats
   always @(posedge i_clk) begin
+    logic [15:0] own_prior;
     schedule_step();
     if (i_llr_tvalid && i_llr_tready) begin
       last_beat_cycle = i_cycle;
@@ -546,8 +556,8 @@ module tb_top_score
           if (!held_allowed) fail("LLR beat after the flush that was not on the bus before it");
           held_allowed = 0;
         end
-        compare(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
-        frame(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
+        own_prior = compare(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast);
+        frame(i_llr_tdata, i_llr_tkeep, i_llr_tuser, i_llr_tlast, own_prior);
       end
       beats_seen++;
     end
