@@ -236,12 +236,13 @@ $(call add_test,top_apr_nvi,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_nvi)
 $(call add_test,top_apr_zero_channel,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_zero_channel)
 # Jobs with and without priors back to back, full rate with three prior beats per RE from a
 # source that presents a beat every cycle, random TVALID, and the prior stream stalled at a
-# job's start while the output is held
+# job's start under random output stalls and under one held TREADY that fills the output buffer
 $(call add_test,top_apr_jobs,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_jobs)
 $(call add_test,top_apr_jobs_random,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_jobs +lcw_valid=70 +lcw_ready=70)
 $(call add_test,top_apr_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_rate)
 $(call add_test,top_apr_random_valid,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_random_valid)
 $(call add_test,top_apr_stall,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_stall)
+$(call add_test,top_apr_hold_prior,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_hold +lcw_scenario=hold_prior)
 $(call add_test,top_gate_apr,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_apr)
 $(call add_test,top_gate_apr_reset,tb_top,dv/top/tb_top.f,1 2,+lcw_case=gate_apr +lcw_scenario=reset)
 $(call add_test,top_test_en_gate_apr,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=gate_apr +lcw_test_en=1)
@@ -284,7 +285,7 @@ $(call add_test,top_apr_err_rx_half,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err
 $(call add_test,top_apr_flush_prior,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_flush +lcw_scenario=flush_prior)
 $(call add_test,top_apr_reset_prior,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_flush +lcw_scenario=reset_prior)
 $(call add_test,top_apr_reset,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=reset)
-$(call add_test,top_apr_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=flush_output)
+$(call add_test,top_apr_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_flush +lcw_scenario=flush_output)
 $(call add_test,top_apr_flush_gap,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=flush_gap)
 $(call add_test,top_test_en_apr_reset_prior,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=apr_flush +lcw_scenario=reset_prior +lcw_test_en=1)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py

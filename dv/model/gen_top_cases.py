@@ -2590,6 +2590,18 @@ def prior_tests():
                                                               mods=(1, 1, 0, 0))),
                             Spec(plain_tail, snr=snr_of(plain_tail))],
         {"apr_cut": 3 * 3 + 1})
+
+    # The hold_prior scenario holds TREADY low while the first job's groups leave and the
+    # prior stream has not started. The first job is longer than the output buffer's 64
+    # entries, so its last REs still wait at the RX input when admission stops.
+    first = any_job(0x3C, 96, 6, rank=2, mods=(2, 2, 0, 0))
+    add("hold", "a job without priors whose groups wait in the output buffer under a held"
+        " TREADY while the next job's prior stream waits at its start, then jobs with priors"
+        " (P5)",
+        [Spec(first, snr=snr_of(first)),
+         spec(apr_job(0x3D, 24, 6, rank=3, mods=(1, 2, 3, 0)), "random"),
+         spec(apr_job(0x3E, 12, 6, rank=4, mods=(3, 3, 3, M)), "second")],
+        {"scenario": "hold_prior"})
     return out
 
 

@@ -29,6 +29,10 @@ module tb_top;
   localparam int MODE_SFBC = 2;
   localparam int POLL_LIMIT = 20000;
   localparam int DRAIN_CYCLES = 300;
+  // The hold_prior scenario holds the output after this many groups, and each of its waits is
+  // long enough for a full output buffer of REs to be admitted behind it
+  localparam int HOLD_AFTER_GROUPS = 8;
+  localparam int HOLD_CYCLES = 400;
 
   // Clock, reset, test enable and cycle count
   logic clk;
@@ -1176,6 +1180,14 @@ module tb_top;
     if (held_beat < 1) fail("+lcw_flush_beat takes a beat after the first");
     start_first_job();
 
+    // A job of shorter groups never shows the beat, so the test could not do what it says
+    wait (u_score.jobs.size() > 0);
+    if (llr_beats(u_score.jobs[0].n_llr) <= held_beat) begin
+      fail($sformatf(
+           "the first job's groups end before beat %0d, so it is never on the bus", held_beat));
+      finish();
+    end
+
     // Hold the output right after the edge that took the beat before it
     do
       @(negedge clk);
@@ -1279,6 +1291,51 @@ module tb_top;
     @(negedge clk);
     u_ch.keep_presented();
     flush_and_rerun(u_ch.limit, -1, -1, 1, err_status, job_end);
+  endtask
+
+  // TREADY held low while the first job's groups leave and the prior stream waits at the start
+  // of its first job, until the groups in flight are in the output buffer and the RX input
+  // stops. The prior stream then resumes with TREADY still low, and TREADY is released only
+  // after the prior input has stopped taking beats, so nothing but the held output stops it.
+  task automatic scenario_hold_prior();
+    int apr_end;
+    int rx_taken;
+    int apr_taken;
+    start_pass();
+    apr_end = u_apr.limit;
+    u_apr.limit = 0;
+    if (apr_end == 0) fail("hold_prior needs a case with priors");
+
+    // Latency is checked as under any backpressure, for the REs admitted on schedule
+    u_score.lat_expected = -1;
+
+    // Hold once a few groups are out, and let the groups in flight reach the buffer
+    wait (u_score.groups_seen >= HOLD_AFTER_GROUPS);
+    @(negedge clk);
+    u_sink.hold = 1;
+    wait_cycles(HOLD_CYCLES);
+    rx_taken = u_rx.taken;
+    wait_cycles(HOLD_CYCLES);
+    $display("hold_prior: TREADY low from cycle %0d, %0d REs taken and %0d groups out",
+             cycle - 2 * HOLD_CYCLES, u_score.rx_handshakes.size(), u_score.groups_seen);
+    if (u_rx.taken != rx_taken || u_rx.pending() == 0)
+      fail("the RX input did not stop under the held output");
+    if (u_apr.taken != 0) fail("prior beats taken while the prior stream was stalled");
+
+    // Priors resume behind the full buffer and stop again once the prior input is full
+    @(negedge clk);
+    u_apr.limit = apr_end;
+    wait_cycles(HOLD_CYCLES);
+    apr_taken = u_apr.taken;
+    wait_cycles(HOLD_CYCLES);
+    $display("hold_prior: %0d of %0d prior beats taken with TREADY low", u_apr.taken, apr_end);
+    if (u_apr.taken != apr_taken || u_apr.taken == 0 || u_apr.pending() == 0)
+      fail("the prior input did not take beats and then wait under the held output");
+
+    @(negedge clk);
+    u_sink.hold = 0;
+    wait_done();
+    u_score.check_end();
   endtask
 
   // Channel stops after the first beat of a packet
@@ -1399,6 +1456,7 @@ module tb_top;
       "reset_half": scenario_reset(1);
       "reset_prior": scenario_reset(0, 1);
       "flush_prior": scenario_flush_prior();
+      "hold_prior": scenario_hold_prior();
       "flush_half": scenario_flush_half();
       "flush_output": scenario_flush_output();
       "flush_gap": scenario_flush_gap();
