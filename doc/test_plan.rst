@@ -82,6 +82,10 @@ flush_prior    Prior stream stopped inside a group of the first job after
 reset_prior    As reset, with the reset coming after ``apr_cut`` prior beats,
                inside a group. The rest of that job's prior beats go first
                after the reset, in the first cycle
+hold_prior     Prior stream stalled at its first job, TREADY held low after 8
+               groups until the RX input has stopped for 400 cycles, then the
+               prior stream resumed until the prior input has stopped for 400
+               cycles, then TREADY released and the case run to its end
 =============  ==================================================================
 
 The flush_output, flush_gap, flush_channel and flush_half scenarios read
@@ -97,8 +101,9 @@ Every run checks the following.
   TLAST), and no beat is missing or extra.
 * Framing follows the descriptor of the job at the output: tag, RE index in
   order, TKEEP, end-of-group, TLAST on the last RE or with the error flag, and a
-  closing beat after a flush only while a packet is open. No LLR is zero, none
-  exceeds the clip, and every LLR of a fill RE is -1.
+  closing beat after a flush only while a packet is open. No LLR exceeds the
+  clip, and every LLR of a fill RE is -1. No LLR is zero unless its bit has a
+  non-zero prior of its own in a job with priors (see Priors).
 * TKEEP of each beat follows the group size: one beat up to 16 LLRs, two up
   to 32, three up to 40, and the last beat holds the rest.
 * With the output not back-pressured, the last beat of every group leaves
@@ -854,6 +859,13 @@ zero                    All zero
 ======================  ======================================================
 
 Bytes past a group's last LLR carry random data, which the block must ignore.
+Each line of ``expected.txt`` for a job with priors has a fifth field, a mask
+in the format of TKEEP of the beat's LLRs whose bit has a non-zero prior of
+its own, as the model framed the stream. Only these LLRs may be 0, because an
+extrinsic value is 0 when the channel says nothing about the bit. A group that
+the framing replaced by zero priors, and a fill RE, have none. For example a
+16-QAM rank-1 job with priors ``+40, 0, -7, 0`` on one RE marks bytes 0 and 2
+(``0005``).
 The model of the prior stream's framing (``dv/model/framing.py``) keeps its own
 queue of the jobs with priors and applies the framing table to it. It replaces
 the groups that a short, cut or skipped job never sends by zero priors and
@@ -919,6 +931,13 @@ and low in reset.
      - A job without priors leaves under 300-cycle output stalls while the
        next job's prior stream stalls at its start for 600 cycles and then
        resumes, every group bit-exact (P5)
+   * - apr_hold_prior
+     - The apr_hold case under the hold_prior scenario. A 96-RE job without
+       priors leaves while the next job's prior stream waits at its start,
+       and TREADY is held low until admission stops with REs still waiting at
+       the RX input. The prior stream then resumes and must stop once the
+       prior input is full, and TREADY is released. Every group must be
+       bit-exact and none lost, on every seed (P5)
    * - apr_err_short_W, apr_err_short_W_alone
      - Prior TLAST on the middle beat of a group at the start, middle or end
        (W) of a job, with a prior job behind it or only a job without priors
@@ -940,8 +959,12 @@ and low in reset.
        are framed and dropped, with and without errors of their own
    * - apr_flush_prior, apr_reset_prior
      - The apr_flush case under the flush_prior and reset_prior scenarios
-   * - apr_reset, apr_flush_output, apr_flush_gap
+   * - apr_reset, apr_flush_gap
      - The apr_jobs case under the older scenarios
+   * - apr_flush_output
+     - The apr_flush case under flush_output, so that the flush comes with
+       beat 1 of a three-beat group of a job with priors on the bus. The
+       scenario fails at once on a case whose first job has shorter groups
    * - gate_apr, gate_apr_reset, test_en_gate_apr
      - The gate_change jobs with priors on every other job, under the gating
        monitor, after a reset, and with the test enable high
