@@ -859,13 +859,13 @@ zero                    All zero
 ======================  ======================================================
 
 Bytes past a group's last LLR carry random data, which the block must ignore.
-Each line of ``expected.txt`` for a job with priors has a fifth field, a mask
-in the format of TKEEP of the beat's LLRs whose bit has a non-zero prior of
-its own, as the model framed the stream. Only these LLRs may be 0, because an
-extrinsic value is 0 when the channel says nothing about the bit. A group that
-the framing replaced by zero priors, and a fill RE, have none. For example a
-16-QAM rank-1 job with priors ``+40, 0, -7, 0`` on one RE marks bytes 0 and 2
-(``0005``).
+In a job with priors each line of ``expected.txt`` has a fifth field, which
+marks in the format of TKEEP the LLRs whose bit has a non-zero prior of its
+own after the model's framing of the prior stream. Only these LLRs may be 0,
+since an extrinsic value is 0 when the channel says nothing about its bit. A
+group that the framing replaced by zero priors, and a fill RE, mark none. For
+example an RE of a rank-1 16-QAM job with priors ``+40, 0, -7, 0`` marks bytes
+0 and 2 (``0005``).
 The model of the prior stream's framing (``dv/model/framing.py``) keeps its own
 queue of the jobs with priors and applies the framing table to it. It replaces
 the groups that a short, cut or skipped job never sends by zero priors and
@@ -937,7 +937,7 @@ and low in reset.
        and TREADY is held low until admission stops with REs still waiting at
        the RX input. The prior stream then resumes and must stop once the
        prior input is full, and TREADY is released. Every group must be
-       bit-exact and none lost, on every seed (P5)
+       bit-exact and none lost (P5)
    * - apr_err_short_W, apr_err_short_W_alone
      - Prior TLAST on the middle beat of a group at the start, middle or end
        (W) of a job, with a prior job behind it or only a job without priors
