@@ -628,9 +628,12 @@ prior stream's framing.
      - The prior buffer waits for admission once full, and the interface
        states that a prior source must never hold the LLR output's TREADY low
        while it waits for its own prior beats to be taken.
-     - ``top_apr_stall``: output stalls while the prior stream pauses at the
-       start of a job with priors and then resumes, every group bit-exact and
-       none lost
+     - ``top_apr_hold_prior``: a job without priors leaves with TREADY held
+       low while the prior stream is stalled at the next job's start, the RX
+       input stops with REs waiting, the priors resume and the prior input
+       takes seven beats and stops, then TREADY is released, every group
+       bit-exact and none lost. ``top_apr_stall``: random output stalls while
+       the prior stream pauses at a job's start
    * - P6
      - A single-user or multi-user search job with priors on an all-zero
        channel, for example 2x2 QPSK with ``NVI_M = 0x8000``, ``NVI_E = 16``,
