@@ -206,6 +206,8 @@ change alters no arithmetic.
 | Admission rate, back-to-back jobs of 12 REs in every mode with mixed modulations and 1024-QAM, at two and at four antennas | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_jobs_x2`, `top_jobs_x4`) |
 | Admission rate, 72 back-to-back eight-antenna jobs of 12 REs, every context used six times | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs72`) |
 | Admission rate, the same with 13 REs a job | 3 cycles per RE | 3.000 | `make test` (`top_a8_jobs13`) |
+| Admission rate, three prior beats per RE from a source that presents a beat every cycle, rank 4 with 1024-QAM | 3 cycles per RE | 3.000 | `make test` (`top_apr_rate`) |
+| Admission rate, jobs with and without priors back to back, every mode | 3 cycles per RE | 3.000 | `make test` (`top_apr_jobs`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
 | Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 149 runs that measure it | `make test` |
@@ -215,14 +217,16 @@ change alters no arithmetic.
 | QR unit latency, group to record written | at most 200 | 106 at every antenna count | `make test` (`qr`) |
 | QR rate | one group per 18 cycles | 18.0 at every antenna count, in the unit and at the block's ports | `make test` (`qr`, `top_qr_x2`, `top_qr_x4`, `top_qr_x8`) |
 | QR reconstruction, largest part of A - QR in units of A | at most 2.5 (`doc/detection.rst`) | 1.75 over 1,106 records of two, four and eight antennas | `make test` (`qr`) |
-| BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.34 dB | `make ber` |
+| BER gap to exact max-log ML at 1e-2, 4x4 16-QAM | 1.0 dB | 0.38 dB | `make ber` |
 | BER gap to exact max-log ML at 1e-2, 2x2 256-QAM | 1.0 dB | 0.09 dB | `make ber` |
-| BER gap to exact max-log ML at 1e-2, 2x2 1024-QAM | 1.0 dB | -0.03 dB | `make ber` |
-| BER gap to exact max-log ML at 1e-2, 8x4 16-QAM | 1.0 dB | 0.07 dB | `make ber` |
-| Mean absolute LLR error against float, the 1.0 mixes | 2% of clip | 0.22% at most, 7 of 7 mixes | `make accuracy` |
-| Mean absolute LLR error against float, 1024-QAM mixes of two and four antennas and saturated 256-QAM | 2% of clip | 0.04% to 0.89%, 12 of 12 mixes, 0.89% for multi-user 4x4 with three QPSK interferers and for 2x2 1024-QAM with samples saturated at 8 times full scale | `make accuracy` |
-| Mean absolute LLR error against float, eight-antenna mixes | 2% of clip | 0.11% to 0.57%, 11 of 11 mixes | `make accuracy` |
-| Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers | 2% of clip | 2.82% and 9.84%, 0 of 2 mixes (known issues) | `make accuracy` |
+| BER gap to exact max-log ML at 1e-2, 2x2 1024-QAM | 1.0 dB | 0.01 dB | `make ber` |
+| BER gap to exact max-log ML at 1e-2, 8x4 16-QAM | 1.0 dB | 0.06 dB | `make ber` |
+| A posteriori BER gap to exact max-log MAP with the same priors at 1e-2, consistent Gaussian priors at a mutual information of 0.5, 4x4 16-QAM | 1.0 dB | 1.13 dB, missed (known issues) | `make ber` |
+| The same, 2x2 256-QAM | 1.0 dB | 0.62 dB | `make ber` |
+| The same at a mutual information of 0.25 and 0.75, 4x4 16-QAM and 2x2 256-QAM | reported | 0.57 and 2.51 dB, 0.25 and 2.34 dB | `make ber` |
+| Mean absolute LLR error against float, every mix without priors (the 1.0, 1.1 and 1.2 mixes) | 2% of clip | 0.04% to 0.46%, 32 of 32 mixes apart from the two below | `make accuracy` |
+| Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers (design review A1) | 2% of clip | 0.83% and 1.26%, 2 of 2 mixes | `make accuracy` |
+| Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45%, and 1.16% for the 12 dB mix of A1, 26 of 26 mixes | `make accuracy` |
 | Top-level and unit tests | all pass | 471 of 471 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
