@@ -224,9 +224,9 @@ change alters no arithmetic.
 | A posteriori BER gap to exact max-log MAP with the same priors at 1e-2, consistent Gaussian priors at a mutual information of 0.5, 4x4 16-QAM | 1.0 dB | 1.13 dB, missed (known issues) | `make ber` |
 | The same, 2x2 256-QAM | 1.0 dB | 0.62 dB | `make ber` |
 | The same at a mutual information of 0.25 and 0.75, 4x4 16-QAM and 2x2 256-QAM | reported | 0.57 and 2.51 dB, 0.25 and 2.34 dB | `make ber` |
-| Mean absolute LLR error against float, every mix without priors (the 1.0, 1.1 and 1.2 mixes) | 2% of clip | 0.04% to 0.46%, 32 of 32 mixes apart from the two below | `make accuracy` |
+| Mean absolute LLR error against float, every mix without priors (the 1.0, 1.1 and 1.2 mixes) | 2% of clip | 0.04% to 0.46% on every mix apart from the two below | `make accuracy` |
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers (design review A1) | 2% of clip | 0.83% and 1.26%, 2 of 2 mixes | `make accuracy` |
-| Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45%, and 1.16% for the 12 dB mix of A1, 26 of 26 mixes | `make accuracy` |
+| Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45% on every prior mix, and 1.16% on the 12 dB mix of A1 | `make accuracy` |
 | Top-level and unit tests | all pass | 471 of 471 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
