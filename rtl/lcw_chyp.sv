@@ -149,10 +149,12 @@ module lcw_chyp
 
     lcw_apr_t apr_q;
 
-    // The load stays qualified on the gated clock, because the test enable
-    // opens the gate in every cycle and the line must still hold for a slot
+    // The load follows the line's valid, not the prior flag, because the flag
+    // decodes the tap's context and that path is too slow for the 640 enables.
+    // With the gate open an RE without priors loads zeros or stale values,
+    // which the ungated flag masks downstream.
     always_ff @(posedge apr_clk) begin
-      if (apr_load) begin
+      if (vld[3*m]) begin
         apr_q <= (m == 0) ? i_apr : apr_r[(m==0)?0 : m-1];
       end
     end
