@@ -252,6 +252,7 @@ $(call add_test,top_test_en_apr_jobs_random,tb_top,dv/top/tb_top_twin.f,1 2,+lcw
 # queued behind it, and prior beats discarded after the RX stream ends a job early
 $(call add_test,top_apr_err_short_start,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_start)
 $(call add_test,top_apr_err_short_mid,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_mid)
+$(call add_test,top_apr_err_short_rate,tb_top,dv/top/tb_top.f,1,+lcw_case=apr_err_short_rate)
 $(call add_test,top_apr_err_short_end,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_short_end)
 $(call add_test,top_apr_err_long_beat,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_beat)
 $(call add_test,top_apr_err_long_group,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_err_long_group)

@@ -2602,6 +2602,14 @@ def prior_tests():
          spec(apr_job(0x3D, 24, 6, rank=3, mods=(1, 2, 3, 0)), "random"),
          spec(apr_job(0x3E, 12, 6, rank=4, mods=(3, 3, 3, M)), "second")],
         {"scenario": "hold_prior"})
+
+    # The zero groups that end a cut job must leave the prior stream free for the next job, so
+    # both jobs together still admit an RE every three cycles
+    cut_short = apr_job(0x7D, 12, 6, rank=2, mods=(1, 2, 0, 0))
+    add("err_short_rate", "prior TLAST on the middle beat of the second group, then a job with"
+        " priors, both at full rate", [spec(cut_short, apr_fault=(("short", 1, 1),)), spec(tail)],
+        {"measure": "lat,rate", "rate_tag": "7d", "rate_jobs": "2", "rate_limit": "3.0",
+         "apr_valid": 100})
     return out
 
 
