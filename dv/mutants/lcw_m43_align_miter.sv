@@ -4,40 +4,46 @@ module lcw_m43_align_miter
 #(
     parameter int unsigned JOB_W = CTX_W + 2
 ) (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input logic                                  i_flush,
-    input logic                                  i_rx_tvalid,
-    input logic      [ RX_DATA_W-1:0]            i_rx_tdata,
-    input logic      [ RX_USER_W-1:0]            i_rx_tuser,
-    input logic                                  i_rx_tlast,
-    input lcw_desc_t [     CTX_N-1:0]            i_ctx,
-    input logic      [     CTX_N-1:0]            i_ctx_active,
-    input logic      [    RING_N-1:0][CTX_W-1:0] i_ring,
-    input logic      [     JOB_W-1:0]            i_job_tail,
-    input logic                                  i_job_alloc,
-    input logic      [     CTX_W-1:0]            i_alloc_ctx,
-    input logic                                  i_rec_valid,
-    input logic      [     JOB_W-1:0]            i_rec_job,
-    input logic                                  i_rec_err,
-    input logic      [ REC_PTR_W-1:0]            i_rec_seq,
-    input logic      [ REC_PTR_W-1:0]            i_rec_loaded,
-    input logic      [LLR_BEAT_N-1:0]            i_credit_ok,
-    input logic                                  i_desc_valid,
-    input lcw_desc_t                             i_desc,
-    input logic                                  i_credit_return,
-    input logic      [  CREDIT_W-1:0]            i_buf_free,
-    input logic                                  i_llr_stall,
-    input logic                                  i_grp_written,
-    input logic      [     CTX_W-1:0]            i_grp_written_ctx,
-    input logic                                  i_grp_written_last
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input logic                                     i_flush,
+    input logic                                     i_rx_tvalid,
+    input logic         [ RX_DATA_W-1:0]            i_rx_tdata,
+    input logic         [ RX_USER_W-1:0]            i_rx_tuser,
+    input logic                                     i_rx_tlast,
+    input lcw_desc_t    [     CTX_N-1:0]            i_ctx,
+    input logic         [     CTX_N-1:0]            i_ctx_active,
+    input logic         [    RING_N-1:0][CTX_W-1:0] i_ring,
+    input logic         [     JOB_W-1:0]            i_job_tail,
+    input logic                                     i_job_alloc,
+    input logic         [     CTX_W-1:0]            i_alloc_ctx,
+    input logic                                     i_rec_valid,
+    input logic         [     JOB_W-1:0]            i_rec_job,
+    input logic                                     i_rec_err,
+    input logic         [ REC_PTR_W-1:0]            i_rec_seq,
+    input logic         [ REC_PTR_W-1:0]            i_rec_loaded,
+    input logic         [LLR_BEAT_N-1:0]            i_credit_ok,
+    input logic                                     i_apr_valid,
+    input logic         [     JOB_W-1:0]            i_apr_job,
+    input logic                                     i_apr_err,
+    input lcw_apr_grp_t                             i_apr_grp,
+    input logic                                     i_desc_valid,
+    input lcw_desc_t                                i_desc,
+    input logic                                     i_credit_return,
+    input logic         [  CREDIT_W-1:0]            i_buf_free,
+    input logic                                     i_llr_stall,
+    input logic                                     i_grp_written,
+    input logic         [     CTX_W-1:0]            i_grp_written_ctx,
+    input logic                                     i_grp_written_last
 );
 
   typedef struct packed {
     logic             rx_tready;
     logic             rec_pop;
     logic             rec_skip;
+    logic             apr_pop;
     lcw_slot_t        adm;
+    lcw_apr_grp_t     adm_apr;
     logic [JOB_W-1:0] job;
     logic [ERR_N-1:0] err_set;
     logic [TAG_W-1:0] err_tag;
@@ -75,8 +81,14 @@ module lcw_m43_align_miter
       .o_rec_pop   (gold.rec_pop),
       .o_rec_skip  (gold.rec_skip),
       .i_credit_ok (i_credit_ok),
+      .i_apr_valid (i_apr_valid),
+      .i_apr_job   (i_apr_job),
+      .i_apr_err   (i_apr_err),
+      .i_apr_grp   (i_apr_grp),
+      .o_apr_pop   (gold.apr_pop),
       .o_adm       (gold.adm),
       .o_adm_y     (gold_y),
+      .o_adm_apr   (gold.adm_apr),
       .o_job       (gold.job),
       .o_err_set   (gold.err_set),
       .o_err_tag   (gold.err_tag)
@@ -107,8 +119,14 @@ module lcw_m43_align_miter
       .o_rec_pop   (mutant.rec_pop),
       .o_rec_skip  (mutant.rec_skip),
       .i_credit_ok (i_credit_ok),
+      .i_apr_valid (i_apr_valid),
+      .i_apr_job   (i_apr_job),
+      .i_apr_err   (i_apr_err),
+      .i_apr_grp   (i_apr_grp),
+      .o_apr_pop   (mutant.apr_pop),
       .o_adm       (mutant.adm),
       .o_adm_y     (mutant_y),
+      .o_adm_apr   (mutant.adm_apr),
       .o_job       (mutant.job),
       .o_err_set   (mutant.err_set),
       .o_err_tag   (mutant.err_tag)
@@ -187,12 +205,13 @@ module lcw_m43_align_miter
       u_gold.slot_pend_r == u_mutant.slot_pend_r && u_gold.err_pend_r == u_mutant.err_pend_r &&
       u_gold.tag_pend_r == u_mutant.tag_pend_r && u_gold.pop_pend_r == u_mutant.pop_pend_r &&
       u_gold.drop_hold_pend_r == u_mutant.drop_hold_pend_r && u_gold.o_adm == u_mutant.o_adm &&
+      u_gold.apr_pend_r == u_mutant.apr_pend_r &&
       u_gold.o_rec_skip == u_mutant.o_rec_skip && u_gold.hold_valid_r == u_mutant.hold_valid_r &&
       u_gold.hold_ready_r == u_mutant.hold_ready_r && u_gold.grid_r == u_mutant.grid_r;
 
   assign data_same = u_gold.beats_r == u_mutant.beats_r &&
       u_gold.hold_data_r == u_mutant.hold_data_r && u_gold.hold_user_r == u_mutant.hold_user_r &&
-      u_gold.hold_last_r == u_mutant.hold_last_r;
+      u_gold.hold_last_r == u_mutant.hold_last_r && u_gold.apr_r == u_mutant.apr_r;
 
   assign y_hold_differs = u_gold.y_hold_pend_r != u_mutant.y_hold_pend_r;
 

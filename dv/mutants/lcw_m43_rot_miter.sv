@@ -2,19 +2,20 @@
 module lcw_m43_rot_miter
   import lcw_pkg::*;
 (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic                                 i_test_en,
-    input logic                                 i_flush,
-    input lcw_desc_t [    CTX_N-1:0]            i_ctx,
-    input logic                                 i_st_free,
-    input logic                                 i_st_rd_valid,
-    input logic      [   WORD_W-1:0]            i_st_rd_data,
-    input logic      [REC_PTR_W-1:0]            i_rec_wr,
-    input logic                                 i_rec_skip,
-    input lcw_slot_t                            i_tap,
-    input lcw_y_t    [    ANT_N-1:0][DIM_N-1:0] i_y,
-    input lcw_y_t    [    ANT_N-1:0][DIM_N-1:0] i_y_other
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    i_test_en,
+    input logic                                    i_flush,
+    input lcw_desc_t    [    CTX_N-1:0]            i_ctx,
+    input logic                                    i_st_free,
+    input logic                                    i_st_rd_valid,
+    input logic         [   WORD_W-1:0]            i_st_rd_data,
+    input logic         [REC_PTR_W-1:0]            i_rec_wr,
+    input logic                                    i_rec_skip,
+    input lcw_slot_t                               i_tap,
+    input lcw_y_t       [    ANT_N-1:0][DIM_N-1:0] i_y,
+    input lcw_y_t       [    ANT_N-1:0][DIM_N-1:0] i_y_other,
+    input lcw_apr_grp_t                            i_apr_grp
 );
 
   typedef struct packed {
@@ -23,6 +24,7 @@ module lcw_m43_rot_miter
     logic [REC_PTR_W-1:0]    rec_rd;
     logic [REC_PTR_W-1:0]    rec_loaded;
     lcw_sb_t                 sb;
+    lcw_apr_t                apr;
   } rot_out_t;
 
   rot_out_t first;
@@ -45,7 +47,9 @@ module lcw_m43_rot_miter
       .i_rec_skip   (i_rec_skip),
       .i_tap        (i_tap),
       .i_y          (i_y),
-      .o_sb         (first.sb)
+      .i_apr_grp    (i_apr_grp),
+      .o_sb         (first.sb),
+      .o_apr        (first.apr)
   );
 
   lcw_rot u_second (
@@ -65,7 +69,9 @@ module lcw_m43_rot_miter
       .i_rec_skip   (i_rec_skip),
       .i_tap        (i_tap),
       .i_y          (i_y_other),
-      .o_sb         (second.sb)
+      .i_apr_grp    (i_apr_grp),
+      .o_sb         (second.sb),
+      .o_apr        (second.apr)
   );
 
   // The proof starts at power-up
@@ -140,6 +146,39 @@ module lcw_m43_rot_miter
       u_first.z_base_r == u_second.z_base_r && u_first.z_inc_r == u_second.z_inc_r &&
       u_first.o_sb == u_second.o_sb;
 
+  // Prior paths of the two units
+  logic priors_same;
+
+  assign priors_same = u_first.u_apr.first_r == u_second.u_apr.first_r &&
+      u_first.u_apr.out_r == u_second.u_apr.out_r &&
+      u_first.u_apr.grp_r == u_second.u_apr.grp_r &&
+      u_first.u_apr.layer_r == u_second.u_apr.layer_r &&
+      u_first.u_apr.line_r == u_second.u_apr.line_r &&
+      u_first.u_apr.map_mag_r == u_second.u_apr.map_mag_r &&
+      u_first.u_apr.map_neg_r == u_second.u_apr.map_neg_r &&
+      u_first.u_apr.map_nz_r == u_second.u_apr.map_nz_r &&
+      u_first.u_apr.map_wsh_r == u_second.u_apr.map_wsh_r &&
+      u_first.u_apr.map_wy_r == u_second.u_apr.map_wy_r &&
+      u_first.u_apr.mode_r == u_second.u_apr.mode_r &&
+      u_first.u_apr.mods_r == u_second.u_apr.mods_r &&
+      u_first.u_apr.oper_mag_r == u_second.u_apr.oper_mag_r &&
+      u_first.u_apr.oper_neg_r == u_second.u_apr.oper_neg_r &&
+      u_first.u_apr.oper_nz_r == u_second.u_apr.oper_nz_r &&
+      u_first.u_apr.oper_wsh_r == u_second.u_apr.oper_wsh_r &&
+      u_first.u_apr.oper_wy_r == u_second.u_apr.oper_wy_r &&
+      u_first.u_apr.out_apr_r == u_second.u_apr.out_apr_r &&
+      u_first.u_apr.pen_neg_r == u_second.u_apr.pen_neg_r &&
+      u_first.u_apr.pen_nz_r == u_second.u_apr.pen_nz_r &&
+      u_first.u_apr.pen_r == u_second.u_apr.pen_r &&
+      u_first.u_apr.prod_neg_r == u_second.u_apr.prod_neg_r &&
+      u_first.u_apr.prod_nz_r == u_second.u_apr.prod_nz_r &&
+      u_first.u_apr.prod_r == u_second.u_apr.prod_r &&
+      u_first.u_apr.prod_wsh_r == u_second.u_apr.prod_wsh_r &&
+      u_first.u_apr.rank_m1_r == u_second.u_apr.rank_m1_r &&
+      u_first.u_apr.wanted_r == u_second.u_apr.wanted_r &&
+      u_first.u_apr.wsh_r == u_second.u_apr.wsh_r &&
+      u_first.u_apr.wy_r == u_second.u_apr.wy_r;
+
   // The properties are immediate, so that the induction step starts from two equal states. With
   // clocked ones it starts from values sampled a cycle earlier, and the solver did not finish
   // comparing the two units' multipliers within 15 minutes.
@@ -147,7 +186,8 @@ module lcw_m43_rot_miter
   // Environment. Both units power up in the same state and see the same inputs, except that the
   // received vectors may differ in every cycle without a valid tap.
   always_comb begin
-    m_same_power_up : assume (started_r || (buffers_same && banks_same && pipeline_same));
+    m_same_power_up :
+    assume (started_r || (buffers_same && banks_same && pipeline_same && priors_same));
 `ifndef LCW_VECTOR_AT_TAP
     m_same_vector_at_tap : assume (!i_tap.valid || i_y == i_y_other);
 `endif
@@ -157,7 +197,7 @@ module lcw_m43_rot_miter
   always_comb begin
     a_same_outputs : assert (first == second);
 `ifndef LCW_VECTOR_AT_TAP
-    a_same_registers : assert (buffers_same && banks_same && pipeline_same);
+    a_same_registers : assert (buffers_same && banks_same && pipeline_same && priors_same);
 `endif
   end
 

@@ -38,8 +38,8 @@ smtbmc bitwuzla
 exact: read_slang -D SYNTHESIS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
 always: read_slang -D SYNTHESIS -D LCW_READ_ALWAYS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
 align: prep -top lcw_m43_align_miter
-prove_rot: read_slang -D SYNTHESIS --top lcw_m43_rot_miter lcw_pkg.sv lcw_clock_gate.sv lcw_rot_buf.sv lcw_rot.sv lcw_m43_rot_miter.sv
-rot_read: read_slang -D SYNTHESIS -D LCW_VECTOR_AT_TAP --top lcw_m43_rot_miter lcw_pkg.sv lcw_clock_gate.sv lcw_rot_buf.sv lcw_rot.sv lcw_m43_rot_miter.sv
+prove_rot: read_slang -D SYNTHESIS --top lcw_m43_rot_miter lcw_pkg.sv lcw_clock_gate.sv lcw_rot_buf.sv lcw_rot_apr.sv lcw_rot.sv lcw_m43_rot_miter.sv
+rot_read: read_slang -D SYNTHESIS -D LCW_VECTOR_AT_TAP --top lcw_m43_rot_miter lcw_pkg.sv lcw_clock_gate.sv lcw_rot_buf.sv lcw_rot_apr.sv lcw_rot.sv lcw_m43_rot_miter.sv
 rot: prep -top lcw_m43_rot_miter
 rot: simplemap t:$logic_and
 rot: formalff -declockgate
@@ -52,6 +52,7 @@ rot: setundef -zero
 ../../rtl/lcw_ctrl.sv
 ../../rtl/lcw_clock_gate.sv
 ../../rtl/lcw_rot_buf.sv
+../../rtl/lcw_rot_apr.sv
 ../../rtl/lcw_rot.sv
 lcw_m43_align_miter.sv
 lcw_m43_rot_miter.sv
