@@ -9,22 +9,39 @@ module lcw_llr_comb
     localparam int unsigned SIDE_N  = 2
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [       8:1]                         i_stage_clk,
-    input  lcw_mod_e                                      i_mod,
-    input  logic                                          i_cancel,
-    input  lcw_z_t   [SIDE_N-1:0][        1:0][DIM_N-1:0] i_z,
-    input  lcw_r_t   [SIDE_N-1:0][        1:0]            i_r_diag,
-    input  lcw_r_t   [SIDE_N-1:0][  DIM_N-1:0]            i_r_cross,
+    input  logic      [       8:1]                         i_stage_clk,
+    input  lcw_mod_e                                       i_mod,
+    input  logic                                           i_cancel,
+    input  lcw_psh_t                                       i_pshift,
+    input  lcw_z_t    [SIDE_N-1:0][        1:0][DIM_N-1:0] i_z,
+    input  lcw_r_t    [SIDE_N-1:0][        1:0]            i_r_diag,
+    input  lcw_r_t    [SIDE_N-1:0][  DIM_N-1:0]            i_r_cross,
+    input  lcw_penv_t [ DIM_N-1:0][  VAL_N-1:0]            i_x2_pen,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x2_nz,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x2_neg,
+    input  lcw_pen_t  [ DIM_N-1:0][LABEL_N-1:0]            i_x2_prior_pen,
+    input  lcw_penv_t [ DIM_N-1:0][  VAL_N-1:0]            i_x1_pen,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x1_nz,
+    input  logic      [ DIM_N-1:0][LABEL_N-1:0]            i_x1_neg,
+    input  lcw_pen_t  [ DIM_N-1:0][LABEL_N-1:0]            i_x1_prior_pen,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lcw_met_t [ DIM_N-1:0][LABEL_N-1:0]            o_x2_delta,
-    output logic     [ DIM_N-1:0][ SLOT_W-1:0]            o_x2_argmin,
-    output lcw_met_t [ DIM_N-1:0][LABEL_N-1:0]            o_x1_delta,
-    output logic     [ DIM_N-1:0][ SLOT_W-1:0]            o_x1_argmin
+    output logic      [ DIM_N-1:0][LABEL_N-1:0][  MET_W:0] o_x2_mag,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x2_negative,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x2_extrinsic,
+    output logic      [ DIM_N-1:0][ SLOT_W-1:0]            o_x2_argmin,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0][  MET_W:0] o_x1_mag,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x1_negative,
+    output logic      [ DIM_N-1:0][LABEL_N-1:0]            o_x1_extrinsic,
+    output logic      [ DIM_N-1:0][ SLOT_W-1:0]            o_x1_argmin
 );
 
-  assign o_x2_delta  = lcw_m21_miter.i_x2_delta;
-  assign o_x2_argmin = lcw_m21_miter.i_x2_argmin;
-  assign o_x1_delta  = lcw_m21_miter.i_x1_delta;
-  assign o_x1_argmin = lcw_m21_miter.i_x1_argmin;
+  assign o_x2_mag       = lcw_m21_miter.i_x2_mag;
+  assign o_x2_negative  = lcw_m21_miter.i_x2_negative;
+  assign o_x2_extrinsic = lcw_m21_miter.i_x2_extrinsic;
+  assign o_x2_argmin    = lcw_m21_miter.i_x2_argmin;
+  assign o_x1_mag       = lcw_m21_miter.i_x1_mag;
+  assign o_x1_negative  = lcw_m21_miter.i_x1_negative;
+  assign o_x1_extrinsic = lcw_m21_miter.i_x1_extrinsic;
+  assign o_x1_argmin    = lcw_m21_miter.i_x1_argmin;
 
 endmodule

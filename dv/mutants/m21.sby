@@ -29,8 +29,8 @@ prove: smtbmc bitwuzla -- --noincr
 [script]
 ~unmasked: read_verilog -formal -sv lcw_m21_clock.sv
 unmasked: read_verilog -formal -sv -D LCW_CLOCK_LOW lcw_m21_clock.sv
-~unmasked: read_slang -D SYNTHESIS --top lcw_m21_miter lcw_pkg.sv lcw_clock_gate.sv lcw_m21_comb_cut.sv lcw_llr_scale.sv lcw_llr.sv lcw_llr_mutant.sv lcw_m21_miter.sv
-unmasked: read_slang -D SYNTHESIS -D LCW_UNMASKED --top lcw_m21_miter lcw_pkg.sv lcw_clock_gate.sv lcw_m21_comb_cut.sv lcw_llr_scale.sv lcw_llr.sv lcw_llr_mutant.sv lcw_m21_miter.sv
+~unmasked: read_slang -D SYNTHESIS --top lcw_m21_miter lcw_pkg.sv lcw_clock_gate.sv lcw_m21_comb_cut.sv lcw_llr_scale.sv lcw_llr_search.sv lcw_llr_prior.sv lcw_llr.sv lcw_llr_mutant.sv lcw_m21_miter.sv
+unmasked: read_slang -D SYNTHESIS -D LCW_UNMASKED --top lcw_m21_miter lcw_pkg.sv lcw_clock_gate.sv lcw_m21_comb_cut.sv lcw_llr_scale.sv lcw_llr_search.sv lcw_llr_prior.sv lcw_llr.sv lcw_llr_mutant.sv lcw_m21_miter.sv
 prep -top lcw_m21_miter
 cutpoint t:$mul r:Y_WIDTH>=16 %i
 
@@ -38,6 +38,8 @@ cutpoint t:$mul r:Y_WIDTH>=16 %i
 ../../rtl/lcw_pkg.sv
 ../../rtl/lcw_clock_gate.sv
 ../../rtl/lcw_llr_scale.sv
+../../rtl/lcw_llr_search.sv
+../../rtl/lcw_llr_prior.sv
 ../../rtl/lcw_llr.sv
 lcw_m21_clock.sv
 lcw_m21_comb_cut.sv
