@@ -130,8 +130,12 @@ $(COVERAGE_DIR)/%.result: $(COVERAGE_DIR)/build-$$($$(basename $$*)_BUILD)/sim F
 # rtl/ against its test, for example make mutants UNITS="qr chyp regs"
 UNITS ?=
 
+# The unbounded proof of m21 on the LLR unit takes about half an hour, so a proof task may run
+# for 45 minutes.
+PROOF_TIMEOUT ?= 2700
+
 mutants:
-	@TEST_TIMEOUT=$(TEST_TIMEOUT) JOBS=$(JOBS) dv/mutants/run.sh $(UNITS)
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) PROOF_TIMEOUT=$(PROOF_TIMEOUT) JOBS=$(JOBS) dv/mutants/run.sh $(UNITS)
 
 # One registered test's seeds and the simulator's commands for it on another file list, read by
 # dv/mutants/run.sh: make -s test-info TEST=NAME FILES=LIST SEED=N
