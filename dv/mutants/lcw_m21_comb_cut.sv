@@ -9,7 +9,10 @@ module lcw_llr_comb
     localparam int unsigned SIDE_N  = 2
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
     input  logic      [       8:1]                         i_stage_clk,
+    input  logic      [       1:0]                         i_tree_load,
     input  lcw_mod_e                                       i_mod,
     input  logic                                           i_cancel,
     input  lcw_psh_t                                       i_pshift,
