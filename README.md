@@ -163,39 +163,14 @@ three cores each.
 
 ## Measured results
 
-The figures of release 1.2 come from its sign-off runs. Its RTL is that of
-commit bdfd3f3, except that commit 7f2557b keeps the saturating metric add and
-the PED sum once in `lcw_pkg` in place of five copies. The equivalence checker
-proved every module that this commit changed (`lcw_lane_pos`, `lcw_lower` at
-STAGE=1, `lcw_top`, `lcw_chyp_flip`, `lcw_chyp_redetect` and `lcw_llr_min`)
-equal to its RTL of bdfd3f3, through `tools/mutant_equiv.sh`, so the synthesis
-and layout figures of bdfd3f3 stand for it. Later commits add tests and
-accuracy mixes, move the mutant proofs to the equivalence checker and the
-bounded proofs to Bitwuzla, bring back seven mutant rows, prove every
-surviving mutant with a miter or the equivalence checker, and change scripts
-and documentation. `.ci/run` ran with an empty HOME in a fresh clone of
-cb48cb9 and passed in 36 minutes: lint, 443 test runs, elab, coverage, formal
-and mutants (53 rows, 45 killed and 8 proved equivalent). `make synth`, `make
-boundary`, `make netlist-test` and `make netlist-reset` ran on the RTL of
-bdfd3f3, and so did `make pnr` for the eight units that the accuracy change
-touched (Layout). `make accuracy` ran on commit cf8b415 and `make ber` on
-7689e3d, both on the model alone. `make regress` ran on commit f11e018, on the twelve-context RTL.
-`make pnr-block` was not run for 1.2.
-
-The twelve-context change (from commit 5ac4d70 on) touches every unit's
-context input and the RTL of the register unit, the controller, the aligner
-and the reads by context tag of every other unit. Its figures come from runs
-on the RTL of commit e6d6ce7: `make synth`, `make boundary`, `make
-netlist-test`, `make netlist-reset` and `make pnr` of all twelve jobs
-(Layout). The one later RTL change reads the aligner's descriptors through the
-package's `ctx_desc`, and the equivalence checker proved `lcw_align` of that
-change equal to its RTL of e6d6ce7 through `tools/mutant_equiv.sh`, so the
-figures stand for it. `.ci/run` ran with an empty HOME in a fresh clone of
-6de6b40 and passed in 17 minutes: lint, 471 test runs, elab, coverage, formal
-and mutants (58 rows, 50 killed and 8 proved equivalent). The rate, latency
-and test figures below come from that run on the twelve-context RTL, and the
-model's figures (`make ber`, `make accuracy`) are unchanged, because the
-change alters no arithmetic.
+The figures of release 1.3 come from runs on its RTL, each named below with
+the make target that measured it. `make ber` and `make accuracy` ran on the
+model alone (the RTL matches the model bit for bit on every top-level case).
+`make pnr` laid out every unit of the release (Layout). `make synth` of the
+whole block, `make boundary`, `make netlist-test`, `make netlist-reset` and
+`make regress` were not run on the 1.3 RTL, so the figures of those rows are
+still those of the twelve-context RTL of release 1.2 and say so. `make
+pnr-block` was not run for 1.3.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -229,21 +204,21 @@ change alters no arithmetic.
 | Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45% on every prior mix, and 1.16% on the 12 dB mix of A1 | `make accuracy` |
 | Top-level and unit tests | all pass | 471 of 471 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
-| Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
-| Clock-gate open cycles, every gate and RE or channel group, against the gating rule | exact | exact in every top-level test | `make test` |
+| Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact, on the twelve-context RTL of 1.2, not run on 1.3 | `make regress` |
+| Clock-gate open cycles, every gate and RE or channel group, against the gating rule, prior gates included | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
 | Line and branch coverage of the RTL | 90% | 97.5% and 96.9%, 334 of 334 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
-| Aligner framing, pairing and half-flag proof at small sizes, one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
+| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
 | Mutants (58 one-line faults: 51 drawn, twelve of them over lines that 1.2 changed and five over lines of the twelve-context change, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 50 killed, 8 proved equivalent (m04, m05, m21, m43 and m50 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, none open | `make mutants` |
-| Outputs between units straight from a register | every unit | 12 of 12 jobs, one port excepted (`doc/design.rst`) | `make boundary` |
-| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact, 14 s | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known, 5 s | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +61.0 ps, 1,392,418 cells, 207,117 um2, 812 clock gates | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -258.9 ps, every negative path inside one unit or from a port into the aligner | `make synth` |
+| Outputs between units straight from a register | every unit | 12 of 12 jobs on the twelve-context RTL of 1.2, not run on 1.3 | `make boundary` |
+| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | not run on 1.3. +61.0 ps on the twelve-context RTL of 1.2 | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | not run on 1.3. -258.9 ps on the twelve-context RTL of 1.2 | `make synth` |
 | Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change. On the twelve-context RTL, 12 of 12 jobs pass (table below) | `make pnr` |
-| Whole block laid out | routed and equivalent | not run for 1.2 (known issues) | `make pnr-block` |
+| Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
 matches on every top-level case. The channel-group figure at the ports
