@@ -211,7 +211,7 @@ pnr-block` was not run for 1.3.
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (58 one-line faults: 51 drawn, twelve of them over lines that 1.2 changed and five over lines of the twelve-context change, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 50 killed, 8 proved equivalent (m04, m05, m21, m43 and m50 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, none open | `make mutants` |
+| Mutants (64 one-line faults: 57 drawn, six of them over lines of release 1.3, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 56 killed, 7 proved equivalent (m04, m05, m21 and m43 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, m50 open (known issues) | `make mutants` |
 | Outputs between units straight from a register | every unit | 12 of 12 jobs on the twelve-context RTL of 1.2, not run on 1.3 | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-reset` |
@@ -356,6 +356,16 @@ output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
   dimension in the lanes is the identified fix, and it does not fit the lane
   pipeline's eight stages as they stand. This is the first attempt at the
   target.
+- Mutant m50 (the negative branch of the symmetric distance saturation, now
+  the package function `lcw_pkg::dist_sat`) is believed equivalent, as it was
+  in 1.2, but its proof has not been redone. The 1.2 miter covered the one copy
+  in the top stage's ranking, and the function now serves the top stage, the
+  lanes, the flip paths and the combining path. The equivalence checker on
+  `lcw_lane_pos` ended without a verdict. The row is marked open in the table.
+- The unbounded proof of mutant m21 on the LLR unit now takes about 30
+  minutes, against a few minutes in 1.2, because the unit's search path gained
+  the extrinsic stage. `make mutants` allows a proof task 45 minutes, and the
+  CI run takes well over the half hour that it aims at.
 - The prior stream has no mark between groups. A beat lost inside a job that
   keeps its TLAST shifts every later group of the job by one beat, and those
   REs are detected with the wrong priors and no error flag, until TLAST comes
