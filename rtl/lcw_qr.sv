@@ -98,9 +98,11 @@ module lcw_qr
       gap_nxt = '0;
     end
     occupancy_nxt = taken_nxt - i_rec_rd;
-    ready_nxt = !i_flush && gap_nxt == '0 && occupancy_nxt < REC_PTR_W'(REC_N);
+    ready_nxt = gap_nxt == '0 && occupancy_nxt < REC_PTR_W'(REC_N);
   end
 
+  // The flush clears the ready through the reset branch alone, which keeps the
+  // flush input off the ready's data path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       ready_r <= 1'b0;
