@@ -103,7 +103,7 @@ target, because the search below the top still slices by distance alone
   and 4 to 7 of the QR and rotation units, set per RE or group from its own job
   context, with no change to the schedule. The antenna count, on ungated
   registers, forces unused rows to zero at every sum (`doc/design.rst`, Clock
-  gating). 812 gates.
+  gating). 1,153 gates, 318 of them on the prior path.
 - A scan test enable input (`i_test_en`) that holds every clock gate open,
   with the same outputs as in functional operation.
 - Every output between units comes straight from a register, so the units are
@@ -269,24 +269,26 @@ and reads the one its tag names, so each grows by a wider multiplexer.
 
 ### Clock gating
 
-The share of lane-cycles that the gates hold closed, out of the 2,120
+The share of lane-cycles that the gates hold closed, out of the 2,160
 lane-cycles of the search path's lane gates per RE, with 64-QAM or 1024-QAM on
-top (`make gate-share`, test `top_gate_share`, 12 REs a class). Rank-1 and SFBC
-REs open no lane gate, a share of 1.000. A rank-4 RE with 1024-QAM on top and
-an L total of 24 opens every lane gate. The 1.2 run gives the figures of 1.1,
-because the search path did not change, and an eight-antenna RE of the same
-class gives the same share. The antenna rows are gated per channel group in
-the QR unit (154 gate cycles for an eight-antenna group, 73 for four antennas,
-none for two) and per RE in the rotation unit (14, 7 and none).
+top (`make gate-share`, test `top_gate_share`, 12 REs a class, on the 1.3
+RTL). Rank-1 and SFBC REs open no lane gate, a share of 1.000. A rank-4 RE
+with 1024-QAM on top and an L total of 24 opens every lane gate. The flip lanes
+grew by a stage in 1.3, which adds 40 lane-cycles and moves the shares by up to
+0.005 against 1.2. The antenna rows are gated per channel group in the QR unit
+(154 gate cycles for an eight-antenna group, 73 for four antennas, none for
+two) and per RE in the rotation unit (14, 7 and none). The prior gates (318 of
+the block's 1,153) open only for REs of jobs with priors, so a job without
+priors keeps every one of them closed (`doc/design.rst`, Clock gating).
 
 | Mode | L total 8 (64 / 1024) | L total 20 (64 / 1024) | L total 24 (64 / 1024) |
 | --- | --- | --- | --- |
-| Single-user rank 2 | 0.783 / 0.749 | 0.534 / 0.500 | 0.451 / 0.417 |
-| Single-user rank 3 | 0.693 / 0.620 | 0.399 / 0.325 | 0.301 / 0.227 |
-| Single-user rank 4 | 0.581 / 0.453 | 0.242 / 0.113 | 0.128 / 0.000 |
-| Multi-user rank 4 | 0.692 / 0.637 | 0.352 / 0.297 | 0.239 / 0.184 |
-| 2x2 single-user | 0.783 / 0.749 | 0.534 / 0.500 | 0.451 / 0.417 |
-| 2x2 multi-user | 0.797 / 0.773 | 0.548 / 0.524 | 0.465 / 0.441 |
+| Single-user rank 2 | 0.781 / 0.744 | 0.537 / 0.500 | 0.456 / 0.419 |
+| Single-user rank 3 | 0.691 / 0.613 | 0.402 / 0.324 | 0.306 / 0.228 |
+| Single-user rank 4 | 0.578 / 0.444 | 0.244 / 0.111 | 0.133 / 0.000 |
+| Multi-user rank 4 | 0.694 / 0.639 | 0.361 / 0.306 | 0.250 / 0.194 |
+| 2x2 single-user | 0.781 / 0.744 | 0.537 / 0.500 | 0.456 / 0.419 |
+| 2x2 multi-user | 0.798 / 0.772 | 0.554 / 0.528 | 0.472 / 0.446 |
 
 ### Layout
 
