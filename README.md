@@ -185,7 +185,7 @@ pnr-block` was not run for 1.3.
 | Admission rate, jobs with and without priors back to back, every mode | 3 cycles per RE | 3.000 | `make test` (`top_apr_jobs`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
-| Latency, handshake to last LLR beat, every RE and mode, at every antenna count | identical, at most 160 | 137 in all 149 runs that measure it | `make test` |
+| Latency, handshake to last LLR beat, every RE and mode, at every antenna count, with and without priors | identical, at most 160 | 137 in all 163 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
 | Output credits when refused beats keep pace with the free beat cycles (TREADY high one cycle in three) | every beat bit-exact with its tags | pass, all 64 credits taken | `make test` (`top_lag_fill`) |
 | Channel-group latency at the ports | at most 200 | 110 at two and four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`, `top_qr_x2`) |
@@ -202,8 +202,8 @@ pnr-block` was not run for 1.3.
 | Mean absolute LLR error against float, every mix without priors (the 1.0, 1.1 and 1.2 mixes) | 2% of clip | 0.04% to 0.46% on every mix apart from the two below | `make accuracy` |
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers (design review A1) | 2% of clip | 0.83% and 1.26%, 2 of 2 mixes | `make accuracy` |
 | Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45% on every prior mix, and 1.16% on the 12 dB mix of A1 | `make accuracy` |
-| Top-level and unit tests | all pass | 471 of 471 runs pass, no known failures | `make test` |
-| Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs | 20,000 | 24,615, bit-exact | `make test` (`top_random_*`) |
+| Top-level and unit tests | all pass | 590 of 590 runs pass, no known failures | `make test` |
+| Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs and priors on about 40% | 20,000 | 24,615 REs and 13,637 prior beats, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact, on the twelve-context RTL of 1.2, not run on 1.3 | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule, prior gates included | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
