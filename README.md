@@ -207,7 +207,7 @@ pnr-block` was not run for 1.3.
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact, on the twelve-context RTL of 1.2, not run on 1.3 | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule, prior gates included | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
-| Line and branch coverage of the RTL | 90% | 97.5% and 96.9%, 334 of 334 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.4% and 98.2%, 364 of 364 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
