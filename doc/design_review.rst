@@ -605,7 +605,9 @@ prior stream's framing.
      - Medium
      - The buffer holds three groups (nine beats).
      - ``top_apr_rate``: three prior beats per RE from a source that presents
-       a beat every cycle, measured at 3.000 cycles per RE
+       a beat every cycle, measured at 3.000 cycles per RE. The test also
+       passes with two groups, because its source runs ahead of the RX
+       stream, so it does not show the case above (README, known issues)
    * - P4
      - A 4x4 job with QPSK on layer 0 and 16-QAM on layers 1 to 3, with layer
        2 sorted to position 0. The LLR unit's values are in position order,
