@@ -217,7 +217,7 @@ pnr-block` was not run for 1.3.
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-reset` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | not run on 1.3. +61.0 ps on the twelve-context RTL of 1.2 | `make synth` |
 | Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | not run on 1.3. -258.9 ps on the twelve-context RTL of 1.2 | `make synth` |
-| Every changed unit laid out whole: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 8 of 8 jobs of the accuracy change pass, and the 3 of the eight-antenna change. On the twelve-context RTL, 12 of 12 jobs pass (table below) | `make pnr` |
+| Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 9 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps, and `lcw_llr` did not finish (known issues, table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -240,32 +240,36 @@ another.
 
 ### Area per unit
 
-Each unit synthesized alone by `make boundary`, at the slow corner, on the
-twelve-context RTL (commit e6d6ce7), against the same run on release 1.2
-(the RTL of bdfd3f3 for the eight units of the accuracy change, 9f42a93 for
-the register unit, the controller and the aligner, 1.1 for the packer).
+Each unit as synthesized by the first step of its `make pnr` job on the 1.3
+RTL, at the slow corner, against the synthesis of release 1.2 by `make
+boundary` (the RTL of bdfd3f3 for the eight units of the accuracy change,
+9f42a93 for the register unit, the controller and the aligner, 1.1 for the
+packer). `make boundary` was not run on 1.3. The LLR unit's job did not finish
+(Layout), so it has no figure.
 
 | Unit | Cells | 1.2 cells | Area (um2) | 1.2 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| `lcw_regs` | 3,664 | 3,664 | 498 | 498 | +0.1% |
-| `lcw_ctrl:TAP_LLR=116` | 19,681 | 14,797 | 2,935 | 2,202 | +33.3% |
-| `lcw_align` | 13,532 | 12,585 | 1,958 | 1,858 | +5.4% |
-| `lcw_qr` | 253,597 | 252,201 | 38,047 | 37,929 | +0.3% |
-| `lcw_rot` | 77,634 | 77,840 | 11,611 | 11,625 | -0.1% |
-| `lcw_top` | 61,068 | 60,453 | 9,006 | 8,921 | +1.0% |
-| `lcw_lower:STAGE=1` | 92,424 | 92,273 | 13,269 | 13,259 | +0.1% |
-| `lcw_lower:STAGE=2` | 92,450 | 92,275 | 13,265 | 13,258 | +0.0% |
-| `lcw_lower:STAGE=3` | 92,439 | 92,398 | 13,268 | 13,268 | -0.0% |
-| `lcw_chyp` | 453,061 | 451,531 | 65,332 | 65,220 | +0.2% |
-| `lcw_llr` | 258,494 | 256,814 | 35,450 | 35,261 | +0.5% |
-| `lcw_pack` | 14,094 | 14,050 | 3,215 | 3,207 | +0.3% |
-| Sum of the units | | | 207,854 | 206,506 | +0.7% |
+| `lcw_chyp` | 600,262 | 451,531 | 87,300 | 65,220 | +33.9% |
+| `lcw_qr` | 256,679 | 252,201 | 38,525 | 37,929 | +1.6% |
+| `lcw_lower:STAGE=1` | 121,556 | 92,273 | 17,527 | 13,259 | +32.2% |
+| `lcw_lower:STAGE=2` | 121,574 | 92,275 | 17,532 | 13,258 | +32.2% |
+| `lcw_lower:STAGE=3` | 121,558 | 92,398 | 17,531 | 13,268 | +32.1% |
+| `lcw_top` | 89,114 | 60,453 | 12,988 | 8,921 | +45.6% |
+| `lcw_rot` | 94,712 | 77,840 | 13,963 | 11,625 | +20.1% |
+| `lcw_align` | 21,440 | 12,585 | 3,128 | 1,858 | +68.3% |
+| `lcw_pack` | 14,115 | 14,050 | 3,216 | 3,207 | +0.3% |
+| `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 2,942 | 2,202 | +33.6% |
+| `lcw_regs` | 3,702 | 3,664 | 504 | 498 | +1.2% |
+| Sum of the units laid out | | | 215,157 | 171,245 | +25.6% |
 
-The controller holds four more descriptors of 385 bits each, which is most
-of its growth. The aligner's job ring grows from 8 to 16 entries of 4 bits,
-its per-context beat counts and tag compares from 8 to 12, and its ring is
-now reset. Every other unit takes twelve descriptors on its context input
-and reads the one its tag names, so each grows by a wider multiplexer.
+The lower stages and the counter-hypothesis unit grew by a third. Each lane
+now carries the penalty of its sliced values, and each flip lane scores a
+second value with its own distance, square and penalty (20 more squarers), and
+the prior sideband of 640 bits moves with every RE through each stage on gated
+registers. The top stage grew by 46% for its prior entries, lane penalties and
+sideband, the rotation unit by 20% for the conversion multipliers, and the
+aligner by 68% for its nine-beat prior buffer. The controller's growth comes
+from the twelve contexts, which release 1.2 did not have.
 
 ### Clock gating
 
@@ -305,35 +309,39 @@ the current RTL. Slacks are in ps at 2,500 ps, at the slow (WC) and fast (BC)
 corners. Time is the wall time of the whole job (synthesis, layout, checks and
 equivalence), and memory is the peak of its largest process.
 
-The twelve-context RTL (commit e6d6ce7) was laid out unit by unit with `make
-pnr JOB=...`, each job on two or three cores beside other runs, and every job
-passed. The 1.2 columns give each job's cells and setup slack at WC in the
-release 1.2 sign-off runs (bdfd3f3 for the eight units of the accuracy
-change, 9f42a93 for the register unit, the controller and the aligner, and
-1.1 for the packer). The slack of the counter-hypothesis and LLR units at WC fell by
-128 and 89 ps against 1.2, and both still meet setup. We have not looked at
-which paths moved.
+The 1.3 RTL was laid out unit by unit with `make pnr JOB=...` on commit
+51bdf71, each job on two or three cores beside other runs. Later commits
+change the RTL of three units. The register unit's VERSION constant and the
+QR unit's ready (see the known issues) were not laid out again, and the LLR
+unit's change is in its assertions only. The counter-hypothesis unit's prior
+line was changed after its layout missed setup, and its second layout stopped
+when the disk filled, as did the LLR unit's first. The 1.2 columns give each
+job's cells and setup slack at WC in the release 1.2 sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | ---: |
-| `lcw_chyp` | 453,061 | 451,531 | 87.3 | 33.6 | 861.4 | 15.6 | 0 | pass | 1,281 | 10,544 | 215.2 |
-| `lcw_qr` | 253,597 | 252,201 | 114.1 | 55.8 | 867.1 | 18.6 | 0 | pass | 594 | 8,827 | 106.5 |
-| `lcw_llr` | 258,494 | 256,814 | 107.4 | 32.6 | 893.1 | 14.0 | 0 | pass | 1,033 | 10,414 | 196.7 |
-| `lcw_lower:STAGE=1` | 92,424 | 92,273 | 341.8 | 30.1 | 962.0 | 11.8 | 0 | pass | 269 | 3,778 | 518.2 |
-| `lcw_lower:STAGE=2` | 92,450 | 92,275 | 507.6 | 26.0 | 1044.6 | 8.7 | 0 | pass | 229 | 3,649 | 252.1 |
-| `lcw_lower:STAGE=3` | 92,439 | 92,398 | 304.0 | 29.8 | 978.7 | 10.7 | 0 | pass | 548 | 3,649 | 485.3 |
-| `lcw_top` | 61,068 | 60,453 | 339.3 | 38.5 | 955.6 | 13.9 | 0 | pass | 261 | 2,835 | 251.2 |
-| `lcw_rot` | 77,634 | 77,840 | 245.3 | 66.5 | 930.0 | 21.9 | 0 | pass | 215 | 2,795 | 264.6 |
-| `lcw_align` | 13,532 | 12,585 | 160.3 | 47.2 | 335.6 | 21.0 | 0 | pass | 77 | 790 | 174.8 |
-| `lcw_pack` | 14,094 | 14,050 | 116.0 | 53.2 | 191.4 | 21.2 | 0 | pass | 106 | 839 | 104.7 |
-| `lcw_ctrl:TAP_LLR=116` | 19,681 | 14,797 | 491.3 | 63.9 | 814.5 | 28.2 | 0 | pass | 56 | 603 | 463.1 |
-| `lcw_regs` | 3,664 | 3,664 | 285.6 | 64.2 | 400.2 | 21.6 | 0 | pass | 54 | 398 | 285.6 |
+| `lcw_chyp` | 600,262 | 451,531 | -80.2 | 35.9 | 812.0 | 15.4 | 0 | pass | 3,162 | 12,864 | 215.2 |
+| `lcw_qr` | 256,679 | 252,201 | -10.2 | 58.6 | 818.7 | 11.8 | 0 | pass | 1,262 | 8,578 | 106.5 |
+| `lcw_llr` | not laid out | 256,814 | | | | | | | | | 196.7 |
+| `lcw_lower:STAGE=1` | 121,556 | 92,273 | 297.5 | 27.1 | 961.6 | 8.9 | 0 | pass | 651 | 4,886 | 518.2 |
+| `lcw_lower:STAGE=2` | 121,574 | 92,275 | 267.9 | 31.9 | 938.1 | 10.8 | 0 | pass | 881 | 4,906 | 252.1 |
+| `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
+| `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 438 | 3,816 | 251.2 |
+| `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 535 | 3,637 | 264.6 |
+| `lcw_align` | 21,440 | 12,585 | 84.5 | 47.0 | 310.9 | 19.3 | 0 | pass | 141 | 1,137 | 174.8 |
+| `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 102 | 881 | 104.7 |
+| `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 69 | 603 | 463.1 |
+| `lcw_regs` | 3,702 | 3,664 | 297.3 | 65.3 | 403.8 | 22.6 | 0 | pass | 59 | 398 | 285.6 |
 
-Every job routes every net with no DRC violation and meets setup and hold at
-both corners. The top's own wiring between the units is laid out only by
-`make pnr-block` (see the known issues), so the report names it as not laid
-out. The units compose because every output between units is a register
-output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
+Every job that finished routes every net with no DRC violation, meets hold at
+both corners and is equivalent to its RTL. Two miss setup at WC. The
+counter-hypothesis unit misses by 80.2 ps on the path from its tap input
+through the context's prior bit to the 640 load enables of its prior line,
+which the RTL now loads on the line's valid alone. The QR unit misses by
+10.2 ps on the path from the flush input to the group ready, through a chain of
+hold buffers, and the RTL now takes the flush off the ready's data path.
+Neither change has been laid out yet. The top's own wiring between the units
+is laid out only by `make pnr-block` (see the known issues).
 
 ## Known issues
 
@@ -368,6 +376,17 @@ output and the one excepted port has a split budget in `syn/lcw_top_mimo.sdc`.
   minutes, against a few minutes in 1.2, because the unit's search path gained
   the extrinsic stage. `make mutants` allows a proof task 45 minutes, and the
   CI run takes well over the half hour that it aims at.
+- Two unit layouts of the 1.3 RTL miss setup at WC (`make pnr`, Layout): the
+  counter-hypothesis unit by 80.2 ps, from its tap input through the
+  context's prior bit to the 640 load enables of its prior line, and the QR
+  unit by 10.2 ps, from the flush input to the group ready through hold
+  buffers. The RTL now loads the prior line on its valid alone and keeps the
+  flush off the ready's data path, both bit-exact in every test, and neither
+  change has been laid out. The LLR unit's layout (379,230 cells) and the
+  counter-hypothesis unit's second layout stopped when the disk filled, so the
+  LLR unit of 1.3 has no layout figure. This is the first attempt at each.
+- `make synth` of the whole block, `make boundary`, `make netlist-test`,
+  `make netlist-reset` and `make regress` were not run on the 1.3 RTL.
 - The prior stream has no mark between groups. A beat lost inside a job that
   keeps its TLAST shifts every later group of the job by one beat, and those
   REs are detected with the wrong priors and no error flag, until TLAST comes
