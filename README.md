@@ -428,11 +428,11 @@ is laid out only by `make pnr-block` (see the known issues).
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
   timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
-- The whole-block synthesis meets the clock by 61.0 ps at the layout
+- On the twelve-context RTL of 1.2 (not run on 1.3), the whole-block synthesis met the clock by 61.0 ps at the layout
   estimate. The counter-hypothesis unit's redetection lanes are the worst
   path of the netlist's own timing (-258.9 ps), and its layout meets setup by
   87.3 ps.
-- `make pnr-block` was not run for 1.1, 1.2 or the twelve contexts. Its one try on release 1.0
+- `make pnr-block` was not run for 1.1, 1.2, the twelve contexts or 1.3. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
   5,614 s into the job, with -597 ps of hold left on the aligner's input
@@ -450,6 +450,12 @@ is laid out only by `make pnr-block` (see the known issues).
   saturation flag in one stage, against the design's timing rules
   (`doc/design.rst`, stage timing). The `lcw_llr` layout meets setup by
   107.4 ps.
+- Release 1.3 adds stages that break the design's timing rules
+  (`doc/design.rst`, Stage timing): the lane's last stage adds both shifted
+  PEDs and the penalty, the top stage's metric adds both shifted PEDs and both
+  penalties, and the LLR unit's PED stages square, shift and saturate in one
+  stage. The lane and top stage layouts meet setup by 239.0 ps or more, and
+  the LLR unit was not laid out.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
