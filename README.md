@@ -430,8 +430,8 @@ is laid out only by `make pnr-block` (see the known issues).
   timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
 - On the twelve-context RTL of 1.2 (not run on 1.3), the whole-block synthesis met the clock by 61.0 ps at the layout
   estimate. The counter-hypothesis unit's redetection lanes are the worst
-  path of the netlist's own timing (-258.9 ps), and its layout meets setup by
-  87.3 ps.
+  path of the netlist's own timing (-258.9 ps), and its layout of that RTL met
+  setup by 87.3 ps.
 - `make pnr-block` was not run for 1.1, 1.2, the twelve contexts or 1.3. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
