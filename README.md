@@ -244,13 +244,14 @@ Each unit as synthesized by the first step of its `make pnr` job on the 1.3
 RTL, at the slow corner, against the synthesis of release 1.2 by `make
 boundary` (the RTL of bdfd3f3 for the eight units of the accuracy change,
 9f42a93 for the register unit, the controller and the aligner, 1.1 for the
-packer). `make boundary` was not run on 1.3. The LLR unit's job did not finish
-(Layout), so it has no figure.
+packer). `make boundary` was not run on 1.3. The LLR unit's figure comes from
+the synthesis step of its second job (Layout).
 
 | Unit | Cells | 1.2 cells | Area (um2) | 1.2 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
 | `lcw_chyp` | 600,262 | 451,531 | 87,300 | 65,220 | +33.9% |
 | `lcw_qr` | 256,679 | 252,201 | 38,525 | 37,929 | +1.6% |
+| `lcw_llr` | 379,230 | 256,814 | 50,697 | 35,261 | +43.8% |
 | `lcw_lower:STAGE=1` | 121,556 | 92,273 | 17,527 | 13,259 | +32.2% |
 | `lcw_lower:STAGE=2` | 121,574 | 92,275 | 17,532 | 13,258 | +32.2% |
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 17,531 | 13,268 | +32.1% |
@@ -260,7 +261,7 @@ packer). `make boundary` was not run on 1.3. The LLR unit's job did not finish
 | `lcw_pack` | 14,115 | 14,050 | 3,216 | 3,207 | +0.3% |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 2,942 | 2,202 | +33.6% |
 | `lcw_regs` | 3,702 | 3,664 | 504 | 498 | +1.2% |
-| Sum of the units laid out | | | 215,157 | 171,245 | +25.6% |
+| Sum of the units | | | 265,854 | 206,506 | +28.7% |
 
 The lower stages and the counter-hypothesis unit grew by a third. Each lane
 now carries the penalty of its sliced values, and each flip lane scores a
@@ -268,7 +269,9 @@ second value with its own distance, square and penalty (20 more squarers), and
 the prior sideband of 640 bits moves with every RE through each stage on gated
 registers. The top stage grew by 46% for its prior entries, lane penalties and
 sideband, the rotation unit by 20% for the conversion multipliers, and the
-aligner by 68% for its nine-beat prior buffer. The controller's growth comes
+aligner by 68% for its nine-beat prior buffer. The LLR unit grew by 44% for
+the extrinsic stage of its search path, the penalty tables of its combining
+path and the wider scaler. The controller's growth comes
 from the twelve contexts, which release 1.2 did not have.
 
 ### Clock gating
