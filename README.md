@@ -217,7 +217,7 @@ pnr-block` was not run for 1.3.
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-reset` |
 | Whole block at 2500 ps, slow corner, layout estimate | no negative slack | not run on 1.3. +61.0 ps on the twelve-context RTL of 1.2 | `make synth` |
 | Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | not run on 1.3. -258.9 ps on the twelve-context RTL of 1.2 | `make synth` |
-| Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 9 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps, and `lcw_llr` did not finish (known issues, table below) | `make pnr` |
+| Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 10 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps (known issues, table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -244,8 +244,7 @@ Each unit as synthesized by the first step of its `make pnr` job on the 1.3
 RTL, at the slow corner, against the synthesis of release 1.2 by `make
 boundary` (the RTL of bdfd3f3 for the eight units of the accuracy change,
 9f42a93 for the register unit, the controller and the aligner, 1.1 for the
-packer). `make boundary` was not run on 1.3. The LLR unit's figure comes from
-the synthesis step of its second job (Layout).
+packer). `make boundary` was not run on 1.3.
 
 | Unit | Cells | 1.2 cells | Area (um2) | 1.2 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
@@ -313,19 +312,19 @@ corners. Time is the wall time of the whole job (synthesis, layout, checks and
 equivalence), and memory is the peak of its largest process.
 
 The 1.3 RTL was laid out unit by unit with `make pnr JOB=...` on commit
-51bdf71, each job on two or three cores beside other runs. Later commits
-change the RTL of three units. The register unit's VERSION constant and the
-QR unit's ready (see the known issues) were not laid out again, and the LLR
-unit's change is in its assertions only. The counter-hypothesis unit's prior
-line was changed after its layout missed setup, and its second layout stopped
-when the disk filled, as did the LLR unit's first. The 1.2 columns give each
+51bdf71, each job on two or three cores beside other runs, and the LLR unit on
+commit 92fce69 after its first layout stopped when the disk filled. Later
+commits change the RTL of two units that were not laid out again: the register
+unit's VERSION constant and the QR unit's ready (see the known issues). The
+counter-hypothesis unit's prior line was changed after its layout missed setup,
+and its second layout stopped when the disk filled. The 1.2 columns give each
 job's cells and setup slack at WC in the release 1.2 sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | ---: |
 | `lcw_chyp` | 600,262 | 451,531 | -80.2 | 35.9 | 812.0 | 15.4 | 0 | pass | 3,162 | 12,864 | 215.2 |
 | `lcw_qr` | 256,679 | 252,201 | -10.2 | 58.6 | 818.7 | 11.8 | 0 | pass | 1,262 | 8,578 | 106.5 |
-| `lcw_llr` | not laid out | 256,814 | | | | | | | | | 196.7 |
+| `lcw_llr` | 379,230 | 256,814 | 129.4 | 32.5 | 883.4 | 14.4 | 0 | pass | 1,833 | 11,948 | 196.7 |
 | `lcw_lower:STAGE=1` | 121,556 | 92,273 | 297.5 | 27.1 | 961.6 | 8.9 | 0 | pass | 651 | 4,886 | 518.2 |
 | `lcw_lower:STAGE=2` | 121,574 | 92,275 | 267.9 | 31.9 | 938.1 | 10.8 | 0 | pass | 881 | 4,906 | 252.1 |
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
@@ -385,9 +384,8 @@ is laid out only by `make pnr-block` (see the known issues).
   unit by 10.2 ps, from the flush input to the group ready through hold
   buffers. The RTL now loads the prior line on its valid alone and keeps the
   flush off the ready's data path, both bit-exact in every test, and neither
-  change has been laid out. The LLR unit's layout (379,230 cells) and the
-  counter-hypothesis unit's second layout stopped when the disk filled, so the
-  LLR unit of 1.3 has no layout figure. This is the first attempt at each.
+  change has been laid out (the counter-hypothesis unit's second layout
+  stopped when the disk filled). This is the first attempt at each.
 - `make synth` of the whole block, `make boundary`, `make netlist-test`,
   `make netlist-reset` and `make regress` were not run on the 1.3 RTL.
 - The prior stream has no mark between groups. A beat lost inside a job that
@@ -457,8 +455,8 @@ is laid out only by `make pnr-block` (see the known issues).
   (`doc/design.rst`, Stage timing): the lane's last stage adds both shifted
   PEDs and the penalty, the top stage's metric adds both shifted PEDs and both
   penalties, and the LLR unit's PED stages square, shift and saturate in one
-  stage. The lane and top stage layouts meet setup by 239.0 ps or more, and
-  the LLR unit was not laid out.
+  stage. The lane, top stage and LLR unit layouts meet setup by 129.4 ps or
+  more.
 - The lane pipeline (`rtl/lcw_lane_pos.sv`) keeps a three-input add in each of
   its second and third stages, against the design's timing rules
   (`doc/design.rst`, stage timing). A ninth stage would split them, but the
