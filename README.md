@@ -170,7 +170,13 @@ model alone (the RTL matches the model bit for bit on every top-level case).
 whole block, `make boundary`, `make netlist-test`, `make netlist-reset` and
 `make regress` were not run on the 1.3 RTL, so the figures of those rows are
 still those of the twelve-context RTL of release 1.2 and say so. `make
-pnr-block` was not run for 1.3.
+pnr-block` was not run for 1.3. `.ci/run` ran with an empty HOME in a fresh
+clone of 92fce69: lint, 590 test runs, elab and coverage passed, and its
+formal step then stopped on an I/O error when the machine's disk filled
+during layouts beside it. `make formal mutants` ran again in the same clone
+and passed, with the mutants at 64 rows, 56 killed, 7 proved equivalent and
+m50 open. Later commits change only the documentation and the mutant table's
+text.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
