@@ -319,9 +319,10 @@ equivalence), and memory is the peak of its largest process.
 
 The 1.3 RTL was laid out unit by unit with `make pnr JOB=...` on commit
 51bdf71, each job on two or three cores beside other runs, and the LLR unit on
-commit 92fce69 after its first layout stopped when the disk filled. Later
-commits change the RTL of two units that were not laid out again: the register
-unit's VERSION constant and the QR unit's ready (see the known issues). The
+commit 92fce69 after its first layout stopped when the disk filled. The QR
+unit was laid out again on 92fce69, with the flush off its ready's data path,
+and gave the same cells and the same slacks. The register unit's VERSION
+constant changed after its layout and was not laid out again. The
 counter-hypothesis unit's prior line was changed after its layout missed setup,
 and its second layout stopped when the disk filled. The 1.2 columns give each
 job's cells and setup slack at WC in the release 1.2 sign-off runs.
@@ -347,8 +348,9 @@ counter-hypothesis unit misses by 80.2 ps on the path from its tap input
 through the context's prior bit to the 640 load enables of its prior line,
 which the RTL now loads on the line's valid alone. The QR unit misses by
 10.2 ps on the path from the flush input to the group ready, through a chain of
-hold buffers, and the RTL now takes the flush off the ready's data path.
-Neither change has been laid out yet. The top's own wiring between the units
+hold buffers. Taking the flush off the ready's data path in the RTL left the
+netlist and the miss the same, because synthesis had already merged the
+redundant term. The counter-hypothesis unit's change has not been laid out. The top's own wiring between the units
 is laid out only by `make pnr-block` (see the known issues).
 
 ## Known issues
@@ -388,10 +390,12 @@ is laid out only by `make pnr-block` (see the known issues).
   counter-hypothesis unit by 80.2 ps, from its tap input through the
   context's prior bit to the 640 load enables of its prior line, and the QR
   unit by 10.2 ps, from the flush input to the group ready through hold
-  buffers. The RTL now loads the prior line on its valid alone and keeps the
-  flush off the ready's data path, both bit-exact in every test, and neither
-  change has been laid out (the counter-hypothesis unit's second layout
-  stopped when the disk filled). This is the first attempt at each.
+  buffers. The RTL now loads the prior line on its valid alone, bit-exact in
+  every test, and that change has not been laid out (its layout stopped when
+  the disk filled), so that is one attempt. The QR unit's second attempt, the
+  flush off the ready's data path, gave the same netlist and the same
+  -10.2 ps, so after two attempts its best figure is -10.2 ps. The path is an
+  input port through a chain of hold buffers, and its fix is open.
 - `make synth` of the whole block, `make boundary`, `make netlist-test`,
   `make netlist-reset` and `make regress` were not run on the 1.3 RTL.
 - The prior stream has no mark between groups. A beat lost inside a job that
