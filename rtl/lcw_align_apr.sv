@@ -36,7 +36,6 @@ module lcw_align_apr
   localparam int unsigned BUF_W = $clog2(BUF_N);
   localparam int unsigned COUNT_W = $clog2(BUF_N + 1);
   localparam int unsigned BEAT_BYTES = APR_DATA_W / PRIOR_W;
-  localparam int unsigned LLRS_W = $clog2(LLR_N + 1);
   localparam int unsigned RING_W = CTX_W;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
 
@@ -47,39 +46,21 @@ module lcw_align_apr
   } apr_mode_e;
 
   typedef struct packed {
-    apr_mode_e         mode;
-    logic              quiet;
-    logic [JOB_W-1:0]  pos;
-    logic [JOB_W-1:0]  job;
-    logic [TAG_W-1:0]  tag;
-    logic [RE_W-1:0]   remain;
-    logic [1:0]        group_beats;
-    logic [LLRS_W-1:0] llrs;
-    logic [1:0]        beat;
+    apr_mode_e            mode;
+    logic                 quiet;
+    logic [JOB_W-1:0]     pos;
+    logic [JOB_W-1:0]     job;
+    logic [TAG_W-1:0]     tag;
+    logic [RE_W-1:0]      remain;
+    logic [1:0]           group_beats;
+    logic [LLR_CNT_W-1:0] llrs;
+    logic [1:0]           beat;
   } apr_state_t;
 
   typedef struct packed {
     logic [JOB_W-1:0] job;
     logic             err;
   } apr_meta_t;
-
-  // LLRs of every RE of a job, as job_beats counts them
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [LLRS_W-1:0] job_llrs(lcw_desc_t desc);
-    int unsigned llrs;
-    llrs = 0;
-    case (desc.mode)
-      MODE_SU: begin
-        for (int unsigned l = 0; l < LAYER_N; l++) begin
-          if (l <= 32'(desc.rank_m1)) llrs += mod_bits(desc.mods[l]);
-        end
-      end
-      MODE_MU: llrs = mod_bits(desc.mods[desc.wanted]);
-      default: llrs = mod_bits(desc.mods[0]);
-    endcase
-    return LLRS_W'(llrs);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [BUF_W-1:0] buf_next(logic [BUF_W-1:0] index);
     return (index == BUF_W'(BUF_N - 1)) ? '0 : index + 1'b1;
@@ -360,7 +341,7 @@ module lcw_align_apr
       if (push_zero) begin
         slot_r[wr_r][j] <= '0;
       end else if (write_beat && cur.beat == 2'(j / BEAT_BYTES)) begin
-        slot_r[wr_r][j] <= (LLRS_W'(j) < cur.llrs) ?
+        slot_r[wr_r][j] <= (LLR_CNT_W'(j) < cur.llrs) ?
             beat_data[PRIOR_W*(j%BEAT_BYTES)+:PRIOR_W] : '0;
       end else if (write_beat && cur.beat == '0) begin
         slot_r[wr_r][j] <= '0;

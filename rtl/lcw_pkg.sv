@@ -421,13 +421,12 @@ package lcw_pkg;
 
   // Prior penalty of a PAM value in one dimension: the converted priors of its label bits that
   // disagree with their priors' signs
-  function automatic lcw_penv_t pam_penalty(lcw_mod_e mod, lcw_sym_t value,
-                                            logic [DIM_BIT_N-1:0] neg,
-                                            lcw_pen_t [DIM_BIT_N-1:0] pen);
+  function automatic lcw_penv_t pam_penalty(
+      lcw_mod_e mod, lcw_sym_t value, logic [DIM_BIT_N-1:0] neg, lcw_pen_t [DIM_BIT_N-1:0] pen);
     logic [DIM_BIT_N-1:0] label;
     lcw_penv_t sum;
     label = pam_label(mod, value);
-    sum = '0;
+    sum   = '0;
     for (int unsigned i = 0; i < DIM_BIT_N; i++) begin
       if (label[i] != neg[i]) sum += lcw_penv_t'(pen[i]);
     end
@@ -440,9 +439,10 @@ package lcw_pkg;
     return (32'(tag) < CTX_N) ? ctx[tag] : '0;
   endfunction
 
-  // LLR beats of every RE of a job, 1 to 3
+  // LLRs of every RE of a job, 2 to 40
+  localparam int unsigned LLR_CNT_W = $clog2(LLR_N + 1);
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [1:0] job_beats(lcw_desc_t desc);
+  function automatic logic [LLR_CNT_W-1:0] job_llrs(lcw_desc_t desc);
     int unsigned llrs;
     llrs = 0;
     case (desc.mode)
@@ -454,7 +454,12 @@ package lcw_pkg;
       MODE_MU: llrs = mod_bits(desc.mods[desc.wanted]);
       default: llrs = mod_bits(desc.mods[0]);
     endcase
-    job_beats = 2'((llrs + LLR_KEEP_W - 1) / LLR_KEEP_W);
+    return LLR_CNT_W'(llrs);
+  endfunction
+
+  // LLR beats of every RE of a job, 1 to 3
+  function automatic logic [1:0] job_beats(lcw_desc_t desc);
+    job_beats = 2'((int'(job_llrs(desc)) + LLR_KEEP_W - 1) / LLR_KEEP_W);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
