@@ -175,8 +175,11 @@ clone of 92fce69: lint, 590 test runs, elab and coverage passed, and its
 formal step then stopped on an I/O error when the machine's disk filled
 during layouts beside it. `make formal mutants` ran again in the same clone
 and passed, with the mutants at 64 rows, 56 killed, 7 proved equivalent and
-m50 open. Later commits change only the documentation and the mutant table's
-text.
+m50 open. Later commits change the documentation and the mutant table, and
+one moves the count of a job's LLRs from the prior receiver into the package,
+where `job_beats` shares it. The equivalence checker proved `lcw_align` and
+`lcw_ctrl` of that commit equal to their RTL before it
+(`tools/mutant_equiv.sh`), so their layouts stand for it.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
