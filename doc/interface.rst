@@ -294,8 +294,9 @@ Admission and latency).
 A job that ends with an error on the RX stream before all its REs were taken
 gets one fill RE: an RE slot with the next RE index, no received data, the job's
 last-RE mark and the error flag. It produces one LLR group with the error flag
-and TLAST, so every committed job ends with TLAST on the output. The detection
-of a fill RE is defined in ``detection.rst``.
+and TLAST, so every committed job ends with TLAST on the output. It is admitted
+as an RE of that index would be, without priors, so it waits for that index's
+channel group. The detection of a fill RE is defined in ``detection.rst``.
 
 A job whose channel groups end early is given all-zero channel groups for the
 rest, flagged, so that its REs still find their groups. The group that carries
@@ -313,7 +314,8 @@ packet of group 30 has two beats, ERR_STATUS gets both RX_SHORT and CH_SHORT.
 A channel packet's start flag, end flag and tag are read from its first beat. A
 beat with the start flag ends a packet in progress, which then counts as a short
 packet (missing beats zero, group flagged, CH_SHORT), and the start is handled
-as a start inside a job. Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING
+as a start inside a job, or as the next job's start when the packet was the
+job's last group. Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING
 set no other error bit. A fill RE at an even position of an SFBC job is detected
 alone and flagged, without SFBC_LONE.
 
@@ -351,7 +353,8 @@ Errors
 Every row sets its bit in ``ERR_STATUS``. The beats and groups named as flagged
 carry the error flag on the output: a fill RE's group, the group of an RE whose
 channel group was flagged, the last RE of a job whose RX stream ended early, a
-lone SFBC RE, and an RE whose prior group was replaced by zeros.
+lone SFBC RE, and an RE whose prior group was replaced by zeros. An SFBC even
+RE whose odd RE is a fill RE is not flagged.
 
 =============================  =================================================  ============
 Case                           Action                                             Bit
@@ -368,8 +371,9 @@ no queued job                  all its REs gets a fill RE
 RX start inside a job          The job ends, with a fill RE                       JOB_CUT
 Channel packet under 3 beats   Missing beats read as zero, group flagged          CH_SHORT
 (5 at eight antennas)
-Channel packet over 3 beats    Extra beats dropped through TLAST, group flagged   CH_LONG
-(5 at eight antennas)
+Channel packet over 3 beats    Extra beats dropped through TLAST or up to a       CH_LONG
+(5 at eight antennas)          start, which is then handled as a start, group
+                               flagged
 Channel start missing, or tag  See the framing table. Jobs skipped get zero       CH_START
 of no queued job               groups, flagged
 End flag before the last       Remaining groups all-zero, flagged                 CH_END_EARLY
@@ -380,8 +384,9 @@ SFBC job ends on an even RE    That RE is detected alone, its group flagged     
 Eight-antenna RE of the wrong  The job ends with a fill RE at that RE's index.    RX_HALF
 length (see below)             The RE's beats are dropped, and later beats
                                silently up to the next job start
-Prior TLAST before the job's   The group in progress and the job's later groups   APR_SHORT
-last beat                      are zero priors, flagged
+Prior TLAST before the job's   The group that holds the TLAST beat, also when     APR_SHORT
+last beat                      that beat completes it, and the job's later
+                               groups are zero priors, flagged
 No prior TLAST on the job's    Later beats dropped up to the next job start       APR_LONG
 last beat
 Prior start missing, or tag    See the framing table. Jobs skipped get zero       APR_START
@@ -529,6 +534,7 @@ Address    Name             Access  Contents
 0x004      VERSION          RO      0x00010300
 0x008      CTRL             RW      [0] FLUSH: write 1 to flush, reads 1 until done
 0x00C      STATUS           RO      [0] SHADOW_PENDING, [1] FLUSHING, [2] BUSY,
+                                    a context in use or an RE in the pipeline,
                                     [7:4] contexts in use, 0 to 12
 0x010      IRQ_STATUS       W1C     [0] JOB_DONE, [1] SHADOW_FREE, [2] ERROR,
                                     [3] FLUSH_DONE
@@ -676,9 +682,9 @@ Read of STATUS with its handshake in W       SHADOW_PENDING reads 0, because the
                                              BUSY read their values after W, a copy
                                              or a retired job in W included. The
                                              contexts are cleared in W+1
-A job's last LLR group written to the        The job is done. JOB_DONE is set and
-output buffer in W                           DONE_JOB is updated in W+1, as outside
-                                             a flush, and both read so when the port
+A job's last LLR group written to the        The job is done. JOB_DONE and
+output buffer in W                           DONE_JOB are updated as outside a
+                                             flush, and both read so when the port
                                              opens in W+9. The group itself is
                                              cleared with the output buffer
 A job's last LLR group due in the output     The flush drops the group, and the job
@@ -709,13 +715,15 @@ SHADOW_PENDING is set (see Commit) does not depend on its data or strobes.
 
 DESC and BUSY errors record the shadow's TAG in ERR_JOB. When a W1C clears every
 ERR_STATUS bit in the cycle a new error arrives, ERR_JOB takes the new error's
-tag. ERR_JOB reads 0 while ERR_STATUS is zero. ERROR is set on every error
+tag. ERR_JOB reads 0 while ERR_STATUS is zero. ERR_JOB keeps its tag until
+ERR_STATUS is zero. ERROR is set on every error
 event, also one whose bit is already set.
 
 The controller copies a pending descriptor in the first cycle in which
 SHADOW_PENDING is set and a context is free, taking the lowest free context, and
-never during a flush. JOB_DONE and DONE_JOB are updated one cycle after the
-job's last group is written to the output buffer.
+never during a flush. With X the cycle in which a job's last group is written
+to the output buffer, a read that takes effect in X+1 sees its context freed,
+and one that takes effect in X+2 also sees JOB_DONE and DONE_JOB updated.
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
