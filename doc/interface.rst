@@ -244,33 +244,70 @@ Beat                                           Action
 Start flag, tag of the oldest queued job       The job starts with this beat
 Start flag, tag of a later queued job          Every job ahead of it ends with an
                                                error, then this job starts
-Start flag, tag of no queued job, queue        Dropped, error flag
-not empty
+Start flag, tag of no queued job, queue        Error flag, and a run begins with this
+not empty                                      beat. A late start (below) is dropped
+                                               instead
 Start flag and the queue is empty              Not taken until a job is committed,
                                                unless taken into the hold register
-No start flag                                  Dropped. Error flag while the queue
-                                               is not empty
+No start flag, queue not empty                 Error flag, and a run begins with this
+                                               beat
+No start flag, queue empty                     Dropped
 =============================================  =======================================
 
 Inside a job, a beat with the start flag ends the job in progress with an error
 and is then handled as above. After reset or a flush each input is expecting a
 job start.
 
+A run is a sequence of beats without a start of their own, which the input
+frames as the oldest queued job's, because that job's start flag may have been
+lost or its tag damaged. Each input has an end mark: TLAST on the RX and prior
+inputs, and on the channel input the TLAST of a packet whose first beat has the
+end flag. A job's length is its REs on the RX input (two beats each at eight
+antennas), its groups on the channel input (one packet each, a packet ending
+at TLAST) and its prior beats on the prior input. A run ends at the first of
+these beats:
+
+* a beat with the start flag, which is not part of the run and is then handled
+  by the table,
+* the end mark,
+* the beat that completes the oldest queued job's length.
+
+A run that completes the length is that job's. The job ends as a skipped job
+does, with the input's start error: the RX input gives it one fill RE at index
+0, and the channel and prior inputs give it zero groups, flagged. A run that
+ends earlier is dropped, and the job keeps waiting for its start. For example,
+when the first RX beat of a four-RE job lacks the start flag and its fourth
+beat has TLAST, the four beats are a run, and the job ends with one fill RE.
+Two beats without the start flag ahead of a job's own start are a run that the
+start ends, so they are dropped, RX_START is set, and the job starts as usual.
+
+A late start is a start with the tag of the job that the input's last run
+ended, while no queued job has that tag. It is most likely that job's own
+start, behind a stray run that took its place, so it raises the error and is
+dropped with the beats behind it instead of beginning a run. Otherwise every
+later job would lose its beats to the run before it.
+
+Some beats are dropped silently. They set no error bit and form no run, and a
+silent drop lasts through the end mark or up to a start, whichever comes first.
+One follows RX_LONG, APR_LONG, CH_END_MISSING and RX_HALF, a run that completed
+a job's length on a beat without the end mark, a late start, and a flush that
+cut partial input (Reset and flush). It starts after the beat that causes it,
+and none starts when that beat carries the end mark. The extra beats of a long
+channel packet are dropped silently through its TLAST or up to a start. Beats
+without the start flag that come while no job is queued are always dropped
+silently.
+
+The start error (RX_START, CH_START or APR_START) is raised on the first beat
+of a run and on a late start, with the oldest queued job's tag, and for each
+skipped job with that job's own tag. The beats of a run and the beats dropped
+silently set no other error bit.
+
 A job's descriptor must have left the shadow (SHADOW_PENDING clear after its
 commit) before its first beat is presented on either input. A start that comes
-earlier matches no queued job and is dropped while another job is queued. A
+earlier matches no queued job and begins a run while another job is queued. A
 start that waits on an input with the queue empty is taken once its job is
 copied into a context, which can be before the COMMIT write's response is
-handshaken. If every context holds a job whose start beats were lost, no
-further job can be committed and only a flush recovers.
-
-RX_START and CH_START are raised on the first dropped beat, and dropping is then
-silent up to the next start. Dropping is silent from the start after reset, a
-flush, RX_LONG, RX_HALF and CH_END_MISSING. Any job start ends the silence, so a
-packet dropped behind the first job's early end flag raises CH_START while
-another job is queued, however soon the RX stream ends the job. A start with an
-unknown tag always raises the error. The error's tag is the oldest queued job's
-for a missing or unknown start, and a skipped job's own for each skipped job.
+handshaken.
 
 The channel input takes at most one beat every two cycles. The RX input takes
 the one beat of a two- or four-antenna RE, and the second beat of an
@@ -315,8 +352,7 @@ A channel packet's start flag, end flag and tag are read from its first beat. A
 beat with the start flag ends a packet in progress, which then counts as a short
 packet (missing beats zero, group flagged, CH_SHORT), and the start is handled
 as a start inside a job, or as the next job's start when the packet was the
-job's last group. Beats dropped after RX_LONG, RX_HALF or CH_END_MISSING
-set no other error bit. A fill RE at an even position of an SFBC job is detected
+job's last group. A fill RE at an even position of an SFBC job is detected
 alone and flagged, without SFBC_LONE.
 
 The prior input frames and checks its stream as the channel input does, with
@@ -326,9 +362,9 @@ group is replaced when the stream ended the job early (TLAST before the job's
 last beat, APR_SHORT), when a start cut the job (APR_CUT) or when a start named
 a later job and so skipped this one (APR_START). A group replaced this way sets
 the error flag of its RE's LLR group. A job without its TLAST on its last beat
-keeps every group and drops the beats that follow up to the next start
-(APR_LONG). APR_START is raised on the first dropped beat as CH_START is, and
-dropping is silent from the start after reset, a flush and APR_LONG. When the
+keeps every group, and a silent drop follows (APR_LONG). Runs, late starts and
+silent drops work as on the other inputs, against the queue of jobs with
+priors, so a run completes a job's length at its last prior beat. When the
 RX stream ends a job with priors early, the job's remaining prior beats are
 framed, checked and discarded up to its last beat or the next start, as the
 channel input discards its packets, and only the prior errors that they show
@@ -365,7 +401,7 @@ while the shadow is pending
 RX TLAST before the RE count   The job ends at that RE, whose group is flagged.   RX_SHORT
                                Its remaining channel groups are discarded
 No RX TLAST at the RE count    The job ends at the RE count. Later beats are      RX_LONG
-                               dropped up to the next job start
+                               dropped silently through TLAST or up to a start
 RX start missing, or tag of    See the framing table. A job that ended before     RX_START
 no queued job                  all its REs gets a fill RE
 RX start inside a job          The job ends, with a fill RE                       JOB_CUT
@@ -374,23 +410,23 @@ Channel packet under 3 beats   Missing beats read as zero, group flagged        
 Channel packet over 3 beats    Extra beats dropped through TLAST or up to a       CH_LONG
 (5 at eight antennas)          start, which is then handled as a start, group
                                flagged
-Channel start missing, or tag  See the framing table. Jobs skipped get zero       CH_START
-of no queued job               groups, flagged
+Channel start missing, or tag  See the framing table. A job skipped or ended by   CH_START
+of no queued job               a run gets zero groups, flagged
 End flag before the last       Remaining groups all-zero, flagged                 CH_END_EARLY
 group, or start inside a job
-No end flag on the last group  Later beats dropped up to the next job start,      CH_END_MISSING
-                               the group flagged
+No end flag on the last group  Later beats dropped silently through the end       CH_END_MISSING
+                               mark or up to a start, the group flagged
 SFBC job ends on an even RE    That RE is detected alone, its group flagged       SFBC_LONE
 Eight-antenna RE of the wrong  The job ends with a fill RE at that RE's index.    RX_HALF
 length (see below)             The RE's beats are dropped, and later beats
-                               silently up to the next job start
+                               silently through TLAST or up to a start
 Prior TLAST before the job's   The group that holds the TLAST beat, also when     APR_SHORT
 last beat                      that beat completes it, and the job's later
                                groups are zero priors, flagged
-No prior TLAST on the job's    Later beats dropped up to the next job start       APR_LONG
-last beat
-Prior start missing, or tag    See the framing table. Jobs skipped get zero       APR_START
-of no queued job               priors, flagged
+No prior TLAST on the job's    Later beats dropped silently through TLAST or up   APR_LONG
+last beat                      to a start
+Prior start missing, or tag    See the framing table. A job skipped or ended by   APR_START
+of no queued job               a run gets zero priors, flagged
 Prior start inside a job       The group in progress and the job's later groups   APR_CUT
                                are zero priors, flagged
 =============================  =================================================  ============
@@ -757,9 +793,11 @@ The output credits are reloaded in every flush cycle from the number of free
 output buffer entries, counting an entry whose group's last beat leaves in that
 cycle. The value loaded in W+8 is the one admission starts from in W+9, so a
 beat held on the bus through the flush keeps its entry's credit until it is
-taken. After a reset or a flush each input drops beats up to the next job
-start, as in the framing table. An eight-antenna RE whose first beat was taken
-before the reset or the flush is dropped whole, and its second beat, which has
-no start flag, is dropped with the rest. A start beat held in the register is
-dropped as well. A prior group of which some beats were taken is
+taken. After a reset or a flush each input expects a job start and drops what
+it receives by the rules of Jobs and framing. A flush that finds an input
+inside a job, a run or a silent drop, or with a beat in its hold register,
+leaves it in a silent drop, so the rest of a cut job is dropped without an
+error. An eight-antenna RE whose first beat was taken before the reset or the
+flush is dropped whole. A start beat held in the register is dropped as
+well. A prior group of which some beats were taken is
 dropped whole, together with the groups held for later REs.
