@@ -259,48 +259,49 @@ and is then handled as above. After reset or a flush each input is expecting a
 job start.
 
 A run is a sequence of beats without a start of their own, which the input
-frames as the oldest queued job's, because that job's start flag may have been
-lost or its tag damaged. Each input has an end mark: TLAST on the RX and prior
-inputs, and on the channel input the TLAST of a packet whose first beat has the
-end flag. A job's length is its REs on the RX input (two beats each at eight
-antennas), its groups on the channel input (one packet each, a packet ending
-at TLAST) and its prior beats on the prior input. A run ends at the first of
-these beats:
+frames against the oldest queued job, because that job's start flag may have
+been lost or its tag damaged. Each input has an end mark: TLAST on the RX and
+prior inputs, and on the channel input the TLAST of a packet whose first beat
+has the end flag. A job's length is its REs on the RX input (two beats each at
+eight antennas), its groups on the channel input (one packet each, a packet
+ending at TLAST) and its prior beats on the prior input. A run lasts through
+the end mark or up to a beat with the start flag, which is not part of the run
+and is then handled by the table.
 
-* a beat with the start flag, which is not part of the run and is then handled
-  by the table,
-* the end mark,
-* the beat that completes the oldest queued job's length.
+A run whose end mark is the beat that completes the oldest queued job's length
+was that job's. The job ends as a skipped job does: the RX input gives it one
+fill RE at index 0, and the channel and prior inputs give it zero groups,
+flagged. Any other run is dropped, and the job keeps waiting for its start.
+For example, when the first RX beat of a four-RE job lacks the start flag and
+its fourth beat has TLAST, the four beats are a run, and the job ends with one
+fill RE. Two beats without the start flag ahead of a job's own start are a run
+that the start ends, so they are dropped, RX_START is set, and the job starts as
+usual. The rest of a job behind a spurious TLAST is a run that ends the next
+job only when its length matches that job's exactly.
 
-A run that completes the length is that job's. The job ends as a skipped job
-does, with the input's start error: the RX input gives it one fill RE at index
-0, and the channel and prior inputs give it zero groups, flagged. A run that
-ends earlier is dropped, and the job keeps waiting for its start. For example,
-when the first RX beat of a four-RE job lacks the start flag and its fourth
-beat has TLAST, the four beats are a run, and the job ends with one fill RE.
-Two beats without the start flag ahead of a job's own start are a run that the
-start ends, so they are dropped, RX_START is set, and the job starts as usual.
+Each input keeps the tags of the last twelve jobs that it has passed (started,
+skipped or ended by a run). A late start is a start whose tag is among them
+while no queued job has that tag. It most likely opens a job that a damaged tag
+or a stray run has already passed, so it raises the error and is dropped, and
+a silent drop follows. Otherwise each such job would take the next job's place
+in turn. Reset clears the tags, and a flush keeps them. The checks tell jobs
+apart only by their tags, so with repeated tags a lost or damaged start can
+give one job the beats of another.
 
-A late start is a start with the tag of the job that the input's last run
-ended, while no queued job has that tag. It is most likely that job's own
-start, behind a stray run that took its place, so it raises the error and is
-dropped with the beats behind it instead of beginning a run. Otherwise every
-later job would lose its beats to the run before it.
-
-Some beats are dropped silently. They set no error bit and form no run, and a
-silent drop lasts through the end mark or up to a start, whichever comes first.
-One follows RX_LONG, APR_LONG, CH_END_MISSING and RX_HALF, a run that completed
-a job's length on a beat without the end mark, a late start, and a flush that
-cut partial input (Reset and flush). It starts after the beat that causes it,
-and none starts when that beat carries the end mark. The extra beats of a long
-channel packet are dropped silently through its TLAST or up to a start. Beats
-without the start flag that come while no job is queued are always dropped
-silently.
+Some beats are dropped silently. They set no error bit and never end a job, and
+a silent drop lasts through the end mark or up to a start, whichever comes
+first. One follows RX_LONG, APR_LONG, CH_END_MISSING, RX_HALF, a late start,
+and a flush that cut partial input (Reset and flush). It starts after the beat
+that causes it, and none starts when that beat carries the end mark. The extra
+beats of a long channel packet are dropped silently through its TLAST or up to
+a start. Beats without the start flag that come while no job is queued are
+always dropped silently.
 
 The start error (RX_START, CH_START or APR_START) is raised on the first beat
-of a run and on a late start, with the oldest queued job's tag, and for each
-skipped job with that job's own tag. The beats of a run and the beats dropped
-silently set no other error bit.
+of a run with the oldest queued job's tag, on a late start with its own tag,
+and for each skipped job with that job's own tag. A run that ends a job raises
+nothing more. The beats of a run and the beats dropped silently set no other
+error bit.
 
 A job's descriptor must have left the shadow (SHADOW_PENDING clear after its
 commit) before its first beat is presented on either input. A start that comes
@@ -365,10 +366,12 @@ the error flag of its RE's LLR group. A job without its TLAST on its last beat
 keeps every group, and a silent drop follows (APR_LONG). Runs, late starts and
 silent drops work as on the other inputs, against the queue of jobs with
 priors, so a run completes a job's length at its last prior beat. When the
-RX stream ends a job with priors early, the job's remaining prior beats are
-framed, checked and discarded up to its last beat or the next start, as the
-channel input discards its packets, and only the prior errors that they show
-are raised. A fill RE has zero priors.
+RX stream ends a job with priors early, the groups already held for it are
+dropped, and the job's remaining prior beats are framed, checked and discarded
+up to its last beat or the next start, as the channel input discards its
+packets. Only the prior errors that they show are raised. A job stays on the
+prior input's queue until that input has passed it, also when its context is
+freed earlier. A fill RE has zero priors.
 
 The prior input takes at most one beat per cycle. Its ready is registered and
 does not look at the beat, so a beat is judged in the cycle it is taken. A
