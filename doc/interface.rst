@@ -378,8 +378,9 @@ does not look at the beat, so a beat is judged in the cycle it is taken. A
 beat that can't be used yet is taken into a hold register of one beat and the
 ready then stays low until it is used: a start inside a job, a start that
 skips queued jobs, a start while no job with priors is queued (it waits there
-until one is committed), and a group's first beat while three whole groups are
-held. A group counts as whole in the cycle after its last beat is taken, and
+until one is committed), a group's first beat while three whole groups are
+held, a start that ends a run, and any beat that comes while the zero groups of
+an ended job are still being written. A group counts as whole in the cycle after its last beat is taken, and
 its RE can be admitted two cycles after that handshake at the earliest. The
 input can therefore run at most three groups and one beat ahead of admission.
 Groups replaced by zeros after a cut or a skip are written one per cycle while
