@@ -80,44 +80,81 @@ class Outcome:
 
 
 class _Input:
-    """Queue of committed jobs whose data this input has not started.
+    """Queue of committed jobs whose data this input has not started, and the run or silent
+    drop in progress.
 
-    Every job is taken as committed before its beats arrive. The generated cases
-    keep that true where it matters. A start that skips jobs or names no queued job
-    comes only in directed cases of at most twelve jobs, which the registers commit
-    ahead of the streams, and the random cases hold each job's first beats until its
-    descriptor has left the shadow.
+    Every job is taken as committed before its beats arrive, so a run is framed against the
+    next job in commit order and a beat without a start is never taken for one that comes
+    while nothing is queued. The generated cases keep that true where it matters. A beat that
+    begins a run, and a start that skips jobs or names no queued job, come only once the next
+    job in commit order is committed: the directed cases commit up to twelve jobs ahead of the
+    streams, and the random cases hold each job's first beats until its descriptor has left
+    the shadow. Prior beats sent ahead of every commit are marked early.
+
+    A unit is a beat on the RX and prior inputs and a packet on the channel input, where only
+    a packet that ends at TLAST counts towards a run's length.
     """
 
-    def __init__(self, jobs, start_error):
+    def __init__(self, jobs, start_error, length):
         self.jobs = jobs
         self.queue = list(range(len(jobs)))
         self.start_error = start_error
-        # after RX_LONG, RX_HALF or CH_END_MISSING the drops up to the next start belong to that error
-        self.draining = False
+        self.length = length        # units of a job, as a run counts them
+        self.run = None             # units counted in the run in progress
+        self.silent = False         # dropping silently through the end mark or up to a start
+        self.late_tag = None        # tag of the job that the last run ended, if it ended one
 
-    def expect_start(self, start, tag, out, end_job):
-        """Job started by a beat while a start is expected, or None when it is dropped."""
-        tags = [self.jobs[j].tag for j in self.queue]
+    def drop_silently(self, mark):
+        """A silent drop after the unit that raised an error, unless it carries the end mark."""
+        self.silent = not mark
+
+    def expect_start(self, start, tag, mark, out, end_job, counts=True):
+        """Job started by a unit while a start is expected, or None when the unit is dropped or
+        taken into a run. mark is the input's end mark."""
         if start:
-            self.draining = False
-        if start and tag in tags:
-            ahead = tags.index(tag)
-            for j in self.queue[:ahead]:
-                out.errors.add(self.start_error)
-                end_job(j)
-            job = self.queue[ahead]
-            self.queue = self.queue[ahead + 1:]
-            return job
-        if start and not self.queue:
-            raise ValueError("start beat with no job committed")
-        if self.queue and not self.draining:
+            self.silent = False
+            if self.run is not None:
+                self.run = self.late_tag = None
+        if self.silent:
+            self.silent = not mark
+            return None
+
+        if self.run is None:
+            tags = [self.jobs[j].tag for j in self.queue]
+            if start and tag in tags:
+                ahead = tags.index(tag)
+                for j in self.queue[:ahead]:
+                    out.errors.add(self.start_error)
+                    end_job(j)
+                job = self.queue[ahead]
+                self.queue = self.queue[ahead + 1:]
+                return job
+            if not self.queue:
+                if start:
+                    raise ValueError("start beat with no job committed")
+                return None
             out.errors.add(self.start_error)
+            if start and tag == self.late_tag:
+                self.drop_silently(mark)
+                return None
+            self.run = 0
+
+        # the run is the oldest queued job's and ends at its length or at the end mark
+        oldest = self.queue[0]
+        self.run += int(counts)
+        if self.run == self.length(self.jobs[oldest]):
+            self.queue.pop(0)
+            end_job(oldest)
+            self.run = None
+            self.late_tag = self.jobs[oldest].tag
+            self.drop_silently(mark)
+        elif mark:
+            self.run = self.late_tag = None
         return None
 
 
 def frame_rx(jobs, beats, out):
-    inp = _Input(jobs, "RX_START")
+    inp = _Input(jobs, "RX_START", lambda j: j.re_count * (2 if j.ant8 else 1))
     for j in range(len(jobs)):
         out.res[j] = []
     current = None
@@ -138,14 +175,14 @@ def frame_rx(jobs, beats, out):
         if index == count - 1:
             if not last:
                 out.errors.add("RX_LONG")
-                inp.draining = True
+                inp.drop_silently(False)
             return None
         return j
 
-    def wrong_length(j):
+    def wrong_length(j, beat):
         out.errors.add("RX_HALF")
         end_with_fill(j)
-        inp.draining = True
+        inp.drop_silently(beat.last)
 
     for beat in beats:
         if current is not None and beat.start:
@@ -153,7 +190,7 @@ def frame_rx(jobs, beats, out):
             end_with_fill(current)
             current = held = None
         if current is None:
-            current = inp.expect_start(beat.start, beat.tag, out, end_with_fill)
+            current = inp.expect_start(beat.start, beat.tag, beat.last, out, end_with_fill)
             if current is None:
                 continue
         if not jobs[current].ant8:
@@ -161,7 +198,7 @@ def frame_rx(jobs, beats, out):
         elif held is None:
             # a start beat is always a first beat, and its TUSER[1] is a tag bit
             if beat.half or beat.last:
-                wrong_length(current)
+                wrong_length(current, beat)
                 current = None
             else:
                 held = beat
@@ -169,14 +206,14 @@ def frame_rx(jobs, beats, out):
             if beat.half:
                 current = take(current, np.concatenate([held.y, beat.y]), beat.last)
             else:
-                wrong_length(current)
+                wrong_length(current, beat)
                 current = None
             held = None
     return out
 
 
 def frame_ch(jobs, beats, out):
-    inp = _Input(jobs, "CH_START")
+    inp = _Input(jobs, "CH_START", lambda j: j.group_count())
     for j in range(len(jobs)):
         out.groups[j] = {}
     def zero_rest(j):
@@ -204,7 +241,9 @@ def frame_ch(jobs, beats, out):
             zero_rest(current)
             current = None
         if current is None:
-            current = inp.expect_start(first.start, first.tag, out, zero_rest)
+            mark = first.end and packet[-1].last
+            current = inp.expect_start(first.start, first.tag, mark, out, zero_rest,
+                                       counts=packet[-1].last)
             if current is None:
                 continue
         index = len(out.groups[current])
@@ -220,7 +259,7 @@ def frame_ch(jobs, beats, out):
         last_group = index == jobs[current].group_count() - 1
         if last_group and not first.end:
             out.errors.add("CH_END_MISSING")
-            inp.draining = True
+            inp.drop_silently(False)
             err = True
         out.groups[current][index] = Group(words=words, err=err)
         if first.end and not last_group:
@@ -255,7 +294,8 @@ def frame_apr(jobs, beats, out):
     checked, and a fill RE takes zero priors wherever it falls.
     """
     prior_jobs = [j for j in range(len(jobs)) if getattr(jobs[j], "apr", False)]
-    inp = _Input([jobs[j] for j in prior_jobs], "APR_START")
+    inp = _Input([jobs[j] for j in prior_jobs], "APR_START",
+                  lambda j: j.re_count * apr_beats(j))
     for j in prior_jobs:
         out.priors[j] = {}
 
@@ -276,7 +316,7 @@ def frame_apr(jobs, beats, out):
             zero_rest(current)
             current, words = None, []
         if current is None:
-            current = inp.expect_start(beat.start, beat.tag, out, zero_rest)
+            current = inp.expect_start(beat.start, beat.tag, beat.last, out, zero_rest)
             if current is None:
                 continue
         j = jobs[prior_jobs[current]]
@@ -295,7 +335,7 @@ def frame_apr(jobs, beats, out):
         if last_beat:
             if not beat.last:
                 out.errors.add("APR_LONG")
-                inp.draining = True
+                inp.drop_silently(False)
             current = None
     return out
 
