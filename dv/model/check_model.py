@@ -401,6 +401,66 @@ def framing_fill_and_discard():
     assert out.errors == {"JOB_CUT", "RX_SHORT"}
 
 
+@check
+def framing_runs_and_silent_drops():
+    """Beats without their job's start form a run against the oldest queued job, a run that
+    completes the job's length ends it as a skip does, a late start is dropped, and silent
+    drops end at the end mark or at a start."""
+    y = np.zeros((4, 2), dtype=np.int64)
+
+    def rx(tag, count, start=True, last=True):
+        return [fr.RxBeat(y, start and i == 0, tag, last and i == count - 1) for i in range(count)]
+
+    def framed(jobs, beats):
+        out = fr.frame_rx(jobs, beats, fr.Outcome())
+        return [[(r.index, r.fill) for r in out.res[j]] for j in range(len(jobs))], out.errors
+
+    four, three = dp.Job(tag=1, re_count=4), dp.Job(tag=2, re_count=3)
+    whole = [(0, False), (1, False), (2, False), (3, False)]
+    fill = [(0, True)]
+    good = [(0, False), (1, False), (2, False)]
+    # a lost start, and two stray beats ahead of the job's own start
+    assert framed([four, three], rx(1, 4, start=False) + rx(2, 3)) == ([fill, good],
+                                                                      {"RX_START"})
+    assert framed([four], rx(1, 2, False, False) + rx(1, 4)) == ([whole], {"RX_START"})
+    # a run of the length behind a start of no queued job, then the late start
+    assert framed([four, three], rx(9, 4) + rx(1, 4) + rx(2, 3)) == ([fill, good],
+                                                                    {"RX_START"})
+    # a run completed without TLAST, and RX_LONG, each dropped silently through TLAST
+    assert framed([four, three], rx(1, 4, False, False) + rx(1, 2, False) + rx(2, 3)) == \
+        ([fill, good], {"RX_START"})
+    assert framed([four, three], rx(1, 4, last=False) + rx(1, 3, False) + rx(2, 3)) == \
+        ([whole, good], {"RX_LONG"})
+    assert framed([four, three], rx(1, 4, last=False) + rx(1, 2, False) + rx(2, 3, False)) \
+        == ([whole, fill], {"RX_LONG", "RX_START"})
+    # a run shorter than the job at TLAST is dropped, and nothing queued drops silently
+    assert framed([four, three], rx(1, 2, False) + rx(1, 4) + rx(2, 3)) == ([whole, good],
+                                                                           {"RX_START"})
+    assert framed([four], rx(1, 4) + rx(1, 3, False)) == ([whole], set())
+
+    # channel packets without a start, and a silent drop through the end mark
+    def ch(tag, groups, start=True, end=True):
+        return [fr.ChBeat(data=b + 1, start=start and g == 0 and b == 0,
+                          end=end and g == groups - 1, tag=tag, last=b == 2)
+                for g in range(groups) for b in range(3)]
+
+    pair, one = dp.Job(tag=1, re_count=4, group_size=2), dp.Job(tag=2, re_count=2, group_size=1)
+    out = fr.frame_ch([pair, one], ch(1, 2, start=False) + ch(2, 2), fr.Outcome())
+    assert [(g.words, g.err) for g in out.groups[0].values()] == [((0, 0, 0), True)] * 2
+    assert not any(g.err for g in out.groups[1].values()) and out.errors == {"CH_START"}
+    out = fr.frame_ch([pair, one], ch(1, 2, end=False) + ch(1, 2, start=False) + ch(2, 2),
+                      fr.Outcome())
+    assert [g.err for g in out.groups[0].values()] == [False, True]
+    assert len(out.groups[1]) == 2 and out.errors == {"CH_END_MISSING"}
+
+    # a prior run that completes the job's last beat
+    prior = dp.Job(tag=3, re_count=2, apr=True)
+    beats = [fr.AprBeat(data=7, start=False, tag=3, last=i == 1) for i in range(2)]
+    out = fr.frame_apr([prior], beats, fr.Outcome())
+    assert all(p.err and not any(p.values) for p in out.priors[0].values())
+    assert len(out.priors[0]) == 2 and out.errors == {"APR_START"}
+
+
 # Eight receive antennas
 
 
