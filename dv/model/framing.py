@@ -1,5 +1,6 @@
-"""Job framing of doc/interface.rst at transaction level, both inputs against the job queue."""
+"""Job framing of doc/interface.rst at transaction level, each input against its job queue."""
 
+from collections import deque
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -9,6 +10,7 @@ ERR = {
     "CH_LONG": 6, "CH_START": 7, "CH_END_EARLY": 8, "CH_END_MISSING": 9, "SFBC_LONE": 10,
     "JOB_CUT": 11, "RX_HALF": 12, "APR_SHORT": 13, "APR_LONG": 14, "APR_START": 15, "APR_CUT": 16,
 }
+PASSED_TAGS = 12     # tags of the last jobs an input passed, for late starts
 GROUP_BEATS = 3
 GROUP_BEATS_ANT8 = 5
 
@@ -92,7 +94,9 @@ class _Input:
     the shadow. Prior beats sent ahead of every commit are marked early.
 
     A unit is a beat on the RX and prior inputs and a packet on the channel input, where only
-    a packet that ends at TLAST counts towards a run's length.
+    a packet that ends at TLAST counts towards a run's length. A start is late when its tag is
+    one of the last jobs the input passed and no queued job has it, so a case that repeats a
+    tag must not send the later job's start before that job is committed.
     """
 
     def __init__(self, jobs, start_error, length):
@@ -102,7 +106,7 @@ class _Input:
         self.length = length        # units of a job, as a run counts them
         self.run = None             # units counted in the run in progress
         self.silent = False         # dropping silently through the end mark or up to a start
-        self.late_tag = None        # tag of the job that the last run ended, if it ended one
+        self.passed = deque(maxlen=PASSED_TAGS)
 
     def drop_silently(self, mark):
         """A silent drop after the unit that raised an error, unless it carries the end mark."""
@@ -113,8 +117,7 @@ class _Input:
         taken into a run. mark is the input's end mark."""
         if start:
             self.silent = False
-            if self.run is not None:
-                self.run = self.late_tag = None
+            self.run = None
         if self.silent:
             self.silent = not mark
             return None
@@ -126,6 +129,7 @@ class _Input:
                 for j in self.queue[:ahead]:
                     out.errors.add(self.start_error)
                     end_job(j)
+                self.passed.extend(tags[:ahead + 1])
                 job = self.queue[ahead]
                 self.queue = self.queue[ahead + 1:]
                 return job
@@ -134,22 +138,20 @@ class _Input:
                     raise ValueError("start beat with no job committed")
                 return None
             out.errors.add(self.start_error)
-            if start and tag == self.late_tag:
+            if start and tag in self.passed:
                 self.drop_silently(mark)
                 return None
             self.run = 0
 
-        # the run is the oldest queued job's and ends at its length or at the end mark
-        oldest = self.queue[0]
+        # only a run whose end mark completes the oldest queued job's length ends that job
         self.run += int(counts)
-        if self.run == self.length(self.jobs[oldest]):
-            self.queue.pop(0)
-            end_job(oldest)
+        if mark:
+            oldest = self.queue[0]
+            if self.run == self.length(self.jobs[oldest]):
+                self.queue.pop(0)
+                end_job(oldest)
+                self.passed.append(self.jobs[oldest].tag)
             self.run = None
-            self.late_tag = self.jobs[oldest].tag
-            self.drop_silently(mark)
-        elif mark:
-            self.run = self.late_tag = None
         return None
 
 
