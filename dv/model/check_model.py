@@ -403,9 +403,9 @@ def framing_fill_and_discard():
 
 @check
 def framing_runs_and_silent_drops():
-    """Beats without their job's start form a run against the oldest queued job, a run that
-    completes the job's length ends it as a skip does, a late start is dropped, and silent
-    drops end at the end mark or at a start."""
+    """Beats without their job's start form a run against the oldest queued job, a run whose
+    end mark completes the job's length ends it as a skip does, a start with a passed job's
+    tag is a late start, and silent drops end at the end mark or at a start."""
     y = np.zeros((4, 2), dtype=np.int64)
 
     def rx(tag, count, start=True, last=True):
@@ -426,9 +426,13 @@ def framing_runs_and_silent_drops():
     # a run of the length behind a start of no queued job, then the late start
     assert framed([four, three], rx(9, 4) + rx(1, 4) + rx(2, 3)) == ([fill, good],
                                                                     {"RX_START"})
-    # a run completed without TLAST, and RX_LONG, each dropped silently through TLAST
-    assert framed([four, three], rx(1, 4, False, False) + rx(1, 2, False) + rx(2, 3)) == \
-        ([fill, good], {"RX_START"})
+    # a run longer than the job at its TLAST is dropped, and the job starts after it
+    assert framed([four, three], rx(1, 4, False, False) + rx(1, 2, False) + rx(1, 4)
+                  + rx(2, 3)) == ([whole, good], {"RX_START"})
+    # a second start of a started job is late, so its beats end no job
+    assert framed([four, three], rx(1, 4) + rx(1, 3) + rx(2, 3)) == ([whole, good],
+                                                                    {"RX_START"})
+    # RX_LONG drops silently through TLAST, and a lost start behind it ends its job
     assert framed([four, three], rx(1, 4, last=False) + rx(1, 3, False) + rx(2, 3)) == \
         ([whole, good], {"RX_LONG"})
     assert framed([four, three], rx(1, 4, last=False) + rx(1, 2, False) + rx(2, 3, False)) \
