@@ -25,7 +25,9 @@ L_TOTAL_MAX = 24
 CLIP_MAX = 127
 SCALE_MAX = 0xFFFF
 
-# Faults that leave a job open until the next job's start, on the RX and channel streams
+# Faults that can leave a job open until the next job's start, on the RX and channel streams.
+# A lost or damaged start ends its job by the run of the job's own beats, unless a silent drop
+# before it takes them.
 RX_NEEDS_NEXT = ("cut", "no_start", "tag")
 CH_NEEDS_NEXT = ("no_start",)
 
@@ -168,8 +170,9 @@ def draw_snr(rng, j):
 
 
 def draw_faults(rng, j, first, last, rate):
-    """At most one fault per input and job. The first job keeps its start, because dropping
-    is silent after reset and a flush. The last job needs no later start to end it."""
+    """At most one fault per input and job. The first job keeps its start, because a flush
+    that cuts partial input drops beats silently up to a start. The last job needs no later
+    start to end it."""
     if rng.random() >= rate:
         return (), ()
     n, groups = j.re_count, j.group_count()
