@@ -70,6 +70,7 @@ class Spec:
     apr_fault: tuple = ()
     same_as: int = -1       # reuse the stimulus of this earlier spec of the test
     nvi: str = ""           # "zero" or "tiny" noise weight in place of the drawn one
+    gate: int = 0           # the job's first beat on each input waits for this many commits
 
 
 @dataclass
@@ -381,15 +382,27 @@ def ch_beats(spec, h, nvi_m, nvi_e):
     return beats
 
 
+def gated(beats, gate):
+    """A job's beats, the first of them held back until gate commits were accepted."""
+    if gate and beats:
+        beats[0].gate = gate
+    return beats
+
+
+def gate_field(beat):
+    gate = getattr(beat, "gate", 0)
+    return f" {gate}" if gate else ""
+
+
 def rx_line(beat):
     data = word16(beat.y)
     user = int(beat.start) | beat.tag << 1
-    return f"{data:032x} {user:03x} {int(beat.last)}"
+    return f"{data:032x} {user:03x} {int(beat.last)}{gate_field(beat)}"
 
 
 def ch_line(beat):
     user = int(beat.start) | int(beat.end) << 1 | beat.tag << 2
-    return f"{beat.data:064x} {user:03x} {int(beat.last)}"
+    return f"{beat.data:064x} {user:03x} {int(beat.last)}{gate_field(beat)}"
 
 
 # expected output
@@ -485,8 +498,8 @@ def framed(test, seed):
     for spec in test.specs:
         y, h, m, e = stimulus[spec.same_as] if spec.same_as >= 0 else job_stimulus(rng, spec)
         stimulus.append((y, h, m, e))
-        rx += rx_beats(spec, y)
-        ch += ch_beats(spec, h, m, e)
+        rx += gated(rx_beats(spec, y), spec.gate)
+        ch += gated(ch_beats(spec, h, m, e), spec.gate)
     out = fr.Outcome()
     fr.frame_rx(jobs, rx, out)
     fr.frame_ch(jobs, ch, out)
@@ -782,7 +795,8 @@ def tests():
                       Spec(replace(good, tag=0x5A), snr=20)],
                      busy, seed_from="err_tag"))
     return out + qam1024_tests() + late + ant8_tests() + acc_tests() + qr_rate_tests() + \
-        reuse_tests() + lag_tests() + context_tests() + (prior_tests() if PRIORS else [])
+        reuse_tests() + lag_tests() + context_tests() + \
+        (prior_tests() + lost_start_tests() if PRIORS else [])
 
 
 # 1024-QAM
@@ -2335,7 +2349,8 @@ def prior_stream(test, seed, jobs, out):
             continue
         taken = out.res[index]
         view = channel_view(j, taken, out.groups[index]) if taken else [None] * j.re_count
-        beats += prior_beats(spec, prior_values(spec, view, rng), rng, index + 1)
+        beats += gated(prior_beats(spec, prior_values(spec, view, rng), rng, index + 1),
+                       spec.gate)
     return beats
 
 
@@ -2618,6 +2633,115 @@ MIXED_MODES = ((dp.SU, 1, (2, 0, 0, 0), {}), (dp.SU, 2, (1, 2, 0, 0), {}),
                (dp.SU, 4, (3, 3, 3, 3), {}), (dp.SU, 3, (1, 1, 1, 0), {"lvec": L_FULL}),
                (dp.SU, 2, (3, 1, 0, 0), {"ant2": True}), (dp.SU, 4, (0, 1, 2, 3), {}),
                (dp.MU, 4, (3, 2, 1, 0), {"wanted": 0}), (dp.SU, 2, (M, 2, 0, 0), {"ant8": True}))
+
+
+# Lost and damaged starts. A run of beats without a start of their own that is as long as the
+# oldest queued job ends that job, so jobs whose starts were lost no longer hold their contexts
+# until a later start skips them. Every case runs once as the first jobs after reset and once
+# behind a clean job.
+
+LOST_TAG = 250      # a start tag that no job of these cases takes
+LOST_BUDGET = 20000
+
+# Shapes of twelve 4-RE jobs: mode, rank, modulations, group size and other fields
+LOST_SHAPES = ((dp.SU, 1, (0, 0, 0, 0), 4, {}), (dp.SU, 2, (1, 2, 0, 0), 2, {}),
+               (dp.MU, 3, (2, 0, 1, 0), 1, {"wanted": 1}), (dp.SFBC, 2, (1, 0, 0, 0), 2, {}),
+               (dp.SU, 4, (3, 2, 1, 0), 4, {}), (dp.SU, 2, (M, 1, 0, 0), 2, {"ant2": True}),
+               (dp.MU, 2, (0, 3, 0, 0), 4, {"wanted": 0}), (dp.SU, 3, (1, 1, 1, 0), 1, {}),
+               (dp.SFBC, 2, (2, 0, 0, 0), 4, {"ant2": True}), (dp.SU, 4, (M, M, M, M), 4, {}),
+               (dp.SU, 1, (3, 0, 0, 0), 1, {}), (dp.MU, 4, (1, M, 0, 2), 2, {"wanted": 1}))
+LOST_SHAPES_X8 = ((dp.SU, 1, (0, 0, 0, 0), 4, {}), (dp.SU, 2, (1, 2, 0, 0), 2, {}),
+                  (dp.MU, 3, (0, 1, 2, 0), 1, {"wanted": 2}), (dp.SFBC, 2, (2, 0, 0, 0), 2, {}),
+                  (dp.SU, 4, (3, 3, 3, 3), 4, {}), (dp.SU, 3, (1, 1, 1, 0), 1, {}),
+                  (dp.MU, 4, (3, 2, 1, 0), 4, {"wanted": 0}), (dp.SU, 2, (M, 2, 0, 0), 2, {}),
+                  (dp.SFBC, 2, (1, 0, 0, 0), 4, {}), (dp.SU, 4, (1, 1, 2, 2), 2, {}),
+                  (dp.SU, 1, (M, 0, 0, 0), 1, {}), (dp.MU, 2, (1, 3, 0, 0), 4, {"wanted": 1}))
+
+
+def held_commit_regs(jobs, error, lost):
+    """Every commit, the last one held in the shadow while twelve jobs hold the contexts. Once
+    it is copied the lost job is done, and its start error is the only one set."""
+    return regs_lines(jobs) + [
+        f"read {STATUS:03x} {CONTEXTS << 4 | 1:08x} {STATUS_MASK:08x}",
+        "wait_shadow",
+        f"read {ERR_STATUS:03x} {1 << fr.ERR[error]:08x} ffffffff",
+        f"read {ERR_JOB:03x} {1 << 31 | lost.tag:08x} ffffffff"]
+
+
+def lost_start_tests():
+    first = {"measure": "lat"}
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70, "apr_valid": 75}
+    out = []
+
+    def spec(j, **kw):
+        return Spec(j, snr=snr_of(j), prior="random" if has_priors(j) else "", **kw)
+
+    def add(name, note, specs, clean, error=""):
+        """The case from reset and behind the clean job. The beats of a lost start wait for
+        their job's commit. With error, the start error of a case whose last commit is held in
+        the shadow, the first lost job's beats wait for that commit instead."""
+        for behind in (False, True):
+            jobs = ([clean] if behind else []) + specs
+            lost = [i for i, s in enumerate(jobs) if s.rx_fault or s.ch_fault or s.apr_fault]
+            jobs = [replace(s, gate=i + 1) if i in lost else s for i, s in enumerate(jobs)]
+            if error:
+                jobs[lost[0]] = replace(jobs[lost[0]], gate=len(jobs))
+            meta = dict(busy if behind else first)
+            meta.update({"done_job": f"{len(jobs) << 16 | jobs[-1].job.tag:08x}", "idle": 1,
+                         "budget": LOST_BUDGET})
+            regs = None
+            if error:
+                regs = held_commit_regs([s.job for s in jobs], error, jobs[lost[0]].job)
+            where = "behind a clean job" if behind else "from reset"
+            out.append(Test("lost_" + name + ("_behind" if behind else ""), f"{note}, {where}",
+                            jobs, meta, regs=regs))
+
+    def shaped(shapes, **kw):
+        return [any_job(1 + i, 4, group, mode, rank, mods, **extra, **kw)
+                for i, (mode, rank, mods, group, extra) in enumerate(shapes)]
+
+    clean = spec(any_job(0x20, 12, 6, rank=2, mods=(1, 2, 0, 0)))
+    clean_apr = spec(apr_job(0x20, 12, 6, rank=2, mods=(1, 2, 0, 0)))
+
+    # Prior input with every context held: the run of the first job's four prior groups must
+    # end it, so that the thirteenth job leaves the shadow
+    plain = [spec(any_job(2 + i, 4, 4)) for i in range(CONTEXTS - 1)]
+    for name, fault, how in (("", ("no_start",), "without a start flag"),
+                             ("_tag", ("tag", LOST_TAG), f"behind a start with tag {LOST_TAG}")):
+        add("apr_full" + name, "the first of twelve jobs that hold every context sends its four"
+            f" one-beat prior groups {how} and TLAST on the last, and a thirteenth job with"
+            " priors waits in the shadow",
+            [spec(apr_job(1, 4, 4), apr_fault=(fault,))] + plain + [spec(apr_job(13, 4, 4))],
+            clean_apr, "APR_START")
+
+    # Prior input with free contexts, one-beat and three-beat groups
+    add("apr_free", "a job with priors sends its four one-beat prior groups without a start"
+        " flag, then a job without priors",
+        [spec(apr_job(1, 4, 4), apr_fault=(("no_start",),)), spec(any_job(2, 4, 4))],
+        clean_apr)
+    add("apr_free_q1024", "a rank-4 1024-QAM job with priors sends its four three-beat prior"
+        " groups without a start flag, then a job without priors",
+        [spec(apr_job(1, 4, 4, rank=4, mods=(M, M, M, M)), apr_fault=(("no_start",),)),
+         spec(any_job(2, 4, 4, rank=2, mods=(1, 2, 0, 0)))],
+        spec(apr_job(0x20, 12, 6, rank=4, mods=(3, 3, 3, M))))
+
+    # RX and channel inputs with every context held
+    last = spec(any_job(13, 12, 6, rank=2, mods=(1, 2, 0, 0)))
+    add("rx_full", "twelve 4-RE jobs in mixed modes hold every context and send their RX beats"
+        " without a start flag, and a thirteenth job waits in the shadow",
+        [spec(j, rx_fault=(("no_start",),)) for j in shaped(LOST_SHAPES)] + [last], clean,
+        "RX_START")
+    add("ch_full", "twelve 4-RE jobs in mixed modes hold every context and send their channel"
+        " packets without a start flag, and a thirteenth job waits in the shadow",
+        [spec(j, ch_fault=(("no_start",),)) for j in shaped(LOST_SHAPES)] + [last], clean,
+        "CH_START")
+    add("rx_full_a8", "twelve eight-antenna 4-RE jobs in mixed modes hold every context and send"
+        " their RX beats, two per RE, without a start flag, and a thirteenth eight-antenna job"
+        " waits in the shadow",
+        [spec(j, rx_fault=(("no_start",),)) for j in shaped(LOST_SHAPES_X8, ant8=True)]
+        + [spec(any_job(13, 12, 6, rank=3, mods=(1, 0, 2, 0), ant8=True))],
+        spec(any_job(0x20, 12, 6, rank=2, mods=(1, 2, 0, 0), ant8=True)), "RX_START")
+    return out
 
 
 def main():
