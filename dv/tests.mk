@@ -289,6 +289,22 @@ $(call add_test,top_apr_reset,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw
 $(call add_test,top_apr_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_flush +lcw_scenario=flush_output)
 $(call add_test,top_apr_flush_gap,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=flush_gap)
 $(call add_test,top_test_en_apr_reset_prior,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=apr_flush +lcw_scenario=reset_prior +lcw_test_en=1)
+# Jobs whose starts are lost or damaged on one input, ended by the run of their own beats,
+# from reset and behind a clean job, with every context held or contexts free
+$(call add_test,top_lost_apr_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_apr_full)
+$(call add_test,top_lost_apr_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_apr_full_behind)
+$(call add_test,top_lost_apr_full_tag,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_apr_full_tag)
+$(call add_test,top_lost_apr_full_tag_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_apr_full_tag_behind)
+$(call add_test,top_lost_apr_free,tb_top,dv/top/tb_top.f,1 2,+lcw_case=lost_apr_free)
+$(call add_test,top_lost_apr_free_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=lost_apr_free_behind)
+$(call add_test,top_lost_apr_free_q1024,tb_top,dv/top/tb_top.f,1 2,+lcw_case=lost_apr_free_q1024)
+$(call add_test,top_lost_apr_free_q1024_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=lost_apr_free_q1024_behind)
+$(call add_test,top_lost_rx_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_rx_full)
+$(call add_test,top_lost_rx_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_rx_full_behind)
+$(call add_test,top_lost_rx_full_a8,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_rx_full_a8)
+$(call add_test,top_lost_rx_full_a8_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_rx_full_a8_behind)
+$(call add_test,top_lost_ch_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full)
+$(call add_test,top_lost_ch_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full_behind)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
 RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500
