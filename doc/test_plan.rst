@@ -971,6 +971,62 @@ and low in reset.
    * - test_en_apr_jobs, test_en_apr_jobs_random, test_en_apr_reset_prior
      - The same with the test enable high beside a block with it low
 
+Lost starts
+-----------
+
+A job whose start beat is lost, or whose start names no queued job, is ended by
+the run of its own beats when the run's end mark completes the job's length.
+The RX input then gives it one fill RE at index 0, and the channel and prior
+inputs give it zero groups, flagged. The cases below lose the starts on one
+input at a time and check that every job leaves, so that no context stays held.
+Each case runs as the first jobs after reset at full rate with latency checked,
+and behind a clean job under random valid and ready (the ``_behind`` names).
+The beats of a lost start wait for a commit (the gate field of ``rx.txt``,
+``ch.txt`` and ``apr.txt``), so that each run meets its job in the queue. In
+the cases whose name holds ``full`` the first lost job waits for the last
+commit, so its run comes while twelve jobs hold the contexts and a thirteenth
+descriptor waits in the shadow. STATUS must then read SHADOW_PENDING with
+twelve contexts in use. Once that descriptor is copied, ERR_STATUS must read
+the input's start error alone and ERR_JOB the first lost job's tag. Every case
+checks DONE_JOB and an idle STATUS at the end, and has a watchdog of 20,000
+cycles, which a hang exceeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - lost_apr_full, lost_apr_full_behind
+     - Twelve rank-1 QPSK jobs of 4 REs in one group, the first with priors,
+       and a thirteenth job with priors held in the shadow. The first job's
+       four one-beat prior groups come without a start flag, with TLAST on
+       the fourth. That job must leave with zero priors, flagged, and
+       APR_START, and the other twelve bit-exact without a flush
+   * - lost_apr_full_tag, lost_apr_full_tag_behind
+     - The same with the first prior beat a start with tag 250, which no job
+       takes. ERR_JOB still holds the first job's tag
+   * - lost_apr_free, lost_apr_free_behind
+     - A job with priors whose four prior groups come without a start flag,
+       then a job without priors, with contexts free. Both must leave, the
+       first with zero priors, flagged
+   * - lost_apr_free_q1024, lost_apr_free_q1024_behind
+     - The same with a rank-4 1024-QAM job, whose prior groups are three
+       beats, so its run is twelve beats
+   * - lost_rx_full, lost_rx_full_behind
+     - Twelve 4-RE jobs in every mode at two and four antennas, in groups of
+       1, 2 and 4, send their RX beats without a start flag while they hold
+       every context, and a thirteenth job waits in the shadow. Each must end
+       with one fill RE at index 0 and RX_START, and the thirteenth job runs
+       bit-exact
+   * - lost_rx_full_a8, lost_rx_full_a8_behind
+     - The same with eight-antenna jobs, so each run is eight beats and its
+       first beat can be taken before the input sees it
+   * - lost_ch_full, lost_ch_full_behind
+     - The lost_rx_full jobs with their channel packets sent without a start
+       flag and the RX stream intact. Every RE of each job must use a zero
+       group, flagged, with CH_START set
+
 Reset from unknown state
 ------------------------
 
