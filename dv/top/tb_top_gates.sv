@@ -93,6 +93,7 @@ module tb_top_gates
   bit rx_half_held;
   bit eight_antennas[int];
   tb_top_pkg::rx_job_t rx_queue[$];
+  tb_top_pkg::rx_drop_t rx_drops;
   int early_gate[$];
   int early_cycle[$];
 
@@ -594,14 +595,23 @@ module tb_top_gates
       rx_in_job = 0;
       rx_half_held = 0;
       rx_queue.delete();
-      aw_done = 0;
-      w_done  = 0;
+      rx_drops = tb_top_pkg::rx_drop_idle();
+      aw_done  = 0;
+      w_done   = 0;
     end else begin
       if (i_rx_tvalid && i_rx_tready) begin
         admitted = 0;
-        // A start of no queued job ends the job in progress and is dropped. An
+        // A start of no queued job ends the job in progress and is dropped, as is every beat
+        // outside a job, in a run that may end the oldest queued job or silently. An
         // eight-antenna RE is admitted with its second beat, which carries the half flag.
-        if (i_rx_tuser[0]) begin
+        if ((i_rx_tuser[0] && !tb_top_pkg::rx_queued(
+                rx_queue, int'(i_rx_tuser[8:1])
+            )) || (!i_rx_tuser[0] && !rx_in_job)) begin
+          rx_in_job = 0;
+          rx_half_held = 0;
+          tb_top_pkg::rx_drop(rx_queue, rx_drops, i_rx_tuser[0], int'(i_rx_tuser[8:1]), i_rx_tlast,
+                              oldest_beats());
+        end else if (i_rx_tuser[0]) begin
           bit held;
           bit queued;
           bit first_due;
@@ -613,6 +623,7 @@ module tb_top_gates
           rx_tag = int'(i_rx_tuser[8:1]);
           rx_re = 0;
           rx_half_held = 0;
+          tb_top_pkg::rx_drop_start(rx_drops);
           if (rx_in_job && eight_antennas.exists(rx_tag)) first_half();
           else if (rx_in_job && held) admit_held_start();
           else admitted = rx_in_job;
@@ -626,10 +637,14 @@ module tb_top_gates
           rx_half_held = 0;
           admitted = i_rx_tuser[1];
           rx_in_job = i_rx_tuser[1];
+          if (!rx_in_job) rx_drops.silent = !i_rx_tlast;
         end
         if (admitted) begin
           admit(i_cycle, rx_tag, rx_re);
-          if (i_rx_tlast || rx_re == re_count_of[rx_tag] - 1) rx_in_job = 0;
+          if (i_rx_tlast || rx_re == re_count_of[rx_tag] - 1) begin
+            rx_in_job = 0;
+            rx_drops.silent = !i_rx_tlast;
+          end
         end
       end
 
@@ -646,6 +661,8 @@ module tb_top_gates
       if (aw_done && w_done) begin
         if (aw_addr[11:2] == ADDR_CTRL[11:2] && w_strb[0] && w_data[0]) begin
           flush_cycle = i_cycle + 1;
+          rx_drops.silent = rx_in_job || rx_half_held || rx_drops.run_beats > 0 || rx_drops.silent;
+          rx_drops.run_beats = 0;
           rx_in_job = 0;
           rx_half_held = 0;
           rx_queue.delete();
@@ -658,8 +675,26 @@ module tb_top_gates
 
   // A first beat with the half flag or TLAST gives the RE the wrong length, and the job ends
   function automatic void first_half();
-    if (i_rx_tlast || (i_rx_tuser[1] && !i_rx_tuser[0])) rx_in_job = 0;
-    else rx_half_held = 1;
+    if (i_rx_tlast || (i_rx_tuser[1] && !i_rx_tuser[0])) begin
+      rx_in_job = 0;
+      rx_drops.silent = !i_rx_tlast;
+    end else begin
+      rx_half_held = 1;
+    end
+  endfunction
+
+  // RX beats of the oldest queued job, which a run must reach to end it
+  function automatic int oldest_beats();
+    if (rx_queue.size() == 0) return 0;
+    return re_count_of[rx_queue[0].tag] * (rx_queue[0].ant8 ? 2 : 1);
+  endfunction
+
+  // The REs of a job cut by a flush that never come
+  function automatic void forget_job(int tag);
+    int keys[$];
+    foreach (expect_ctx[k]) if (k / 65536 == tag) keys.push_back(k);
+    foreach (keys[i]) expect_ctx.delete(keys[i]);
+    for (int i = fills.size() - 1; i >= 0; i--) if (fills[i].tag == tag) fills.delete(i);
   endfunction
 
   // Jobs in commit order, and those whose REs are two beats, told by the testbench at each
@@ -781,7 +816,10 @@ module tb_top_gates
     // An RE that opens no gate, such as the even RE of an SFBC pair, leaves no trace to place
     // it by. A gate that opened in its slot would fall to the next fill RE and fail there.
     if (!opens_any(re)) begin
-      if (i_rx_tlast || re_count_of[rx_tag] == 1) rx_in_job = 0;
+      if (i_rx_tlast || re_count_of[rx_tag] == 1) begin
+        rx_in_job = 0;
+        rx_drops.silent = !i_rx_tlast;
+      end
       return;
     end
     place = fills.size();
@@ -789,7 +827,10 @@ module tb_top_gates
       if (fills[i].order > re.order && place == fills.size()) place = i;
     end
     fills.insert(place, re);
-    if (i_rx_tlast || re_count_of[rx_tag] == 1) rx_in_job = 0;
+    if (i_rx_tlast || re_count_of[rx_tag] == 1) begin
+      rx_in_job = 0;
+      rx_drops.silent = !i_rx_tlast;
+    end
   endfunction
 
   function automatic void admit(int cycle, int tag, int index);
@@ -1258,6 +1299,7 @@ module tb_top_gates
     w_done = 0;
     rx_in_job = 0;
     rx_half_held = 0;
+    rx_drops = tb_top_pkg::rx_drop_idle();
     checked_res = 0;
     cut_res = 0;
     test_cycles = 0;

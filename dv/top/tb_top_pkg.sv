@@ -152,6 +152,58 @@ package tb_top_pkg;
     return held;
   endfunction
 
+  // Beats that the RX input drops outside a job: the beats of the run in progress, a silent
+  // drop, and the tag of the job that the last completed run ended (-1 for none)
+  typedef struct {
+    int run_beats;
+    bit silent;
+    int run_tag;
+  } rx_drop_t;
+
+  function automatic rx_drop_t rx_drop_idle();
+    rx_drop_t state;
+    state.run_beats = 0;
+    state.silent = 0;
+    state.run_tag = -1;
+    return state;
+  endfunction
+
+  // A start ends a silent drop, and a run in progress without ending a job. The job that the
+  // last run ended counts only while no later run has begun and been dropped.
+  function automatic void rx_drop_start(ref rx_drop_t state);
+    if (state.run_beats > 0) state.run_tag = -1;
+    state.run_beats = 0;
+    state.silent = 0;
+  endfunction
+
+  // A beat outside a job that starts no queued job. A run that reaches the oldest queued job's
+  // length in beats ends that job, and a start with the tag of the job that the last run ended
+  // is a late start. Both leave a silent drop behind unless the beat has TLAST.
+  function automatic void rx_drop(ref rx_job_t queue[$], ref rx_drop_t state, input bit start,
+                                  input int tag, input bit last, input int length);
+    if (start) begin
+      rx_drop_start(state);
+      if (tag == state.run_tag) begin
+        state.silent = !last;
+        return;
+      end
+    end else if (state.silent) begin
+      state.silent = !last;
+      return;
+    end
+    if (queue.size() == 0) return;
+    state.run_beats++;
+    if (state.run_beats >= length) begin
+      state.run_tag = queue[0].tag;
+      void'(queue.pop_front());
+      state.run_beats = 0;
+      state.silent = !last;
+    end else if (last) begin
+      state.run_beats = 0;
+      state.run_tag   = -1;
+    end
+  endfunction
+
   // Settings of meta.txt
   typedef struct {
     int rx_valid;

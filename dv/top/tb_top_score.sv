@@ -83,6 +83,7 @@ module tb_top_score
   int tag_beats[int];
   bit rx_in_job;
   bit rx_half_held;
+  rx_drop_t rx_drops;
   int grid_phase;
   int lat_expected;
   int lat_min;
@@ -184,6 +185,7 @@ module tb_top_score
     tag_beats.delete();
     rx_in_job = 0;
     rx_half_held = 0;
+    rx_drops = rx_drop_idle();
     antennas_last = 0;
     lat_expected = -1;
     lat_min = 0;
@@ -234,6 +236,9 @@ module tb_top_score
   function automatic void flush_begin(bit held);
     flush_state  = FLUSH_WAIT;
     held_allowed = held;
+    // A flush inside a job, a run or a silent drop leaves the RX input in a silent drop
+    rx_drops.silent = rx_in_job || rx_half_held || rx_drops.run_beats > 0 || rx_drops.silent;
+    rx_drops.run_beats = 0;
     rx_in_job    = 0;
     rx_half_held = 0;
     rx_queue.delete();
@@ -586,14 +591,17 @@ module tb_top_score
         rx_re = 0;
         rx_in_job = 1;
         rx_half_held = 0;
+        rx_drop_start(rx_drops);
         if (tag_antennas[rx_tag] == 8) rx_first_half();
         else if (held) admit_held_start();
         else admitted = 1;
-      end else if (i_rx_tuser[0]) begin
-        // A start of no queued job, such as one with the tag of a job that has already
-        // started, ends the job in progress and is dropped
+      end else if (i_rx_tuser[0] || !rx_in_job) begin
+        // A start of no queued job ends the job in progress. It and every beat outside a job
+        // are dropped, in a run that may end the oldest queued job or silently.
         rx_in_job = 0;
         rx_half_held = 0;
+        rx_drop(rx_queue, rx_drops, i_rx_tuser[0], int'(i_rx_tuser[8:1]), i_rx_tlast,
+                oldest_beats());
       end else if (rx_in_job && tag_antennas[rx_tag] != 8) begin
         rx_re++;
         admitted = rx_re < tag_re_count[rx_tag];
@@ -641,7 +649,10 @@ module tb_top_score
           end
         end
         rx_last_handshake = i_cycle;
-        if (i_rx_tlast || rx_re == tag_re_count[rx_tag] - 1) rx_in_job = 0;
+        if (i_rx_tlast || rx_re == tag_re_count[rx_tag] - 1) begin
+          rx_in_job = 0;
+          rx_drops.silent = !i_rx_tlast;
+        end
       end
       rx_valid_since = -1;
     end
@@ -681,7 +692,16 @@ module tb_top_score
     held_start[key(rx_tag, 0)] = i_cycle;
     rx_handshakes.push_back(i_cycle);
     rx_handshake_tags.push_back(rx_tag);
-    if (i_rx_tlast || tag_re_count[rx_tag] == 1) rx_in_job = 0;
+    if (i_rx_tlast || tag_re_count[rx_tag] == 1) begin
+      rx_in_job = 0;
+      rx_drops.silent = !i_rx_tlast;
+    end
+  endfunction
+
+  // RX beats of the oldest queued job, which a run must reach to end it
+  function automatic int oldest_beats();
+    if (rx_queue.size() == 0) return 0;
+    return tag_re_count[rx_queue[0].tag] * (rx_queue[0].ant8 ? 2 : 1);
   endfunction
 
   // First beat of an eight-antenna RE, held by the block until the second comes
@@ -691,11 +711,13 @@ module tb_top_score
     else rx_half_held = 1;
   endfunction
 
-  // The job ends with a fill RE, and its later beats are dropped up to the next start
+  // The job ends with a fill RE, and its later beats are dropped silently through TLAST or up
+  // to the next start
   function automatic void wrong_length(half_form_e form);
     half_forms[form]++;
     rx_in_job = 0;
     rx_half_held = 0;
+    rx_drops.silent = !i_rx_tlast;
   endfunction
 
   // An admission long enough after the last refused beat must find the lag count at most 3 - r
