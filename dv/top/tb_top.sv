@@ -1381,6 +1381,61 @@ module tb_top;
     flush_and_rerun(u_ch.limit);
   endtask
 
+  // The first job's commit, its channel beats and meta's flush_rx RX beats, a flush once the
+  // output has drained, then the later commits. Only once they are copied does the RX stream
+  // go on, so that what is left of the first job meets a queued job. The first job's groups
+  // after the flush are never sent.
+  task automatic scenario_flush_commit();
+    logic [1:0] resp;
+    logic [31:0] ctrl;
+    int polls;
+    int lat;
+    int first_tag;
+    if (meta.flush_rx <= 0) fail("flush_commit needs meta flush_rx");
+    deadline = cycle + budget;
+    load_traffic();
+    first_tag  = int'(expected[0].user[7:0]);
+    u_rx.limit = meta.flush_rx;
+    u_ch.limit = first_job_beats(ch_beats);
+    fork
+      run_ops(0, first_commit_ops());
+    join_none
+    wait (u_rx.taken >= u_rx.limit && u_ch.taken >= u_ch.limit);
+    wait (!host_busy);
+    wait_cycles(2 * WAIT_LAT + 200);
+
+    // Flush, and the closing beat of the first job's packet when it is open
+    lat = u_score.lat_expected;
+    u_host.write(ADDR_CTRL, 32'h1, resp);
+    if (resp !== OKAY) fail($sformatf("flush write got BRESP %0d", resp));
+    @(negedge clk);
+    u_score.flush_begin(llr_tvalid && !llr_tuser[26]);
+    polls = 0;
+    do begin
+      host_read(ADDR_CTRL, ctrl);
+      polls++;
+    end while (ctrl[0] !== 1'b0 && polls < POLL_LIMIT);
+    if (polls >= POLL_LIMIT) fail("CTRL.FLUSH never cleared");
+    wait_cycles(DRAIN_CYCLES);
+    u_score.flush_end();
+    foreach (expected[i])
+      if (int'(expected[i].user[7:0]) != first_tag) u_score.add_expected(expected[i]);
+    u_score.lat_expected = lat;
+`ifndef LCW_NETLIST
+    u_gates.forget_job(first_tag);
+`endif
+
+    run_ops(first_commit_ops());
+    wait_status_clear(0, "SHADOW_PENDING");
+    $display("flush_commit: later jobs copied at cycle %0d, %0d RX beats of %0d sent", cycle,
+             u_rx.taken, rx_beats.size());
+    @(negedge clk);
+    u_rx.limit = rx_beats.size();
+    u_ch.limit = ch_beats.size();
+    wait_done();
+    u_score.check_end();
+  endtask
+
   // Flush timed against the first LLR beat: its write is taken edge_offset cycles after the cycle
   // in which that beat is first presented. A beat presented up to the flush's first cycle stays
   // and leaves after the flush, and one due later is dropped with its group.
@@ -1463,6 +1518,7 @@ module tb_top;
       "flush_channel": scenario_flush_channel();
       "flush_random": scenario_flush_random();
       "flush_edge": scenario_flush_edge();
+      "flush_commit": scenario_flush_commit();
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.rate_tag   = meta.rate_tag;

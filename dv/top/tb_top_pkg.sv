@@ -22,7 +22,8 @@
 //                 unless +lcw_scenario is given),
 //                 gate_shadow (1: job starts wait until the descriptor has left the shadow),
 //                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
-//                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
+//                 flush_random scenario, and flush_rx also the RX beats that flush_commit
+//                 sends before its flush), done_job (hex, DONE_JOB after the run), idle
 //                 (1: STATUS reads 0 after the run), llr_pattern (seed of a fixed pattern of
 //                 single refused LLR beats from the first LLR beat on, 0 for none),
 //                 llr_every (TREADY high in one cycle of this many, 0 for off), flush_apr
