@@ -343,6 +343,11 @@ def rx_beats(spec, y):
             # k beats without the start flag ahead of the job's start
             beats = [fr.RxBeat(y=y[i], start=False, tag=j.tag, last=False)
                      for i in range(fault[1])] + beats
+        elif fault[0] == "stray_run":
+            # a start with tag k and as many beats as the job has REs ahead of the job's own
+            # start, TLAST on the last of them
+            beats = [fr.RxBeat(y=y[i], start=i == 0, tag=fault[1] if i == 0 else j.tag,
+                               last=i == j.re_count - 1) for i in range(j.re_count)] + beats
     return beats
 
 
@@ -378,6 +383,13 @@ def ch_beats(spec, h, nvi_m, nvi_e):
     if "stray_after" in faults:
         # the last packet again, without start and end flags, after the job's packets
         beats += [replace(beat, start=False, end=False) for beat in beats[-3:]]
+    if "end_after" in faults:
+        # k packets without a start flag after the job's packets, the end flag on the last
+        packets = faults["end_after"][0]
+        for p in range(packets):
+            words = channel_words(h[p % count], nvi_m[p % count], nvi_e[p % count])
+            beats += [fr.ChBeat(data=word, start=False, end=p == packets - 1, tag=j.tag,
+                                last=b == len(words) - 1) for b, word in enumerate(words)]
     return beats
 
 
@@ -782,7 +794,8 @@ def tests():
                       Spec(replace(good, tag=0x5A), snr=20)],
                      busy, seed_from="err_tag"))
     return out + qam1024_tests() + late + ant8_tests() + acc_tests() + qr_rate_tests() + \
-        reuse_tests() + lag_tests() + context_tests() + (prior_tests() if PRIORS else [])
+        reuse_tests() + lag_tests() + context_tests() + (prior_tests() if PRIORS else []) + \
+        silent_drop_tests()
 
 
 # 1024-QAM
@@ -2314,6 +2327,11 @@ def prior_beats(spec, values, rng, commits):
         elif name == "stray":
             beats = [fr.AprBeat(data=beats[i].data, start=False, tag=j.tag, last=False,
                                 gate=commits) for i in range(fault[1])] + beats
+        elif name == "stray_run":
+            # a start with tag k and as many beats as the job has ahead of its own start,
+            # TLAST on the last of them
+            beats = [fr.AprBeat(data=beat.data, start=i == 0, tag=fault[1] if i == 0 else j.tag,
+                                last=i == len(beats) - 1) for i, beat in enumerate(beats)] + beats
         else:
             raise ValueError(f"prior fault {name}")
     return beats
@@ -2610,6 +2628,83 @@ def prior_tests():
         " priors, both at full rate", [spec(cut_short, apr_fault=(("short", 1, 1),)), spec(tail)],
         {"measure": "lat,rate", "rate_tag": "7d", "rate_jobs": "2", "rate_limit": "3.0",
          "apr_valid": 100})
+    return out
+
+
+# Runs, late starts and silent drops
+
+
+def silent_drop_tests():
+    """Stray runs and late starts, and the silent drops behind RX_LONG, APR_LONG,
+    CH_END_MISSING, a run past a job's length and a flush. Each test draws from the seed of an
+    older one, so that its stimulus stays whatever else is appended to the list."""
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
+    apr_busy = dict(busy, apr_valid=75)
+    good = job(0x6F, 12, 6, rank=2, mods=(1, 2, 0, 0))
+    out = []
+
+    def add(name, note, specs, seed_from, meta=busy):
+        out.append(Test(name, note, specs, dict(meta), seed_from=seed_from))
+
+    def tail(tag):
+        return Spec(replace(good, tag=tag), snr=20)
+
+    def prior(j, **kw):
+        return Spec(j, prior="random", snr=snr_of(j) - 4, **kw)
+
+    # The stray start takes the oldest job's place, and that job's own start is late
+    add("run_late_start", "an RX start with the tag of no queued job and as many beats as the"
+        " oldest job's REs, TLAST on the last, then that job's own beats and a good job",
+        [Spec(job(0x60, 8, 4, rank=2, mods=(1, 1, 0, 0)), snr=16,
+              rx_fault=(("stray_run", 0x5D),)), tail(0x61)], "err_tag")
+    # Two prior beats per group
+    stray = apr_job(0x62, 6, 3, rank=3, mods=(3, 3, 2, 0))
+    add("apr_run_late_start", "a prior start with the tag of no queued job and as many beats"
+        " as the oldest prior job's, TLAST on the last, then that job's own prior beats and a"
+        " good job with priors",
+        [prior(stray, apr_fault=(("stray_run", 0x5D),)), prior(replace(stray, tag=0x63))],
+        "apr_err_tag", apr_busy)
+
+    # Extra beats as long as the next job, which a run would end
+    add("silent_long", "12 RX beats past a job's RE count with TLAST on the last, then a good"
+        " job of 12 REs",
+        [Spec(job(0x64, 12, 6, rank=2, mods=(2, 2, 0, 0)), snr=20, rx_fault=(("long", 12),)),
+         tail(0x65)], "err_long")
+    long_prior = apr_job(0x66, 6, 3, rank=3, mods=(3, 3, 2, 0))
+    add("apr_silent_long", "12 prior beats past a job's last beat with TLAST on the last, then"
+        " a good job with 12 prior beats",
+        [prior(long_prior, apr_fault=(("long", 12),)), prior(replace(long_prior, tag=0x67))],
+        "apr_err_long_groups", apr_busy)
+    # The first job's 32 groups of one RE fill the store, so the extra packets come long after
+    # the next job's commit
+    add("silent_end_missing", "no end flag on the last of 32 channel groups, then two packets"
+        " without a start flag, the end flag on the second, then a good job of two groups",
+        [Spec(job(0x68, 32, 1, rank=2, mods=(1, 1, 0, 0)), snr=16,
+              ch_fault=(("no_end",), ("end_after", 2))), tail(0x69)], "err_end")
+
+    # A run that completes a length without TLAST, and a run behind RX_LONG's TLAST
+    add("run_past_length", "after a good job, a job's RX beats without a start and without"
+        " TLAST, then 14 more beats with TLAST on the last, then a good job of 12 REs",
+        [Spec(job(0x6A, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=20),
+         Spec(job(0x6B, 8, 4, rank=2, mods=(1, 1, 0, 0)), snr=16,
+              rx_fault=(("long", 14), ("no_start",))), tail(0x6C)], "err_s1")
+    add("run_after_long", "three RX beats past a job's RE count with TLAST on the last, then"
+        " the last job's RX beats without a start",
+        [Spec(job(0x6D, 12, 6, rank=2, mods=(2, 2, 0, 0)), snr=20, rx_fault=(("long", 3),)),
+         Spec(job(0x6E, 8, 4, rank=2, mods=(1, 1, 0, 0)), snr=16, rx_fault=(("no_start",),))],
+        "err_tlast")
+
+    # Both under the flush_commit scenario, which flushes after flush_rx RX beats and commits
+    # the second job before the rest of the RX stream goes
+    add("flush_cut_commit", "a job of 24 REs and a good job of 12 REs, for the flush_commit"
+        " scenario with the RX stream cut after 8 beats",
+        [Spec(job(0x70, 24, 6, rank=2, mods=(1, 2, 0, 0)), snr=20), tail(0x71)],
+        "err_short", dict(busy, scenario="flush_commit", flush_rx=8))
+    add("flush_lost_start", "a job of 12 REs and a job of 12 REs whose RX start is lost, for"
+        " the flush_commit scenario with the flush between the two jobs",
+        [Spec(job(0x72, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=20),
+         Spec(job(0x73, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=20, rx_fault=(("no_start",),))],
+        "err_s3", dict(busy, scenario="flush_commit", flush_rx=12))
     return out
 
 
