@@ -46,6 +46,11 @@ register: when the start of a two- or four-antenna job is taken while the
 first beat of an eight-antenna RE is due, that job's RE 0 is admitted later
 without a handshake, and its last beat must leave ``LAT`` cycles after a slot
 of the grid that begins at least two cycles after the start beat was taken.
+Both monitors follow runs and silent drops as well. Beats outside a job that
+reach the oldest queued job's length end that job, a start with the tag of the
+job that the last run ended is dropped, and the beats behind RX_LONG, RX_HALF,
+such a run or start, or a flush that cut a job, are dropped through TLAST or up
+to a start.
 
 A test is one case under one scenario.
 
@@ -86,14 +91,19 @@ hold_prior     Prior stream stalled at its first job, TREADY held low after 8
                groups until the RX input has stopped for 400 cycles, then the
                prior stream resumed until the prior input has stopped for 400
                cycles, then TREADY released and the case run to its end
+flush_commit   The first job's commit and channel beats and ``flush_rx`` RX
+               beats, the output drained, flush, then the later commits, and
+               once they are copied the rest of both streams. After the flush
+               only the later jobs' groups are expected
 =============  ==================================================================
 
 The flush_output, flush_gap, flush_channel and flush_half scenarios read
 ERR_STATUS before the FLUSH write and again once the beats that follow the flush
 have been dropped, and the two reads must agree, because an input drops beats
-silently after a flush. The other two flush scenarios leave this out, since
-flush_edge times the write to the cycle and the first pass of flush_random may
-still raise errors of its own.
+silently after a flush. The other three flush scenarios leave this out, since
+flush_edge times the write to the cycle, the first pass of flush_random may
+still raise errors of its own and flush_commit clears nothing, so its final
+ERR_STATUS is the case's own.
 
 Every run checks the following.
 
@@ -426,6 +436,35 @@ case.
      - RX start inside a job, in single-user and SFBC modes (S3). In
        err_s3_sfbc_odd the fill RE falls at an odd position and completes the
        pair
+   * - run_late_start
+     - An RX start with the tag of no queued job and as many beats as the
+       oldest job's eight REs, TLAST on the last. The run ends that job with
+       one fill RE and RX_START, its own start is late, and its beats are
+       dropped silently through TLAST before a good job
+   * - silent_long, silent_end_missing
+     - Behind RX_LONG, 12 extra beats with TLAST on the last, and behind
+       CH_END_MISSING, two packets without a start, the end flag on the
+       second. Each is as long as the next job, and both are dropped silently
+       through the end mark, so that the next job runs bit-exact instead of
+       being ended by a run
+   * - run_past_length
+     - Behind a good job, a job's eight RX beats without a start and without
+       TLAST, then 14 more beats and TLAST. The run ends the job with its fill
+       RE at the eighth beat, and the 14 beats, more than the next job's 12
+       REs, are dropped silently
+   * - run_after_long
+     - Three RX beats past a job's count, TLAST on the third, then the last
+       job's beats without a start. The run begins after that TLAST and ends
+       the job with its fill RE, where the job used to wait for a start
+   * - flush_cut_commit
+     - The flush_commit scenario with the RX stream cut after 8 of a job's 24
+       REs. The 16 beats left, more than the next job's 12 REs, meet that job
+       queued and must be dropped silently, and ERR_STATUS stays 0
+   * - flush_lost_start
+     - The flush_commit scenario with the flush between two jobs, the second
+       of which loses its RX start. A flush that cuts no job leaves no silent
+       drop, so that job's beats are a run that ends it with its fill RE and
+       RX_START
    * - rate
      - Rank 4, groups of 6, both streams starting together, at full rate, with
        latency and channel-group latency (R1)
@@ -953,6 +992,15 @@ and low in reset.
    * - apr_err_stray
      - Prior beats without a start before any commit, dropped without an
        error, then stray beats between two prior jobs
+   * - apr_run_late_start
+     - A prior start with the tag of no queued job and as many beats as the
+       oldest prior job's, TLAST on the last. That job gets zero priors,
+       flagged, with APR_START, and its own prior beats, behind a late start,
+       are dropped silently before a good job with priors
+   * - apr_silent_long
+     - Prior beats past a job's last beat, as many as the next prior job's
+       with TLAST on the last, dropped silently so that the next job keeps its
+       priors
    * - apr_err_rx_short, apr_err_rx_cut, apr_err_rx_half,
        apr_err_rx_short_apr_long, apr_err_rx_short_apr_short
      - The RX stream ends a prior job early, and the rest of its prior beats
