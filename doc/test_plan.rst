@@ -446,7 +446,9 @@ case.
        CH_END_MISSING, two packets without a start, the end flag on the
        second. Each is as long as the next job, and both are dropped silently
        through the end mark, so that the next job runs bit-exact instead of
-       being ended by a run
+       being ended by a run. In silent_end_missing a last job whose channel
+       start is lost follows, and its packets are a run that gives it zero
+       groups, flagged, with CH_START
    * - run_past_length
      - Behind a good job, a job's eight RX beats without a start and without
        TLAST, then 14 more beats and TLAST. The run ends the job with its fill
@@ -1000,7 +1002,9 @@ and low in reset.
    * - apr_silent_long
      - Prior beats past a job's last beat, as many as the next prior job's
        with TLAST on the last, dropped silently so that the next job keeps its
-       priors
+       priors. A last job with priors whose prior start is lost follows, and
+       its prior beats are a run that gives it zero priors, flagged, with
+       APR_START
    * - apr_err_rx_short, apr_err_rx_cut, apr_err_rx_half,
        apr_err_rx_short_apr_long, apr_err_rx_short_apr_short
      - The RX stream ends a prior job early, and the rest of its prior beats

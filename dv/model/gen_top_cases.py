@@ -2665,22 +2665,27 @@ def silent_drop_tests():
         [prior(stray, apr_fault=(("stray_run", 0x5D),)), prior(replace(stray, tag=0x63))],
         "apr_err_tag", apr_busy)
 
-    # Extra beats as long as the next job, which a run would end
+    # Extra beats as long as the next job, which a run would end. On the channel and prior
+    # inputs a last job whose start is lost follows, which the run behind the end mark ends.
     add("silent_long", "12 RX beats past a job's RE count with TLAST on the last, then a good"
         " job of 12 REs",
         [Spec(job(0x64, 12, 6, rank=2, mods=(2, 2, 0, 0)), snr=20, rx_fault=(("long", 12),)),
          tail(0x65)], "err_long")
     long_prior = apr_job(0x66, 6, 3, rank=3, mods=(3, 3, 2, 0))
     add("apr_silent_long", "12 prior beats past a job's last beat with TLAST on the last, then"
-        " a good job with 12 prior beats",
-        [prior(long_prior, apr_fault=(("long", 12),)), prior(replace(long_prior, tag=0x67))],
+        " a good job with 12 prior beats, then a job with priors whose prior start is lost",
+        [prior(long_prior, apr_fault=(("long", 12),)), prior(replace(long_prior, tag=0x67)),
+         prior(replace(long_prior, tag=0x74), apr_fault=(("no_start",),))],
         "apr_err_long_groups", apr_busy)
     # The first job's 32 groups of one RE fill the store, so the extra packets come long after
     # the next job's commit
     add("silent_end_missing", "no end flag on the last of 32 channel groups, then two packets"
-        " without a start flag, the end flag on the second, then a good job of two groups",
+        " without a start flag, the end flag on the second, then a good job of two groups, then"
+        " a job whose channel start is lost",
         [Spec(job(0x68, 32, 1, rank=2, mods=(1, 1, 0, 0)), snr=16,
-              ch_fault=(("no_end",), ("end_after", 2))), tail(0x69)], "err_end")
+              ch_fault=(("no_end",), ("end_after", 2))), tail(0x69),
+         Spec(job(0x75, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=16, ch_fault=(("no_start",),))],
+        "err_end")
 
     # A run that completes a length without TLAST, and a run behind RX_LONG's TLAST
     add("run_past_length", "after a good job, a job's RX beats without a start and without"
