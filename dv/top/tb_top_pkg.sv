@@ -135,56 +135,68 @@ package tb_top_pkg;
     return 0;
   endfunction
 
+  // Tags of the last jobs that an input has passed (started, skipped or ended by a run), which
+  // make a start of no queued job a late start. Reset clears them and a flush keeps them.
+  localparam int PASSED_TAGS = 12;
+
+  function automatic void rx_pass(ref int passed[$], input int tag);
+    passed.push_back(tag);
+    if (passed.size() > PASSED_TAGS) void'(passed.pop_front());
+  endfunction
+
+  function automatic bit rx_passed(ref int passed[$], input int tag);
+    foreach (passed[i]) if (passed[i] == tag) return 1;
+    return 0;
+  endfunction
+
   // Start of a queued job on the RX input. The jobs ahead of it leave the queue, and the result
   // is set when the beat goes into the hold register. With FIRST_DUE (an eight-antenna job in
   // progress and no first beat held) the beat is taken unseen at once. Any other start is judged
   // on the port, ends the job in progress and skips queued jobs one at a time until an
   // eight-antenna job is the oldest, whose first-beat ready then takes it. We therefore count it
   // as held whenever an eight-antenna job is queued ahead of the one it names.
-  function automatic bit rx_start(ref rx_job_t queue[$], input int tag, input bit first_due);
+  function automatic bit rx_start(ref rx_job_t queue[$], ref int passed[$], input int tag,
+                                  input bit first_due);
     rx_job_t job;
     bit held;
     held = first_due;
     while (queue.size() > 0) begin
       job = queue.pop_front();
+      rx_pass(passed, job.tag);
       if (job.tag == tag) break;
       if (job.ant8) held = 1;
     end
     return held;
   endfunction
 
-  // Beats that the RX input drops outside a job: the beats of the run in progress, a silent
-  // drop, and the tag of the job that the last completed run ended (-1 for none)
+  // Beats that the RX input drops outside a job: the beats of the run in progress and a silent
+  // drop
   typedef struct {
     int run_beats;
     bit silent;
-    int run_tag;
   } rx_drop_t;
 
   function automatic rx_drop_t rx_drop_idle();
     rx_drop_t state;
     state.run_beats = 0;
     state.silent = 0;
-    state.run_tag = -1;
     return state;
   endfunction
 
-  // A start ends a silent drop, and a run in progress without ending a job. The job that the
-  // last run ended counts only while no later run has begun and been dropped.
+  // A start ends a run, which ends no job then, and a silent drop
   function automatic void rx_drop_start(ref rx_drop_t state);
-    if (state.run_beats > 0) state.run_tag = -1;
     state.run_beats = 0;
     state.silent = 0;
   endfunction
 
-  // A beat outside a job that starts no queued job. A run that reaches the oldest queued job's
-  // length in beats ends that job, and a start with the tag of the job that the last run ended
-  // is a late start. Both leave a silent drop behind unless the beat has TLAST.
-  function automatic void rx_drop(ref rx_job_t queue[$], ref rx_drop_t state, input bit start,
-                                  input int tag, input bit last, input int length);
+  // A beat outside a job that starts no queued job. A run whose TLAST completes the oldest
+  // queued job's length in beats ends that job. A start with a passed tag is a late start, and
+  // a silent drop follows unless it has TLAST.
+  function automatic void rx_drop(ref rx_job_t queue[$], ref int passed[$], ref rx_drop_t state,
+                                  input bit start, input int tag, input bit last, input int length);
     if (start) begin
       rx_drop_start(state);
-      if (tag == state.run_tag) begin
+      if (rx_passed(passed, tag)) begin
         state.silent = !last;
         return;
       end
@@ -194,14 +206,12 @@ package tb_top_pkg;
     end
     if (queue.size() == 0) return;
     state.run_beats++;
-    if (state.run_beats >= length) begin
-      state.run_tag = queue[0].tag;
-      void'(queue.pop_front());
+    if (last) begin
+      if (state.run_beats == length) begin
+        rx_pass(passed, queue[0].tag);
+        void'(queue.pop_front());
+      end
       state.run_beats = 0;
-      state.silent = !last;
-    end else if (last) begin
-      state.run_beats = 0;
-      state.run_tag   = -1;
     end
   endfunction
 
