@@ -348,6 +348,13 @@ def rx_beats(spec, y):
             # start, TLAST on the last of them
             beats = [fr.RxBeat(y=y[i], start=i == 0, tag=fault[1] if i == 0 else j.tag,
                                last=i == j.re_count - 1) for i in range(j.re_count)] + beats
+        elif fault[0] == "tlast_at":
+            # a spurious TLAST on RE k, the REs after it still sent
+            beats[fault[1]].last = True
+        elif fault[0] == "again":
+            # the job's own beats, correctly framed, behind whatever the faults before sent
+            beats += [fr.RxBeat(y=y[i], start=i == 0, tag=j.tag, last=i == j.re_count - 1)
+                      for i in range(j.re_count)]
     return beats
 
 
@@ -2635,9 +2642,9 @@ def prior_tests():
 
 
 def silent_drop_tests():
-    """Stray runs and late starts, and the silent drops behind RX_LONG, APR_LONG,
-    CH_END_MISSING, a run past a job's length and a flush. Each test draws from the seed of an
-    older one, so that its stimulus stays whatever else is appended to the list."""
+    """Stray runs and late starts, runs longer than a job, and the silent drops behind
+    RX_LONG, APR_LONG, CH_END_MISSING and a flush. Each test draws from the seed of an older
+    one, so that its stimulus stays whatever else is appended to the list."""
     busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70}
     apr_busy = dict(busy, apr_valid=75)
     good = job(0x6F, 12, 6, rank=2, mods=(1, 2, 0, 0))
@@ -2687,12 +2694,24 @@ def silent_drop_tests():
          Spec(job(0x75, 12, 6, rank=2, mods=(1, 1, 0, 0)), snr=16, ch_fault=(("no_start",),))],
         "err_end")
 
-    # A run that completes a length without TLAST, and a run behind RX_LONG's TLAST
+    # Runs longer than the oldest job, ending at TLAST, and a run behind RX_LONG's TLAST. Only
+    # a run whose TLAST completes the job's length exactly ends the job.
     add("run_past_length", "after a good job, a job's RX beats without a start and without"
         " TLAST, then 14 more beats with TLAST on the last, then a good job of 12 REs",
         [Spec(job(0x6A, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=20),
          Spec(job(0x6B, 8, 4, rank=2, mods=(1, 1, 0, 0)), snr=16,
               rx_fault=(("long", 14), ("no_start",))), tail(0x6C)], "err_s1")
+    add("run_past_length_own", "after a good job, a job's RX beats without a start and"
+        " without TLAST, then 14 more beats with TLAST on the last, then the job's own beats"
+        " and a good job",
+        [Spec(job(0x76, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=20),
+         Spec(job(0x77, 8, 4, rank=2, mods=(1, 1, 0, 0)), snr=16,
+              rx_fault=(("long", 14), ("no_start",), ("again",))), tail(0x78)], "err_stray")
+    # The eight REs behind the spurious TLAST are as many as the next job's
+    add("run_short_rest", "a spurious RX TLAST on RE 3 of 12, the eight REs after it still"
+        " sent, then a job of 8 REs and a good job",
+        [Spec(job(0x79, 12, 6, rank=2, mods=(1, 2, 0, 0)), snr=20, rx_fault=(("tlast_at", 3),)),
+         Spec(job(0x7A, 8, 4, rank=2, mods=(1, 1, 0, 0)), snr=16), tail(0x7B)], "err_short")
     add("run_after_long", "three RX beats past a job's RE count with TLAST on the last, then"
         " the last job's RX beats without a start",
         [Spec(job(0x6D, 12, 6, rank=2, mods=(2, 2, 0, 0)), snr=20, rx_fault=(("long", 3),)),
