@@ -46,11 +46,11 @@ register: when the start of a two- or four-antenna job is taken while the
 first beat of an eight-antenna RE is due, that job's RE 0 is admitted later
 without a handshake, and its last beat must leave ``LAT`` cycles after a slot
 of the grid that begins at least two cycles after the start beat was taken.
-Both monitors follow runs and silent drops as well. Beats outside a job that
-reach the oldest queued job's length end that job, a start with the tag of the
-job that the last run ended is dropped, and the beats behind RX_LONG, RX_HALF,
-such a run or start, or a flush that cut a job, are dropped through TLAST or up
-to a start.
+Both monitors follow runs, late starts and silent drops as well. A run of
+beats outside a job whose TLAST completes the oldest queued job's length ends
+that job, a start of no queued job whose tag is among the last twelve jobs
+passed is dropped, and the beats behind RX_LONG, RX_HALF, such a start or a
+flush that cut a job are dropped through TLAST or up to a start.
 
 A test is one case under one scenario.
 
@@ -449,11 +449,17 @@ case.
        being ended by a run. In silent_end_missing a last job whose channel
        start is lost follows, and its packets are a run that gives it zero
        groups, flagged, with CH_START
-   * - run_past_length
+   * - run_past_length, run_past_length_own
      - Behind a good job, a job's eight RX beats without a start and without
-       TLAST, then 14 more beats and TLAST. The run ends the job with its fill
-       RE at the eighth beat, and the 14 beats, more than the next job's 12
-       REs, are dropped silently
+       TLAST, then 14 more beats and TLAST. The run is longer than the job and
+       is dropped with RX_START, so the job waits until the next job's start
+       skips it with its fill RE. In run_past_length_own the job's own beats
+       follow the run, and the job must run bit-exact
+   * - run_short_rest
+     - A spurious RX TLAST on RE 3 of a 12-RE job, with the eight REs after it
+       still sent. They are a run whose TLAST completes the next job's eight
+       REs, so that job ends with its fill RE, its own start is late and is
+       dropped, and a good job follows
    * - run_after_long
      - Three RX beats past a job's count, TLAST on the third, then the last
        job's beats without a start. The run begins after that TLAST and ends

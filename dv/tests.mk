@@ -290,14 +290,16 @@ $(call add_test,top_apr_flush_output,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_fl
 $(call add_test,top_apr_flush_gap,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_jobs +lcw_scenario=flush_gap)
 $(call add_test,top_test_en_apr_reset_prior,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=apr_flush +lcw_scenario=reset_prior +lcw_test_en=1)
 # Stray runs and late starts on the RX and prior inputs, silent drops through the end mark
-# behind RX_LONG, APR_LONG and CH_END_MISSING, a run past a job's length, a run behind RX_LONG's
-# TLAST, and flushes followed at once by a commit
+# behind RX_LONG, APR_LONG and CH_END_MISSING, runs longer than a job, the rest of a job behind
+# a spurious TLAST, a run behind RX_LONG's TLAST, and flushes followed at once by a commit
 $(call add_test,top_run_late_start,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_late_start)
 $(call add_test,top_apr_run_late_start,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_run_late_start)
 $(call add_test,top_silent_long,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=silent_long)
 $(call add_test,top_apr_silent_long,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_silent_long)
 $(call add_test,top_silent_end_missing,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=silent_end_missing)
 $(call add_test,top_run_past_length,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_past_length)
+$(call add_test,top_run_past_length_own,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_past_length_own)
+$(call add_test,top_run_short_rest,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_short_rest)
 $(call add_test,top_run_after_long,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_after_long)
 $(call add_test,top_flush_cut_commit,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=flush_cut_commit +lcw_scenario=flush_commit)
 $(call add_test,top_flush_lost_start,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=flush_lost_start +lcw_scenario=flush_commit)
