@@ -463,7 +463,7 @@ case.
    * - run_after_long
      - Three RX beats past a job's count, TLAST on the third, then the last
        job's beats without a start. The run begins after that TLAST and ends
-       the job with its fill RE, where the job used to wait for a start
+       the job with its fill RE instead of leaving it to wait for a start
    * - flush_cut_commit
      - The flush_commit scenario with the RX stream cut after 8 of a job's 24
        REs. The 16 beats left, more than the next job's 12 REs, meet that job
