@@ -305,6 +305,20 @@ $(call add_test,top_lost_rx_full_a8,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_
 $(call add_test,top_lost_rx_full_a8_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_rx_full_a8_behind)
 $(call add_test,top_lost_ch_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full)
 $(call add_test,top_lost_ch_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full_behind)
+# Stray runs and late starts on the RX and prior inputs, silent drops through the end mark
+# behind RX_LONG, APR_LONG and CH_END_MISSING, runs longer than a job, the rest of a job behind
+# a spurious TLAST, a run behind RX_LONG's TLAST, and flushes followed at once by a commit
+$(call add_test,top_run_late_start,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_late_start)
+$(call add_test,top_apr_run_late_start,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_run_late_start)
+$(call add_test,top_silent_long,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=silent_long)
+$(call add_test,top_apr_silent_long,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_silent_long)
+$(call add_test,top_silent_end_missing,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=silent_end_missing)
+$(call add_test,top_run_past_length,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_past_length)
+$(call add_test,top_run_past_length_own,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_past_length_own)
+$(call add_test,top_run_short_rest,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_short_rest)
+$(call add_test,top_run_after_long,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=run_after_long)
+$(call add_test,top_flush_cut_commit,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=flush_cut_commit +lcw_scenario=flush_commit)
+$(call add_test,top_flush_lost_start,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=flush_lost_start +lcw_scenario=flush_commit)
 # Constrained-random top level: one case per seed, drawn by dv/model/gen_random_cases.py
 RANDOM_SEEDS ?= 2 3 4 5 6 10 18 19 28 94
 RANDOM_RES ?= 2500

@@ -22,7 +22,8 @@
 //                 unless +lcw_scenario is given),
 //                 gate_shadow (1: job starts wait until the descriptor has left the shadow),
 //                 flush_ops, flush_rx, flush_ch, flush_delay (the first pass of the
-//                 flush_random scenario), done_job (hex, DONE_JOB after the run), idle
+//                 flush_random scenario, and flush_rx also the RX beats that flush_commit
+//                 sends before its flush), done_job (hex, DONE_JOB after the run), idle
 //                 (1: STATUS reads 0 after the run), llr_pattern (seed of a fixed pattern of
 //                 single refused LLR beats from the first LLR beat on, 0 for none),
 //                 llr_every (TREADY high in one cycle of this many, 0 for off), flush_apr
@@ -134,22 +135,84 @@ package tb_top_pkg;
     return 0;
   endfunction
 
+  // Tags of the last jobs that an input has passed (started, skipped or ended by a run), which
+  // make a start of no queued job a late start. Reset clears them and a flush keeps them.
+  localparam int PASSED_TAGS = 12;
+
+  function automatic void rx_pass(ref int passed[$], input int tag);
+    passed.push_back(tag);
+    if (passed.size() > PASSED_TAGS) void'(passed.pop_front());
+  endfunction
+
+  function automatic bit rx_passed(ref int passed[$], input int tag);
+    foreach (passed[i]) if (passed[i] == tag) return 1;
+    return 0;
+  endfunction
+
   // Start of a queued job on the RX input. The jobs ahead of it leave the queue, and the result
   // is set when the beat goes into the hold register. With FIRST_DUE (an eight-antenna job in
   // progress and no first beat held) the beat is taken unseen at once. Any other start is judged
   // on the port, ends the job in progress and skips queued jobs one at a time until an
   // eight-antenna job is the oldest, whose first-beat ready then takes it. We therefore count it
   // as held whenever an eight-antenna job is queued ahead of the one it names.
-  function automatic bit rx_start(ref rx_job_t queue[$], input int tag, input bit first_due);
+  function automatic bit rx_start(ref rx_job_t queue[$], ref int passed[$], input int tag,
+                                  input bit first_due);
     rx_job_t job;
     bit held;
     held = first_due;
     while (queue.size() > 0) begin
       job = queue.pop_front();
+      rx_pass(passed, job.tag);
       if (job.tag == tag) break;
       if (job.ant8) held = 1;
     end
     return held;
+  endfunction
+
+  // Beats that the RX input drops outside a job: the beats of the run in progress and a silent
+  // drop
+  typedef struct {
+    int run_beats;
+    bit silent;
+  } rx_drop_t;
+
+  function automatic rx_drop_t rx_drop_idle();
+    rx_drop_t state;
+    state.run_beats = 0;
+    state.silent = 0;
+    return state;
+  endfunction
+
+  // A start ends a run, which ends no job then, and a silent drop
+  function automatic void rx_drop_start(ref rx_drop_t state);
+    state.run_beats = 0;
+    state.silent = 0;
+  endfunction
+
+  // A beat outside a job that starts no queued job. A run whose TLAST completes the oldest
+  // queued job's length in beats ends that job. A start with a passed tag is a late start, and
+  // a silent drop follows unless it has TLAST.
+  function automatic void rx_drop(ref rx_job_t queue[$], ref int passed[$], ref rx_drop_t state,
+                                  input bit start, input int tag, input bit last, input int length);
+    if (start) begin
+      rx_drop_start(state);
+      if (rx_passed(passed, tag)) begin
+        state.silent = !last;
+        return;
+      end
+    end else if (state.silent) begin
+      state.silent = !last;
+      return;
+    end
+    if (queue.size() == 0) return;
+    state.run_beats++;
+    if (last) begin
+      if (state.run_beats == length) begin
+        rx_pass(passed, queue[0].tag);
+        void'(queue.pop_front());
+      end
+      state.run_beats = 0;
+    end
   endfunction
 
   // Settings of meta.txt
