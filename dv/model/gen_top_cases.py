@@ -2178,20 +2178,21 @@ def context_tests():
                     " and the thirteenth copied into its context, then seven more",
                     ring, {"measure": "lat"}))
 
-    # The first eleven jobs lose their start beats on both inputs, so the twelfth job's start
-    # skips every job ahead of it while all twelve contexts are held and a thirteenth commit
-    # waits in the shadow. The thirteenth job takes the second job's tag while that job is
-    # still queued.
+    # The first eleven jobs lose their start beats on both inputs, and their TLAST and end flag
+    # too, so that their beats are one run with no end mark and the twelfth job's start skips
+    # every job ahead of it while all twelve contexts are held and a thirteenth commit waits in
+    # the shadow. The thirteenth job takes the second job's tag while that job is still queued.
     skip = []
     for i in range(12):
         mode, rank, mods, kw = modes[i % len(modes)]
         j = any_job(0x80 + i, 12, 6, mode, rank, mods, **kw)
-        lost = (("no_start",),) if i < 11 else ()
-        skip.append(Spec(j, snr=snr_of(j), rx_fault=lost, ch_fault=lost))
+        rx_lost = (("no_start",), ("no_tlast",)) if i < 11 else ()
+        ch_lost = (("no_start",), ("no_end",)) if i < 11 else ()
+        skip.append(Spec(j, snr=snr_of(j), rx_fault=rx_lost, ch_fault=ch_lost))
     again = any_job(0x81, 12, 6, rank=2, mods=(1, 2, 0, 0))
     skip.append(Spec(again, snr=snr_of(again)))
     out.append(Test("jobs_skip12", "the first eleven of twelve queued jobs lose their start"
-                    " beats on both inputs, the twelfth start skips them all, and a thirteenth"
+                    " beats, TLAST and end flag on both inputs, the twelfth start skips them all, and a thirteenth"
                     " job reuses a queued job's tag",
                     skip, {"measure": "lat"}))
 
@@ -2201,8 +2202,9 @@ def context_tests():
     for i in range(12):
         mode, rank, mods, kw = modes[i % 5]
         j = any_job(0x90 + i, 12, 6, mode, rank, mods, **kw)
-        lost = (("no_start",),) if i < 11 else ()
-        skip4.append(Spec(j, snr=snr_of(j), rx_fault=lost, ch_fault=lost))
+        rx_lost = (("no_start",), ("no_tlast",)) if i < 11 else ()
+        ch_lost = (("no_start",), ("no_end",)) if i < 11 else ()
+        skip4.append(Spec(j, snr=snr_of(j), rx_fault=rx_lost, ch_fault=ch_lost))
     again = any_job(0x91, 12, 6, rank=2, mods=(1, 2, 0, 0))
     skip4.append(Spec(again, snr=snr_of(again)))
     out.append(Test("jobs_skip12_x4", "the jobs_skip12 case with two- and four-antenna jobs only",
