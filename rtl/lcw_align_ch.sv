@@ -2,9 +2,9 @@
 //
 // Beats are classified in the cycle before o_ch_tready rises, as on the RX
 // side. A group is three beats, or five for an eight-antenna job, and leaves
-// in the cycle its last beat is taken. A job whose channel data ends early or is skipped gets all-zero
-// flagged groups until its group count is reached or the RX side has finished
-// it. Once the RX side has finished a job, the rest of its packets are still
+// in the cycle its last beat is taken. A job whose channel data ends early, is skipped or is
+// ended by a run gets all-zero flagged groups until its group count is reached or the RX side
+// has finished it. Once the RX side has finished a job, the rest of its packets are still
 // framed and checked up to its last group or the next job start, but no group
 // is sent, so the error bits do not depend on when the RX stream ended.
 module lcw_align_ch
@@ -56,6 +56,11 @@ module lcw_align_ch
   typedef struct packed {
     ch_mode_e          mode;
     logic              quiet;
+    logic              run;
+    logic              late;
+    logic [TAG_W-1:0]  late_tag;
+    logic              open;
+    logic              open_end;
     logic              extra;
     logic [JOB_W-1:0]  job;
     logic [CTX_W-1:0]  ctx;
@@ -127,6 +132,15 @@ module lcw_align_ch
   logic                      out_free;
   logic                      out_room;
 
+  // Runs, late starts and silent drops
+  logic                      first_beat;
+  logic                      end_mark;
+  logic                      late_start;
+  logic      [     RE_W-1:0] run_remain;
+  logic      [     RE_W-1:0] run_next;
+  logic                      run_last;
+  logic                      partial;
+
   // Group assembly and output
   logic      [CH_DATA_W-1:0] beat_r        [CHAN_BEATS];
   logic      [CH_DATA_W-1:0] chan_beat     [CHAN_BEATS];
@@ -154,12 +168,27 @@ module lcw_align_ch
       .o_hit_head (tag_hit_head)
   );
 
-  // Job of the next group: the current one, or the oldest queued one when idle. A job's
-  // start ends silent dropping, so a beat dropped inside the job raises CH_START again.
+  // Packet framing of the stream itself, for runs and silent drops. The end flag is read from a
+  // packet's first beat, which is the beat after a TLAST or any beat with the start flag.
+  assign first_beat = beat_start || !state_r.open;
+  assign end_mark   = i_ch_tlast && (first_beat ? beat_end : state_r.open_end);
+  assign late_start = state_r.late && (i_ch_tuser[CH_USER_TAG+:TAG_W] == state_r.late_tag);
+
+  // A run counts the oldest queued job's groups down from its RE count, as a job does
+  assign run_remain = state_r.run ? state_r.remain : head_desc.re_count;
+  assign run_last   = (run_remain <= RE_W'(head_desc.group_size));
+  assign run_next   = run_remain - RE_W'(head_desc.group_size);
+
+  // A flush that cuts a job, a run or a silent drop leaves a silent drop behind it
+  assign partial    = (state_r.mode == CH_RECV) || state_r.run || state_r.quiet;
+
+  // Job of the next group: the current one, or the oldest queued one when idle. Every start
+  // that is taken ends a run or a silent drop.
   always_comb begin
     cur = state_r;
     if (state_r.mode == CH_IDLE) begin
       cur.quiet      = 1'b0;
+      cur.run        = 1'b0;
       cur.ctx        = head_ctx;
       cur.tag        = head_desc.tag;
       cur.group_size = head_desc.group_size;
@@ -194,7 +223,7 @@ module lcw_align_ch
     logic complete;
     logic short_packet;
     logic long_packet;
-    logic raise;
+    logic run_beat;
 
     act_nxt          = ACT_NONE;
     pend_nxt         = state_r;
@@ -212,7 +241,7 @@ module lcw_align_ch
     complete         = i_ch_tlast || (cur.beat == last_beat);
     short_packet     = i_ch_tlast && (cur.beat != last_beat);
     long_packet      = !i_ch_tlast && (cur.beat == last_beat);
-    raise            = 1'b0;
+    run_beat         = 1'b0;
 
     if (!decide) begin
       act_nxt = ACT_NONE;
@@ -224,6 +253,8 @@ module lcw_align_ch
       pend_nxt.extra = 1'b0;
       pend_nxt.beat  = '0;
     end else if (state_r.mode == CH_ZERO) begin
+      // Beats wait here. A run that they began now would end the next job before this one has
+      // all its zero groups, and the groups must leave in job order.
       if (out_free) begin
         act_nxt         = ACT_STEP;
         push_nxt.push   = 1'b1;
@@ -234,12 +265,6 @@ module lcw_align_ch
           pend_nxt.mode = CH_IDLE;
           pend_nxt.job  = state_r.job + 1'b1;
         end
-      end else if (i_ch_tvalid && !beat_start) begin
-        // A beat behind an early end flag is a missing start
-        raise                 = !state_r.quiet && !queue_empty;
-        act_nxt               = ACT_BEAT;
-        err_nxt[ERR_CH_START] = raise;
-        pend_nxt.quiet        = state_r.quiet || raise;
       end
     end else if (state_r.mode == CH_RECV && i_ch_tvalid && beat_start) begin
       // Start inside a job: a partial group is completed with zeros
@@ -269,16 +294,24 @@ module lcw_align_ch
       act_nxt        = ACT_BEAT;
       pend_nxt.extra = !i_ch_tlast;
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !beat_start) begin
-      raise                 = !state_r.quiet && !queue_empty;
-      act_nxt               = ACT_BEAT;
-      err_nxt[ERR_CH_START] = raise;
-      pend_nxt.quiet        = state_r.quiet || raise;
+      act_nxt = ACT_BEAT;
+      if (queue_empty || state_r.quiet) begin
+        pend_nxt.quiet = state_r.quiet && !end_mark;
+      end else begin
+        run_beat              = 1'b1;
+        err_nxt[ERR_CH_START] = !state_r.run;
+      end
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
       // Start of no queued job, judged once no job is entering the queue
       act_nxt               = ACT_BEAT;
       err_nxt[ERR_CH_START] = 1'b1;
-      pend_nxt.quiet        = 1'b1;
+      if (late_start) begin
+        pend_nxt.run   = 1'b0;
+        pend_nxt.quiet = !end_mark;
+      end else begin
+        run_beat = 1'b1;
+      end
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && tag_hit && !tag_hit_head) begin
       // Start of a later job: the oldest queued job gets zero groups
       act_nxt               = ACT_STEP;
@@ -314,7 +347,8 @@ module lcw_align_ch
           pend_nxt.job   = state_r.job + 1'b1;
           pend_nxt.quiet = missing || long_packet;
         end else if (early) begin
-          pend_nxt.mode = CH_ZERO;
+          pend_nxt.mode  = CH_ZERO;
+          pend_nxt.quiet = long_packet;
         end else begin
           pend_nxt.mode  = CH_RECV;
           pend_nxt.extra = long_packet;
@@ -324,12 +358,36 @@ module lcw_align_ch
         err_nxt = '0;
       end
     end
+
+    // Beat of a run. The TLAST that completes the length ends the oldest queued job as a skip
+    // does, and an end mark before it drops the run.
+    if (run_beat) begin
+      if (i_ch_tlast && run_last) begin
+        pend_nxt          = cur;
+        pend_nxt.mode     = CH_ZERO;
+        pend_nxt.quiet    = !end_mark;
+        pend_nxt.late     = 1'b1;
+        pend_nxt.late_tag = cur.tag;
+      end else if (end_mark) begin
+        pend_nxt.run   = 1'b0;
+        pend_nxt.quiet = 1'b0;
+      end else begin
+        pend_nxt.run    = 1'b1;
+        pend_nxt.quiet  = 1'b0;
+        pend_nxt.remain = i_ch_tlast ? run_next : run_remain;
+      end
+    end
+
+    if (act_nxt == ACT_BEAT) begin
+      pend_nxt.open     = !i_ch_tlast;
+      pend_nxt.open_end = first_beat ? beat_end : state_r.open_end;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r       <= '0;
-      state_r.quiet <= 1'b1;
+      state_r.quiet <= i_rst_n && partial;
       pend_r        <= '0;
       act_r         <= ACT_NONE;
       tready_r      <= 1'b0;
@@ -337,6 +395,13 @@ module lcw_align_ch
       tag_pend_r    <= '0;
       out_valid_r   <= 1'b0;
       out_job_r     <= '0;
+
+      // A flush keeps the stream's packet framing, so that the silent drop it may leave ends at
+      // the end mark of the packet it cut
+      if (i_rst_n) begin
+        state_r.open     <= state_r.open;
+        state_r.open_end <= state_r.open_end;
+      end
     end else begin
       act_r       <= act_nxt;
       tready_r    <= (act_nxt == ACT_BEAT);
@@ -474,6 +539,38 @@ module lcw_align_ch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !push_nxt.push);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && discard && (i_ch_tvalid || state_r.mode == CH_ZERO) |-> act_nxt != ACT_NONE);
+
+  // Runs and silent drops only while a start is expected, never both
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r.run |-> state_r.mode == CH_IDLE && !state_r.quiet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r.mode == CH_RECV |-> !state_r.quiet);
+
+  // A run has a queued job and stays within its length
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.run |-> !queue_empty && state_r.remain != '0 && state_r.remain <= head_desc.re_count);
+
+  // Only the first beat of a run raises an error, and no run or silent drop sends a group
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && i_ch_tvalid && !beat_start && (state_r.run || state_r.quiet) &&
+      state_r.mode == CH_IDLE |-> err_nxt == '0 && !push_nxt.push);
+
+  // A late start names the job the last run ended, and is dropped without a run
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_start |-> state_r.late);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && late_start && !tag_hit &&
+      act_nxt == ACT_BEAT |-> !pend_nxt.run && pend_nxt.mode == CH_IDLE && err_nxt[ERR_CH_START]);
+
+  // Nothing is taken while zero groups are owed
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r.mode == CH_ZERO |-> act_nxt != ACT_BEAT);
+
+  // Reset leaves no run, silent drop or late tag. A flush leaves a silent drop exactly when it
+  // cut partial input.
+  assert property (@(posedge i_clk) !i_rst_n |=> !state_r.run && !state_r.quiet && !state_r.late);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush |=> !state_r.run && !state_r.late);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && partial |=> state_r.quiet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !partial |=> !state_r.quiet);
 `endif
 
 endmodule
