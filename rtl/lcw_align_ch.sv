@@ -57,8 +57,6 @@ module lcw_align_ch
     ch_mode_e          mode;
     logic              quiet;
     logic              run;
-    logic              late;
-    logic [TAG_W-1:0]  late_tag;
     logic              open;
     logic              open_end;
     logic              extra;
@@ -95,6 +93,9 @@ module lcw_align_ch
   localparam int unsigned LAYER_BITS = BEAT_ANT_N * ANT_BITS;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
 
+  // Tags of the last jobs passed, for late starts
+  localparam int unsigned PASSED_N = 12;
+
   ch_state_t                 state_r;
   ch_state_t                 pend_r;
   ch_state_t                 pend_nxt;
@@ -105,6 +106,7 @@ module lcw_align_ch
   logic      [    ERR_N-1:0] err_pend_r;
   logic      [    ERR_N-1:0] err_nxt;
   logic      [    TAG_W-1:0] tag_pend_r;
+  logic      [    TAG_W-1:0] tag_nxt;
   logic                      tready_r;
   logic                      exec;
   logic                      decide;
@@ -135,15 +137,24 @@ module lcw_align_ch
   // Runs, late starts and silent drops
   logic                      first_beat;
   logic                      end_mark;
-  logic                      late_start;
-  logic      [     RE_W-1:0] run_remain;
+  logic                      run_beat;
+  logic                      run_fresh;
+  logic                      head_last;
+  logic                      cont_last;
+  logic      [     RE_W-1:0] head_next;
+  logic      [     RE_W-1:0] cont_next;
   logic      [     RE_W-1:0] run_next;
   logic                      run_last;
   logic                      partial;
+  logic      [ PASSED_N-1:0] passed_valid_r;
+  logic      [    TAG_W-1:0] passed_tag_r   [  PASSED_N];
+  logic      [ PASSED_N-1:0] passed_hit;
+  logic                      passed;
+  logic                      late_start;
 
   // Group assembly and output
-  logic      [CH_DATA_W-1:0] beat_r        [CHAN_BEATS];
-  logic      [CH_DATA_W-1:0] chan_beat     [CHAN_BEATS];
+  logic      [CH_DATA_W-1:0] beat_r         [CHAN_BEATS];
+  logic      [CH_DATA_W-1:0] chan_beat      [CHAN_BEATS];
   logic      [    NVI_W-1:0] nvi_raw;
   lcw_grp_t                  grp_build;
   logic                      out_valid_r;
@@ -172,15 +183,33 @@ module lcw_align_ch
   // packet's first beat, which is the beat after a TLAST or any beat with the start flag.
   assign first_beat = beat_start || !state_r.open;
   assign end_mark   = i_ch_tlast && (first_beat ? beat_end : state_r.open_end);
-  assign late_start = state_r.late && (i_ch_tuser[CH_USER_TAG+:TAG_W] == state_r.late_tag);
 
-  // A run counts the oldest queued job's groups down from its RE count, as a job does
-  assign run_remain = state_r.run ? state_r.remain : head_desc.re_count;
-  assign run_last   = (run_remain <= RE_W'(head_desc.group_size));
-  assign run_next   = run_remain - RE_W'(head_desc.group_size);
+  // A run counts the oldest queued job's groups down from its RE count, as a job does. Both
+  // counts are ready before the beat, which only picks one: a start begins a new run.
+  assign run_fresh  = !state_r.run || beat_start;
+  assign head_last  = (head_desc.re_count <= RE_W'(head_desc.group_size));
+  assign cont_last  = (state_r.remain <= RE_W'(head_desc.group_size));
+  assign head_next  = head_desc.re_count - RE_W'(head_desc.group_size);
+  assign cont_next  = state_r.remain - RE_W'(head_desc.group_size);
+  assign run_last   = run_fresh ? head_last : cont_last;
+  assign run_next   = run_fresh ? head_next : cont_next;
 
   // A flush that cuts a job, a run or a silent drop leaves a silent drop behind it
   assign partial    = (state_r.mode == CH_RECV) || state_r.run || state_r.quiet;
+
+  // Late start: a start of no queued job that names one of the last jobs passed
+  always_comb begin
+    for (int unsigned k = 0; k < PASSED_N; k++) begin
+      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == i_ch_tuser[CH_USER_TAG+:TAG_W]);
+    end
+  end
+
+  assign late_start = |passed_hit;
+
+  // A job is passed when the receiver leaves the start it was expecting: started, skipped or
+  // ended by a run
+  assign passed = exec && (state_r.mode == CH_IDLE) &&
+      ((pend_r.mode != CH_IDLE) || (pend_r.job != state_r.job));
 
   // Job of the next group: the current one, or the oldest queued one when idle. Every start
   // that is taken ends a run or a silent drop.
@@ -223,7 +252,6 @@ module lcw_align_ch
     logic complete;
     logic short_packet;
     logic long_packet;
-    logic run_beat;
 
     act_nxt          = ACT_NONE;
     pend_nxt         = state_r;
@@ -235,6 +263,7 @@ module lcw_align_ch
     push_nxt.ant2    = cur.ant2;
     push_nxt.ant8    = cur.ant8;
     err_nxt          = '0;
+    tag_nxt          = cur.tag;
 
     early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
     missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
@@ -303,10 +332,12 @@ module lcw_align_ch
       end
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
-      // Start of no queued job, judged once no job is entering the queue
+      // Start of no queued job, judged once no job is entering the queue. A late start reports
+      // its own tag.
       act_nxt               = ACT_BEAT;
       err_nxt[ERR_CH_START] = 1'b1;
       if (late_start) begin
+        tag_nxt        = i_ch_tuser[CH_USER_TAG+:TAG_W];
         pend_nxt.run   = 1'b0;
         pend_nxt.quiet = !end_mark;
       end else begin
@@ -359,22 +390,26 @@ module lcw_align_ch
       end
     end
 
-    // Beat of a run. The TLAST that completes the length ends the oldest queued job as a skip
-    // does, and an end mark before it drops the run.
+    // Beat of a run. Only an end mark that completes the length ends the oldest queued job, as
+    // a skip does. Any other end mark drops the run, and a run past the length is dropped as a
+    // silent drop is, since the two behave alike from there to the end mark or a start.
     if (run_beat) begin
-      if (i_ch_tlast && run_last) begin
-        pend_nxt          = cur;
-        pend_nxt.mode     = CH_ZERO;
-        pend_nxt.quiet    = !end_mark;
-        pend_nxt.late     = 1'b1;
-        pend_nxt.late_tag = cur.tag;
+      pend_nxt.quiet = 1'b0;
+      if (end_mark && run_last) begin
+        pend_nxt      = cur;
+        pend_nxt.mode = CH_ZERO;
       end else if (end_mark) begin
+        pend_nxt.run = 1'b0;
+      end else if (i_ch_tlast && run_last) begin
         pend_nxt.run   = 1'b0;
-        pend_nxt.quiet = 1'b0;
+        pend_nxt.quiet = 1'b1;
       end else begin
-        pend_nxt.run    = 1'b1;
-        pend_nxt.quiet  = 1'b0;
-        pend_nxt.remain = i_ch_tlast ? run_next : run_remain;
+        pend_nxt.run = 1'b1;
+        if (i_ch_tlast) begin
+          pend_nxt.remain = run_next;
+        end else if (run_fresh) begin
+          pend_nxt.remain = head_desc.re_count;
+        end
       end
     end
 
@@ -407,7 +442,7 @@ module lcw_align_ch
       tready_r    <= (act_nxt == ACT_BEAT);
       pend_r      <= pend_nxt;
       err_pend_r  <= err_nxt;
-      tag_pend_r  <= cur.tag;
+      tag_pend_r  <= tag_nxt;
       out_valid_r <= out_valid_nxt;
 
       if (exec) begin
@@ -416,6 +451,25 @@ module lcw_align_ch
 
       if (push_nxt.push) begin
         out_job_r <= push_nxt.job;
+      end
+    end
+  end
+
+  // Passed tags, newest first. A flush keeps them, so a start of a job passed before it is
+  // still late.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_valid_r <= '0;
+    end else if (passed) begin
+      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (passed) begin
+      passed_tag_r[0] <= pend_r.tag;
+      for (int unsigned k = 1; k < PASSED_N; k++) begin
+        passed_tag_r[k] <= passed_tag_r[k-1];
       end
     end
   end
@@ -554,21 +608,39 @@ module lcw_align_ch
       decide && i_ch_tvalid && !beat_start && (state_r.run || state_r.quiet) &&
       state_r.mode == CH_IDLE |-> err_nxt == '0 && !push_nxt.push);
 
-  // A late start names the job the last run ended, and is dropped without a run
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_start |-> state_r.late);
+  // A run raises CH_START on its first beat alone, ends a job only at an end mark that completes
+  // the length, and never outlives the length
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && run_beat |-> err_nxt == (ERR_N'(run_fresh) << ERR_CH_START) && !push_nxt.push);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && run_beat && pend_nxt.mode != CH_IDLE |-> end_mark && run_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && run_beat && i_ch_tlast && run_last |-> !pend_nxt.run);
+
+  // A late start names a passed job and no queued one, reports its own tag and is dropped
+  // without a run
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_start |-> passed_valid_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && late_start && !tag_hit &&
-      act_nxt == ACT_BEAT |-> !pend_nxt.run && pend_nxt.mode == CH_IDLE && err_nxt[ERR_CH_START]);
+      act_nxt == ACT_BEAT |-> !run_beat && !pend_nxt.run && pend_nxt.mode == CH_IDLE &&
+      pend_nxt.quiet == !end_mark && err_nxt[ERR_CH_START] &&
+      tag_nxt == i_ch_tuser[CH_USER_TAG+:TAG_W]);
+
+  // Jobs are passed one at a time, only from the expected start
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed |-> state_r.mode == CH_IDLE && pend_r.job - state_r.job <= JOB_W'(1));
 
   // Nothing is taken while zero groups are owed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r.mode == CH_ZERO |-> act_nxt != ACT_BEAT);
 
-  // Reset leaves no run, silent drop or late tag. A flush leaves a silent drop exactly when it
-  // cut partial input.
-  assert property (@(posedge i_clk) !i_rst_n |=> !state_r.run && !state_r.quiet && !state_r.late);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_flush |=> !state_r.run && !state_r.late);
+  // Reset leaves no run, silent drop or passed tag, and a flush keeps the passed tags. A flush
+  // leaves a silent drop exactly when it cut partial input.
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !state_r.run && !state_r.quiet && passed_valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !state_r.run && $stable(
+      passed_valid_r
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && partial |=> state_r.quiet);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !partial |=> !state_r.quiet);
 `endif
