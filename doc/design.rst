@@ -414,11 +414,21 @@ over at once.
 Between jobs the channel receiver judges every beat against the oldest queued
 job. A beat that begins a run sets ``run`` and loads the run's count of REs
 left from that job's RE count. Each TLAST in the run takes one group size off
-the count, as the job's own packets would, and the TLAST that finds at most one
-group left ends the job. The job then enters ``CH_ZERO`` exactly as a skipped
+the count, as the job's own packets would. The run ends the job only when its
+end mark is the TLAST that finds at most one group left, so the run's packets
+match the job's groups exactly. The job then enters ``CH_ZERO`` as a skipped
 job does and gets its zero groups one per decision while the output register
-is free. CH_START is raised on the first beat of the run and never again for
-it, and no packet of a run is checked for length.
+is free. An earlier end mark drops the run and the job keeps waiting.
+CH_START is raised on the first beat of the run and never again for it, and no
+packet of a run is checked for length.
+
+A run that reaches the last group without its end mark has passed the job's
+length. We then clear ``run`` and set ``quiet``, because from there a run and a
+silent drop are treated alike: both are dropped through the end mark or up to a
+start and raise nothing. A start of no queued job that is not late begins a new
+run, with its count loaded afresh. Both counts, the continued one and the fresh
+one from the descriptor, are computed from registers, and the beat's start flag
+only selects between them, so the port sees no adder or compare of the count.
 
 Runs and silent drops end at the end mark, which needs the packet framing of
 the stream whatever job it belongs to. We keep two bits for it and update them
@@ -429,26 +439,33 @@ is the end mark when it is itself a first beat with the end flag, or when
 a cut packet ends at that packet's TLAST when the packet began with the end
 flag.
 
-===========  ============================================  ==============================
-State        Set by                                        Cleared by
-===========  ============================================  ==============================
-``run``      A beat without a start, or a start of no      A start, the end mark, the
-             queued job, while a job is queued             completed length, a flush
-``quiet``    CH_END_MISSING, a long packet of the last     The end mark, any start taken,
-             group or of a group with an early end         reset, a flush that found no
-             flag, a run that completes a length on a      partial input
-             beat that is not the end mark, a late start,
-             a flush that found partial input
-``late``     A run that completes a length, which also     Reset and flush
-             writes the job's tag to ``late_tag``
-===========  ============================================  ==============================
+The receiver also keeps the tags of the last twelve jobs it has passed in a
+shift register, newest first, each with a valid bit. A job is passed when a
+decision taken in ``CH_IDLE`` leaves it behind: a start of the oldest queued
+job, a skip, or a run that ends it. A start whose tag names no queued job but
+matches a valid entry is a late start. It raises CH_START with its own tag
+rather than the oldest queued job's, is dropped, and sets ``quiet`` unless the
+start beat is itself the end mark. The twelve compares sit beside the queue's
+own tag compares on the path from ``i_ch_tuser``, and a queued job's tag always
+wins.
 
-The remembered tag is kept until reset, a flush or the next run that ends a
-job, so a second start with that tag is late as well. A start that is taken
-does not clear it, because the rule names the job that the last run ended,
-however long ago. Partial input for a flush means ``CH_RECV`` (inside a job,
-extra beats of a long packet included), a run or a silent drop. ``CH_ZERO``
-alone is not partial, because the channel stream has already left that job.
+===================  ==========================================  ==============================
+State                Set by                                      Cleared by
+===================  ==========================================  ==============================
+``run``              A beat without a start, or a start of no    A start, the end mark, the
+                     queued job that is not late, while a job    TLAST of the last group, a
+                     is queued                                   flush
+``quiet``            CH_END_MISSING, a long packet of the last   The end mark, any start taken,
+                     group or of a group with an early end       reset, a flush that found no
+                     flag, a run past its length, a late start   partial input
+                     that is not the end mark, a flush that
+                     found partial input
+``passed_valid_r``   A job passed, shifting in its tag           Reset only
+===================  ==========================================  ==============================
+
+Partial input for a flush means ``CH_RECV`` (inside a job, extra beats of a
+long packet included), a run or a silent drop. ``CH_ZERO`` alone is not
+partial, because the channel stream has already left that job.
 
 In ``CH_ZERO`` the receiver takes no beat at all. A run begun there could end
 the next job before the job being filled has all its zero groups, and the
@@ -456,9 +473,9 @@ groups must leave in job order, so the beats wait until the last zero group is
 out or the RX side has finished the job. In well-formed traffic nothing is
 lost, since the next job's start waits for the zero groups anyway. For
 example, when job A of three groups has the end flag on its first packet and a
-packet without a start follows for job B of one group, A gets its two zero
-groups first, and only then is the packet taken as a run that ends B with one
-zero group and CH_START.
+packet with the end flag but no start follows for job B of one group, A gets
+its two zero groups first, and only then is the packet taken as a run that
+ends B with one zero group and CH_START.
 
 Credits depend on the job. The RX receiver computes ``job_beats()`` of each
 descriptor as it is announced on ``o_alloc_valid`` and keeps it per context in
