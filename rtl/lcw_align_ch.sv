@@ -2,9 +2,9 @@
 //
 // Beats are classified in the cycle before o_ch_tready rises, as on the RX
 // side. A group is three beats, or five for an eight-antenna job, and leaves
-// in the cycle its last beat is taken. A job whose channel data ends early or is skipped gets all-zero
-// flagged groups until its group count is reached or the RX side has finished
-// it. Once the RX side has finished a job, the rest of its packets are still
+// in the cycle its last beat is taken. A job whose channel data ends early, is skipped or is
+// ended by a run gets all-zero flagged groups until its group count is reached or the RX side
+// has finished it. Once the RX side has finished a job, the rest of its packets are still
 // framed and checked up to its last group or the next job start, but no group
 // is sent, so the error bits do not depend on when the RX stream ended.
 module lcw_align_ch
@@ -56,6 +56,9 @@ module lcw_align_ch
   typedef struct packed {
     ch_mode_e          mode;
     logic              quiet;
+    logic              run;
+    logic              open;
+    logic              open_end;
     logic              extra;
     logic [JOB_W-1:0]  job;
     logic [CTX_W-1:0]  ctx;
@@ -90,6 +93,9 @@ module lcw_align_ch
   localparam int unsigned LAYER_BITS = BEAT_ANT_N * ANT_BITS;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
 
+  // Tags of the last jobs passed, for late starts
+  localparam int unsigned PASSED_N = 12;
+
   ch_state_t                 state_r;
   ch_state_t                 pend_r;
   ch_state_t                 pend_nxt;
@@ -100,6 +106,7 @@ module lcw_align_ch
   logic      [    ERR_N-1:0] err_pend_r;
   logic      [    ERR_N-1:0] err_nxt;
   logic      [    TAG_W-1:0] tag_pend_r;
+  logic      [    TAG_W-1:0] tag_nxt;
   logic                      tready_r;
   logic                      exec;
   logic                      decide;
@@ -127,9 +134,27 @@ module lcw_align_ch
   logic                      out_free;
   logic                      out_room;
 
+  // Runs, late starts and silent drops
+  logic                      first_beat;
+  logic                      end_mark;
+  logic                      run_beat;
+  logic                      run_fresh;
+  logic                      head_last;
+  logic                      cont_last;
+  logic      [     RE_W-1:0] head_next;
+  logic      [     RE_W-1:0] cont_next;
+  logic      [     RE_W-1:0] run_next;
+  logic                      run_last;
+  logic                      partial;
+  logic      [ PASSED_N-1:0] passed_valid_r;
+  logic      [    TAG_W-1:0] passed_tag_r   [  PASSED_N];
+  logic      [ PASSED_N-1:0] passed_hit;
+  logic                      passed;
+  logic                      late_start;
+
   // Group assembly and output
-  logic      [CH_DATA_W-1:0] beat_r        [CHAN_BEATS];
-  logic      [CH_DATA_W-1:0] chan_beat     [CHAN_BEATS];
+  logic      [CH_DATA_W-1:0] beat_r         [CHAN_BEATS];
+  logic      [CH_DATA_W-1:0] chan_beat      [CHAN_BEATS];
   logic      [    NVI_W-1:0] nvi_raw;
   lcw_grp_t                  grp_build;
   logic                      out_valid_r;
@@ -154,12 +179,45 @@ module lcw_align_ch
       .o_hit_head (tag_hit_head)
   );
 
-  // Job of the next group: the current one, or the oldest queued one when idle. A job's
-  // start ends silent dropping, so a beat dropped inside the job raises CH_START again.
+  // Packet framing of the stream itself, for runs and silent drops. The end flag is read from a
+  // packet's first beat, which is the beat after a TLAST or any beat with the start flag.
+  assign first_beat = beat_start || !state_r.open;
+  assign end_mark   = i_ch_tlast && (first_beat ? beat_end : state_r.open_end);
+
+  // A run counts the oldest queued job's groups down from its RE count, as a job does. Both
+  // counts are ready before the beat, which only picks one: a start begins a new run.
+  assign run_fresh  = !state_r.run || beat_start;
+  assign head_last  = (head_desc.re_count <= RE_W'(head_desc.group_size));
+  assign cont_last  = (state_r.remain <= RE_W'(head_desc.group_size));
+  assign head_next  = head_desc.re_count - RE_W'(head_desc.group_size);
+  assign cont_next  = state_r.remain - RE_W'(head_desc.group_size);
+  assign run_last   = run_fresh ? head_last : cont_last;
+  assign run_next   = run_fresh ? head_next : cont_next;
+
+  // A flush that cuts a job, a run or a silent drop leaves a silent drop behind it
+  assign partial    = (state_r.mode == CH_RECV) || state_r.run || state_r.quiet;
+
+  // Late start: a start of no queued job that names one of the last jobs passed
+  always_comb begin
+    for (int unsigned k = 0; k < PASSED_N; k++) begin
+      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == i_ch_tuser[CH_USER_TAG+:TAG_W]);
+    end
+  end
+
+  assign late_start = |passed_hit;
+
+  // A job is passed when the receiver leaves the start it was expecting: started, skipped or
+  // ended by a run
+  assign passed = exec && (state_r.mode == CH_IDLE) &&
+      ((pend_r.mode != CH_IDLE) || (pend_r.job != state_r.job));
+
+  // Job of the next group: the current one, or the oldest queued one when idle. Every start
+  // that is taken ends a run or a silent drop.
   always_comb begin
     cur = state_r;
     if (state_r.mode == CH_IDLE) begin
       cur.quiet      = 1'b0;
+      cur.run        = 1'b0;
       cur.ctx        = head_ctx;
       cur.tag        = head_desc.tag;
       cur.group_size = head_desc.group_size;
@@ -194,7 +252,6 @@ module lcw_align_ch
     logic complete;
     logic short_packet;
     logic long_packet;
-    logic raise;
 
     act_nxt          = ACT_NONE;
     pend_nxt         = state_r;
@@ -206,13 +263,14 @@ module lcw_align_ch
     push_nxt.ant2    = cur.ant2;
     push_nxt.ant8    = cur.ant8;
     err_nxt          = '0;
+    tag_nxt          = cur.tag;
 
     early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
     missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
     complete         = i_ch_tlast || (cur.beat == last_beat);
     short_packet     = i_ch_tlast && (cur.beat != last_beat);
     long_packet      = !i_ch_tlast && (cur.beat == last_beat);
-    raise            = 1'b0;
+    run_beat         = 1'b0;
 
     if (!decide) begin
       act_nxt = ACT_NONE;
@@ -224,6 +282,8 @@ module lcw_align_ch
       pend_nxt.extra = 1'b0;
       pend_nxt.beat  = '0;
     end else if (state_r.mode == CH_ZERO) begin
+      // Beats wait here. A run that they began now would end the next job before this one has
+      // all its zero groups, and the groups must leave in job order.
       if (out_free) begin
         act_nxt         = ACT_STEP;
         push_nxt.push   = 1'b1;
@@ -234,12 +294,6 @@ module lcw_align_ch
           pend_nxt.mode = CH_IDLE;
           pend_nxt.job  = state_r.job + 1'b1;
         end
-      end else if (i_ch_tvalid && !beat_start) begin
-        // A beat behind an early end flag is a missing start
-        raise                 = !state_r.quiet && !queue_empty;
-        act_nxt               = ACT_BEAT;
-        err_nxt[ERR_CH_START] = raise;
-        pend_nxt.quiet        = state_r.quiet || raise;
       end
     end else if (state_r.mode == CH_RECV && i_ch_tvalid && beat_start) begin
       // Start inside a job: a partial group is completed with zeros
@@ -269,16 +323,26 @@ module lcw_align_ch
       act_nxt        = ACT_BEAT;
       pend_nxt.extra = !i_ch_tlast;
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !beat_start) begin
-      raise                 = !state_r.quiet && !queue_empty;
-      act_nxt               = ACT_BEAT;
-      err_nxt[ERR_CH_START] = raise;
-      pend_nxt.quiet        = state_r.quiet || raise;
+      act_nxt = ACT_BEAT;
+      if (queue_empty || state_r.quiet) begin
+        pend_nxt.quiet = state_r.quiet && !end_mark;
+      end else begin
+        run_beat              = 1'b1;
+        err_nxt[ERR_CH_START] = !state_r.run;
+      end
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
-      // Start of no queued job, judged once no job is entering the queue
+      // Start of no queued job, judged once no job is entering the queue. A late start reports
+      // its own tag.
       act_nxt               = ACT_BEAT;
       err_nxt[ERR_CH_START] = 1'b1;
-      pend_nxt.quiet        = 1'b1;
+      if (late_start) begin
+        tag_nxt        = i_ch_tuser[CH_USER_TAG+:TAG_W];
+        pend_nxt.run   = 1'b0;
+        pend_nxt.quiet = !end_mark;
+      end else begin
+        run_beat = 1'b1;
+      end
     end else if (state_r.mode == CH_IDLE && i_ch_tvalid && tag_hit && !tag_hit_head) begin
       // Start of a later job: the oldest queued job gets zero groups
       act_nxt               = ACT_STEP;
@@ -314,7 +378,8 @@ module lcw_align_ch
           pend_nxt.job   = state_r.job + 1'b1;
           pend_nxt.quiet = missing || long_packet;
         end else if (early) begin
-          pend_nxt.mode = CH_ZERO;
+          pend_nxt.mode  = CH_ZERO;
+          pend_nxt.quiet = long_packet;
         end else begin
           pend_nxt.mode  = CH_RECV;
           pend_nxt.extra = long_packet;
@@ -324,12 +389,40 @@ module lcw_align_ch
         err_nxt = '0;
       end
     end
+
+    // Beat of a run. Only an end mark that completes the length ends the oldest queued job, as
+    // a skip does. Any other end mark drops the run, and a run past the length is dropped as a
+    // silent drop is, since the two behave alike from there to the end mark or a start.
+    if (run_beat) begin
+      pend_nxt.quiet = 1'b0;
+      if (end_mark && run_last) begin
+        pend_nxt      = cur;
+        pend_nxt.mode = CH_ZERO;
+      end else if (end_mark) begin
+        pend_nxt.run = 1'b0;
+      end else if (i_ch_tlast && run_last) begin
+        pend_nxt.run   = 1'b0;
+        pend_nxt.quiet = 1'b1;
+      end else begin
+        pend_nxt.run = 1'b1;
+        if (i_ch_tlast) begin
+          pend_nxt.remain = run_next;
+        end else if (run_fresh) begin
+          pend_nxt.remain = head_desc.re_count;
+        end
+      end
+    end
+
+    if (act_nxt == ACT_BEAT) begin
+      pend_nxt.open     = !i_ch_tlast;
+      pend_nxt.open_end = first_beat ? beat_end : state_r.open_end;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r       <= '0;
-      state_r.quiet <= 1'b1;
+      state_r.quiet <= i_rst_n && partial;
       pend_r        <= '0;
       act_r         <= ACT_NONE;
       tready_r      <= 1'b0;
@@ -337,12 +430,19 @@ module lcw_align_ch
       tag_pend_r    <= '0;
       out_valid_r   <= 1'b0;
       out_job_r     <= '0;
+
+      // A flush keeps the stream's packet framing, so that the silent drop it may leave ends at
+      // the end mark of the packet it cut
+      if (i_rst_n) begin
+        state_r.open     <= state_r.open;
+        state_r.open_end <= state_r.open_end;
+      end
     end else begin
       act_r       <= act_nxt;
       tready_r    <= (act_nxt == ACT_BEAT);
       pend_r      <= pend_nxt;
       err_pend_r  <= err_nxt;
-      tag_pend_r  <= cur.tag;
+      tag_pend_r  <= tag_nxt;
       out_valid_r <= out_valid_nxt;
 
       if (exec) begin
@@ -351,6 +451,25 @@ module lcw_align_ch
 
       if (push_nxt.push) begin
         out_job_r <= push_nxt.job;
+      end
+    end
+  end
+
+  // Passed tags, newest first. A flush keeps them, so a start of a job passed before it is
+  // still late.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_valid_r <= '0;
+    end else if (passed) begin
+      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (passed) begin
+      passed_tag_r[0] <= pend_r.tag;
+      for (int unsigned k = 1; k < PASSED_N; k++) begin
+        passed_tag_r[k] <= passed_tag_r[k-1];
       end
     end
   end
@@ -474,6 +593,56 @@ module lcw_align_ch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !push_nxt.push);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && discard && (i_ch_tvalid || state_r.mode == CH_ZERO) |-> act_nxt != ACT_NONE);
+
+  // Runs and silent drops only while a start is expected, never both
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r.run |-> state_r.mode == CH_IDLE && !state_r.quiet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r.mode == CH_RECV |-> !state_r.quiet);
+
+  // A run has a queued job and stays within its length
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.run |-> !queue_empty && state_r.remain != '0 && state_r.remain <= head_desc.re_count);
+
+  // Only the first beat of a run raises an error, and no run or silent drop sends a group
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && i_ch_tvalid && !beat_start && (state_r.run || state_r.quiet) &&
+      state_r.mode == CH_IDLE |-> err_nxt == '0 && !push_nxt.push);
+
+  // A run raises CH_START on its first beat alone, ends a job only at an end mark that completes
+  // the length, and never outlives the length
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && run_beat |-> err_nxt == (ERR_N'(run_fresh) << ERR_CH_START) && !push_nxt.push);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && run_beat && pend_nxt.mode != CH_IDLE |-> end_mark && run_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && run_beat && i_ch_tlast && run_last |-> !pend_nxt.run);
+
+  // A late start names a passed job and no queued one, reports its own tag and is dropped
+  // without a run
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_start |-> passed_valid_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && late_start && !tag_hit &&
+      act_nxt == ACT_BEAT |-> !run_beat && !pend_nxt.run && pend_nxt.mode == CH_IDLE &&
+      pend_nxt.quiet == !end_mark && err_nxt[ERR_CH_START] &&
+      tag_nxt == i_ch_tuser[CH_USER_TAG+:TAG_W]);
+
+  // Jobs are passed one at a time, only from the expected start
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed |-> state_r.mode == CH_IDLE && pend_r.job - state_r.job <= JOB_W'(1));
+
+  // Nothing is taken while zero groups are owed
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r.mode == CH_ZERO |-> act_nxt != ACT_BEAT);
+
+  // Reset leaves no run, silent drop or passed tag, and a flush keeps the passed tags. A flush
+  // leaves a silent drop exactly when it cut partial input.
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !state_r.run && !state_r.quiet && passed_valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !state_r.run && $stable(
+      passed_valid_r
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && partial |=> state_r.quiet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !partial |=> !state_r.quiet);
 `endif
 
 endmodule
