@@ -6,8 +6,10 @@
 // record of its group loaded in the rotation unit, an active context and a
 // credit. An eight-antenna RE is two beats: the first one is taken unseen into
 // a hold register as soon as one is due, and the pair is judged together when
-// the second beat shows. Records at the head of the record queue that belong to
-// a job this input has finished are released through o_rec_skip, one per cycle.
+// the second beat shows. Beats without a start of their own are counted as a run
+// against the oldest queued job, and a run whose TLAST falls exactly on that job's
+// length ends the job with a fill. Records at the head of the record queue that
+// belong to a job this input has finished are released through o_rec_skip.
 module lcw_align_rx
   import lcw_pkg::*;
 #(
@@ -48,6 +50,11 @@ module lcw_align_rx
     output logic         [     TAG_W-1:0]            o_err_tag
 );
 
+  // Run length in beats, up to two per RE, and the tags of passed jobs kept for
+  // late starts
+  localparam int unsigned RUN_W = RE_W + 1;
+  localparam int unsigned PASSED_N = CTX_N;
+
   // A take waits for the handshake of the beat on the port, a step does not
   typedef enum logic [1:0] {
     ACT_NONE,
@@ -58,6 +65,8 @@ module lcw_align_rx
   typedef struct packed {
     logic             active;
     logic             quiet;
+    logic             run;
+    logic [RUN_W-1:0] run_left;
     logic [JOB_W-1:0] job;
     logic [CTX_W-1:0] ctx;
     logic [TAG_W-1:0] tag;
@@ -92,6 +101,7 @@ module lcw_align_rx
   logic         [     ERR_N-1:0]                       err_pend_r;
   logic         [     ERR_N-1:0]                       err_nxt;
   logic         [     TAG_W-1:0]                       tag_pend_r;
+  logic         [     TAG_W-1:0]                       tag_nxt;
   logic                                                pop_pend_r;
   logic                                                pop_nxt;
   logic                                                drop_hold_pend_r;
@@ -136,6 +146,21 @@ module lcw_align_rx
   // verilator lint_on UNUSEDSIGNAL
   logic                                                tag_hit;
   logic                                                tag_hit_head;
+
+  // Runs and late starts
+  logic         [     RUN_W-1:0]                       run_len;
+  logic         [  PASSED_N-1:0]                       passed_valid_r;
+  logic         [  PASSED_N-1:0][TAG_W-1:0]            passed_tag_r;
+  logic                                                passed_pend_r;
+  logic                                                passed_nxt;
+  logic         [  PASSED_N-1:0]                       passed_hit;
+  logic                                                late_hit;
+  logic                                                unknown;
+  logic                                                late;
+  logic                                                run_beat;
+  logic                                                run_first;
+  logic                                                run_done;
+  logic                                                flush_partial;
 
   // Beat and slot checks
   logic                                                beat_valid;
@@ -233,6 +258,28 @@ module lcw_align_rx
   assign last_re = (cur.index == cur.count - 1'b1);
   assign group_end = (cur.group_pos == cur.group_size - 1'b1);
 
+  // Runs, framed as the oldest queued job's, which cur holds while idle. A start
+  // of no queued job is judged only once no job is entering the queue.
+  assign run_len = cur.ant8 ? {cur.count, 1'b0} : {1'b0, cur.count};
+
+  always_comb begin
+    for (int unsigned k = 0; k < PASSED_N; k++) begin
+      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == beat_user[RX_USER_TAG+:TAG_W]);
+    end
+  end
+
+  assign late_hit = |passed_hit;
+  assign unknown = !state_r.active && beat_start && !queue_empty && !tag_hit && !i_job_alloc;
+  assign late = unknown && late_hit;
+  assign run_beat = (unknown && !late) ||
+      (!state_r.active && !beat_start && !queue_empty && !state_r.quiet);
+  assign run_first = run_beat && (beat_start || !state_r.run);
+
+  // A run ends its job only with TLAST on the beat that completes the length. A
+  // run_left of zero marks a run past the length, which can only be dropped.
+  assign run_done = run_beat && beat_last &&
+      (run_first ? (run_len == RUN_W'(1)) : (state_r.run_left == RUN_W'(1)));
+
   // Record at the queue head: ours and loaded, or left over from a finished job
   assign rec_lead = i_rec_loaded - i_rec_seq;
   assign rec_age = state_r.job - i_rec_job;
@@ -268,7 +315,8 @@ module lcw_align_rx
     logic job_last;
     logic short_job;
     logic lone;
-    logic raise;
+    logic half_quiet;
+    logic take;
 
     act_nxt = ACT_NONE;
     pend_nxt = state_r;
@@ -278,6 +326,8 @@ module lcw_align_rx
     drop_hold_nxt = 1'b0;
     y_hold_nxt = hold_valid_r;
     apr_nxt = 1'b0;
+    passed_nxt = 1'b0;
+    tag_nxt = cur.tag;
 
     is_re = state_r.active ? !beat_start : (beat_start && tag_hit_head);
     is_fill = beat_start && (state_r.active || (tag_hit && !tag_hit_head));
@@ -287,16 +337,22 @@ module lcw_align_rx
     second_bad = pair && !first_bad && i_rx_tvalid && !second_start && !second_half;
     half_bad = first_bad || second_bad;
     admit = is_re && (!cur.ant8 || (i_rx_tvalid && !first_bad && !second_start && second_half));
-    fill = is_fill || half_bad || second_cut;
+    fill = is_fill || half_bad || second_cut || run_done;
     re_tlast = cur.ant8 ? i_rx_tlast : beat_last;
     job_last = fill || last_re || re_tlast;
     short_job = admit && re_tlast && !last_re;
     lone = admit && job_last && cur.sfbc && !cur.index[0];
-    raise = 1'b0;
+
+    // A bad RE whose dropped beats hold TLAST leaves no silent drop. The port's
+    // beat after a bad second beat is dropped in the silent drop itself.
+    half_quiet = second_bad || (first_bad && !beat_last);
+
+    // A one-beat RE found in the hold register is admitted from there, and the
+    // beat that completes a run is taken with its fill
+    take = (admit && (cur.ant8 || !hold_valid_r)) || (run_done && !hold_valid_r);
 
     if (decide && (admit || fill) && slot_ok && (fill || apr_ok)) begin
-      // A one-beat RE found in the hold register is admitted from there
-      act_nxt                = (admit && (cur.ant8 || !hold_valid_r)) ? ACT_TAKE : ACT_STEP;
+      act_nxt                = take ? ACT_TAKE : ACT_STEP;
       drop_hold_nxt          = hold_valid_r && !is_fill;
       slot_nxt.valid         = 1'b1;
       slot_nxt.ctx           = cur.ctx;
@@ -311,42 +367,48 @@ module lcw_align_rx
       err_nxt[ERR_RX_LONG]   = admit && last_re && !re_tlast;
       err_nxt[ERR_SFBC_LONE] = lone;
       err_nxt[ERR_JOB_CUT]   = (is_fill && state_r.active) || second_cut;
-      err_nxt[ERR_RX_START]  = is_fill && !state_r.active;
+      err_nxt[ERR_RX_START]  = (is_fill && !state_r.active) || run_first;
       err_nxt[ERR_RX_HALF]   = half_bad;
       pop_nxt                = slot_nxt.rec_last;
       apr_nxt                = admit && cur.apr;
       pend_nxt               = cur;
+      pend_nxt.run           = 1'b0;
+      passed_nxt             = !state_r.active;
       if (job_last) begin
         pend_nxt.active = 1'b0;
         pend_nxt.job    = state_r.job + 1'b1;
-        pend_nxt.quiet  = err_nxt[ERR_RX_LONG] || half_bad;
+        pend_nxt.quiet  = err_nxt[ERR_RX_LONG] || half_quiet;
       end else begin
         pend_nxt.active    = 1'b1;
+        pend_nxt.quiet     = 1'b0;
         pend_nxt.index     = cur.index + 1'b1;
         pend_nxt.group_pos = group_end ? '0 : cur.group_pos + 1'b1;
       end
-    end else if (decide && !state_r.active && !beat_start) begin
-      // Missing start: the first dropped beat raises the error
-      raise                 = !state_r.quiet && !queue_empty;
+    end else if (decide && !state_r.active && (!beat_start || unknown) && !run_done) begin
+      // Beat taken without a slot: a run's beat, a late start, or a silent drop
       act_nxt               = hold_valid_r ? ACT_STEP : ACT_TAKE;
       drop_hold_nxt         = hold_valid_r;
-      err_nxt[ERR_RX_START] = raise;
-      pend_nxt.quiet        = state_r.quiet || raise;
-    end else if (decide && !state_r.active && !queue_empty && !tag_hit && !i_job_alloc) begin
-      // Start of no queued job. A job entering the queue in this cycle is
-      // seen in the next, so the start is judged then.
-      act_nxt               = hold_valid_r ? ACT_STEP : ACT_TAKE;
-      drop_hold_nxt         = hold_valid_r;
-      err_nxt[ERR_RX_START] = 1'b1;
-      pend_nxt.quiet        = 1'b1;
+      err_nxt[ERR_RX_START] = run_first || late;
+      tag_nxt               = late ? beat_user[RX_USER_TAG+:TAG_W] : cur.tag;
+      pend_nxt.quiet        = late ? !beat_last : (!run_beat && state_r.quiet && !beat_last);
+      pend_nxt.run          = run_beat && !beat_last;
+      if (run_first) begin
+        pend_nxt.run_left = run_len - 1'b1;
+      end else if (state_r.run_left != '0) begin
+        pend_nxt.run_left = state_r.run_left - 1'b1;
+      end
     end
   end
+
+  // A flush that cuts a job, a run or a silent drop, or finds a beat held, leaves
+  // a silent drop behind. The flag carries itself through the later flush cycles.
+  assign flush_partial = state_r.active || state_r.quiet || state_r.run || hold_valid_r;
 
   // Execution in the cycle after the decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r          <= '0;
-      state_r.quiet    <= 1'b1;
+      state_r.quiet    <= i_rst_n && flush_partial;
       pend_r           <= '0;
       act_r            <= ACT_NONE;
       tready_r         <= 1'b0;
@@ -354,6 +416,7 @@ module lcw_align_rx
       err_pend_r       <= '0;
       tag_pend_r       <= '0;
       pop_pend_r       <= 1'b0;
+      passed_pend_r    <= 1'b0;
       drop_hold_pend_r <= 1'b0;
       y_hold_pend_r    <= 1'b0;
       apr_pend_r       <= 1'b0;
@@ -365,8 +428,9 @@ module lcw_align_rx
       pend_r           <= pend_nxt;
       slot_pend_r      <= slot_nxt;
       err_pend_r       <= err_nxt;
-      tag_pend_r       <= cur.tag;
+      tag_pend_r       <= tag_nxt;
       pop_pend_r       <= pop_nxt;
+      passed_pend_r    <= passed_nxt;
       drop_hold_pend_r <= drop_hold_nxt;
       y_hold_pend_r    <= y_hold_nxt;
       apr_pend_r       <= apr_nxt;
@@ -378,6 +442,22 @@ module lcw_align_rx
       end else begin
         o_adm.valid <= 1'b0;
       end
+    end
+  end
+
+  // Tags of the jobs passed, newest first: every slot decided while idle starts
+  // or ends the oldest queued job. A flush keeps them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_valid_r <= '0;
+    end else if (exec && passed_pend_r) begin
+      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (exec && passed_pend_r) begin
+      passed_tag_r <= {passed_tag_r[PASSED_N-2:0], pend_r.tag};
     end
   end
 
@@ -524,6 +604,40 @@ module lcw_align_rx
   // decided with beats 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide && rec_ok |-> cur.beats != '0);
+
+  // Runs and silent drops only while a start is expected, never both, and a run
+  // only while its job is queued
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.run |-> !state_r.active && !state_r.quiet && !queue_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.quiet |-> !state_r.active);
+
+  // A run never counts past its job's length, and ends the job only with TLAST on
+  // the beat that completes it, by one fill at RE 0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.run |-> state_r.run_left < run_len);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && run_done |-> beat_last && (run_first || state_r.run_left == RUN_W'(1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && run_done && act_nxt != ACT_NONE |->
+      slot_nxt.fill && slot_nxt.job_last && slot_nxt.re_index == '0);
+
+  // Beats dropped silently, and the beats of a run after its first, raise nothing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && !state_r.active && !beat_start && !run_beat |-> err_nxt == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && state_r.run && !beat_start |-> err_nxt == '0);
+
+  // A late start names a passed job and no queued one, and reports its own tag
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && late |-> passed_valid_r != '0 && !tag_hit && !queue_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && late && act_nxt != ACT_NONE |->
+      err_nxt[ERR_RX_START] && tag_nxt == beat_user[RX_USER_TAG+:TAG_W]);
+
+  // Only a slot decided while idle passes a job
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      exec && passed_pend_r |-> slot_pend_r.valid && !state_r.active);
 `endif
 
 endmodule
