@@ -399,6 +399,48 @@ RE 6 with JOB_CUT, and RE 0 of the four-antenna job is admitted from the
 register in the next slot. Its latency counts from that slot, as the interface
 states. A flush or reset empties the hold register.
 
+While it expects a start, the RX receiver is in a run, in a silent drop
+(``quiet``) or in neither. Both states live in ``state_r`` and follow the
+decisions like the rest of it.
+
+============  ======================================  =====================  =====================
+State         Entered by                              Beat without a start   Left at
+============  ======================================  =====================  =====================
+Run           A beat without a start, or a start of   Counted against the    TLAST, or a start
+              no queued job that is not late, while   oldest queued job's    (judged at once)
+              a job is queued (RX_START)              length
+Silent drop   RX_LONG, RX_HALF, a late start, a       Dropped, no error      TLAST, or a start
+              flush that finds partial input                                 (judged at once)
+============  ======================================  =====================  =====================
+
+The first beat of a run loads ``run_left`` with the job's length in beats less
+one, taken from the descriptor (two beats per RE at eight antennas). Later
+beats count it down to zero, where it stays once the run has passed the length,
+so the only compare on the port's path is ``run_left == 1`` against a register.
+A run ends its job when its TLAST falls on the beat with ``run_left == 1``, or
+on its first beat for a job of one beat. That beat is taken in a fill slot at
+RE 0 that waits for the usual slot conditions, as a skip's fill does, so the
+next start is judged only after the fill and the jobs stay in commit order. A
+run against an eight-antenna job passes every beat through the hold register
+and judges it alone, one beat per three cycles, without reading the half flag.
+
+The receiver keeps the tags of the last twelve jobs it has passed in a shift
+register, ``passed_tag_r``, with valid bits that only reset clears. Every slot
+decided while no job is in progress passes the oldest queued job, because the
+job starts, is skipped or is ended by a run there, and the job's tag is
+shifted in when that slot is carried out. A start of no queued job whose tag
+hits a valid entry is a late start. It raises RX_START with its own tag and is
+dropped, and a silent drop follows unless it carries TLAST. The twelve tag
+compares sit beside the queue search's own compares on the path from the port.
+
+A silent drop after RX_HALF follows the bad RE's beats. When the held first
+beat is bad, it is the only beat dropped, and its TLAST means no silent drop.
+When the port's beat is a bad second beat, that beat is left on the port and
+is dropped as the first beat of the silent drop, which ends there if it has
+TLAST. A flush recomputes ``quiet`` in each of its cycles from the state it
+finds (a job or a run in progress, a silent drop, or a held beat), so the
+flag set in the first cycle survives the other seven. Reset clears it.
+
 The received vector goes to the rotation unit on ``o_adm_y`` with all eight
 antennas. Antennas 4 to 7 are zero for a four-antenna RE, antennas 2 to 7 for a
 two-antenna RE, and every antenna for a fill RE.
