@@ -66,6 +66,7 @@ module lcw_align_rx
     logic             active;
     logic             quiet;
     logic             run;
+    logic             run_start;
     logic [RUN_W-1:0] run_left;
     logic [JOB_W-1:0] job;
     logic [CTX_W-1:0] ctx;
@@ -101,7 +102,8 @@ module lcw_align_rx
   logic         [     ERR_N-1:0]                       err_pend_r;
   logic         [     ERR_N-1:0]                       err_nxt;
   logic         [     TAG_W-1:0]                       tag_pend_r;
-  logic         [     TAG_W-1:0]                       tag_nxt;
+  logic         [     TAG_W-1:0]                       beat_tag_pend_r;
+  logic                                                late_pend_r;
   logic                                                pop_pend_r;
   logic                                                pop_nxt;
   logic                                                drop_hold_pend_r;
@@ -155,6 +157,7 @@ module lcw_align_rx
   logic                                                passed_nxt;
   logic         [  PASSED_N-1:0]                       passed_hit;
   logic                                                late_hit;
+  logic                                                start_flag;
   logic                                                unknown;
   logic                                                late;
   logic                                                run_beat;
@@ -269,11 +272,15 @@ module lcw_align_rx
   end
 
   assign late_hit = |passed_hit;
-  assign unknown = !state_r.active && beat_start && !queue_empty && !tag_hit && !i_job_alloc;
+
+  // A start of no queued job begins a run in a decision of its own and stays in
+  // front, to be counted as the run's first beat in the next. This keeps the tag
+  // search out of the run's end and its fill.
+  assign start_flag = beat_start && !state_r.run_start;
+  assign unknown = !state_r.active && start_flag && !queue_empty && !tag_hit && !i_job_alloc;
   assign late = unknown && late_hit;
-  assign run_beat = (unknown && !late) ||
-      (!state_r.active && !beat_start && !queue_empty && !state_r.quiet);
-  assign run_first = run_beat && (beat_start || !state_r.run);
+  assign run_beat = !state_r.active && !start_flag && !queue_empty && !state_r.quiet;
+  assign run_first = run_beat && !state_r.run;
 
   // A run ends its job only with TLAST on the beat that completes the length. A
   // run_left of zero marks a run past the length, which can only be dropped.
@@ -327,10 +334,9 @@ module lcw_align_rx
     y_hold_nxt = hold_valid_r;
     apr_nxt = 1'b0;
     passed_nxt = 1'b0;
-    tag_nxt = cur.tag;
 
-    is_re = state_r.active ? !beat_start : (beat_start && tag_hit_head);
-    is_fill = beat_start && (state_r.active || (tag_hit && !tag_hit_head));
+    is_re = state_r.active ? !beat_start : (start_flag && tag_hit_head);
+    is_fill = state_r.active ? beat_start : (start_flag && tag_hit && !tag_hit_head);
     pair = is_re && cur.ant8;
     first_bad = pair && ((!beat_start && beat_half) || beat_last);
     second_cut = pair && !first_bad && i_rx_tvalid && second_start;
@@ -373,6 +379,7 @@ module lcw_align_rx
       apr_nxt                = admit && cur.apr;
       pend_nxt               = cur;
       pend_nxt.run           = 1'b0;
+      pend_nxt.run_start     = 1'b0;
       passed_nxt             = !state_r.active;
       if (job_last) begin
         pend_nxt.active = 1'b0;
@@ -384,14 +391,22 @@ module lcw_align_rx
         pend_nxt.index     = cur.index + 1'b1;
         pend_nxt.group_pos = group_end ? '0 : cur.group_pos + 1'b1;
       end
-    end else if (decide && !state_r.active && (!beat_start || unknown) && !run_done) begin
+    end else if (decide && unknown && !late) begin
+      // Start of no queued job opens a run
+      act_nxt               = ACT_STEP;
+      err_nxt[ERR_RX_START] = 1'b1;
+      pend_nxt.quiet        = 1'b0;
+      pend_nxt.run          = 1'b1;
+      pend_nxt.run_start    = 1'b1;
+      pend_nxt.run_left     = run_len;
+    end else if (decide && !state_r.active && (!start_flag || late) && !run_done) begin
       // Beat taken without a slot: a run's beat, a late start, or a silent drop
       act_nxt               = hold_valid_r ? ACT_STEP : ACT_TAKE;
       drop_hold_nxt         = hold_valid_r;
       err_nxt[ERR_RX_START] = run_first || late;
-      tag_nxt               = late ? beat_user[RX_USER_TAG+:TAG_W] : cur.tag;
       pend_nxt.quiet        = late ? !beat_last : (!run_beat && state_r.quiet && !beat_last);
       pend_nxt.run          = run_beat && !beat_last;
+      pend_nxt.run_start    = 1'b0;
       if (run_first) begin
         pend_nxt.run_left = run_len - 1'b1;
       end else if (state_r.run_left != '0) begin
@@ -415,6 +430,7 @@ module lcw_align_rx
       slot_pend_r      <= '0;
       err_pend_r       <= '0;
       tag_pend_r       <= '0;
+      late_pend_r      <= 1'b0;
       pop_pend_r       <= 1'b0;
       passed_pend_r    <= 1'b0;
       drop_hold_pend_r <= 1'b0;
@@ -428,7 +444,8 @@ module lcw_align_rx
       pend_r           <= pend_nxt;
       slot_pend_r      <= slot_nxt;
       err_pend_r       <= err_nxt;
-      tag_pend_r       <= tag_nxt;
+      tag_pend_r       <= cur.tag;
+      late_pend_r      <= decide && late;
       pop_pend_r       <= pop_nxt;
       passed_pend_r    <= passed_nxt;
       drop_hold_pend_r <= drop_hold_nxt;
@@ -490,6 +507,12 @@ module lcw_align_rx
     end
   end
 
+  // A late start reports its own tag, taken from the beat in every cycle and
+  // chosen behind the register to keep it off the port's path
+  always_ff @(posedge i_clk) begin
+    beat_tag_pend_r <= beat_user[RX_USER_TAG+:TAG_W];
+  end
+
   always_ff @(posedge i_clk) begin
     if (hold_take) begin
       hold_data_r <= i_rx_tdata;
@@ -521,7 +544,7 @@ module lcw_align_rx
   // Errors of an executed beat or fill, registered by the aligner with those
   // of the channel side
   assign o_err_set   = exec ? err_pend_r : '0;
-  assign o_err_tag   = tag_pend_r;
+  assign o_err_tag   = late_pend_r ? beat_tag_pend_r : tag_pend_r;
 
   // Received vector
   assign y_first     = y_hold_pend_r ? hold_data_r : i_rx_tdata;
@@ -615,7 +638,9 @@ module lcw_align_rx
   // A run never counts past its job's length, and ends the job only with TLAST on
   // the beat that completes it, by one fill at RE 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      state_r.run |-> state_r.run_left < run_len);
+      state_r.run |-> (state_r.run_start ? state_r.run_left == run_len : state_r.run_left < run_len));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.run_start |-> state_r.run && beat_valid && beat_start);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide && run_done |-> beat_last && (run_first || state_r.run_left == RUN_W'(1)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -624,16 +649,17 @@ module lcw_align_rx
 
   // Beats dropped silently, and the beats of a run after its first, raise nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      decide && !state_r.active && !beat_start && !run_beat |-> err_nxt == '0);
+      decide && !state_r.active && !start_flag && !run_beat |-> err_nxt == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      decide && state_r.run && !beat_start |-> err_nxt == '0);
+      decide && state_r.run && !start_flag |-> err_nxt == '0);
 
   // A late start names a passed job and no queued one, and reports its own tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide && late |-> passed_valid_r != '0 && !tag_hit && !queue_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      decide && late && act_nxt != ACT_NONE |->
-      err_nxt[ERR_RX_START] && tag_nxt == beat_user[RX_USER_TAG+:TAG_W]);
+      decide && late |-> act_nxt != ACT_NONE && err_nxt[ERR_RX_START]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      exec && late_pend_r |-> o_err_tag == beat_user[RX_USER_TAG+:TAG_W]);
 
   // Only a slot decided while idle passes a job
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
