@@ -416,13 +416,19 @@ Silent drop   RX_LONG, RX_HALF, a late start, a       Dropped, no error      TLA
 The first beat of a run loads ``run_left`` with the job's length in beats less
 one, taken from the descriptor (two beats per RE at eight antennas). Later
 beats count it down to zero, where it stays once the run has passed the length,
-so the only compare on the port's path is ``run_left == 1`` against a register.
+so the end of a run needs only ``run_left == 1``, a compare of a register.
 A run ends its job when its TLAST falls on the beat with ``run_left == 1``, or
 on its first beat for a job of one beat. That beat is taken in a fill slot at
 RE 0 that waits for the usual slot conditions, as a skip's fill does, so the
 next start is judged only after the fill and the jobs stay in commit order. A
 run against an eight-antenna job passes every beat through the hold register
 and judges it alone, one beat per three cycles, without reading the half flag.
+
+A start of no queued job begins its run in a decision of its own, which raises
+RX_START, loads the whole length and leaves the beat in front with
+``run_start`` set. The next decision counts the beat as the run's first and
+ignores its start flag. The tag search then never reaches the run's end or its
+fill slot, and the error path costs two more cycles.
 
 The receiver keeps the tags of the last twelve jobs it has passed in a shift
 register, ``passed_tag_r``, with valid bits that only reset clears. Every slot
@@ -431,7 +437,9 @@ job starts, is skipped or is ended by a run there, and the job's tag is
 shifted in when that slot is carried out. A start of no queued job whose tag
 hits a valid entry is a late start. It raises RX_START with its own tag and is
 dropped, and a silent drop follows unless it carries TLAST. The twelve tag
-compares sit beside the queue search's own compares on the path from the port.
+compares sit beside the queue search's own compares on the path from the port,
+and the late start's tag is registered from the beat in every cycle and chosen
+behind the register.
 
 A silent drop after RX_HALF follows the bad RE's beats. When the held first
 beat is bad, it is the only beat dropped, and its TLAST means no silent drop.
