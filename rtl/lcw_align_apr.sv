@@ -3,8 +3,10 @@
 // Prior jobs enter a ring of their own at commit, with their tags, so a start is matched only
 // against queued prior jobs. The ready is a register that does not look at the beat, and a beat
 // is judged in its handshake cycle. A beat that cannot be used yet (a start that cuts or skips a
-// job, a start with no prior job queued, a group's first beat with the buffer full) waits in a
-// one-beat hold register with the ready low.
+// job, a start with no prior job queued, a group's first beat with the buffer full, a run's beat
+// while zero groups are still owed) waits in a one-beat hold register with the ready low. Beats
+// that lost their start are counted as a run against the oldest queued prior job, which ends
+// with zero groups when the run reaches its length.
 module lcw_align_apr
   import lcw_pkg::*;
 #(
@@ -42,12 +44,15 @@ module lcw_align_apr
   typedef enum logic [1:0] {
     APR_IDLE,
     APR_RECV,
-    APR_ZERO
+    APR_ZERO,
+    APR_RUN
   } apr_mode_e;
 
   typedef struct packed {
     apr_mode_e            mode;
     logic                 quiet;
+    logic                 late_valid;
+    logic [TAG_W-1:0]     late_tag;
     logic [JOB_W-1:0]     pos;
     logic [JOB_W-1:0]     job;
     logic [TAG_W-1:0]     tag;
@@ -89,6 +94,7 @@ module lcw_align_apr
   logic         [     CTX_N-1:0]            match;
   logic                                     tag_hit;
   logic                                     tag_hit_head;
+  logic                                     late_start;
 
   // Beat on the port or in the hold register
   logic                                     hold_valid_r;
@@ -104,6 +110,11 @@ module lcw_align_apr
   logic                                     beat_last;
   logic                                     beat_start;
   logic                                     consume;
+  logic                                     run_beat;
+  logic                                     run_first;
+  logic                                     silent_drop;
+  logic                                     late_drop;
+  logic                                     flush_quiet;
 
   // Beat checks
   logic                                     last_group;
@@ -141,7 +152,9 @@ module lcw_align_apr
     end
   end
 
-  assign queue_head = (state_r.mode == APR_IDLE) ? state_r.pos : state_r.pos + 1'b1;
+  // A run leaves its job queued, so the head is the run's own job
+  assign queue_head = (state_r.mode == APR_IDLE || state_r.mode == APR_RUN) ? state_r.pos :
+      state_r.pos + 1'b1;
 
   // Tag search. A context can be reused while the prior stream still owes beats of its old job
   // (one that the RX side ended early), so starts are matched against the tags kept at commit
@@ -165,6 +178,7 @@ module lcw_align_apr
   assign queue_empty  = (queue_count == '0);
   assign tag_hit      = |match;
   assign tag_hit_head = match[0];
+  assign late_start   = state_r.late_valid && (state_r.late_tag == beat_user[APR_USER_TAG+:TAG_W]);
   assign head_desc    = ctx_desc(i_ctx, ring_r[queue_head[RING_W-1:0]]);
 
   // Job of the next beat: the current one, or the oldest queued one when idle
@@ -195,17 +209,19 @@ module lcw_align_apr
 
   always_comb begin
     logic data_beat;
-    logic raise;
 
-    state_nxt  = state_r;
-    consume    = 1'b0;
-    data_beat  = 1'b0;
-    write_beat = 1'b0;
-    push       = 1'b0;
-    push_zero  = 1'b0;
-    push_err   = 1'b0;
-    err_nxt    = '0;
-    raise      = 1'b0;
+    state_nxt   = state_r;
+    consume     = 1'b0;
+    data_beat   = 1'b0;
+    run_beat    = 1'b0;
+    run_first   = 1'b0;
+    silent_drop = 1'b0;
+    late_drop   = 1'b0;
+    write_beat  = 1'b0;
+    push        = 1'b0;
+    push_zero   = 1'b0;
+    push_err    = 1'b0;
+    err_nxt     = '0;
 
     if (i_flush) begin
       state_nxt = state_r;
@@ -226,12 +242,12 @@ module lcw_align_apr
         end
       end
 
-      // A beat behind an early TLAST is a missing start
-      if (beat_valid && !beat_start) begin
-        raise                  = !state_r.quiet && !queue_empty;
-        consume                = 1'b1;
-        err_nxt[ERR_APR_START] = raise;
-        state_nxt.quiet        = state_r.quiet || raise;
+      // A beat behind an early TLAST waits in the hold register for the zero groups, since it
+      // may begin a run against the next job
+      if (beat_valid && !beat_start && (state_r.quiet || queue_empty)) begin
+        consume         = 1'b1;
+        silent_drop     = 1'b1;
+        state_nxt.quiet = state_r.quiet && !beat_last;
       end
     end else if (state_r.mode == APR_RECV && beat_valid && beat_start) begin
       // Start inside a job: the group in progress and the rest are zero, then the start
@@ -241,22 +257,39 @@ module lcw_align_apr
       state_nxt.beat       = '0;
     end else if (state_r.mode == APR_RECV && beat_valid) begin
       data_beat = 1'b1;
+    end else if (state_r.mode == APR_RUN && beat_valid && beat_start) begin
+      // A start ends the run and is judged from the hold register
+      state_nxt.mode = APR_IDLE;
+    end else if (state_r.mode == APR_RUN && beat_valid) begin
+      run_beat = 1'b1;
+    end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start &&
+                 (state_r.quiet || queue_empty)) begin
+      consume         = 1'b1;
+      silent_drop     = 1'b1;
+      state_nxt.quiet = state_r.quiet && !beat_last;
     end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start) begin
-      raise                  = !state_r.quiet && !queue_empty;
-      consume                = 1'b1;
-      err_nxt[ERR_APR_START] = raise;
-      state_nxt.quiet        = state_r.quiet || raise;
+      err_nxt[ERR_APR_START] = 1'b1;
+      run_beat               = 1'b1;
+      run_first              = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
-      // Start of no queued prior job, judged once no job is entering the queue
-      consume                = 1'b1;
+      // Start of no queued prior job, judged once no job is entering the queue. The start of
+      // the job that the last run ended is dropped with the beats behind it.
       err_nxt[ERR_APR_START] = 1'b1;
-      state_nxt.quiet        = 1'b1;
+      if (late_start) begin
+        consume         = 1'b1;
+        late_drop       = 1'b1;
+        state_nxt.quiet = !beat_last;
+      end else begin
+        run_beat  = 1'b1;
+        run_first = 1'b1;
+      end
     end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit && !tag_hit_head) begin
       // Start of a later prior job: the oldest one gets zero groups
       err_nxt[ERR_APR_START] = 1'b1;
       state_nxt              = cur;
       state_nxt.mode         = APR_ZERO;
+      state_nxt.quiet        = 1'b0;
     end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit_head) begin
       data_beat = 1'b1;
     end
@@ -287,15 +320,48 @@ module lcw_align_apr
         state_nxt.beat = cur.beat + 1'b1;
       end
     end
+
+    // Beat of a run, counted against the oldest queued job as its own beats would be. Nothing
+    // is stored, so no buffer room is needed. A run that reaches the job's last beat ends the
+    // job with zero groups, and one cut short by TLAST leaves the job queued.
+    if (run_beat) begin
+      consume         = 1'b1;
+      state_nxt       = cur;
+      state_nxt.mode  = APR_RUN;
+      state_nxt.quiet = 1'b0;
+      if (last_group && last_in_group) begin
+        state_nxt.mode       = APR_ZERO;
+        state_nxt.remain     = head_desc.re_count;
+        state_nxt.beat       = '0;
+        state_nxt.quiet      = !beat_last;
+        state_nxt.late_valid = 1'b1;
+        state_nxt.late_tag   = cur.tag;
+      end else if (beat_last) begin
+        state_nxt.mode = APR_IDLE;
+      end else if (last_in_group) begin
+        state_nxt.beat   = '0;
+        state_nxt.remain = cur.remain - 1'b1;
+      end else begin
+        state_nxt.beat = cur.beat + 1'b1;
+      end
+    end
   end
 
-  assign hold_take      = port_beat && !consume;
+  assign hold_take = port_beat && !consume;
   assign hold_valid_nxt = hold_take || (hold_valid_r && !consume);
 
+  // A flush that finds partial input leaves the input in a silent drop
+  assign flush_quiet = state_r.quiet || state_r.mode == APR_RECV || state_r.mode == APR_RUN ||
+      hold_valid_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n) begin
+      state_r      <= '0;
+      tready_r     <= 1'b0;
+      hold_valid_r <= 1'b0;
+    end else if (i_flush) begin
       state_r       <= '0;
-      state_r.quiet <= 1'b1;
+      state_r.quiet <= flush_quiet;
       tready_r      <= 1'b0;
       hold_valid_r  <= 1'b0;
     end else begin
@@ -391,6 +457,37 @@ module lcw_align_apr
 
   // A zero group is always flagged, and a data group never is
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_err == push_zero);
+
+  // A run counts against a queued job and never outlives its length
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.mode == APR_RUN |-> queue_count != '0 && state_r.remain != '0 &&
+      state_r.beat < state_r.group_beats);
+
+  // Nothing is held during a run, and a start ends it without being taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r.mode == APR_RUN |-> !hold_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.mode == APR_RUN && beat_valid && beat_start |-> !consume);
+
+  // Only a run's first beat raises an error, the start error with the oldest queued job's tag
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      run_beat && !run_first |-> err_nxt == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      run_first |-> err_nxt == (ERR_N'(1) << ERR_APR_START) &&
+      o_err_tag == tag_r[queue_head[RING_W-1:0]]);
+
+  // A silent drop raises nothing, and a job or a run is never inside one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      silent_drop |-> err_nxt == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r.mode == APR_RECV || state_r.mode == APR_RUN |-> !state_r.quiet);
+
+  // A start is taken as the oldest job's, as a run's first beat or as a late start, and a late
+  // start needs a remembered tag that no queued job has
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      consume && beat_start |-> tag_hit_head || run_first || late_drop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      late_drop |-> state_r.late_valid && !tag_hit && !queue_empty);
 `endif
 
 endmodule
