@@ -442,6 +442,46 @@ per RE need with a registered ready and a registered group-complete flag
 because the source there starts ahead of the RX stream, so the third group is
 margin that the test does not measure. The aligner has no clock gates.
 
+The prior receiver works in four modes.
+
+============  =====================================================
+Mode          Work
+============  =====================================================
+``APR_IDLE``  Expects a start
+``APR_RECV``  Takes the groups of a job into the buffer
+``APR_ZERO``  Writes the zero groups that a job still owes
+``APR_RUN``   Counts a run against the oldest queued prior job
+============  =====================================================
+
+A run uses the group and RE counters of a job, loaded from the oldest queued
+job as its start would load them, so its end is found by the same compare of
+registered counts that ends a job, and no adder sits behind the port. The job
+stays queued during the run, and nothing is stored, so run beats need no
+buffer room and go at the full rate. A start ends the run without being taken
+and is judged from the hold register in the next cycle. A run that reaches
+the job's last beat moves to ``APR_ZERO`` for that job with its RE count
+reloaded from the context, so the job gets its zero groups as a skipped job
+does, or none once the RX side has finished it. After an APR_SHORT the job's
+zero groups may still be owed when the next beat comes. A beat without the
+start flag then waits in the hold register until they are written, because it
+may begin a run against the next job.
+
+We keep the tag of the job that the last run ended, with a valid bit, to
+recognize a late start. Reset and flush clear it and the next run that ends a
+job replaces it, but a start of another job does not, because the job's own
+start can still come after that. A start that names no queued prior job
+raises APR_START either way, and with this tag it is dropped and begins a
+silent drop instead of a run.
+
+The silent drop is the ``quiet`` bit. APR_LONG, a run that ends a job and a
+late start set it when their beat has no TLAST. TLAST ends it, and so does
+any start, which is then judged. Reset clears it. A flush sets it when the
+receiver is in ``APR_RECV`` or ``APR_RUN``, already quiet, or holds a beat,
+and clears it otherwise. For example, when the four one-beat prior groups of
+a job come without the start flag and with TLAST on the fourth, the first
+beat raises APR_START with the job's tag, the fourth ends the run, and
+``APR_ZERO`` writes four flagged zero groups.
+
 Records and admission
 ---------------------
 
