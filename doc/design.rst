@@ -467,11 +467,12 @@ start flag then waits in the hold register until they are written, because it
 may begin a run against the next job.
 
 We keep the tag of the job that the last run ended, with a valid bit, to
-recognize a late start. Reset and flush clear it and the next run that ends a
-job replaces it, but a start of another job does not, because the job's own
-start can still come after that. A start that names no queued prior job
-raises APR_START either way, and with this tag it is dropped and begins a
-silent drop instead of a run.
+recognize a late start. The next run that ends a job replaces the tag. A run
+that ends earlier, at TLAST or at a start, clears the valid bit, because it is
+then the last run and has ended no job. Reset and flush clear it too, but a
+start of a queued job does not. A start that names no queued prior job raises
+APR_START either way, and with this tag it is dropped and begins a silent drop
+instead of a run.
 
 The silent drop is the ``quiet`` bit. APR_LONG, a run that ends a job and a
 late start set it when their beat has no TLAST. TLAST ends it, and so does

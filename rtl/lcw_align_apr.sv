@@ -259,7 +259,8 @@ module lcw_align_apr
       data_beat = 1'b1;
     end else if (state_r.mode == APR_RUN && beat_valid && beat_start) begin
       // A start ends the run and is judged from the hold register
-      state_nxt.mode = APR_IDLE;
+      state_nxt.mode       = APR_IDLE;
+      state_nxt.late_valid = 1'b0;
     end else if (state_r.mode == APR_RUN && beat_valid) begin
       run_beat = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start &&
@@ -323,7 +324,8 @@ module lcw_align_apr
 
     // Beat of a run, counted against the oldest queued job as its own beats would be. Nothing
     // is stored, so no buffer room is needed. A run that reaches the job's last beat ends the
-    // job with zero groups, and one cut short by TLAST leaves the job queued.
+    // job with zero groups and is remembered for a late start. One cut short by TLAST or a
+    // start leaves the job queued and forgets the last run's job, since it is now the last run.
     if (run_beat) begin
       consume         = 1'b1;
       state_nxt       = cur;
@@ -337,7 +339,8 @@ module lcw_align_apr
         state_nxt.late_valid = 1'b1;
         state_nxt.late_tag   = cur.tag;
       end else if (beat_last) begin
-        state_nxt.mode = APR_IDLE;
+        state_nxt.mode       = APR_IDLE;
+        state_nxt.late_valid = 1'b0;
       end else if (last_in_group) begin
         state_nxt.beat   = '0;
         state_nxt.remain = cur.remain - 1'b1;
