@@ -242,8 +242,9 @@ module lcw_align_apr
         end
       end
 
-      // A beat behind an early TLAST waits in the hold register for the zero groups, since it
-      // may begin a run against the next job
+      // A beat without a start behind an early TLAST waits in the hold register for the zero
+      // groups, since it may begin a run against the next job. In a silent drop, or with no job
+      // queued, it is dropped at once.
       if (beat_valid && !beat_start && (state_r.quiet || queue_empty)) begin
         consume         = 1'b1;
         silent_drop     = 1'b1;
