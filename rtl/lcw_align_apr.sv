@@ -3,10 +3,11 @@
 // Prior jobs enter a ring of their own at commit, with their tags, so a start is matched only
 // against queued prior jobs. The ready is a register that does not look at the beat, and a beat
 // is judged in its handshake cycle. A beat that cannot be used yet (a start that cuts or skips a
-// job, a start with no prior job queued, a group's first beat with the buffer full, a run's beat
-// while zero groups are still owed) waits in a one-beat hold register with the ready low. Beats
-// that lost their start are counted as a run against the oldest queued prior job, which ends
-// with zero groups when the run reaches its length.
+// job, a start with no prior job queued, a group's first beat with the buffer full, a start that
+// ends a run, any beat while zero groups are still owed) waits in a one-beat hold register with
+// the ready low. Beats that lost their start are counted as a run against the oldest queued prior
+// job, which gets zero groups only when the run's TLAST is that job's last beat. The tags of the
+// last twelve passed jobs mark a late start.
 module lcw_align_apr
   import lcw_pkg::*;
 #(
@@ -40,6 +41,7 @@ module lcw_align_apr
   localparam int unsigned BEAT_BYTES = APR_DATA_W / PRIOR_W;
   localparam int unsigned RING_W = CTX_W;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
+  localparam int unsigned PASSED_N = CTX_N;
 
   typedef enum logic [1:0] {
     APR_IDLE,
@@ -51,8 +53,7 @@ module lcw_align_apr
   typedef struct packed {
     apr_mode_e            mode;
     logic                 quiet;
-    logic                 late_valid;
-    logic [TAG_W-1:0]     late_tag;
+    logic                 over;
     logic [JOB_W-1:0]     pos;
     logic [JOB_W-1:0]     job;
     logic [TAG_W-1:0]     tag;
@@ -75,6 +76,8 @@ module lcw_align_apr
   logic         [    RING_N-1:0][CTX_W-1:0] ring_r;
   logic         [    RING_N-1:0][JOB_W-1:0] seq_r;
   logic         [    RING_N-1:0][TAG_W-1:0] tag_r;
+  logic         [    RING_N-1:0][ RE_W-1:0] re_count_r;
+  logic         [    RING_N-1:0][      1:0] group_beats_r;
   logic         [     JOB_W-1:0]            tail_r;
 
   apr_state_t                               state_r;
@@ -94,6 +97,13 @@ module lcw_align_apr
   logic         [     CTX_N-1:0]            match;
   logic                                     tag_hit;
   logic                                     tag_hit_head;
+  logic         [      RE_W-1:0]            head_re_count;
+
+  // Tags of passed jobs, newest first
+  logic         [  PASSED_N-1:0]            passed_valid_r;
+  logic         [  PASSED_N-1:0][TAG_W-1:0] passed_tag_r;
+  logic         [  PASSED_N-1:0]            passed_hit;
+  logic                                     passed_push;
   logic                                     late_start;
 
   // Beat on the port or in the hold register
@@ -112,6 +122,7 @@ module lcw_align_apr
   logic                                     consume;
   logic                                     run_beat;
   logic                                     run_first;
+  logic                                     run_end;
   logic                                     silent_drop;
   logic                                     late_drop;
   logic                                     flush_quiet;
@@ -137,18 +148,23 @@ module lcw_align_apr
   logic                                     drop;
   logic         [     JOB_W-1:0]            head_age;
 
-  // Prior jobs in commit order
+  // Prior jobs in commit order. The framing counts are copied as well, because the RX side can
+  // end a job early and free its context while the prior stream still owes the job's beats.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      tail_r <= '0;
-      ring_r <= '0;
-      seq_r  <= '0;
-      tag_r  <= '0;
+      tail_r        <= '0;
+      ring_r        <= '0;
+      seq_r         <= '0;
+      tag_r         <= '0;
+      re_count_r    <= '0;
+      group_beats_r <= '0;
     end else if (i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr) begin
-      tail_r                     <= tail_r + 1'b1;
-      ring_r[tail_r[RING_W-1:0]] <= i_alloc_ctx;
-      seq_r[tail_r[RING_W-1:0]]  <= i_job_tail;
-      tag_r[tail_r[RING_W-1:0]]  <= ctx_desc(i_ctx, i_alloc_ctx).tag;
+      tail_r                            <= tail_r + 1'b1;
+      ring_r[tail_r[RING_W-1:0]]        <= i_alloc_ctx;
+      seq_r[tail_r[RING_W-1:0]]         <= i_job_tail;
+      tag_r[tail_r[RING_W-1:0]]         <= ctx_desc(i_ctx, i_alloc_ctx).tag;
+      re_count_r[tail_r[RING_W-1:0]]    <= ctx_desc(i_ctx, i_alloc_ctx).re_count;
+      group_beats_r[tail_r[RING_W-1:0]] <= job_beats(ctx_desc(i_ctx, i_alloc_ctx));
     end
   end
 
@@ -175,20 +191,30 @@ module lcw_align_apr
     end
   end
 
-  assign queue_empty  = (queue_count == '0);
-  assign tag_hit      = |match;
-  assign tag_hit_head = match[0];
-  assign late_start   = state_r.late_valid && (state_r.late_tag == beat_user[APR_USER_TAG+:TAG_W]);
-  assign head_desc    = ctx_desc(i_ctx, ring_r[queue_head[RING_W-1:0]]);
+  assign queue_empty   = (queue_count == '0);
+  assign tag_hit       = |match;
+  assign tag_hit_head  = match[0];
+  assign head_desc     = ctx_desc(i_ctx, ring_r[queue_head[RING_W-1:0]]);
+  assign head_re_count = re_count_r[queue_head[RING_W-1:0]];
 
-  // Job of the next beat: the current one, or the oldest queued one when idle
+  always_comb begin
+    for (int unsigned k = 0; k < PASSED_N; k++) begin
+      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == beat_user[APR_USER_TAG+:TAG_W]);
+    end
+  end
+
+  assign late_start = |passed_hit;
+
+  // Job of the next beat: the current one, or the oldest queued one when idle. The LLR count is
+  // only used for a job that the RX side has not finished, whose context is still its own.
   always_comb begin
     cur = state_r;
     if (state_r.mode == APR_IDLE) begin
+      cur.over        = 1'b0;
       cur.job         = seq_r[queue_head[RING_W-1:0]];
       cur.tag         = tag_r[queue_head[RING_W-1:0]];
-      cur.remain      = head_desc.re_count;
-      cur.group_beats = job_beats(head_desc);
+      cur.remain      = head_re_count;
+      cur.group_beats = group_beats_r[queue_head[RING_W-1:0]];
       cur.llrs        = job_llrs(head_desc);
       cur.beat        = '0;
     end
@@ -215,8 +241,10 @@ module lcw_align_apr
     data_beat   = 1'b0;
     run_beat    = 1'b0;
     run_first   = 1'b0;
+    run_end     = 1'b0;
     silent_drop = 1'b0;
     late_drop   = 1'b0;
+    passed_push = 1'b0;
     write_beat  = 1'b0;
     push        = 1'b0;
     push_zero   = 1'b0;
@@ -227,7 +255,7 @@ module lcw_align_apr
       state_nxt = state_r;
     end else if (state_r.mode == APR_ZERO) begin
       // Zero groups, one per cycle while the buffer has room, none once the RX side has
-      // finished the job
+      // finished the job. Every beat waits in the hold register meanwhile.
       if (discard) begin
         state_nxt.mode = APR_IDLE;
         state_nxt.pos  = state_r.pos + 1'b1;
@@ -241,15 +269,6 @@ module lcw_align_apr
           state_nxt.pos  = state_r.pos + 1'b1;
         end
       end
-
-      // A beat without a start behind an early TLAST waits in the hold register for the zero
-      // groups, since it may begin a run against the next job. In a silent drop, or with no job
-      // queued, it is dropped at once.
-      if (beat_valid && !beat_start && (state_r.quiet || queue_empty)) begin
-        consume         = 1'b1;
-        silent_drop     = 1'b1;
-        state_nxt.quiet = state_r.quiet && !beat_last;
-      end
     end else if (state_r.mode == APR_RECV && beat_valid && beat_start) begin
       // Start inside a job: the group in progress and the rest are zero, then the start
       // is judged again
@@ -260,8 +279,8 @@ module lcw_align_apr
       data_beat = 1'b1;
     end else if (state_r.mode == APR_RUN && beat_valid && beat_start) begin
       // A start ends the run and is judged from the hold register
-      state_nxt.mode       = APR_IDLE;
-      state_nxt.late_valid = 1'b0;
+      state_nxt.mode = APR_IDLE;
+      state_nxt.over = 1'b0;
     end else if (state_r.mode == APR_RUN && beat_valid) begin
       run_beat = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start &&
@@ -275,8 +294,8 @@ module lcw_align_apr
       run_first              = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
-      // Start of no queued prior job, judged once no job is entering the queue. The start of
-      // the job that the last run ended is dropped with the beats behind it.
+      // Start of no queued prior job, judged once no job is entering the queue. The start of a
+      // passed job is dropped with the beats behind it.
       err_nxt[ERR_APR_START] = 1'b1;
       if (late_start) begin
         consume         = 1'b1;
@@ -289,6 +308,7 @@ module lcw_align_apr
     end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit && !tag_hit_head) begin
       // Start of a later prior job: the oldest one gets zero groups
       err_nxt[ERR_APR_START] = 1'b1;
+      passed_push            = 1'b1;
       state_nxt              = cur;
       state_nxt.mode         = APR_ZERO;
       state_nxt.quiet        = 1'b0;
@@ -300,6 +320,7 @@ module lcw_align_apr
     // needs a free buffer entry unless the job is discarded.
     if (data_beat && (cur.beat != '0 || room || discard)) begin
       consume         = 1'b1;
+      passed_push     = (state_r.mode == APR_IDLE);
       write_beat      = !discard;
       state_nxt       = cur;
       state_nxt.mode  = APR_RECV;
@@ -324,28 +345,28 @@ module lcw_align_apr
     end
 
     // Beat of a run, counted against the oldest queued job as its own beats would be. Nothing
-    // is stored, so no buffer room is needed. A run that reaches the job's last beat ends the
-    // job with zero groups and is remembered for a late start. One cut short by TLAST or a
-    // start leaves the job queued and forgets the last run's job, since it is now the last run.
+    // is stored, so no buffer room is needed. Only a TLAST on the job's last beat ends the job,
+    // with zero groups. Any other run leaves the job queued, and one that goes past the job's
+    // last beat is dropped up to its TLAST or a start.
     if (run_beat) begin
       consume         = 1'b1;
       state_nxt       = cur;
       state_nxt.mode  = APR_RUN;
       state_nxt.quiet = 1'b0;
-      if (last_group && last_in_group) begin
-        state_nxt.mode       = APR_ZERO;
-        state_nxt.remain     = head_desc.re_count;
-        state_nxt.beat       = '0;
-        state_nxt.quiet      = !beat_last;
-        state_nxt.late_valid = 1'b1;
-        state_nxt.late_tag   = cur.tag;
+      if (beat_last && !cur.over && last_group && last_in_group) begin
+        run_end          = 1'b1;
+        passed_push      = 1'b1;
+        state_nxt.mode   = APR_ZERO;
+        state_nxt.remain = head_re_count;
+        state_nxt.beat   = '0;
       end else if (beat_last) begin
-        state_nxt.mode       = APR_IDLE;
-        state_nxt.late_valid = 1'b0;
-      end else if (last_in_group) begin
+        state_nxt.mode = APR_IDLE;
+        state_nxt.over = 1'b0;
+      end else if (!cur.over && last_in_group) begin
         state_nxt.beat   = '0;
         state_nxt.remain = cur.remain - 1'b1;
-      end else begin
+        state_nxt.over   = last_group;
+      end else if (!cur.over) begin
         state_nxt.beat = cur.beat + 1'b1;
       end
     end
@@ -372,6 +393,21 @@ module lcw_align_apr
       state_r      <= state_nxt;
       tready_r     <= !hold_valid_nxt;
       hold_valid_r <= hold_valid_nxt;
+    end
+  end
+
+  // Reset clears the passed tags, and a flush keeps them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_valid_r <= '0;
+    end else if (passed_push) begin
+      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (passed_push) begin
+      passed_tag_r <= {passed_tag_r[PASSED_N-2:0], cur.tag};
     end
   end
 
@@ -428,7 +464,7 @@ module lcw_align_apr
   assign o_grp_err    = meta_r[rd_r].err;
   assign o_grp        = slot_r[rd_r];
   assign o_err_set    = err_nxt;
-  assign o_err_tag    = cur.tag;
+  assign o_err_tag    = late_drop ? beat_user[APR_USER_TAG+:TAG_W] : cur.tag;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_apr_tready);
@@ -462,16 +498,24 @@ module lcw_align_apr
   // A zero group is always flagged, and a data group never is
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_err == push_zero);
 
-  // A run counts against a queued job and never outlives its length
+  // A run counts against a queued job, and one past the job's last beat counts no further
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      state_r.mode == APR_RUN |-> queue_count != '0 && state_r.remain != '0 &&
-      state_r.beat < state_r.group_beats);
+      state_r.mode == APR_RUN |-> queue_count != '0 && state_r.beat < state_r.group_beats);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.mode == APR_RUN |-> state_r.over == (state_r.remain == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r.mode != APR_RUN |-> !state_r.over);
 
   // Nothing is held during a run, and a start ends it without being taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r.mode == APR_RUN |-> !hold_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       state_r.mode == APR_RUN && beat_valid && beat_start |-> !consume);
+
+  // A run ends its job only with TLAST on the job's last beat
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      run_end |-> beat_last && !cur.over && last_group && last_in_group);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      run_beat && state_nxt.mode == APR_ZERO |-> run_end);
 
   // Only a run's first beat raises an error, the start error with the oldest queued job's tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -480,18 +524,29 @@ module lcw_align_apr
       run_first |-> err_nxt == (ERR_N'(1) << ERR_APR_START) &&
       o_err_tag == tag_r[queue_head[RING_W-1:0]]);
 
-  // A silent drop raises nothing, and a job or a run is never inside one
+  // A silent drop raises nothing and passes no job, and no job, run or zero group is inside one
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      silent_drop |-> err_nxt == '0);
+      silent_drop |-> err_nxt == '0 && !passed_push && state_nxt.mode == state_r.mode);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r.mode == APR_RECV || state_r.mode == APR_RUN |-> !state_r.quiet);
+      state_r.mode != APR_IDLE |-> !state_r.quiet);
 
-  // A start is taken as the oldest job's, as a run's first beat or as a late start, and a late
-  // start needs a remembered tag that no queued job has
+  // A start is taken as the oldest job's, as a run's first beat or as a late start
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       consume && beat_start |-> tag_hit_head || run_first || late_drop);
+
+  // A late start is a passed tag that no queued or entering job has, and raises the start
+  // error with its own tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      late_drop |-> state_r.late_valid && !tag_hit && !queue_empty);
+      late_drop |-> late_start && !tag_hit && !queue_empty && !i_job_alloc);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      late_drop |-> err_nxt == (ERR_N'(1) << ERR_APR_START) &&
+      o_err_tag == beat_user[APR_USER_TAG+:TAG_W]);
+
+  // Passed tags fill from the newest entry, reset clears them and a flush passes no job
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (passed_valid_r & (passed_valid_r + 1'b1)) == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> passed_valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !passed_push);
 `endif
 
 endmodule
