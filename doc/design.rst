@@ -428,19 +428,22 @@ which names context 0, and its tag search matches nothing because the queue
 count is zero.
 
 The prior input (``lcw_align_apr``) keeps its own queue of the jobs with
-priors, filled at commit with each job's sequence number and tag, so that a
-context reused by a later job can't take an old job's start. It builds each
-group in place in a buffer of three groups (nine beats) and counts it only once
-its last beat is in, so a flush, a reset or a discard drops a partial group
-whole. Groups of jobs that the RX side has already ended are dropped from the
-head, one per cycle. The RX receiver admits an RE of a job with priors only
-while the buffer's head group belongs to that RE, and the group then leaves on
-``o_adm_apr`` through a delay line of three stages beside ``o_adm_y``. A group
-replaced by zeros sets the RE's error flag. Three groups are what three beats
-per RE need with a registered ready and a registered group-complete flag
-(design review P3). Note that the full-rate test also passes with two groups,
-because the source there starts ahead of the RX stream, so the third group is
-margin that the test does not measure. The aligner has no clock gates.
+priors, filled at commit with each job's sequence number, tag, RE count and
+beats per group. The RX side can end a job early and free its context while the
+prior stream still owes the job's beats, and the copies keep a later job in
+that context from taking the old job's start or changing its framing. The
+receiver builds each group in place in a buffer of three groups (nine beats)
+and counts it only once its last beat is in, so a flush, a reset or a discard
+drops a partial group whole. Groups of jobs that the RX side has already ended
+are dropped from the head, one per cycle. The RX receiver admits an RE of a job
+with priors only while the buffer's head group belongs to that RE, and the
+group then leaves on ``o_adm_apr`` through a delay line of three stages beside
+``o_adm_y``. A group replaced by zeros sets the RE's error flag. Three groups
+are what three beats per RE need with a registered ready and a registered
+group-complete flag (design review P3). Note that the full-rate test also
+passes with two groups, because the source there starts ahead of the RX stream,
+so the third group is margin that the test does not measure. The aligner has no
+clock gates.
 
 The prior receiver works in four modes.
 
@@ -457,30 +460,44 @@ A run uses the group and RE counters of a job, loaded from the oldest queued
 job as its start would load them, so its end is found by the same compare of
 registered counts that ends a job, and no adder sits behind the port. The job
 stays queued during the run, and nothing is stored, so run beats need no
-buffer room and go at the full rate. A start ends the run without being taken
-and is judged from the hold register in the next cycle. A run that reaches
-the job's last beat moves to ``APR_ZERO`` for that job with its RE count
-reloaded from the context, so the job gets its zero groups as a skipped job
-does, or none once the RX side has finished it. After an APR_SHORT the job's
-zero groups may still be owed when the next beat comes. A beat without the
-start flag then waits in the hold register until they are written, because it
-may begin a run against the next job.
+buffer room and go at the full rate. A beat of a run is handled as follows.
 
-We keep the tag of the job that the last run ended, with a valid bit, to
-recognize a late start. The next run that ends a job replaces the tag. A run
-that ends earlier, at TLAST or at a start, clears the valid bit, because it is
-then the last run and has ended no job. Reset and flush clear it too, but a
-start of a queued job does not. A start that names no queued prior job raises
-APR_START either way, and with this tag it is dropped and begins a silent drop
-instead of a run.
+==============================  ==================================================
+Beat                            Action
+==============================  ==================================================
+Start flag                      The run ends. The start waits in the hold
+                                register and is judged in the next cycle
+TLAST on the job's last beat    The job ends, and ``APR_ZERO`` writes its zero
+                                groups with the RE count reloaded from the queue
+TLAST on another beat           The run is dropped and the job stays queued
+The job's last beat, no TLAST   The ``over`` bit stops the count, and the run is
+                                dropped at its TLAST or at a start
+==============================  ==================================================
 
-The silent drop is the ``quiet`` bit. APR_LONG, a run that ends a job and a
-late start set it when their beat has no TLAST. TLAST ends it, and so does
-any start, which is then judged. Reset clears it. A flush sets it when the
-receiver is in ``APR_RECV`` or ``APR_RUN``, already quiet, or holds a beat,
-and clears it otherwise. For example, when the four one-beat prior groups of
-a job come without the start flag and with TLAST on the fourth, the first
-beat raises APR_START with the job's tag, the fourth ends the run, and
+As for a skipped job, ``APR_ZERO`` writes no zero group once the RX side has
+finished the job. While zero groups are written every beat waits in the hold
+register, because a beat without the start flag may begin a run against a job
+that is committed meanwhile.
+
+We keep the tags of the last twelve jobs that the input has passed in a shift
+register, newest first, with a valid bit per entry. A tag enters when a job's
+first beat is taken, when a start skips the job and when a run ends it. A
+start that names no queued prior job raises APR_START once no job is being
+committed, because a queued tag wins over a passed one. When its tag is a
+passed one it is a late start. It is dropped, the error carries its own tag,
+and a silent drop follows unless it has TLAST. Any other such start begins a
+run, and the error carries the oldest queued job's tag. Reset clears the valid
+bits, and a flush keeps them. For example, when a run with TLAST on the fourth
+beat has ended a four-beat job with tag 0x40, the job's own start then raises
+APR_START with tag 0x40, and its beats are dropped through its TLAST.
+
+The silent drop is the ``quiet`` bit, and it is only set in ``APR_IDLE``.
+APR_LONG and a late start set it when their beat has no TLAST. TLAST ends it,
+and so does any start, which is then judged. Reset clears it. A flush sets it
+when the receiver is in ``APR_RECV`` or ``APR_RUN``, already quiet, or holds a
+beat, and clears it otherwise. For example, when the four one-beat prior
+groups of a job come without the start flag and with TLAST on the fourth, the
+first beat raises APR_START with the job's tag, the fourth ends the run, and
 ``APR_ZERO`` writes four flagged zero groups.
 
 Records and admission
