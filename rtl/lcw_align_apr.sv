@@ -99,10 +99,13 @@ module lcw_align_apr
   logic                                     tag_hit_head;
   logic         [      RE_W-1:0]            head_re_count;
 
-  // Tags of passed jobs, newest first
+  // Tags of passed jobs, newest first, behind the one passed in the last cycle
   logic         [  PASSED_N-1:0]            passed_valid_r;
   logic         [  PASSED_N-1:0][TAG_W-1:0] passed_tag_r;
+  logic                                     passed_pend_r;
+  logic         [     TAG_W-1:0]            passed_pend_tag_r;
   logic         [  PASSED_N-1:0]            passed_hit;
+  logic                                     passed_pend_hit;
   logic                                     passed_push;
   logic                                     late_start;
 
@@ -197,13 +200,16 @@ module lcw_align_apr
   assign head_desc     = ctx_desc(i_ctx, ring_r[queue_head[RING_W-1:0]]);
   assign head_re_count = re_count_r[queue_head[RING_W-1:0]];
 
+  // The oldest entry no longer counts while a newer tag is pending
   always_comb begin
     for (int unsigned k = 0; k < PASSED_N; k++) begin
       passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == beat_user[APR_USER_TAG+:TAG_W]);
     end
+    passed_hit[PASSED_N-1] = passed_hit[PASSED_N-1] && !passed_pend_r;
   end
 
-  assign late_start = |passed_hit;
+  assign passed_pend_hit = passed_pend_r && (passed_pend_tag_r == beat_user[APR_USER_TAG+:TAG_W]);
+  assign late_start = passed_pend_hit || (|passed_hit);
 
   // Job of the next beat: the current one, or the oldest queued one when idle. The LLR count is
   // only used for a job that the RX side has not finished, whose context is still its own.
@@ -235,11 +241,12 @@ module lcw_align_apr
 
   always_comb begin
     logic data_beat;
+    logic count_beat;
 
     state_nxt   = state_r;
     consume     = 1'b0;
     data_beat   = 1'b0;
-    run_beat    = 1'b0;
+    count_beat  = 1'b0;
     run_first   = 1'b0;
     run_end     = 1'b0;
     silent_drop = 1'b0;
@@ -282,7 +289,7 @@ module lcw_align_apr
       state_nxt.mode = APR_IDLE;
       state_nxt.over = 1'b0;
     end else if (state_r.mode == APR_RUN && beat_valid) begin
-      run_beat = 1'b1;
+      count_beat = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start &&
                  (state_r.quiet || queue_empty)) begin
       consume         = 1'b1;
@@ -290,21 +297,16 @@ module lcw_align_apr
       state_nxt.quiet = state_r.quiet && !beat_last;
     end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start) begin
       err_nxt[ERR_APR_START] = 1'b1;
-      run_beat               = 1'b1;
+      count_beat             = 1'b1;
       run_first              = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
       // Start of no queued prior job, judged once no job is entering the queue. The start of a
       // passed job is dropped with the beats behind it.
       err_nxt[ERR_APR_START] = 1'b1;
-      if (late_start) begin
-        consume         = 1'b1;
-        late_drop       = 1'b1;
-        state_nxt.quiet = !beat_last;
-      end else begin
-        run_beat  = 1'b1;
-        run_first = 1'b1;
-      end
+      count_beat             = 1'b1;
+      run_first              = !late_start;
+      late_drop              = late_start;
     end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit && !tag_hit_head) begin
       // Start of a later prior job: the oldest one gets zero groups
       err_nxt[ERR_APR_START] = 1'b1;
@@ -348,7 +350,7 @@ module lcw_align_apr
     // is stored, so no buffer room is needed. Only a TLAST on the job's last beat ends the job,
     // with zero groups. Any other run leaves the job queued, and one that goes past the job's
     // last beat is dropped up to its TLAST or a start.
-    if (run_beat) begin
+    if (count_beat) begin
       consume         = 1'b1;
       state_nxt       = cur;
       state_nxt.mode  = APR_RUN;
@@ -369,6 +371,17 @@ module lcw_align_apr
       end else if (!cur.over) begin
         state_nxt.beat = cur.beat + 1'b1;
       end
+    end
+
+    // A late start loads the run counters too, which the idle state does not read, so that
+    // the passed tags stay out of their enables
+    run_beat = count_beat && !late_drop;
+    if (late_drop) begin
+      run_end         = 1'b0;
+      passed_push     = 1'b0;
+      state_nxt.mode  = APR_IDLE;
+      state_nxt.over  = 1'b0;
+      state_nxt.quiet = !beat_last;
     end
   end
 
@@ -396,18 +409,24 @@ module lcw_align_apr
     end
   end
 
-  // Reset clears the passed tags, and a flush keeps them
+  // Reset clears the passed tags, and a flush keeps them. A passed tag waits a cycle in the
+  // pending register, so that the port's decision does not enable the whole shift register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      passed_pend_r  <= 1'b0;
       passed_valid_r <= '0;
-    end else if (passed_push) begin
-      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
+    end else begin
+      passed_pend_r <= passed_push;
+      if (passed_pend_r) begin
+        passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (passed_push) begin
-      passed_tag_r <= {passed_tag_r[PASSED_N-2:0], cur.tag};
+    passed_pend_tag_r <= cur.tag;
+    if (passed_pend_r) begin
+      passed_tag_r <= {passed_tag_r[PASSED_N-2:0], passed_pend_tag_r};
     end
   end
 
@@ -534,18 +553,20 @@ module lcw_align_apr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       consume && beat_start |-> tag_hit_head || run_first || late_drop);
 
-  // A late start is a passed tag that no queued or entering job has, and raises the start
-  // error with its own tag
+  // A late start is a passed tag that no queued or entering job has. It raises the start
+  // error with its own tag, passes no job and leaves a silent drop unless it has TLAST.
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       late_drop |-> late_start && !tag_hit && !queue_empty && !i_job_alloc);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       late_drop |-> err_nxt == (ERR_N'(1) << ERR_APR_START) &&
       o_err_tag == beat_user[APR_USER_TAG+:TAG_W]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      late_drop |-> !passed_push && state_nxt.mode == APR_IDLE && state_nxt.quiet == !beat_last);
 
   // Passed tags fill from the newest entry, reset clears them and a flush passes no job
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (passed_valid_r & (passed_valid_r + 1'b1)) == '0);
-  assert property (@(posedge i_clk) !i_rst_n |=> passed_valid_r == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> passed_valid_r == '0 && !passed_pend_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !passed_push);
 `endif
 
