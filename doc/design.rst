@@ -481,15 +481,21 @@ that is committed meanwhile.
 
 We keep the tags of the last twelve jobs that the input has passed in a shift
 register, newest first, with a valid bit per entry. A tag enters when a job's
-first beat is taken, when a start skips the job and when a run ends it. A
-start that names no queued prior job raises APR_START once no job is being
-committed, because a queued tag wins over a passed one. When its tag is a
-passed one it is a late start. It is dropped, the error carries its own tag,
-and a silent drop follows unless it has TLAST. Any other such start begins a
-run, and the error carries the oldest queued job's tag. Reset clears the valid
-bits, and a flush keeps them. For example, when a run with TLAST on the fourth
-beat has ended a four-beat job with tag 0x40, the job's own start then raises
-APR_START with tag 0x40, and its beats are dropped through its TLAST.
+first beat is taken, when a start skips the job and when a run ends it. A start
+that names no queued prior job raises APR_START once no job is being committed,
+because a queued tag wins over a passed one. When its tag is a passed one it is
+a late start. It is dropped, the error carries its own tag, and a silent drop
+follows unless it has TLAST. Any other such start begins a run, and the error
+carries the oldest queued job's tag. Reset clears the valid bits, and a flush
+keeps them. For example, when a run with TLAST on the fourth beat has ended a
+four-beat job with tag 0x40, the job's own start then raises APR_START with tag
+0x40, and its beats are dropped through its TLAST.
+
+A passed tag waits one cycle in a pending register before it is shifted in, so
+that the decision on the port does not enable all twelve entries. The compare
+includes the pending tag and leaves out the oldest entry while one is pending.
+A late start also loads the run counters, which ``APR_IDLE`` does not read, to
+keep the compare out of their enables.
 
 The silent drop is the ``quiet`` bit, and it is only set in ``APR_IDLE``.
 APR_LONG and a late start set it when their beat has no TLAST. TLAST ends it,
