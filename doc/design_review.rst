@@ -682,3 +682,108 @@ prior stream's framing.
        zeroes and flags that group and the rest, bit-exact. No test drops a
        beat inside a job that keeps its TLAST, because the outcome above is
        what the interface allows
+
+Lost and damaged job starts
+---------------------------
+
+Up to release 1.3 an input dropped a beat without a start, and a start that
+named no queued job, until a later job's start skipped the job. When no such
+start came, the block waited for a flush. Its replacement frames those beats
+as a run against the oldest queued job (``interface.rst``, Jobs and framing),
+and it had the same review from the requirements and the interface. L1 is
+the case that showed the fault, and L2 to L7 came from working the first
+version of the run rules through lost starts, damaged tags, stray beats,
+leftover beats, resets and flushes on the three inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - From reset, job 0 (4 REs, priors) and jobs 1 to 11 (no priors) hold
+       every context, and job 12 (priors) waits in the shadow. Job 0's four
+       prior beats come with the start flag clear, or with tag 250. The prior
+       input drops them and waits for a start, job 0's RE 0 waits for its
+       priors, jobs 1 to 11 wait behind it, and job 12 can't leave the
+       shadow, so its start never comes. STATUS reads 0xC5 with no LLR beat
+       out until a flush. The RX and channel inputs fail the same way.
+     - High
+     - The beats are a run against the oldest queued job. A run whose end
+       mark completes that job's length ends the job as a skip does, with
+       the start error: a fill RE on the RX input, zero groups on the
+       channel and prior inputs.
+     - ``top_lost_apr_full``, ``top_lost_apr_full_tag``,
+       ``top_lost_apr_free``, ``top_lost_apr_free_q1024``,
+       ``top_lost_rx_full``, ``top_lost_rx_full_a8`` and
+       ``top_lost_ch_full``, each from reset and behind a clean job
+       (``_behind``), bit-exact. Each fails on the 1.3 RTL
+   * - L2
+     - A 12-RE job whose RX TLAST comes spuriously on RE 3, then a 4-RE job.
+       REs 4 to 11 have no start. With a run that ends a job as soon as it
+       reaches the job's length, they end the 4-RE job at RE 7, and its own
+       start is then dropped. The tail behind an early end flag, the data of
+       a refused commit and a job sent twice do the same.
+     - High
+     - A run ends a job only when its end mark is the beat that completes
+       the length. Any other run is dropped through its end mark.
+     - ``top_run_past_length``, ``top_silent_long``,
+       ``top_apr_silent_long``, ``top_silent_end_missing``
+   * - L3
+     - Jobs J1 to J9 of 4 REs queued, and J1's start tag damaged to J3's.
+       J1 and J2 are skipped and J3 takes J1's beats. J2's own start then
+       names no queued job and begins a run that ends J4, J3's ends J5, and
+       so on, with one remembered tag covering only the last job a run ended.
+     - High
+     - Each input keeps the tags of the last twelve jobs it has passed, and
+       a start with one of them that no queued job has is a late start,
+       dropped with a silent drop behind it. A flush keeps the tags.
+     - ``top_run_late_start``, ``top_apr_run_late_start``
+   * - L4
+     - A reset or a flush in mid-job, with the source still sending the cut
+       job's beats and the next job committed at once. With no silent drop
+       the leftover beats are a run against the new job.
+     - High
+     - A flush that finds partial input starts a silent drop, which ends at
+       the end mark or a start, and a run only ends a job on an exact match
+       (L2). After a reset there is no silent drop, so that the first job's
+       lost start is caught, and leftover beats at most raise the start
+       error unless they frame exactly as the new job.
+     - ``top_flush_cut_commit``, ``top_flush_lost_start``, and the reset
+       and flush scenarios of ``make test``
+   * - L5
+     - A job with RX_LONG and no TLAST at all, then the last job with its
+       start lost. The silent drop behind RX_LONG takes the last job's beats
+       through its TLAST and forms no run, so that job waits with only
+       RX_LONG raised.
+     - Medium
+     - Open. Two faults on one input. A silent drop that framed a queued job
+       exactly would also end it, but it would then end the next job
+       whenever a long job's extra beats happen to match its length. Listed
+       in the README's known issues.
+     - ``top_run_after_long`` covers the single fault: a lost start behind
+       a long job whose extra beats end at TLAST
+   * - L6
+     - The last job's first channel packet loses its TLAST. Its second
+       packet's beats are dropped as the first packet's extra beats, end
+       mark included, and the job waits for a group that never comes. This
+       rule is older than the runs.
+     - High
+     - Open. The channel input would have to close a packet at its length
+       and stop dropping extra beats at a beat with the end flag while the
+       job's last group is due. Listed in the README's known issues.
+     - No test
+   * - L7
+     - Every job with tag 0, and a spurious TLAST in a job whose tail frames
+       exactly as the next job. The next job is ended, and each later job's
+       start then matches the job after it, so every job takes the beats of
+       the one before.
+     - Medium
+     - The checks can tell jobs apart only by tag. The interface states that
+       with repeated tags a lost or damaged start can give one job the beats
+       of another.
+     - No test
