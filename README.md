@@ -96,7 +96,11 @@ target, because the search below the top still slices by distance alone
   label bits follow their priors, so a sibling bit's prior cannot decide a
   bit's counter-hypothesis.
 - Twelve job contexts, framing by count, and recovery from malformed, short and
-  long jobs on all three inputs without hanging.
+  long jobs on all three inputs. A job whose start beat is lost or whose tag is
+  damaged ends from its own beats: they form a run against the oldest queued
+  job, and a run whose end mark completes that job's length ends it with a fill
+  RE or zero groups and the input's start error (`doc/interface.rst`, Jobs and
+  framing).
 - Software flush, and per-entry tags in the 64-entry output buffer.
 - Clock gating of every candidate lane, re-detection lane, flip path, idle
   search stage, the lower stages' shared products, and the antenna rows 2 and 3
@@ -497,10 +501,31 @@ is laid out only by `make pnr-block` (see the known issues).
   modulations that explains every gate of such an RE.
 - When both input streams start together, the first job loses one slot because
   no record is loaded ahead yet. The rate is 3.000 from then on.
-- If every job context holds a job whose start beats were lost, no further job
-  can be committed until software flushes (stated in `doc/interface.rst`). The
-  block keeps answering on every port and raises RX_START or CH_START, so this
-  is a stall that the documented recovery ends, not a hang.
+- A job whose start is lost and whose end mark is also wrong (a TLAST or end
+  flag missing or early) frames no run exactly, so it waits for a later job's
+  start, which skips it, or for a flush. So does the last job when its start
+  is lost behind a job that ended with RX_LONG, APR_LONG or CH_END_MISSING and
+  whose extra beats never reach an end mark, because the silent drop takes its
+  beats (design review L5). Both take two faults on one input.
+- Leftover beats that frame exactly as the oldest queued job, such as the rest
+  of a job behind a spurious TLAST whose length matches the next job's, end
+  that job with the start error, and its own start is then a late start. After
+  a reset in mid-traffic, leftover beats that meet an already committed job
+  raise the start error even when they end no job, because a reset starts no
+  silent drop.
+- When a channel packet loses its TLAST, the channel input drops the next
+  packet as its extra beats, end flag included. If that packet was the job's
+  last and no later job's start follows, the job waits for a group that never
+  comes (design review L6). The rule is older than the runs, no test covers
+  it, and it is not mended.
+- The start checks tell jobs apart only by their tags. With repeated tags a lost
+  or damaged start can give one job the beats of another (design review L7).
+- The prior input keeps a job queued until it has passed that job's beats,
+  also after the job's context is freed. Its queue holds 16 jobs, so a prior
+  stream that falls 14 or more jobs with priors behind the RX stream, for
+  example behind jobs that runs ended on the RX input, overflows it (an
+  assertion fires at 14, and 20 such jobs hang). The interface does not bound
+  the lag.
 - Seven mutant rows had left the table in earlier releases because their
   lines were gone (m14 in 1.0, m02, m22, m26 and m30 in 1.1, m38 and m28 in
   1.2). Their faults are back as rows m54 to m60, on the lines that now do the
