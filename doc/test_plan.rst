@@ -1509,6 +1509,14 @@ those jobs, and each is killed by the test of the row it brings back.
        reads a context through ``ctx_desc`` or adds assertions, which leaves
        only two lines that an operator can change, so the datapath pool got
        two rows
+   * - 1.3
+     - m66 to m71
+     - Three rows per pool over the lines of the prior input
+   * - After 1.3
+     - m72 to m77
+     - Six control rows over the lines of the run and late-start change.
+       That change touched only the aligner's three receivers, so the
+       datapath pool had no line to draw from
 
 The table below lists every row whose fault text or test changed and every row
 that left and came back. Rows that only moved to another line number are not
@@ -1570,16 +1578,52 @@ listed.
        ``sat_add``. Back as m58, which puts the plain difference of the two
        PEDs in place of the saturating sum
      - Left 1.2, back 1.2
+   * - m06
+     - The raise flag of ``lcw_align_rx`` and its default went when a beat
+       without a start became a run's beat. The flag's job passed to
+       ``run_first``, the start error of a run's first beat, which is a
+       continuous assignment and has no default. The row now sets
+       ``run_first`` to 1 outside a run's beats, as the default of 1 did to
+       the raise flag. The slot decision reads ``run_first`` too, for a run
+       that completes its job, so the fault is live. ``top_r1_qpsk`` kills it
+       with RX_START on a clean job, and it is no longer equivalent
+     - After 1.3
+   * - m12
+     - The raise condition of a beat taken while a start is expected became
+       ``run_beat`` of ``lcw_align_rx``, which tells a run's beat from a
+       silently dropped one. The row inverts its quiet term as before
+     - After 1.3
+   * - m31
+     - The channel receiver no longer takes a beat behind an early end flag
+       in its zero-group state. The beat now waits there and is judged on
+       the idle line for beats without a start, which is m08's line, so m31
+       inverts that line's start term
+     - After 1.3
+   * - m32
+     - The raise condition in the same branch became the choice between a
+       silent drop and a run on the idle line (``queue_empty ||
+       state_r.quiet``), its negation. The old fault turned the raise
+       condition's ``&&`` into ``||``, so the row now turns this ``||`` into
+       ``&&``
+     - After 1.3
+   * - m44
+     - ``fill`` of ``lcw_align_rx`` gained a fourth term, the end of a run
+       that completes its job (``run_done``). The row still turns the first
+       ``||`` into ``&&``
+     - After 1.3
 
-The waiver column changed as proofs were made. Rows m06, m19 and m25 have been
-equivalent since 1.0, proved by eqy until 1.2 and since then by the equivalence
-checker on a netlist. Row m43 was recorded as equivalent by eqy in 1.2 and set
-back to open in the same release, because a bounded check of eqy's
+The waiver column changed as proofs were made. Rows m19 and m25 have been
+equivalent since 1.0, and so was m06 until the run and late-start change took
+its line away. They were proved by eqy until 1.2 and since then by the
+equivalence checker on a netlist. Row m43 was recorded as equivalent by eqy in
+1.2 and set back to open in the same release, because a bounded check of eqy's
 partition of its register failed one cycle after a reset, and the equivalence
 checker found ``o_adm_y`` of ``lcw_align_rx`` changed, until its own miter
 proved it at the block's ports. Row m50 stayed open while the equivalence
 checker gave no answer over ``lcw_top``, after 19 minutes in its default mode
-and twice at a 25-minute budget, until its own miter closed it. Rows m05 and
+and twice at a 25-minute budget, until its own miter closed it. It is open
+again since its line moved to the package's ``dist_sat``, which that miter does
+not cover yet. Rows m05 and
 m21 were waived on argument from 1.0 until their miters proved them in 1.2, so
 no row is waived now. m04 was open or killed in turn until its miter proved it.
 
@@ -1654,6 +1698,89 @@ The five new rows and the tests that kill them are listed below.
        with its words in the wrong places
      - ``qr``
      - Padding bits of a record read back from the store, which must be zero
+
+The run and late-start change rewrote the framing of the aligner's three
+receivers to the interface's new rules for lost starts (Jobs and framing).
+Five rows on them changed their text, as listed above, and 13 only moved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Rows
+     - File
+     - Lines
+   * - m03, m07, m43, m61, m62
+     - ``lcw_align_rx.sv``
+     - 234 to 262, 361 to 440, 358 to 437, 247 to 301, 246 to 300
+   * - m04, m08, m13, m15, m42
+     - ``lcw_align_ch.sv``
+     - 259 to 313, 271 to 325, 422 to 541, 173 to 231, 377 to 496
+   * - m66, m67, m68
+     - ``lcw_align_apr.sv``
+     - 356 to 481, 222 to 273, 161 to 193
+
+Every row on the three receivers ran again on the new RTL against its own
+test, and the miters of m04 and m43 proved their rows again. Both miters now
+hold the receivers' new registers equal in the two copies, from power-up and
+in their same-registers assertions. For m04 these are the channel receiver's
+twelve passed tags and their valid bits. Without them the induction step fails
+on ``a_same_state``, because the late-start search reads the tags. For m43
+they are the RX receiver's passed tags, their valid bits, the pending
+passed-tag bit, the late-start bit and the beat tag behind it. Without them
+the base case fails at step 1, because the late-start bit picks the error tag.
+The run and framing bits that the change added to each receiver's state
+register are already covered, since the miters compare that register whole.
+``make mutants UNITS=align`` then gave 22 of the 24 aligner rows killed and
+m04 and m43 proved equivalent.
+
+The six new rows and the tests that kill them are listed below. ``run_first``
+of ``lcw_align_apr`` is read only by the receiver's assertions, so m74 is seen
+there alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 20 26
+
+   * - Row
+     - Fault
+     - Test
+     - First failure
+   * - m72
+     - ``lcw_align_rx``: the test of a run's count inverted, so the count
+       holds while it is above zero and wraps once it is zero
+     - ``top_lost_rx_full``
+     - The receiver's assertion that a run never counts past its job's
+       length
+   * - m73
+     - ``lcw_align_apr``: a late start leaves a silent drop only when it
+       carries TLAST, the opposite of the rule
+     - ``top_apr_run_late_start``
+     - The receiver's assertion on a late start's silent drop
+   * - m74
+     - ``lcw_align_apr``: the default of ``run_first`` set, so every cycle
+       claims a run's first beat
+     - ``top_lost_apr_free``
+     - The receiver's assertion that a run's first beat raises APR_START
+       alone
+   * - m75
+     - ``lcw_align_apr``: the tag hit taken as the AND of the queue entries'
+       matches, so the start of a queued job is taken as a start of no
+       queued job and begins a run
+     - ``top_apr_err_tag``
+     - The gating monitor finds the prior penalty gates of RE 0 closed,
+       because the job's priors were replaced by zeros
+   * - m76
+     - ``lcw_align_apr``: the test for a start that ends a run joined by
+       ``||``, so a start on an idle input is left in the hold register and
+       never judged
+     - ``top_lost_apr_free``
+     - The testbench's watchdog
+   * - m77
+     - ``lcw_align_rx``: a run's count counts up in place of down
+     - ``top_lost_rx_full``
+     - The receiver's assertion that a run never counts past its job's
+       length
 
 Formal proofs
 -------------
