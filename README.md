@@ -24,7 +24,9 @@ values of every mode within the accuracy and BER targets. Jobs without priors
 never wait on the new input, so an integration of 1.2 that ties its TVALID low
 keeps working, and so does 1.2 software, which never sets the new DESC_CFG bit.
 The job contexts grew from eight to twelve after release 1.2, so back-to-back
-jobs of 12 REs run at one RE every three cycles at every antenna count.
+jobs of 12 REs run at one RE every three cycles at every antenna count. After
+release 1.3 a job whose start beat is lost or damaged ends from its own beats
+on each input, where it used to wait for a later job's start (Features).
 
 One target of the release is missed, and the known issues at the end list it
 with what the runs did not show: the a posteriori BER of 4x4 16-QAM with priors
@@ -167,23 +169,22 @@ three cores each.
 
 ## Measured results
 
-The figures of release 1.3 come from runs on its RTL, each named below with
-the make target that measured it. `make ber` and `make accuracy` ran on the
-model alone (the RTL matches the model bit for bit on every top-level case).
-`make pnr` laid out every unit of the release (Layout). `make synth` of the
-whole block, `make boundary`, `make netlist-test`, `make netlist-reset` and
-`make regress` were not run on the 1.3 RTL, so the figures of those rows are
-still those of the twelve-context RTL of release 1.2 and say so. `make
-pnr-block` was not run for 1.3. `.ci/run` ran with an empty HOME in a fresh
-clone of 92fce69: lint, 590 test runs, elab and coverage passed, and its
-formal step then stopped on an I/O error when the machine's disk filled
-during layouts beside it. `make formal mutants` ran again in the same clone
-and passed, with the mutants at 64 rows, 56 killed, 7 proved equivalent and
-m50 open. Later commits change the documentation and the mutant table, and
-one moves the count of a job's LLRs from the prior receiver into the package,
-where `job_beats` shares it. The equivalence checker proved `lcw_align` and
-`lcw_ctrl` of that commit equal to their RTL before it
-(`tools/mutant_equiv.sh`), so their layouts stand for it.
+The figures come from runs on the RTL of release 1.3, each named below with
+the make target that measured it. After 1.3 the input aligner's framing of
+lost and damaged job starts changed (`doc/interface.rst`, Jobs and framing),
+and only the aligner's RTL changed with it. On that RTL `make test`, `make
+synth` of the whole block, `make netlist-test`, `make netlist-reset`, `make
+boundary`, `make regress` and `make pnr JOB=lcw_align` ran, and the rows of
+those targets give their figures. The other units' layouts and `make ber` and
+`make accuracy`, which ran on the model alone (the RTL matches the model bit
+for bit on every top-level case), are from the 1.3 RTL. `make pnr-block` was
+not run for 1.3. `.ci/run` ran with an empty HOME in a fresh clone of the framing
+change (c2dd905) merged with a revision of the aligner's formal harness that
+models runs: lint, 661 of 661 test runs, elab and coverage passed, and the formal step
+failed on that revision (an assertion of the harness in simulation, and the
+proof at step 8), which is therefore not in the tree. `make formal mutants`
+then ran in a fresh clone of c2dd905, which keeps the aligner harness of
+release 1.3 (Formal and mutant rows).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -198,7 +199,7 @@ where `job_beats` shares it. The equivalence checker proved `lcw_align` and
 | Admission rate, jobs with and without priors back to back, every mode | 3 cycles per RE | 3.000 | `make test` (`top_apr_jobs`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
-| Latency, handshake to last LLR beat, every RE and mode, at every antenna count, with and without priors | identical, at most 160 | 137 in all 163 runs that measure it | `make test` |
+| Latency, handshake to last LLR beat, every RE and mode, at every antenna count, with and without priors | identical, at most 160 | 137 in all 182 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
 | Output credits when refused beats keep pace with the free beat cycles (TREADY high one cycle in three) | every beat bit-exact with its tags | pass, all 64 credits taken | `make test` (`top_lag_fill`) |
 | Channel-group latency at the ports | at most 200 | 110 at two and four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`, `top_qr_x2`) |
@@ -217,19 +218,19 @@ where `job_beats` shares it. The equivalence checker proved `lcw_align` and
 | Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45% on every prior mix, and 1.16% on the 12 dB mix of A1 | `make accuracy` |
 | Top-level and unit tests | all pass | 590 of 590 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs and priors on about 40% | 20,000 | 24,615 REs and 13,637 prior beats, bit-exact | `make test` (`top_random_*`) |
-| Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact, on the twelve-context RTL of 1.2, not run on 1.3 | `make regress` |
+| Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule, prior gates included | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
-| Line and branch coverage of the RTL | 90% | 98.4% and 98.2%, 364 of 364 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.3% and 98.1%, 364 of 364 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
-| Mutants (64 one-line faults: 57 drawn, six of them over lines of release 1.3, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 56 killed, 7 proved equivalent (m04, m05, m21 and m43 by miters of their own, m06, m19 and m25 by the equivalence checker), none waived, m50 open (known issues) | `make mutants` |
-| Outputs between units straight from a register | every unit | 12 of 12 jobs on the twelve-context RTL of 1.2, not run on 1.3 | `make boundary` |
-| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-test` |
-| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known on the twelve-context RTL of 1.2, not run on 1.3 | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | not run on 1.3. +61.0 ps on the twelve-context RTL of 1.2 | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | not run on 1.3. -258.9 ps on the twelve-context RTL of 1.2 | `make synth` |
+| Mutants (70 one-line faults: 63 drawn, six of them over lines of release 1.3 and six over the lines of the framing change after it, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 63 killed, 6 proved equivalent (m04, m05, m21 and m43 by miters of their own, m19 and m25 by the equivalence checker), none waived, m50 open (known issues). m06 lost its line to the runs and follows its fault to the RX receiver's run flag, where `top_r1_qpsk` kills it | `make mutants` |
+| Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues) | `make boundary` |
+| Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact | `make netlist-test` |
+| Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known | `make netlist-reset` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +1.0 ps (1,806,259 cells, 265,563 um2) | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -332.9 ps, inside units (below) | `make synth` |
 | Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 10 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps (known issues, table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
@@ -240,24 +241,23 @@ budget of 110 cycles at eight antennas by the two extra channel beats.
 
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, or runs from a block
-input into the aligner, and that unit's layout meets setup there, on the
-twelve-context RTL: the counter-hypothesis unit's redetection banks (-258.9 ps
-in the netlist, +87.3 ps in the `lcw_chyp` layout), the aligner's
-RX side from the RX stream's inputs (-207.4 and -119.7, +160.3 in
-`lcw_align`), the QR unit's projection rows and pivot (-206.0 and -148.5,
-+114.1 in `lcw_qr`), the LLR unit's x1 minimum trees and combining
-path (-180.0 and -92.5, +107.4 in `lcw_llr`), the rotation unit's banks
-(-69.8, +245.4 in `lcw_rot`) and a lower stage's lane pipeline (-58.3,
-+304.0 in `lcw_lower:STAGE=3`). No path crosses from one unit into
-another.
+input into the aligner: the aligner's RX and prior receivers from the stream
+inputs (-332.9 and -293.9 ps in the netlist, +135.1 ps in the `lcw_align`
+layout), the LLR unit's combining path and its scaler (-272.2 and -242.6,
++129.4 in `lcw_llr`), a lower stage's lane pipeline (-265.2, +297.5 in
+`lcw_lower:STAGE=1`), the counter-hypothesis unit's redetection lanes
+(-218.9), the QR unit's projection rows and pivot (-195.6 and -172.2), the top
+stage (-151.2, +234.4 in `lcw_top`) and the rotation unit's banks (-81.2,
++265.5 in `lcw_rot`). The `lcw_chyp` and `lcw_qr` layouts miss setup at WC on
+other paths (known issues). No path crosses from one unit into another.
 
 ### Area per unit
 
 Each unit as synthesized by the first step of its `make pnr` job on the 1.3
-RTL, at the slow corner, against the synthesis of release 1.2 by `make
+RTL (the aligner on the framing change after it), at the slow corner, against the synthesis of release 1.2 by `make
 boundary` (the RTL of bdfd3f3 for the eight units of the accuracy change,
 9f42a93 for the register unit, the controller and the aligner, 1.1 for the
-packer). `make boundary` was not run on 1.3.
+packer).
 
 | Unit | Cells | 1.2 cells | Area (um2) | 1.2 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
@@ -269,19 +269,22 @@ packer). `make boundary` was not run on 1.3.
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 17,531 | 13,268 | +32.1% |
 | `lcw_top` | 89,114 | 60,453 | 12,988 | 8,921 | +45.6% |
 | `lcw_rot` | 94,712 | 77,840 | 13,963 | 11,625 | +20.1% |
-| `lcw_align` | 21,440 | 12,585 | 3,128 | 1,858 | +68.3% |
+| `lcw_align` | 24,804 | 12,585 | 3,600 | 1,858 | +93.8% |
 | `lcw_pack` | 14,115 | 14,050 | 3,216 | 3,207 | +0.3% |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 2,942 | 2,202 | +33.6% |
 | `lcw_regs` | 3,702 | 3,664 | 504 | 498 | +1.2% |
-| Sum of the units | | | 265,854 | 206,506 | +28.7% |
+| Sum of the units | | | 266,326 | 206,506 | +29.0% |
 
 The lower stages and the counter-hypothesis unit grew by a third. Each lane
 now carries the penalty of its sliced values, and each flip lane scores a
 second value with its own distance, square and penalty (20 more squarers), and
 the prior sideband of 640 bits moves with every RE through each stage on gated
 registers. The top stage grew by 46% for its prior entries, lane penalties and
-sideband, the rotation unit by 20% for the conversion multipliers, and the
-aligner by 68% for its nine-beat prior buffer. The LLR unit grew by 44% for
+sideband, and the rotation unit by 20% for the conversion multipliers. The
+aligner grew by 68% in 1.3 for its nine-beat prior buffer, and by 15% more
+(3,128 to 3,600 um2, `make pnr JOB=lcw_align` on the framing change) for the
+run counts, the tags of the last twelve passed jobs on each input and the
+prior queue's copies of each job's framing. The LLR unit grew by 44% for
 the extrinsic stage of its search path, the penalty tables of its combining
 path and the wider scaler. The controller's growth comes
 from the twelve contexts, which release 1.2 did not have.
@@ -331,8 +334,10 @@ unit was laid out again on 92fce69, with the flush off its ready's data path,
 and gave the same cells and the same slacks. The register unit's VERSION
 constant changed after its layout and was not laid out again. The
 counter-hypothesis unit's prior line was changed after its layout missed setup,
-and its second layout stopped when the disk filled. The 1.2 columns give each
-job's cells and setup slack at WC in the release 1.2 sign-off runs.
+and its second layout stopped when the disk filled. The aligner was laid out
+again on the framing change after 1.3, with `make pnr JOB=lcw_align` on
+commit 36fe634, and its row gives that run. The 1.2 columns give each job's
+cells and setup slack at WC in the release 1.2 sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | ---: |
@@ -344,7 +349,7 @@ job's cells and setup slack at WC in the release 1.2 sign-off runs.
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
 | `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 438 | 3,816 | 251.2 |
 | `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 535 | 3,637 | 264.6 |
-| `lcw_align` | 21,440 | 12,585 | 84.5 | 47.0 | 310.9 | 19.3 | 0 | pass | 141 | 1,137 | 174.8 |
+| `lcw_align` | 24,804 | 12,585 | 135.1 | 47.1 | 327.5 | 18.4 | 0 | pass | 72 | 1,370 | 174.8 |
 | `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 102 | 881 | 104.7 |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 69 | 603 | 463.1 |
 | `lcw_regs` | 3,702 | 3,664 | 297.3 | 65.3 | 403.8 | 22.6 | 0 | pass | 59 | 398 | 285.6 |
@@ -403,8 +408,14 @@ is laid out only by `make pnr-block` (see the known issues).
   flush off the ready's data path, gave the same netlist and the same
   -10.2 ps, so after two attempts its best figure is -10.2 ps. The path is an
   input port through a chain of hold buffers, and its fix is open.
-- `make synth` of the whole block, `make boundary`, `make netlist-test`,
-  `make netlist-reset` and `make regress` were not run on the 1.3 RTL.
+- `make boundary` fails 6 of its 12 jobs. In `lcw_rot`, `lcw_top`, the three
+  `lcw_lower` jobs and `lcw_chyp`, the 640 bits of the prior sideband output
+  (`o_apr`) leave through a NOR2 after the register, which forces the prior
+  penalties of a job without priors to zero. Release 1.3 added that logic and
+  `make boundary` was not run on it before. The units' layouts time those
+  paths inside each unit, and the paths between units are not laid out
+  (`make pnr-block`). Not mended, because those units are outside the framing
+  change.
 - The prior stream has no mark between groups. A beat lost inside a job that
   keeps its TLAST shifts every later group of the job by one beat, and those
   REs are detected with the wrong priors and no error flag, until TLAST comes
@@ -446,10 +457,10 @@ is laid out only by `make pnr-block` (see the known issues).
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
   timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
-- On the twelve-context RTL of 1.2 (not run on 1.3), the whole-block synthesis met the clock by 61.0 ps at the layout
-  estimate. The counter-hypothesis unit's redetection lanes are the worst
-  path of the netlist's own timing (-258.9 ps), and its layout of that RTL met
-  setup by 87.3 ps.
+- The whole-block synthesis meets the clock by 1.0 ps at the layout estimate
+  (`make synth`). Its worst paths in the netlist's own timing run from the RX
+  and prior stream inputs into the aligner (-332.9 and -293.9 ps), and the
+  aligner's layout meets setup by 135.1 ps.
 - `make pnr-block` was not run for 1.1, 1.2, the twelve contexts or 1.3. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
@@ -571,6 +582,12 @@ is laid out only by `make pnr-block` (see the known issues).
   proof proves that no malformed pair is admitted and that RX_HALF comes only
   with the fill that ends a job, and simulation alone checks that a malformed
   RE always ends its job.
+- The aligner's proof and its simulation harness state the properties of
+  release 1.3 (order, pairing, half flags, prior groups, progress of well-framed
+  jobs), which hold on the framing change (`make formal`), but none of the
+  runs, late starts and silent drops. Those are checked by the top-level tests
+  and by the receivers' own assertions. A revision of the harness that models
+  them failed its own checks in `.ci/run` and is not in the tree.
 - The aligner proof assumes that a context is not reused while the channel
   receiver still owes groups of the context's old job, because a group names
   its job only by context.
