@@ -184,7 +184,9 @@ models runs: lint, 661 of 661 test runs, elab and coverage passed, and the forma
 failed on that revision (an assertion of the harness in simulation, and the
 proof at step 8), which is therefore not in the tree. `make formal mutants`
 then ran in a fresh clone of c2dd905, which keeps the aligner harness of
-release 1.3 (Formal and mutant rows).
+release 1.3, and passed in 28 minutes, with every formal task and '70 rows: 63
+killed, 6 equivalent, 1 survived (0 waived, 1 listed as known issues, 0
+unwaived), 0 errors'. Later commits change only the README.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
