@@ -1,12 +1,13 @@
 // Proof harness of the input aligner's framing
 // The assumptions describe the sources, the controller, the QR unit and the rotation unit around
 // lcw_align, with jobs of at most MAX_RES REs in groups of at most MAX_GROUP, at two, four or eight
-// antennas. Jobs are numbered in
-// commit order, and one free record position (i_watch) stands for every record: the REs paired
-// with it must belong to the job and group it was sent for. Every check is a clocked property of
-// one expression, so the proof tool and the simulators read the same text. While i_apr_rules is
-// set, the prior source keeps the framing rules and marks each group with its RE index and job
-// tag, which lets the properties follow every group to its RE.
+// antennas. Jobs are numbered in commit order, and one free record position (i_watch) stands for
+// every record: the REs paired with it must belong to the job and group it was sent for. A
+// reference model of each input's framing follows the beats taken against its queue of jobs, so
+// the properties can name the fills, zero groups and error bits that the rules give. Every check
+// is a clocked property of one expression, so the proof tool and the simulators read the same
+// text. While i_apr_rules is set, the prior source keeps the framing rules and marks each group
+// with its RE index and job tag, which lets the properties follow every group to its RE.
 module lcw_align_formal
   import lcw_pkg::*;
 #(
@@ -16,6 +17,7 @@ module lcw_align_formal
     parameter int unsigned CH_WAIT   = 2 * MAX_JOBS * MAX_RES + 16,
     parameter int unsigned RX_WAIT   = 12,
     parameter int unsigned APR_WAIT  = 8,
+    parameter int unsigned OWED_WAIT = 6,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
     input logic                       i_clk,
@@ -53,6 +55,11 @@ module lcw_align_formal
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
   localparam int unsigned REC_BUFFERS = 3;
   localparam int unsigned Y_DELAY = OFS_ROT - 1;
+  localparam int unsigned RUN_W = $clog2(3 * MAX_RES + 1) + 1;
+  localparam int unsigned EVENT_W = $clog2(CTX_N + 2) + 1;
+  localparam int unsigned CREDIT_BITS = 10;
+  localparam int unsigned LATE_N = 12;
+  localparam int CREDIT_MAX = 200;
 
   logic                                rx_tready;
   logic                                ch_tready;
@@ -286,23 +293,6 @@ module lcw_align_formal
     return first;
   endfunction
 
-  // A start beat taken for a queued job starts it and drops every job queued before it
-  function automatic logic [CTX_N-1:0] after_start(logic [CTX_N-1:0] queued, logic [CTX_N-1:0] hits,
-                                                   logic [CTX_N-1:0][JOB_ID_W-1:0] jobs);
-    logic [CTX_N-1:0] left;
-    left = queued;
-    for (int c = 0; c < CTX_N; c++) begin
-      if (hits[c]) begin
-        for (int other = 0; other < CTX_N; other++) begin
-          if (!older(jobs[c], jobs[other])) begin
-            left[other] = 1'b0;
-          end
-        end
-      end
-    end
-    return left;
-  endfunction
-
   logic             rx_start;
   logic             ch_start;
   logic [TAG_W-1:0] rx_tag;
@@ -332,39 +322,6 @@ module lcw_align_formal
       job_next_r <= '0;
     end else if (i_alloc_valid) begin
       job_next_r <= job_next_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      active_r     <= '0;
-      rx_queued_r  <= '0;
-      ch_queued_r  <= '0;
-      apr_queued_r <= '0;
-      ended_r      <= '0;
-    end else begin
-      if (rx_take && rx_start) begin
-        rx_queued_r <= after_start(rx_queued_r, rx_hits, job_r);
-      end
-      if (ch_take && ch_start) begin
-        ch_queued_r <= after_start(ch_queued_r, ch_hits, job_r);
-      end
-      if (apr_take && apr_start) begin
-        apr_queued_r <= after_start(apr_queued_r, apr_hits, job_r);
-      end
-      if (adm.valid && adm.job_last) begin
-        ended_r[adm.ctx] <= 1'b1;
-      end
-      if (i_retire) begin
-        active_r[i_retire_ctx] <= 1'b0;
-      end
-      if (i_alloc_valid) begin
-        active_r[i_alloc_ctx]     <= 1'b1;
-        rx_queued_r[i_alloc_ctx]  <= 1'b1;
-        ch_queued_r[i_alloc_ctx]  <= 1'b1;
-        apr_queued_r[i_alloc_ctx] <= ctx_view[i_alloc_ctx].apr;
-        ended_r[i_alloc_ctx]      <= 1'b0;
-      end
     end
   end
 
@@ -532,22 +489,6 @@ module lcw_align_formal
       REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) != '0 &&
       REC_PTR_W'(loaded_r - first_rec_r[rx_head_ctx]) <= REC_PTR_W'(REC_N) && i_credit_ok == '1;
 
-  always_ff @(posedge i_clk) begin
-    if (clear || !i_ch_tvalid || !ch_start || ch_hits == '0 || ch_take) begin
-      ch_wait_r <= '0;
-    end else if (i_grp_ready && ch_wait_r != '1) begin
-      ch_wait_r <= ch_wait_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear || !i_rx_tvalid || !rx_start || (rx_hits & rx_head) == '0 || rx_take) begin
-      rx_wait_r <= '0;
-    end else if (rx_ready_to_start && rx_wait_r != '1) begin
-      rx_wait_r <= rx_wait_r + 1'b1;
-    end
-  end
-
   // Stream beats, for the hold rules
   logic                  rx_stall_r;
   logic                  ch_stall_r;
@@ -643,6 +584,1233 @@ module lcw_align_formal
     y_expect_r <= {y_expect_r[Y_DELAY-2:0], y_expect};
   end
 
+  // Framing references. Each input's model judges a beat in the cycle it is taken, or a start
+  // held while its queue was empty in the first cycle a job is queued. A model that meets a case
+  // the rules leave to the implementation's timing marks itself lost, which turns its checks off
+  // until the next flush, and its error checks until the next reset. After a flush a model may be
+  // unsure whether its input is in a silent drop, and it becomes sure again at the next start or
+  // end mark.
+  typedef enum logic [1:0] {
+    FRAME_EXPECT,
+    FRAME_JOB,
+    FRAME_RUN,
+    FRAME_DROP
+  } frame_e;
+
+  // Tags of the last jobs an input passed, newest first
+  typedef struct packed {
+    logic [LATE_N-1:0][TAG_W-1:0] tags;
+    logic [LATE_N-1:0]            valid;
+    logic [LATE_N-1:0]            known;
+  } passed_t;
+
+  // Lowest context of a mask, and the queued jobs older than a context's
+  function automatic logic [CTX_W-1:0] first_index(logic [CTX_N-1:0] mask);
+    logic [CTX_W-1:0] index;
+    index = '0;
+    for (int c = CTX_N - 1; c >= 0; c--) begin
+      if (mask[c]) begin
+        index = CTX_W'(c);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CTX_N-1:0] older_queued(
+      logic [CTX_N-1:0] queued, logic [CTX_N-1:0][JOB_ID_W-1:0] jobs, logic [CTX_W-1:0] ctx);
+    logic [CTX_N-1:0] ahead;
+    for (int c = 0; c < CTX_N; c++) begin
+      ahead[c] = queued[c] && older(jobs[c], jobs[ctx]);
+    end
+    return ahead;
+  endfunction
+
+  // Jobs leave a queue oldest first, so the jobs a beat passes go in ahead of the list in commit
+  // order. Entries that a lost model passes are not known.
+  function automatic passed_t pass_jobs(passed_t list, logic [CTX_N-1:0] passed,
+                                        logic [CTX_N-1:0][JOB_ID_W-1:0] jobs,
+                                        ctx_view_t [CTX_N-1:0] view, logic known);
+    passed_t result;
+    int unsigned count;
+    int unsigned newer;
+    count = $countones(passed);
+    for (int i = 0; i < LATE_N; i++) begin
+      if (i >= count) begin
+        result.tags[i]  = list.tags[i-count];
+        result.valid[i] = list.valid[i-count];
+        result.known[i] = list.known[i-count];
+      end else begin
+        result.tags[i]  = '0;
+        result.valid[i] = 1'b0;
+        result.known[i] = known;
+      end
+    end
+    for (int c = 0; c < CTX_N; c++) begin
+      if (passed[c]) begin
+        newer = 0;
+        for (int other = 0; other < CTX_N; other++) begin
+          if (passed[other] && older(jobs[c], jobs[other])) begin
+            newer++;
+          end
+        end
+        if (newer < LATE_N) begin
+          result.tags[newer]  = view[c].tag;
+          result.valid[newer] = 1'b1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // A tag found among the known entries was passed. One not found there is unknown while any
+  // entry is unknown.
+  function automatic logic is_passed(passed_t list, logic [TAG_W-1:0] tag);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < LATE_N; i++) begin
+      if (list.known[i] && list.valid[i] && list.tags[i] == tag) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic passed_t forget_passed(passed_t list);
+    passed_t result;
+    result = list;
+    result.known = '0;
+    return result;
+  endfunction
+
+  // RX input
+  frame_e                rx_frame_r;
+  logic                  rx_unsure_r;
+  logic                  rx_lost_r;
+  logic                  rx_checked_r;
+  logic    [  CTX_W-1:0] rx_job_ctx_r;
+  logic    [COUNT_W-1:0] rx_job_re_r;
+  logic                  rx_job_half_r;
+  logic    [  RUN_W-1:0] rx_run_r;
+  passed_t               rx_passed_r;
+  logic                  rx_passed_unknown;
+  logic                  rx_pend_r;
+  logic    [  TAG_W-1:0] rx_pend_tag_r;
+  logic                  rx_pend_last_r;
+  logic                  rx_held_r;
+  logic                  rx_held_start_r;
+  logic    [  TAG_W-1:0] rx_held_tag_r;
+  logic    [  CTX_N-1:0] rx_fill_due_r;
+  logic    [  CTX_N-1:0] rx_run_ended_r;
+
+  logic                  rx_pend_judge;
+  logic                  rx_judge;
+  logic                  rx_beat_valid;
+  logic                  rx_beat_start;
+  logic    [  TAG_W-1:0] rx_beat_tag;
+  logic                  rx_beat_half;
+  logic                  rx_beat_last;
+  logic    [  CTX_N-1:0] rx_beat_hits;
+  logic                  rx_beat_passed;
+  logic    [  RUN_W-1:0] rx_head_len;
+
+  frame_e                rx_frame_nxt;
+  logic                  rx_unsure_nxt;
+  logic                  rx_lost_nxt;
+  logic    [  CTX_W-1:0] rx_job_ctx_nxt;
+  logic    [COUNT_W-1:0] rx_job_re_nxt;
+  logic                  rx_job_half_nxt;
+  logic    [  RUN_W-1:0] rx_run_nxt;
+  logic                  rx_pend_nxt;
+  logic    [  CTX_N-1:0] rx_remove;
+  logic    [  CTX_N-1:0] rx_fill_set;
+  logic    [  CTX_N-1:0] rx_run_end_set;
+  logic    [EVENT_W-1:0] rx_ev_start;
+  logic                  rx_ev_short;
+  logic                  rx_ev_long;
+  logic                  rx_ev_cut;
+  logic                  rx_ev_half;
+  logic                  rx_short_run;
+  logic                  rx_late_start;
+  logic                  rx_expect;
+  logic                  rx_in_job;
+  logic                  rx_in_run;
+  logic    [  CTX_W-1:0] rx_work_ctx;
+  logic    [COUNT_W-1:0] rx_work_re;
+  logic                  rx_work_half;
+  logic    [  RUN_W-1:0] rx_work_run;
+  logic    [  CTX_N-1:0] rx_skipped;
+
+  assign rx_pend_judge = rx_pend_r && rx_queued_r != '0;
+  assign rx_judge = rx_take || rx_pend_judge;
+  assign rx_beat_valid = i_rst_n && (rx_pend_judge || i_rx_tvalid);
+  assign rx_beat_start = rx_pend_judge || rx_start;
+  assign rx_beat_tag = rx_pend_judge ? rx_pend_tag_r : rx_tag;
+  assign rx_beat_half = !rx_beat_start && i_rx_tuser[RX_USER_HALF];
+  assign rx_beat_last = rx_pend_judge ? rx_pend_last_r : i_rx_tlast;
+  assign rx_beat_hits = tag_hits(rx_queued_r, rx_beat_tag, ctx_view);
+  assign rx_beat_passed = is_passed(rx_passed_r, rx_beat_tag);
+  assign rx_passed_unknown = rx_passed_r.known != '1;
+  assign rx_head_len = RUN_W'(ctx_view[rx_head_ctx].re_count) << ctx_view[rx_head_ctx].ant8;
+
+  always_comb begin
+    rx_frame_nxt = rx_frame_r;
+    rx_unsure_nxt = rx_unsure_r;
+    rx_lost_nxt = 1'b0;
+    rx_job_ctx_nxt = rx_job_ctx_r;
+    rx_job_re_nxt = rx_job_re_r;
+    rx_job_half_nxt = rx_job_half_r;
+    rx_run_nxt = rx_run_r;
+    rx_pend_nxt = rx_pend_r && !rx_pend_judge;
+    rx_remove = '0;
+    rx_fill_set = '0;
+    rx_run_end_set = '0;
+    rx_ev_start = '0;
+    rx_ev_short = 1'b0;
+    rx_ev_long = 1'b0;
+    rx_ev_cut = 1'b0;
+    rx_ev_half = 1'b0;
+    rx_short_run = 1'b0;
+    rx_late_start = 1'b0;
+    rx_expect = 1'b0;
+    rx_in_job = 1'b0;
+    rx_in_run = 1'b0;
+    rx_work_ctx = rx_job_ctx_r;
+    rx_work_re = rx_job_re_r;
+    rx_work_half = rx_job_half_r;
+    rx_work_run = rx_run_r == '1 ? rx_run_r : rx_run_r + 1'b1;
+    rx_skipped = '0;
+
+    // Beat in the state it finds
+    case (rx_frame_r)
+      FRAME_JOB: begin
+        if (rx_beat_start) begin
+          rx_ev_cut = 1'b1;
+          rx_fill_set[rx_job_ctx_r] = 1'b1;
+          rx_expect = 1'b1;
+        end else begin
+          rx_in_job = 1'b1;
+        end
+      end
+      FRAME_RUN: begin
+        if (rx_beat_start) begin
+          rx_short_run = 1'b1;
+          rx_expect = 1'b1;
+        end else begin
+          rx_in_run = 1'b1;
+        end
+      end
+      FRAME_DROP: begin
+        if (rx_beat_start) begin
+          rx_expect = 1'b1;
+        end else if (rx_beat_last) begin
+          rx_frame_nxt = FRAME_EXPECT;
+        end
+      end
+      default: rx_expect = 1'b1;
+    endcase
+
+    // Framing table
+    if (rx_expect) begin
+      rx_frame_nxt = FRAME_EXPECT;
+      if (rx_beat_start) begin
+        rx_unsure_nxt = 1'b0;
+        if (rx_queued_r == '0) begin
+          rx_pend_nxt = 1'b1;
+        end else if (rx_beat_hits != '0) begin
+          rx_work_ctx = first_index(rx_beat_hits);
+          rx_skipped = older_queued(rx_queued_r, job_r, rx_work_ctx);
+          rx_ev_start = EVENT_W'($countones(rx_skipped));
+          rx_fill_set = rx_fill_set | rx_skipped;
+          rx_remove = rx_skipped | rx_beat_hits;
+          rx_in_job = 1'b1;
+          rx_work_re = '0;
+          rx_work_half = 1'b0;
+        end else if (!rx_beat_passed && rx_passed_unknown) begin
+          rx_lost_nxt = 1'b1;
+        end else if (rx_beat_passed) begin
+          rx_ev_start   = 1;
+          rx_late_start = 1'b1;
+          rx_frame_nxt  = rx_beat_last ? FRAME_EXPECT : FRAME_DROP;
+        end else begin
+          rx_ev_start = 1;
+          rx_in_run   = 1'b1;
+          rx_work_run = 1;
+        end
+      end else if (rx_queued_r == '0) begin
+        if (rx_beat_last) begin
+          rx_unsure_nxt = 1'b0;
+        end
+      end else if (rx_unsure_r) begin
+        rx_lost_nxt = 1'b1;
+      end else begin
+        rx_ev_start = 1;
+        rx_in_run   = 1'b1;
+        rx_work_run = 1;
+      end
+    end
+
+    // Beat of a job's RE
+    if (rx_in_job) begin
+      rx_frame_nxt = FRAME_JOB;
+      rx_job_ctx_nxt = rx_work_ctx;
+      rx_job_re_nxt = rx_work_re;
+      rx_job_half_nxt = 1'b0;
+      if (ctx_view[rx_work_ctx].ant8 && !rx_work_half) begin
+        if (rx_beat_half || rx_beat_last) begin
+          rx_ev_half = 1'b1;
+          rx_fill_set[rx_work_ctx] = 1'b1;
+          rx_frame_nxt = rx_beat_last ? FRAME_EXPECT : FRAME_DROP;
+        end else begin
+          rx_job_half_nxt = 1'b1;
+        end
+      end else if (ctx_view[rx_work_ctx].ant8 && !rx_beat_half) begin
+        rx_ev_half = 1'b1;
+        rx_fill_set[rx_work_ctx] = 1'b1;
+        rx_frame_nxt = rx_beat_last ? FRAME_EXPECT : FRAME_DROP;
+      end else if (RE_W'(rx_work_re) + 1'b1 == ctx_view[rx_work_ctx].re_count) begin
+        if (rx_beat_last) begin
+          rx_frame_nxt = FRAME_EXPECT;
+        end else begin
+          rx_ev_long   = 1'b1;
+          rx_frame_nxt = FRAME_DROP;
+        end
+      end else if (rx_beat_last) begin
+        rx_ev_short  = 1'b1;
+        rx_frame_nxt = FRAME_EXPECT;
+      end else begin
+        rx_job_re_nxt = rx_work_re + 1'b1;
+      end
+    end
+
+    // Beat of a run, which ends the oldest job only when its TLAST completes that job's length
+    if (rx_in_run) begin
+      rx_frame_nxt = FRAME_EXPECT;
+      if (!rx_beat_last) begin
+        rx_frame_nxt = FRAME_RUN;
+        rx_run_nxt   = rx_work_run;
+      end else if (rx_work_run == rx_head_len) begin
+        rx_fill_set[rx_head_ctx] = 1'b1;
+        rx_remove[rx_head_ctx] = 1'b1;
+        rx_run_end_set[rx_head_ctx] = 1'b1;
+      end else begin
+        rx_short_run = 1'b1;
+      end
+    end
+  end
+
+  // A start beat that names no queued job and whose judgment may come before or after a commit of
+  // its own tag, because the input may judge a beat on the port before it takes it or after it
+  // took it into the hold register, and a beat without a start taken in the cycle of the first
+  // commit, which may or may not see that job queued
+  logic rx_clash;
+
+  assign rx_clash = i_alloc_valid && ((rx_take && rx_expect && !rx_beat_start && rx_queued_r == '0) ||
+      ((rx_take || (i_rx_tvalid && rx_queued_r != '0)) && rx_start &&
+       rx_tag == ctx_view[i_alloc_ctx].tag) ||
+      (rx_held_r && rx_held_start_r && rx_held_tag_r == ctx_view[i_alloc_ctx].tag) ||
+      (rx_pend_r && rx_pend_tag_r == ctx_view[i_alloc_ctx].tag));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_frame_r     <= FRAME_EXPECT;
+      rx_unsure_r    <= 1'b0;
+      rx_lost_r      <= 1'b0;
+      rx_checked_r   <= 1'b1;
+      rx_passed_r    <= '{tags: '0, valid: '0, known: '1};
+      rx_pend_r      <= 1'b0;
+      rx_held_r      <= 1'b0;
+      rx_fill_due_r  <= '0;
+      rx_run_ended_r <= '0;
+    end else if (i_flush) begin
+      // A flush leaves partial input in a silent drop, and keeps the passed tags
+      if (flush_start) begin
+        rx_frame_r <= (!rx_lost_r && (rx_frame_r != FRAME_EXPECT || rx_pend_r)) ? FRAME_DROP :
+            FRAME_EXPECT;
+        rx_unsure_r <= rx_lost_r ||
+            (rx_frame_r == FRAME_EXPECT && !rx_pend_r && (rx_unsure_r || rx_held_r));
+        rx_lost_r <= 1'b0;
+        rx_pend_r <= 1'b0;
+        rx_held_r <= 1'b0;
+      end
+      rx_fill_due_r  <= '0;
+      rx_run_ended_r <= '0;
+    end else begin
+      if (rx_judge) begin
+        rx_frame_r    <= rx_frame_nxt;
+        rx_unsure_r   <= rx_unsure_nxt;
+        rx_job_ctx_r  <= rx_job_ctx_nxt;
+        rx_job_re_r   <= rx_job_re_nxt;
+        rx_job_half_r <= rx_job_half_nxt;
+        rx_run_r      <= rx_run_nxt;
+        rx_passed_r   <= pass_jobs(rx_passed_r, rx_remove, job_r, ctx_view, !rx_lost_r);
+        rx_pend_r     <= rx_pend_nxt;
+        if (!rx_pend_judge) begin
+          rx_pend_tag_r  <= rx_tag;
+          rx_pend_last_r <= i_rx_tlast;
+        end
+      end
+      if ((rx_judge && rx_lost_nxt) || (rx_pend_judge && rx_take) || rx_clash) begin
+        rx_lost_r    <= 1'b1;
+        rx_checked_r <= 1'b0;
+        rx_passed_r  <= forget_passed(rx_passed_r);
+      end
+      if (rx_take) begin
+        rx_held_r       <= !(adm.valid && !adm.fill);
+        rx_held_start_r <= rx_start && rx_beat_hits == '0;
+        rx_held_tag_r   <= rx_tag;
+      end else if (adm.valid && !adm.fill) begin
+        rx_held_r <= 1'b0;
+      end
+      for (int c = 0; c < CTX_N; c++) begin
+        if (i_alloc_valid && i_alloc_ctx == CTX_W'(c)) begin
+          rx_fill_due_r[c]  <= 1'b0;
+          rx_run_ended_r[c] <= 1'b0;
+        end else begin
+          // A fill may come before its cause is taken
+          if (rx_judge && rx_fill_set[c] && !ended_r[c] &&
+              !(adm.valid && adm.job_last && adm.ctx == CTX_W'(c))) begin
+            rx_fill_due_r[c] <= 1'b1;
+          end else if (adm.valid && adm.fill && adm.ctx == CTX_W'(c)) begin
+            rx_fill_due_r[c] <= 1'b0;
+          end
+          if (rx_judge && rx_run_end_set[c]) begin
+            rx_run_ended_r[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Channel input, whose packets end at TLAST or at a start beat
+  typedef struct packed {
+    logic ends;
+    logic drop;
+    logic end_missing;
+    logic end_early;
+    logic [COUNT_W-1:0] next_group;
+  } group_end_t;
+
+  // Outcome of a job's packet: the last group ends the job, an end flag before it ends the job
+  // early, and the rest of a long packet is dropped through its TLAST
+  function automatic group_end_t ch_group_end(ctx_view_t desc, logic [COUNT_W-1:0] group,
+                                              logic end_flag, logic over);
+    group_end_t result;
+    result = '0;
+    result.next_group = group + 1'b1;
+    if (group + 1'b1 == group_count(desc)) begin
+      result.ends = 1'b1;
+      result.end_missing = !end_flag;
+      result.drop = !end_flag || !over;
+    end else if (end_flag) begin
+      result.ends = 1'b1;
+      result.end_early = 1'b1;
+      result.drop = !over;
+    end
+    return result;
+  endfunction
+
+  frame_e                                ch_frame_r;
+  logic                                  ch_unsure_r;
+  logic                                  ch_lost_r;
+  logic                                  ch_checked_r;
+  logic       [  CTX_W-1:0]              ch_job_ctx_r;
+  logic       [COUNT_W-1:0]              ch_job_group_r;
+  logic       [COUNT_W-1:0]              ch_run_r;
+  passed_t                               ch_passed_r;
+  logic                                  ch_passed_unknown;
+  logic                                  ch_in_packet_r;
+  logic                                  ch_packet_end_r;
+  logic                                  ch_packet_unknown_r;
+  logic       [        2:0]              ch_packet_beats_r;
+  logic       [  CTX_N-1:0]              ch_zero_r;
+  logic       [  CTX_N-1:0]              ch_skip_r;
+  logic       [  CTX_N-1:0][COUNT_W-1:0] ch_zero_from_r;
+  logic       [  CTX_N-1:0]              ch_run_ended_r;
+
+  logic                                  ch_first;
+  logic                                  ch_packet_flag;
+  logic                                  ch_end_known;
+  logic                                  ch_end_mark;
+  logic       [        2:0]              ch_beat_number;
+  logic       [  CTX_N-1:0]              ch_head;
+  logic       [  CTX_W-1:0]              ch_head_ctx;
+  logic       [COUNT_W-1:0]              ch_head_len;
+  logic       [        2:0]              ch_need;
+  logic                                  ch_beat_passed;
+
+  frame_e                                ch_frame_nxt;
+  logic                                  ch_unsure_nxt;
+  logic                                  ch_lost_nxt;
+  logic       [  CTX_W-1:0]              ch_job_ctx_nxt;
+  logic       [COUNT_W-1:0]              ch_job_group_nxt;
+  logic       [COUNT_W-1:0]              ch_run_nxt;
+  logic       [  CTX_N-1:0]              ch_remove;
+  logic       [  CTX_N-1:0]              ch_skip_set;
+  logic       [  CTX_N-1:0]              ch_run_end_set;
+  logic                                  ch_early_set;
+  logic       [  CTX_W-1:0]              ch_early_ctx;
+  logic       [COUNT_W-1:0]              ch_early_from;
+  logic       [EVENT_W-1:0]              ch_ev_start;
+  logic                                  ch_ev_short;
+  logic                                  ch_ev_long;
+  logic                                  ch_ev_end_early;
+  logic                                  ch_ev_end_missing;
+  logic                                  ch_allow_short;
+  logic                                  ch_short_run;
+  logic                                  ch_late_start;
+  logic                                  ch_expect;
+  logic                                  ch_in_job;
+  logic                                  ch_in_run;
+  logic       [  CTX_W-1:0]              ch_work_ctx;
+  logic       [COUNT_W-1:0]              ch_work_group;
+  logic       [COUNT_W-1:0]              ch_work_run;
+  logic       [        2:0]              ch_work_need;
+  logic       [  CTX_N-1:0]              ch_skipped;
+  group_end_t                            ch_cut_end;
+  group_end_t                            ch_packet_end;
+
+  assign ch_first = ch_start || !ch_in_packet_r;
+  assign ch_packet_flag = ch_first ? i_ch_tuser[CH_USER_END] : ch_packet_end_r;
+  assign ch_end_known = ch_first || !ch_packet_unknown_r;
+  assign ch_end_mark = i_ch_tlast && ch_packet_flag && ch_end_known;
+  assign ch_beat_number = ch_first ? 3'd1 :
+      (ch_packet_beats_r == 3'd7 ? 3'd7 : ch_packet_beats_r + 1'b1);
+  assign ch_head = oldest(ch_queued_r, job_r);
+  assign ch_head_ctx = first_index(ch_head);
+  assign ch_head_len = group_count(ctx_view[ch_head_ctx]);
+  assign ch_need = ctx_view[ch_job_ctx_r].ant8 ? 3'd5 : 3'd3;
+  assign ch_beat_passed = is_passed(ch_passed_r, ch_tag);
+  assign ch_passed_unknown = ch_passed_r.known != '1;
+
+  always_comb begin
+    ch_frame_nxt = ch_frame_r;
+    ch_unsure_nxt = ch_unsure_r;
+    ch_lost_nxt = 1'b0;
+    ch_job_ctx_nxt = ch_job_ctx_r;
+    ch_job_group_nxt = ch_job_group_r;
+    ch_run_nxt = ch_run_r;
+    ch_remove = '0;
+    ch_skip_set = '0;
+    ch_run_end_set = '0;
+    ch_early_set = 1'b0;
+    ch_early_ctx = ch_job_ctx_r;
+    ch_early_from = ch_job_group_r;
+    ch_ev_start = '0;
+    ch_ev_short = 1'b0;
+    ch_ev_long = 1'b0;
+    ch_ev_end_early = 1'b0;
+    ch_ev_end_missing = 1'b0;
+    ch_allow_short = 1'b0;
+    ch_short_run = 1'b0;
+    ch_late_start = 1'b0;
+    ch_expect = 1'b0;
+    ch_in_job = 1'b0;
+    ch_in_run = 1'b0;
+    ch_work_ctx = ch_job_ctx_r;
+    ch_work_group = ch_job_group_r;
+    ch_work_run = ch_run_r;
+    ch_work_need = ch_need;
+    ch_skipped = '0;
+    ch_cut_end = '0;
+    ch_packet_end = '0;
+
+    // Beat in the state it finds
+    case (ch_frame_r)
+      FRAME_JOB: begin
+        if (ch_start) begin
+          // A start cuts the packet in progress, then ends the job if it is still open. The end
+          // flag's errors were counted at the packet's first beat.
+          if (ch_in_packet_r && ch_packet_beats_r <= ch_need) begin
+            ch_ev_short = ch_packet_beats_r < ch_need;
+            ch_allow_short = ch_packet_beats_r == ch_need;
+            ch_cut_end =
+                ch_group_end(ctx_view[ch_job_ctx_r], ch_job_group_r, ch_packet_end_r, 1'b1);
+            ch_early_set = ch_cut_end.end_early;
+            ch_early_from = ch_cut_end.next_group;
+          end
+          if (!ch_cut_end.ends) begin
+            ch_ev_end_early = 1'b1;
+            ch_early_set = 1'b1;
+            ch_early_from = ch_in_packet_r && ch_packet_beats_r <= ch_need ?
+                ch_cut_end.next_group : ch_job_group_r;
+          end
+          ch_expect = 1'b1;
+        end else begin
+          ch_in_job = 1'b1;
+        end
+      end
+      FRAME_RUN: begin
+        if (ch_start) begin
+          ch_short_run = 1'b1;
+          ch_expect = 1'b1;
+        end else begin
+          ch_in_run = 1'b1;
+        end
+      end
+      FRAME_DROP: begin
+        if (ch_start) begin
+          ch_expect = 1'b1;
+        end else if (i_ch_tlast && !ch_end_known) begin
+          ch_frame_nxt  = FRAME_EXPECT;
+          ch_unsure_nxt = 1'b1;
+        end else if (ch_end_mark) begin
+          ch_frame_nxt = FRAME_EXPECT;
+        end
+      end
+      default: ch_expect = 1'b1;
+    endcase
+
+    // Framing table
+    if (ch_expect) begin
+      ch_frame_nxt = FRAME_EXPECT;
+      if (ch_start) begin
+        ch_unsure_nxt = 1'b0;
+        if (ch_queued_r == '0) begin
+          ch_lost_nxt = 1'b1;
+        end else if (ch_hits != '0) begin
+          ch_work_ctx = first_index(ch_hits);
+          ch_skipped = older_queued(ch_queued_r, job_r, ch_work_ctx);
+          ch_ev_start = EVENT_W'($countones(ch_skipped));
+          ch_skip_set = ch_skipped;
+          ch_remove = ch_skipped | ch_hits;
+          ch_in_job = 1'b1;
+          ch_work_group = '0;
+        end else if (!ch_beat_passed && ch_passed_unknown) begin
+          ch_lost_nxt = 1'b1;
+        end else if (ch_beat_passed) begin
+          ch_ev_start   = 1;
+          ch_late_start = 1'b1;
+          ch_frame_nxt  = ch_end_mark ? FRAME_EXPECT : FRAME_DROP;
+        end else begin
+          ch_ev_start = 1;
+          ch_in_run   = 1'b1;
+          ch_work_run = '0;
+        end
+      end else if (ch_queued_r == '0) begin
+        if (ch_end_mark) begin
+          ch_unsure_nxt = 1'b0;
+        end
+      end else if (ch_unsure_r) begin
+        ch_lost_nxt = 1'b1;
+      end else begin
+        ch_ev_start = 1;
+        ch_in_run   = 1'b1;
+        ch_work_run = '0;
+      end
+    end
+
+    // Beat of a job's packet
+    if (ch_in_job) begin
+      ch_frame_nxt = FRAME_JOB;
+      ch_job_ctx_nxt = ch_work_ctx;
+      ch_job_group_nxt = ch_work_group;
+      ch_work_need = ctx_view[ch_work_ctx].ant8 ? 3'd5 : 3'd3;
+
+      // The end flag is read from a packet's first beat, and its errors can be raised there
+      if (ch_first) begin
+        ch_packet_end = ch_group_end(ctx_view[ch_work_ctx], ch_work_group, ch_packet_flag, 1'b1);
+        ch_ev_end_missing = ch_packet_end.end_missing;
+        ch_ev_end_early = ch_packet_end.end_early;
+      end
+
+      // A packet's last beat without TLAST makes it long at once, or short when a start follows
+      ch_ev_long = ch_beat_number == ch_work_need && !i_ch_tlast;
+      if (ch_beat_number <= ch_work_need && i_ch_tlast) begin
+        ch_ev_short   = ch_beat_number < ch_work_need;
+        ch_packet_end = ch_group_end(ctx_view[ch_work_ctx], ch_work_group, ch_packet_flag, 1'b1);
+      end else if (ch_beat_number == ch_work_need + 1'b1) begin
+        ch_packet_end =
+            ch_group_end(ctx_view[ch_work_ctx], ch_work_group, ch_packet_flag, i_ch_tlast);
+      end
+      if ((ch_beat_number <= ch_work_need && i_ch_tlast) ||
+          ch_beat_number == ch_work_need + 1'b1) begin
+        ch_job_group_nxt = ch_packet_end.next_group;
+        if (ch_packet_end.end_early) begin
+          ch_early_set  = 1'b1;
+          ch_early_ctx  = ch_work_ctx;
+          ch_early_from = ch_packet_end.next_group;
+        end
+        if (ch_packet_end.ends) begin
+          ch_frame_nxt = ch_packet_end.drop ? FRAME_DROP : FRAME_EXPECT;
+        end
+      end
+    end
+
+    // Beat of a run, which counts packets by TLAST and ends the oldest job only when its end
+    // mark completes that job's length
+    if (ch_in_run) begin
+      ch_run_nxt   = (i_ch_tlast && ch_work_run != '1) ? ch_work_run + 1'b1 : ch_work_run;
+      ch_frame_nxt = FRAME_EXPECT;
+      if (!ch_end_mark) begin
+        ch_frame_nxt = FRAME_RUN;
+      end else if (ch_run_nxt == ch_head_len) begin
+        ch_skip_set[ch_head_ctx] = 1'b1;
+        ch_remove[ch_head_ctx] = 1'b1;
+        ch_run_end_set[ch_head_ctx] = 1'b1;
+      end else begin
+        ch_short_run = 1'b1;
+      end
+    end
+  end
+
+  logic ch_clash;
+
+  assign ch_clash = i_alloc_valid && ((ch_take && ch_expect && !ch_start && ch_queued_r == '0) ||
+      ((ch_take || (i_ch_tvalid && ch_queued_r != '0)) && ch_start &&
+       ch_tag == ctx_view[i_alloc_ctx].tag));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ch_frame_r          <= FRAME_EXPECT;
+      ch_unsure_r         <= 1'b0;
+      ch_lost_r           <= 1'b0;
+      ch_checked_r        <= 1'b1;
+      ch_passed_r         <= '{tags: '0, valid: '0, known: '1};
+      ch_in_packet_r      <= 1'b0;
+      ch_packet_unknown_r <= 1'b0;
+      ch_zero_r           <= '0;
+      ch_skip_r           <= '0;
+      ch_run_ended_r      <= '0;
+    end else if (i_flush) begin
+      if (flush_start) begin
+        ch_frame_r <= (!ch_lost_r && ch_frame_r != FRAME_EXPECT) ? FRAME_DROP : FRAME_EXPECT;
+        ch_unsure_r <= ch_lost_r || (ch_frame_r == FRAME_EXPECT && (ch_unsure_r || ch_in_packet_r));
+        ch_lost_r <= 1'b0;
+        ch_packet_unknown_r <= ch_packet_unknown_r || ch_in_packet_r;
+      end
+      ch_zero_r      <= '0;
+      ch_skip_r      <= '0;
+      ch_run_ended_r <= '0;
+    end else begin
+      if (ch_take) begin
+        ch_frame_r          <= ch_frame_nxt;
+        ch_unsure_r         <= ch_unsure_nxt;
+        ch_job_ctx_r        <= ch_job_ctx_nxt;
+        ch_job_group_r      <= ch_job_group_nxt;
+        ch_run_r            <= ch_run_nxt;
+        ch_passed_r         <= pass_jobs(ch_passed_r, ch_remove, job_r, ctx_view, !ch_lost_r);
+        ch_in_packet_r      <= !i_ch_tlast;
+        ch_packet_end_r     <= ch_packet_flag;
+        ch_packet_beats_r   <= ch_beat_number;
+        ch_packet_unknown_r <= ch_packet_unknown_r && !ch_first && !i_ch_tlast;
+      end
+      if ((ch_take && ch_lost_nxt) || ch_clash) begin
+        ch_lost_r    <= 1'b1;
+        ch_checked_r <= 1'b0;
+        ch_passed_r  <= forget_passed(ch_passed_r);
+      end
+      for (int c = 0; c < CTX_N; c++) begin
+        if (i_alloc_valid && i_alloc_ctx == CTX_W'(c)) begin
+          ch_zero_r[c]      <= 1'b0;
+          ch_skip_r[c]      <= 1'b0;
+          ch_run_ended_r[c] <= 1'b0;
+        end else if (ch_take) begin
+          if (ch_skip_set[c]) begin
+            ch_zero_r[c]      <= 1'b1;
+            ch_skip_r[c]      <= 1'b1;
+            ch_zero_from_r[c] <= '0;
+          end else if (ch_early_set && ch_early_ctx == CTX_W'(c)) begin
+            ch_zero_r[c]      <= 1'b1;
+            ch_zero_from_r[c] <= ch_early_from;
+          end
+          if (ch_run_end_set[c]) begin
+            ch_run_ended_r[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Prior input, framed by beats against the queue of jobs with priors
+  frame_e                             apr_frame_r;
+  logic                               apr_unsure_r;
+  logic                               apr_lost_r;
+  logic                               apr_checked_r;
+  logic                               apr_took_r;
+  logic    [  CTX_W-1:0]              apr_job_ctx_r;
+  logic    [COUNT_W-1:0]              apr_job_group_r;
+  logic    [        1:0]              apr_job_beat_r;
+  logic    [  RUN_W-1:0]              apr_run_r;
+  passed_t                            apr_passed_r;
+  logic                               apr_passed_unknown;
+  logic                               apr_pend_r;
+  logic    [  TAG_W-1:0]              apr_pend_tag_r;
+  logic                               apr_pend_last_r;
+  logic    [  CTX_N-1:0]              apr_zero_r;
+  logic    [  CTX_N-1:0]              apr_skip_r;
+  logic    [  CTX_N-1:0]              apr_skip_seen_r;
+  logic    [  CTX_N-1:0][COUNT_W-1:0] apr_zero_from_r;
+  logic    [  CTX_N-1:0]              apr_run_ended_r;
+
+  logic                               apr_pend_judge;
+  logic                               apr_judge;
+  logic                               apr_beat_valid;
+  logic                               apr_beat_start;
+  logic    [  TAG_W-1:0]              apr_beat_tag;
+  logic                               apr_beat_last;
+  logic    [  CTX_N-1:0]              apr_beat_hits;
+  logic                               apr_beat_passed;
+  logic    [  RUN_W-1:0]              apr_head_len;
+
+  frame_e                             apr_frame_nxt;
+  logic                               apr_unsure_nxt;
+  logic                               apr_lost_nxt;
+  logic    [  CTX_W-1:0]              apr_job_ctx_nxt;
+  logic    [COUNT_W-1:0]              apr_job_group_nxt;
+  logic    [        1:0]              apr_job_beat_nxt;
+  logic    [  RUN_W-1:0]              apr_run_nxt;
+  logic                               apr_pend_nxt;
+  logic    [  CTX_N-1:0]              apr_remove;
+  logic    [  CTX_N-1:0]              apr_skip_set;
+  logic    [  CTX_N-1:0]              apr_run_end_set;
+  logic                               apr_cut_set;
+  logic                               apr_short_set;
+  logic    [EVENT_W-1:0]              apr_ev_start;
+  logic                               apr_ev_short;
+  logic                               apr_ev_long;
+  logic                               apr_ev_cut;
+  logic                               apr_short_run;
+  logic                               apr_late_start;
+  logic                               apr_expect;
+  logic                               apr_in_job;
+  logic                               apr_in_run;
+  logic    [  CTX_W-1:0]              apr_work_ctx;
+  logic    [COUNT_W-1:0]              apr_work_group;
+  logic    [        1:0]              apr_work_beat;
+  logic    [        1:0]              apr_work_beats;
+  logic    [  RUN_W-1:0]              apr_work_run;
+  logic    [  CTX_N-1:0]              apr_skipped;
+
+  assign apr_pend_judge = apr_pend_r && apr_queued_r != '0;
+  assign apr_judge = apr_take || apr_pend_judge;
+  assign apr_beat_valid = i_rst_n && (apr_pend_judge || i_apr_tvalid);
+  assign apr_beat_start = apr_pend_judge || apr_start;
+  assign apr_beat_tag = apr_pend_judge ? apr_pend_tag_r : apr_tag;
+  assign apr_beat_last = apr_pend_judge ? apr_pend_last_r : i_apr_tlast;
+  assign apr_beat_hits = tag_hits(apr_queued_r, apr_beat_tag, ctx_view);
+  assign apr_beat_passed = is_passed(apr_passed_r, apr_beat_tag);
+  assign apr_passed_unknown = apr_passed_r.known != '1;
+  assign apr_head_len = RUN_W'(job_beats(
+      i_ctx[apr_head_ctx]
+  )) * RUN_W'(ctx_view[apr_head_ctx].re_count);
+
+  always_comb begin
+    apr_frame_nxt = apr_frame_r;
+    apr_unsure_nxt = apr_unsure_r;
+    apr_lost_nxt = 1'b0;
+    apr_job_ctx_nxt = apr_job_ctx_r;
+    apr_job_group_nxt = apr_job_group_r;
+    apr_job_beat_nxt = apr_job_beat_r;
+    apr_run_nxt = apr_run_r;
+    apr_pend_nxt = apr_pend_r && !apr_pend_judge;
+    apr_remove = '0;
+    apr_skip_set = '0;
+    apr_run_end_set = '0;
+    apr_cut_set = 1'b0;
+    apr_short_set = 1'b0;
+    apr_ev_start = '0;
+    apr_ev_short = 1'b0;
+    apr_ev_long = 1'b0;
+    apr_ev_cut = 1'b0;
+    apr_short_run = 1'b0;
+    apr_late_start = 1'b0;
+    apr_expect = 1'b0;
+    apr_in_job = 1'b0;
+    apr_in_run = 1'b0;
+    apr_work_ctx = apr_job_ctx_r;
+    apr_work_group = apr_job_group_r;
+    apr_work_beat = apr_job_beat_r;
+    apr_work_beats = '0;
+    apr_work_run = apr_run_r == '1 ? apr_run_r : apr_run_r + 1'b1;
+    apr_skipped = '0;
+
+    // Beat in the state it finds
+    case (apr_frame_r)
+      FRAME_JOB: begin
+        if (apr_beat_start) begin
+          apr_ev_cut  = 1'b1;
+          apr_cut_set = 1'b1;
+          apr_expect  = 1'b1;
+        end else begin
+          apr_in_job = 1'b1;
+        end
+      end
+      FRAME_RUN: begin
+        if (apr_beat_start) begin
+          apr_short_run = 1'b1;
+          apr_expect = 1'b1;
+        end else begin
+          apr_in_run = 1'b1;
+        end
+      end
+      FRAME_DROP: begin
+        if (apr_beat_start) begin
+          apr_expect = 1'b1;
+        end else if (apr_beat_last) begin
+          apr_frame_nxt = FRAME_EXPECT;
+        end
+      end
+      default: apr_expect = 1'b1;
+    endcase
+
+    // Framing table
+    if (apr_expect) begin
+      apr_frame_nxt = FRAME_EXPECT;
+      if (apr_beat_start) begin
+        apr_unsure_nxt = 1'b0;
+        if (apr_queued_r == '0) begin
+          apr_pend_nxt = 1'b1;
+        end else if (apr_beat_hits != '0) begin
+          apr_work_ctx = first_index(apr_beat_hits);
+          apr_skipped = older_queued(apr_queued_r, job_r, apr_work_ctx);
+          apr_ev_start = EVENT_W'($countones(apr_skipped));
+          apr_skip_set = apr_skipped;
+          apr_remove = apr_skipped | apr_beat_hits;
+          apr_in_job = 1'b1;
+          apr_work_group = '0;
+          apr_work_beat = '0;
+        end else if (!apr_beat_passed && apr_passed_unknown) begin
+          apr_lost_nxt = 1'b1;
+        end else if (apr_beat_passed) begin
+          apr_ev_start   = 1;
+          apr_late_start = 1'b1;
+          apr_frame_nxt  = apr_beat_last ? FRAME_EXPECT : FRAME_DROP;
+        end else begin
+          apr_ev_start = 1;
+          apr_in_run   = 1'b1;
+          apr_work_run = 1;
+        end
+      end else if (apr_queued_r == '0) begin
+        if (apr_beat_last) begin
+          apr_unsure_nxt = 1'b0;
+        end
+      end else if (apr_unsure_r) begin
+        apr_lost_nxt = 1'b1;
+      end else begin
+        apr_ev_start = 1;
+        apr_in_run   = 1'b1;
+        apr_work_run = 1;
+      end
+    end
+
+    // Beat of a job's prior group
+    if (apr_in_job) begin
+      apr_work_beats  = job_beats(i_ctx[apr_work_ctx]);
+      apr_frame_nxt   = FRAME_JOB;
+      apr_job_ctx_nxt = apr_work_ctx;
+      if (RE_W'(apr_work_group) + 1'b1 == ctx_view[apr_work_ctx].re_count &&
+          apr_work_beat + 1'b1 == apr_work_beats) begin
+        if (apr_beat_last) begin
+          apr_frame_nxt = FRAME_EXPECT;
+        end else begin
+          apr_ev_long   = 1'b1;
+          apr_frame_nxt = FRAME_DROP;
+        end
+      end else if (apr_beat_last) begin
+        apr_ev_short  = 1'b1;
+        apr_short_set = 1'b1;
+        apr_frame_nxt = FRAME_EXPECT;
+      end else if (apr_work_beat + 1'b1 == apr_work_beats) begin
+        apr_job_group_nxt = apr_work_group + 1'b1;
+        apr_job_beat_nxt  = '0;
+      end else begin
+        apr_job_group_nxt = apr_work_group;
+        apr_job_beat_nxt  = apr_work_beat + 1'b1;
+      end
+    end
+
+    // Beat of a run, which ends the oldest job only when its TLAST completes that job's length
+    if (apr_in_run) begin
+      apr_frame_nxt = FRAME_EXPECT;
+      if (!apr_beat_last) begin
+        apr_frame_nxt = FRAME_RUN;
+        apr_run_nxt   = apr_work_run;
+      end else if (apr_work_run == apr_head_len) begin
+        apr_skip_set[apr_head_ctx] = 1'b1;
+        apr_remove[apr_head_ctx] = 1'b1;
+        apr_run_end_set[apr_head_ctx] = 1'b1;
+      end else begin
+        apr_short_run = 1'b1;
+      end
+    end
+  end
+
+  // Context of the prior job in progress, which must not retire
+  logic [CTX_N-1:0] apr_job_open;
+
+  always_comb begin
+    apr_job_open = '0;
+    apr_job_open[apr_job_ctx_r] = apr_frame_r == FRAME_JOB;
+  end
+
+  logic apr_clash;
+
+  assign apr_clash = i_alloc_valid && ((apr_take && apr_expect && !apr_beat_start &&
+      apr_queued_r == '0) ||
+      ((apr_take || (i_apr_tvalid && apr_queued_r != '0)) && apr_start &&
+       apr_tag == ctx_view[i_alloc_ctx].tag) ||
+      (apr_pend_r && apr_pend_tag_r == ctx_view[i_alloc_ctx].tag));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apr_frame_r     <= FRAME_EXPECT;
+      apr_unsure_r    <= 1'b0;
+      apr_lost_r      <= 1'b0;
+      apr_checked_r   <= 1'b1;
+      apr_took_r      <= 1'b0;
+      apr_passed_r    <= '{tags: '0, valid: '0, known: '1};
+      apr_pend_r      <= 1'b0;
+      apr_zero_r      <= '0;
+      apr_skip_r      <= '0;
+      apr_run_ended_r <= '0;
+    end else if (i_flush) begin
+      // Every beat taken may still sit in the hold register, so only a flush that follows no
+      // beat since the last reset or flush leaves the input sure to expect a start
+      if (flush_start) begin
+        apr_frame_r <= (!apr_lost_r && (apr_frame_r != FRAME_EXPECT || apr_pend_r)) ? FRAME_DROP :
+            FRAME_EXPECT;
+        apr_unsure_r <= apr_lost_r ||
+            (apr_frame_r == FRAME_EXPECT && !apr_pend_r && (apr_unsure_r || apr_took_r));
+        apr_lost_r <= 1'b0;
+        apr_took_r <= 1'b0;
+        apr_pend_r <= 1'b0;
+      end
+      apr_zero_r      <= '0;
+      apr_skip_r      <= '0;
+      apr_run_ended_r <= '0;
+    end else begin
+      if (apr_judge) begin
+        apr_frame_r     <= apr_frame_nxt;
+        apr_unsure_r    <= apr_unsure_nxt;
+        apr_job_ctx_r   <= apr_job_ctx_nxt;
+        apr_job_group_r <= apr_job_group_nxt;
+        apr_job_beat_r  <= apr_job_beat_nxt;
+        apr_run_r       <= apr_run_nxt;
+        apr_passed_r    <= pass_jobs(apr_passed_r, apr_remove, job_r, ctx_view, !apr_lost_r);
+        apr_pend_r      <= apr_pend_nxt;
+        if (!apr_pend_judge) begin
+          apr_pend_tag_r  <= apr_tag;
+          apr_pend_last_r <= i_apr_tlast;
+        end
+      end
+      if (apr_take) begin
+        apr_took_r <= 1'b1;
+      end
+      if ((apr_judge && apr_lost_nxt) || (apr_pend_judge && apr_take) || apr_clash) begin
+        apr_lost_r    <= 1'b1;
+        apr_checked_r <= 1'b0;
+        apr_passed_r  <= forget_passed(apr_passed_r);
+      end
+      for (int c = 0; c < CTX_N; c++) begin
+        if (i_alloc_valid && i_alloc_ctx == CTX_W'(c)) begin
+          apr_zero_r[c]      <= 1'b0;
+          apr_skip_r[c]      <= 1'b0;
+          apr_run_ended_r[c] <= 1'b0;
+        end else if (apr_judge) begin
+          if (apr_skip_set[c]) begin
+            apr_zero_r[c]      <= 1'b1;
+            apr_skip_r[c]      <= 1'b1;
+            apr_zero_from_r[c] <= '0;
+          end else if (apr_short_set && apr_work_ctx == CTX_W'(c)) begin
+            apr_zero_r[c]      <= 1'b1;
+            apr_zero_from_r[c] <= apr_work_group;
+          end else if (apr_cut_set && apr_job_ctx_r == CTX_W'(c)) begin
+            apr_zero_r[c]      <= 1'b1;
+            apr_zero_from_r[c] <= apr_job_group_r;
+          end
+          if (apr_run_end_set[c]) begin
+            apr_run_ended_r[c] <= 1'b1;
+          end
+        end
+      end
+    end
+    apr_skip_seen_r <= apr_skip_r;
+  end
+
+  // Error events against the errors raised. A beat's events are counted when it is judged, and
+  // the beat on the port may have raised its own already.
+  localparam logic [ERR_N-1:0] RX_ERRORS = ERR_N'((1 << ERR_RX_SHORT) | (1 << ERR_RX_LONG) |
+      (1 << ERR_RX_START) | (1 << ERR_JOB_CUT) | (1 << ERR_RX_HALF));
+  localparam logic [ERR_N-1:0] CH_ERRORS = ERR_N'((1 << ERR_CH_SHORT) | (1 << ERR_CH_LONG) |
+      (1 << ERR_CH_START) | (1 << ERR_CH_END_EARLY) | (1 << ERR_CH_END_MISSING));
+  localparam logic [ERR_N-1:0] APR_ERRORS = ERR_N'((1 << ERR_APR_SHORT) | (1 << ERR_APR_LONG) |
+      (1 << ERR_APR_START) | (1 << ERR_APR_CUT));
+
+  logic [ERR_N-1:0][    EVENT_W-1:0] events;
+  logic [ERR_N-1:0][    EVENT_W-1:0] events_judged;
+  logic [ERR_N-1:0]                  error_checked;
+  logic [ERR_N-1:0][CREDIT_BITS-1:0] credit_r;
+
+  always_comb begin
+    events = '0;
+    if (rx_beat_valid) begin
+      events[ERR_RX_START] = rx_ev_start;
+      events[ERR_RX_SHORT] = EVENT_W'(rx_ev_short);
+      events[ERR_RX_LONG]  = EVENT_W'(rx_ev_long);
+      events[ERR_JOB_CUT]  = EVENT_W'(rx_ev_cut);
+      events[ERR_RX_HALF]  = EVENT_W'(rx_ev_half);
+    end
+    if (i_rst_n && i_ch_tvalid) begin
+      events[ERR_CH_START]       = ch_ev_start;
+      events[ERR_CH_SHORT]       = EVENT_W'(ch_ev_short) + EVENT_W'(ch_allow_short);
+      events[ERR_CH_LONG]        = EVENT_W'(ch_ev_long);
+      events[ERR_CH_END_EARLY]   = EVENT_W'(ch_ev_end_early);
+      events[ERR_CH_END_MISSING] = EVENT_W'(ch_ev_end_missing);
+    end
+    if (apr_beat_valid) begin
+      events[ERR_APR_START] = apr_ev_start;
+      events[ERR_APR_SHORT] = EVENT_W'(apr_ev_short);
+      events[ERR_APR_LONG]  = EVENT_W'(apr_ev_long);
+      events[ERR_APR_CUT]   = EVENT_W'(apr_ev_cut);
+    end
+    for (int b = 0; b < ERR_N; b++) begin
+      events_judged[b] = '0;
+      if ((RX_ERRORS[b] && rx_judge) || (CH_ERRORS[b] && ch_take) ||
+          (APR_ERRORS[b] && apr_judge)) begin
+        events_judged[b] = events[b];
+      end
+      error_checked[b] = (RX_ERRORS[b] && rx_checked_r && !rx_lost_r) ||
+          (CH_ERRORS[b] && ch_checked_r && !ch_lost_r) ||
+          (APR_ERRORS[b] && apr_checked_r && !apr_lost_r);
+    end
+  end
+
+  function automatic int credit_left(logic [CREDIT_BITS-1:0] credit, logic [EVENT_W-1:0] count);
+    return int'($signed(credit)) + int'(count);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < ERR_N; b++) begin
+      if (!i_rst_n) begin
+        credit_r[b] <= '0;
+      end else if (int'($signed(credit_r[b])) < CREDIT_MAX) begin
+        credit_r[b] <= credit_r[b] + CREDIT_BITS'(events_judged[b]) - CREDIT_BITS'(err_set[b]);
+      end else begin
+        credit_r[b] <= credit_r[b] - CREDIT_BITS'(err_set[b]);
+      end
+    end
+  end
+
+  // Cycles in which something owed by the new framing rules could go and did not: the fill RE
+  // at index 0 of the oldest unfinished job, the start beat of that job once its first prior
+  // group was replaced by a skip or a run, and the first group of the oldest job still owed
+  // groups once its channel input skipped it or ended it by a run
+  logic [ CTX_N-1:0] unfinished;
+  logic [ CTX_N-1:0] owing;
+  logic [ CTX_N-1:0] first_unfinished;
+  logic [ CTX_N-1:0] first_owing;
+  logic [ CTX_W-1:0] unfinished_ctx;
+  logic [ CTX_W-1:0] owing_ctx;
+  logic              first_record_loaded;
+  logic              fill_owed;
+  logic              apr_start_owed;
+  logic              ch_group_owed;
+  logic [WAIT_W-1:0] fill_wait_r;
+  logic [WAIT_W-1:0] apr_start_wait_r;
+  logic [WAIT_W-1:0] ch_group_wait_r;
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      unfinished[c] = active_r[c] && !ended_r[c];
+      owing[c] = unfinished[c] && groups_r[c] < group_count(ctx_view[c]);
+    end
+  end
+
+  assign first_unfinished = oldest(unfinished, job_r);
+  assign first_owing = oldest(owing, job_r);
+  assign unfinished_ctx = first_index(first_unfinished);
+  assign owing_ctx = first_index(first_owing);
+  assign first_record_loaded = groups_r[unfinished_ctx] != '0 &&
+      REC_PTR_W'(loaded_r - first_rec_r[unfinished_ctx]) != '0 &&
+      REC_PTR_W'(loaded_r - first_rec_r[unfinished_ctx]) <= REC_PTR_W'(REC_N);
+  assign fill_owed = unfinished != '0 && rx_fill_due_r[unfinished_ctx] &&
+      next_re_r[unfinished_ctx] == '0 && !rx_lost_r;
+  assign apr_start_owed = unfinished != '0 && ctx_view[unfinished_ctx].apr &&
+      apr_skip_seen_r[unfinished_ctx] && !apr_lost_r && rx_queued_r[unfinished_ctx] &&
+      !rx_lost_r && i_rx_tvalid && rx_start && rx_tag == ctx_view[unfinished_ctx].tag;
+  assign ch_group_owed = owing != '0 && ch_skip_r[owing_ctx] && groups_r[owing_ctx] == '0 &&
+      !ch_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || !fill_owed || (adm.valid && adm.ctx == unfinished_ctx)) begin
+      fill_wait_r <= '0;
+    end else if (first_record_loaded && i_credit_ok == '1 && fill_wait_r != '1) begin
+      fill_wait_r <= fill_wait_r + 1'b1;
+    end
+    if (clear || !apr_start_owed || rx_take) begin
+      apr_start_wait_r <= '0;
+    end else if (first_record_loaded && i_credit_ok == '1 && apr_start_wait_r != '1) begin
+      apr_start_wait_r <= apr_start_wait_r + 1'b1;
+    end
+    if (clear || !ch_group_owed || grp_take) begin
+      ch_group_wait_r <= '0;
+    end else if (i_grp_ready && ch_group_wait_r != '1) begin
+      ch_group_wait_r <= ch_group_wait_r + 1'b1;
+    end
+  end
+
+  // Prior replacement of each admitted RE, followed to the cycle its priors leave
+  logic               replaced;
+  logic [Y_DELAY-1:0] replaced_hist_r;
+
+  assign replaced = adm.valid && !adm.fill && ctx_view[adm.ctx].apr && apr_zero_r[adm.ctx] &&
+      COUNT_W'(adm.re_index) >= apr_zero_from_r[adm.ctx] && !apr_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    replaced_hist_r <= {replaced_hist_r[Y_DELAY-2:0], !clear && replaced};
+  end
+
+  // Start waits, off while the model of the input is lost
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_ch_tvalid || !ch_start || ch_hits == '0 || ch_take || ch_lost_r) begin
+      ch_wait_r <= '0;
+    end else if (i_grp_ready && ch_wait_r != '1) begin
+      ch_wait_r <= ch_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_rx_tvalid || !rx_start || (rx_hits & rx_head) == '0 || rx_take || rx_lost_r) begin
+      rx_wait_r <= '0;
+    end else if (rx_ready_to_start && rx_wait_r != '1) begin
+      rx_wait_r <= rx_wait_r + 1'b1;
+    end
+  end
+
+  // Queues follow the framing references
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      active_r     <= '0;
+      rx_queued_r  <= '0;
+      ch_queued_r  <= '0;
+      apr_queued_r <= '0;
+      ended_r      <= '0;
+    end else begin
+      if (rx_judge) begin
+        rx_queued_r <= rx_queued_r & ~rx_remove;
+      end
+      if (ch_take) begin
+        ch_queued_r <= ch_queued_r & ~ch_remove;
+      end
+      if (apr_judge) begin
+        apr_queued_r <= apr_queued_r & ~apr_remove;
+      end
+      if (adm.valid && adm.job_last) begin
+        ended_r[adm.ctx] <= 1'b1;
+      end
+      if (i_retire) begin
+        active_r[i_retire_ctx] <= 1'b0;
+      end
+      if (i_alloc_valid) begin
+        active_r[i_alloc_ctx]     <= 1'b1;
+        rx_queued_r[i_alloc_ctx]  <= 1'b1;
+        ch_queued_r[i_alloc_ctx]  <= 1'b1;
+        apr_queued_r[i_alloc_ctx] <= ctx_view[i_alloc_ctx].apr;
+        ended_r[i_alloc_ctx]      <= 1'b0;
+      end
+    end
+  end
+
   // Environment
   m_start_in_reset :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
@@ -656,15 +1824,6 @@ module lcw_align_formal
   m_flush_after_reset :
   assume property (@(posedge i_clk) !i_flush || !after_reset);
 
-  m_rx_quiet_in_reset :
-  assume property (@(posedge i_clk) i_rst_n || !i_rx_tvalid);
-
-  m_ch_quiet_in_reset :
-  assume property (@(posedge i_clk) i_rst_n || !i_ch_tvalid);
-
-  m_apr_quiet_in_reset :
-  assume property (@(posedge i_clk) i_rst_n || !i_apr_tvalid);
-
   m_apr_held :
   assume property (@(posedge i_clk) !i_rst_n || !apr_stall_r ||
     (i_apr_tvalid && i_apr_tdata == apr_tdata_r && i_apr_tuser == apr_tuser_r &&
@@ -677,12 +1836,12 @@ module lcw_align_formal
   // Under the rules a beat starts the oldest queued prior job, or continues the job in progress
   // with TLAST on its last beat, and a group's first beat carries its RE index and job tag
   m_apr_rules_start :
-  assume property (@(posedge i_clk) !i_apr_rules || !i_apr_tvalid || apr_in_job_r ||
+  assume property (@(posedge i_clk) !i_rst_n || !i_apr_rules || !i_apr_tvalid || apr_in_job_r ||
     (apr_start && (apr_hits & apr_head) != '0 && i_apr_tlast == (apr_job_beats == 9'd1) &&
      i_apr_tdata[15:0] == {ctx_view[apr_head_ctx].tag, 8'h00}));
 
   m_apr_rules_body :
-  assume property (@(posedge i_clk) !i_apr_rules || !i_apr_tvalid || !apr_in_job_r ||
+  assume property (@(posedge i_clk) !i_rst_n || !i_apr_rules || !i_apr_tvalid || !apr_in_job_r ||
     (!apr_start && i_apr_tlast == (apr_left_r == 9'd1) &&
      (apr_beat_r != '0 || i_apr_tdata[15:0] == {ctx_view[apr_ctx_r].tag, apr_re_r[7:0]})));
 
@@ -719,7 +1878,7 @@ module lcw_align_formal
   assume property (@(posedge i_clk) !i_retire ||
     (i_rst_n && !i_flush && 32'(i_retire_ctx) < CTX_N && active_r[i_retire_ctx] &&
      ended_r[i_retire_ctx] && !apr_queued_r[i_retire_ctx] &&
-     !(apr_in_job_r && apr_ctx_r == i_retire_ctx) &&
+     !apr_job_open[i_retire_ctx] &&
      groups_r[i_retire_ctx] == group_count(
       ctx_view[i_retire_ctx]
   )));
@@ -843,6 +2002,61 @@ module lcw_align_formal
   a_rx_start_taken :
   assert property (@(posedge i_clk) !i_rst_n || rx_wait_r < WAIT_W'(RX_WAIT));
 
+  // A fill RE only for a job that its RX input ended with one, and REs, prior groups and channel
+  // groups only for jobs that their input started, skipped or ended by a run. Groups that the
+  // rules replace are zero and flagged.
+  a_fill_due :
+  assert property (@(posedge i_clk) clear || !adm.valid || !adm.fill || rx_lost_r ||
+    rx_fill_due_r[adm.ctx] || (rx_beat_valid && rx_fill_set[adm.ctx]));
+
+  a_fill_last :
+  assert property (@(posedge i_clk) clear || !adm.valid || !adm.fill || adm.job_last);
+
+  a_re_started :
+  assert property (@(posedge i_clk) clear || !adm.valid || adm.fill || rx_lost_r ||
+    !rx_queued_r[adm.ctx] || (rx_judge && rx_remove[adm.ctx]));
+
+  a_apr_started :
+  assert property (@(posedge i_clk) clear || !adm.valid || adm.fill || !ctx_view[adm.ctx].apr ||
+    apr_lost_r || !apr_queued_r[adm.ctx] || (apr_judge && apr_remove[adm.ctx]));
+
+  a_apr_replaced :
+  assert property (@(posedge i_clk) clear || !replaced_hist_r[Y_DELAY-1] || adm_apr == '0);
+
+  a_group_started :
+  assert property (@(posedge i_clk) clear || !grp_take || ch_lost_r || !ch_queued_r[grp.ctx] ||
+    (ch_take && ch_remove[grp.ctx]));
+
+  // The channel input has no hold register, so a start waits on the port while its queue is empty
+  a_ch_start_waits :
+  assert property (@(posedge i_clk) !ch_take || !ch_start || ch_queued_r != '0 || i_alloc_valid ||
+    ch_lost_r);
+
+  a_group_zero :
+  assert property (@(posedge i_clk) clear || !grp_take || ch_lost_r || !ch_zero_r[grp.ctx] ||
+    groups_r[grp.ctx] < ch_zero_from_r[grp.ctx] || (grp.err && grp.h == '0));
+
+  // A job that a run ended, or whose start named a later job, gets its fill RE, its first zero
+  // group or its RE 0 with zero priors within two slots of cycles in which it can, with no later
+  // start needed
+  a_fill_owed :
+  assert property (@(posedge i_clk) !i_rst_n || fill_wait_r < WAIT_W'(OWED_WAIT));
+
+  a_apr_start_owed :
+  assert property (@(posedge i_clk) !i_rst_n || apr_start_wait_r < WAIT_W'(OWED_WAIT));
+
+  a_ch_group_owed :
+  assert property (@(posedge i_clk) !i_rst_n || ch_group_wait_r < WAIT_W'(OWED_WAIT));
+
+  // No error bit beyond the events of the beats judged, so none from the later beats of a run or
+  // from a silent drop
+  for (genvar b = 0; b < ERR_N; b++) begin : g_error_event
+    a_error_event :
+    assert property (@(posedge i_clk) !i_rst_n || !err_set[b] || !error_checked[b] || credit_left(
+        credit_r[b], events[b]
+    ) > 0);
+  end
+
   // Reachability
   c_watched_pair :
   cover property (@(posedge i_clk) i_rst_n && watch_re && adm.job_last);
@@ -866,6 +2080,25 @@ module lcw_align_formal
 
   c_apr_error :
   cover property (@(posedge i_clk) i_rst_n && err_set[ERR_APR_SHORT]);
+
+  c_run_fill :
+  cover property (@(posedge i_clk) i_rst_n && adm.valid && adm.fill && rx_run_ended_r[adm.ctx]);
+
+  c_run_zero_group :
+  cover property (@(posedge i_clk) i_rst_n && grp_take && ch_run_ended_r[grp.ctx]);
+
+  c_run_zero_priors :
+  cover property (@(posedge i_clk) i_rst_n && replaced && apr_run_ended_r[adm.ctx]);
+
+  c_short_run :
+  cover property (@(posedge i_clk) i_rst_n && ch_take && ch_short_run && !ch_lost_r);
+
+  c_late_start :
+  cover property (@(posedge i_clk) i_rst_n && ch_take && ch_late_start && !ch_lost_r);
+
+  c_silent_drop :
+  cover property (@(posedge i_clk) i_rst_n && ch_take && ch_frame_r == FRAME_DROP && !ch_start &&
+    !ch_lost_r && !ch_unsure_r);
 
   c_later_job_start :
   cover property (@(posedge i_clk) ch_take && ch_start && (ch_hits & oldest(
