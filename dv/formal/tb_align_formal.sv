@@ -6,6 +6,16 @@ module tb_align_formal;
   localparam int unsigned MAX_GROUP = 6;
   localparam int unsigned CYCLES = 60000;
 
+  // How a job's first beat reaches an input: as sent, without its start flag, with a tag no job
+  // has, behind stray beats, or after a copy of the whole job without start flags
+  typedef enum int {
+    FATE_SENT,
+    FATE_LOST,
+    FATE_DAMAGED,
+    FATE_STRAY,
+    FATE_COPY
+  } fate_e;
+
   typedef struct {
     logic [CTX_W-1:0] ctx;
     logic [TAG_W-1:0] tag;
@@ -14,6 +24,12 @@ module tb_align_formal;
     int unsigned      re_beats;
     int unsigned      grp_beats;
     int unsigned      apr_beats;
+    fate_e            rx_fate;
+    fate_e            ch_fate;
+    fate_e            apr_fate;
+    int unsigned      rx_prefix;
+    int unsigned      ch_prefix;
+    int unsigned      apr_prefix;
   } job_t;
 
   logic                         i_clk;
@@ -42,14 +58,29 @@ module tb_align_formal;
   logic        [LLR_BEAT_N-1:0] i_credit_ok;
   logic        [ REC_PTR_W-1:0] i_watch;
 
-  job_t                         rx_jobs          [    $];
-  job_t                         ch_jobs          [    $];
-  job_t                         apr_jobs         [    $];
+  job_t                         rx_jobs            [    $];
+  job_t                         ch_jobs            [    $];
+  job_t                         apr_jobs           [    $];
   int unsigned                  apr_pos;
+  int unsigned                  rx_prefix_pos;
+  int unsigned                  ch_prefix_pos;
+  int unsigned                  apr_prefix_pos;
+  int unsigned                  seen_run_ends      [    3];
+  int unsigned                  seen_late_starts   [    3];
+  int unsigned                  seen_short_runs    [    3];
+  int unsigned                  seen_losses        [    3];
+  int unsigned                  seen_drop_beats;
+  int unsigned                  seen_run_fills;
+  int unsigned                  seen_run_groups;
+  int unsigned                  seen_run_priors;
+  int unsigned                  seen_quiet_flushes;
+  int unsigned                  longest_owed_wait;
   logic                         apr_new;
+  logic                         rx_new;
+  logic                         ch_new;
   logic                         full_rate;
   int                           cycle_count;
-  int                           adm_cycles       [    $];
+  int                           adm_cycles         [    $];
   int unsigned                  seen_apr_groups;
   int unsigned                  seen_apr_errors;
   int unsigned                  longest_apr_wait;
@@ -64,7 +95,7 @@ module tb_align_formal;
   int unsigned                  seen_half;
   int unsigned                  longest_ch_wait;
   int unsigned                  longest_rx_wait;
-  int unsigned                  allocs           [CTX_N];
+  int unsigned                  allocs             [CTX_N];
   logic                         in_flush;
 
   lcw_align_formal #(
@@ -150,12 +181,54 @@ module tb_align_formal;
     return desc;
   endfunction
 
+  function automatic fate_e random_fate();
+    case ($urandom_range(
+        99
+    ))
+      0, 1, 2: return FATE_LOST;
+      3, 4, 5: return FATE_DAMAGED;
+      6, 7: return FATE_STRAY;
+      8, 9: return FATE_COPY;
+      default: return FATE_SENT;
+    endcase
+  endfunction
+
+  function automatic int unsigned prefix_beats(fate_e fate, int unsigned beats);
+    case (fate)
+      FATE_STRAY: return $urandom_range(3, 1);
+      FATE_COPY: return beats;
+      default: return 0;
+    endcase
+  endfunction
+
+  // A tag that no job uses
+  function automatic logic [TAG_W-1:0] foreign_tag();
+    return TAG_W'($urandom_range(255, 16));
+  endfunction
+
+  // A wrong tag: one that no job uses, or that of a job held in a context. A free tag is never
+  // sent, because a commit of that tag while the beat waits would leave it to the timing whether
+  // the beat names the new job.
+  function automatic logic [TAG_W-1:0] wrong_tag();
+    int unsigned start;
+    if ($urandom_range(1) == 0) begin
+      start = $urandom_range(CTX_N - 1);
+      for (int step = 0; step < CTX_N; step++) begin
+        if (u_harness.active_r[(start+step)%CTX_N]) begin
+          return i_ctx[(start+step)%CTX_N].tag;
+        end
+      end
+    end
+    return foreign_tag();
+  endfunction
+
   task automatic reset_for(int unsigned cycles);
     i_rst_n = 1'b0;
     i_flush = 1'b0;
-    i_rx_tvalid = 1'b0;
-    i_ch_tvalid = 1'b0;
-    i_apr_tvalid = 1'b0;
+    // A source outside the reset may keep its beat presented
+    i_rx_tvalid = 1'($urandom);
+    i_ch_tvalid = 1'($urandom);
+    i_apr_tvalid = 1'($urandom);
     i_apr_rules = !i_apr_rules;
     i_alloc_valid = 1'b0;
     i_retire = 1'b0;
@@ -163,9 +236,12 @@ module tb_align_formal;
     rx_jobs.delete();
     ch_jobs.delete();
     apr_jobs.delete();
-    rx_pos  = 0;
-    ch_pos  = 0;
+    rx_pos = 0;
+    ch_pos = 0;
     apr_pos = 0;
+    rx_prefix_pos = 0;
+    ch_prefix_pos = 0;
+    apr_prefix_pos = 0;
     repeat (cycles) @(negedge i_clk);
     i_rst_n = 1'b1;
   endtask
@@ -180,8 +256,21 @@ module tb_align_formal;
     for (int b = 0; b < RX_DATA_W; b++) begin
       i_rx_tdata[b] = 1'($urandom);
     end
+    if (rx_prefix_pos < job.rx_prefix) begin
+      i_rx_tuser = {TAG_W'($urandom), 1'b0};
+      if (job.re_beats == 2) begin
+        i_rx_tuser[RX_USER_HALF] = 1'(rx_prefix_pos % 2);
+      end
+      i_rx_tlast = job.rx_fate == FATE_COPY && rx_prefix_pos == beats - 1;
+      rx_prefix_pos++;
+      return;
+    end
     if (rx_pos == 0) begin
-      i_rx_tuser = {job.tag, 1'b1};
+      case (job.rx_fate)
+        FATE_LOST: i_rx_tuser = {TAG_W'($urandom) & ~TAG_W'(1), 1'b0};
+        FATE_DAMAGED: i_rx_tuser = {foreign_tag(), 1'b1};
+        default: i_rx_tuser = {job.tag, 1'b1};
+      endcase
     end else begin
       i_rx_tuser = {TAG_W'($urandom), 1'b0};
       if (job.re_beats == 2) begin
@@ -194,7 +283,7 @@ module tb_align_formal;
     ))
       0: i_rx_tlast = 1'b1;
       1: i_rx_tlast = 1'b0;
-      2: i_rx_tuser[RX_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
+      2: i_rx_tuser[RX_USER_TAG+:TAG_W] = wrong_tag();
       3: i_rx_tuser[RX_USER_START] = 1'b1;
       4: if (rx_pos != 0) i_rx_tuser[RX_USER_HALF] = !i_rx_tuser[RX_USER_HALF];
       5: if (job.re_beats == 2) rx_pos--;
@@ -205,6 +294,7 @@ module tb_align_formal;
     if (rx_pos == beats) begin
       void'(rx_jobs.pop_front());
       rx_pos = 0;
+      rx_prefix_pos = 0;
     end
   endtask
 
@@ -213,12 +303,29 @@ module tb_align_formal;
   task automatic next_ch_beat();
     job_t job;
     int unsigned group;
-    job   = ch_jobs[0];
-    group = ch_pos / job.grp_beats;
+    job = ch_jobs[0];
     for (int b = 0; b < CH_DATA_W; b++) begin
       i_ch_tdata[b] = 1'($urandom);
     end
+    if (ch_prefix_pos < job.ch_prefix) begin
+      group = ch_prefix_pos / job.grp_beats;
+      if (job.ch_fate == FATE_COPY) begin
+        i_ch_tuser = {TAG_W'($urandom), 1'(group == job.groups - 1), 1'b0};
+        i_ch_tlast = ch_prefix_pos % job.grp_beats == job.grp_beats - 1;
+      end else begin
+        i_ch_tuser = {TAG_W'($urandom), 1'($urandom), 1'b0};
+        i_ch_tlast = 1'b0;
+      end
+      ch_prefix_pos++;
+      return;
+    end
+    group = ch_pos / job.grp_beats;
     i_ch_tuser = {job.tag, 1'(group == job.groups - 1), 1'(ch_pos == 0)};
+    if (ch_pos == 0 && job.ch_fate == FATE_LOST) begin
+      i_ch_tuser[CH_USER_START] = 1'b0;
+    end else if (ch_pos == 0 && job.ch_fate == FATE_DAMAGED) begin
+      i_ch_tuser[CH_USER_TAG+:TAG_W] = foreign_tag();
+    end
     i_ch_tlast = ch_pos % job.grp_beats == job.grp_beats - 1;
     case (full_rate ? 99 : $urandom_range(
         99
@@ -227,13 +334,14 @@ module tb_align_formal;
       1: i_ch_tlast = 1'b0;
       2: i_ch_tuser[CH_USER_END] = 1'b1;
       3: i_ch_tuser[CH_USER_START] = 1'b1;
-      4: i_ch_tuser[CH_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
+      4: i_ch_tuser[CH_USER_TAG+:TAG_W] = wrong_tag();
       default: ;
     endcase
     ch_pos++;
     if (ch_pos == job.grp_beats * job.groups) begin
       void'(ch_jobs.pop_front());
       ch_pos = 0;
+      ch_prefix_pos = 0;
     end
   endtask
 
@@ -246,18 +354,29 @@ module tb_align_formal;
     for (int b = 0; b < APR_DATA_W; b++) begin
       i_apr_tdata[b] = 1'($urandom);
     end
+    if (!i_apr_rules && apr_prefix_pos < job.apr_prefix) begin
+      i_apr_tuser = {TAG_W'($urandom), 1'b0};
+      i_apr_tlast = job.apr_fate == FATE_COPY && apr_prefix_pos == job.apr_beats * job.res - 1;
+      apr_prefix_pos++;
+      return;
+    end
     if (apr_pos % job.apr_beats == 0) begin
       i_apr_tdata[15:0] = {job.tag, 8'(apr_pos / job.apr_beats)};
     end
     i_apr_tuser = {(apr_pos == 0) ? job.tag : TAG_W'($urandom), 1'(apr_pos == 0)};
     i_apr_tlast = apr_pos == job.apr_beats * job.res - 1;
+    if (!i_apr_rules && apr_pos == 0 && job.apr_fate == FATE_LOST) begin
+      i_apr_tuser[APR_USER_START] = 1'b0;
+    end else if (!i_apr_rules && apr_pos == 0 && job.apr_fate == FATE_DAMAGED) begin
+      i_apr_tuser[APR_USER_TAG+:TAG_W] = foreign_tag();
+    end
     if (!i_apr_rules) begin
       case ($urandom_range(
           199
       ))
         0: i_apr_tlast = 1'b1;
         1: i_apr_tlast = 1'b0;
-        2: i_apr_tuser[APR_USER_TAG+:TAG_W] = TAG_W'($urandom_range(15));
+        2: i_apr_tuser[APR_USER_TAG+:TAG_W] = wrong_tag();
         3: i_apr_tuser[APR_USER_START] = 1'b1;
         4: if (apr_pos != 0) apr_pos--;
         5: if (apr_pos + 1 < job.apr_beats * job.res) apr_pos++;
@@ -268,6 +387,7 @@ module tb_align_formal;
     if (apr_pos == job.apr_beats * job.res) begin
       void'(apr_jobs.pop_front());
       apr_pos = 0;
+      apr_prefix_pos = 0;
     end
   endtask
 
@@ -279,17 +399,22 @@ module tb_align_formal;
     i_flush = 1'b0;
     if (u_harness.flush_left_r != '0) begin
       i_flush = 1'b1;
-    end else if (!full_rate && u_harness.rst_n_hist_r[0] && !u_harness.flush_r && $urandom_range(
+    end else if (!full_rate && u_harness.rst_n_hist_r[0] && !u_harness.flush_r && ($urandom_range(
             2999
-        ) == 0 && !(i_apr_rules && u_harness.apr_stall_r)) begin
+        ) == 0 || (rx_pos == 0 && rx_prefix_pos == 0 && !u_harness.rx_stall_r && $urandom_range(
+            299
+        ) == 0)) && !(i_apr_rules && u_harness.apr_stall_r)) begin
       i_flush = 1'b1;
       seen_flush++;
       rx_jobs.delete();
       ch_jobs.delete();
       apr_jobs.delete();
-      rx_pos  = 0;
-      ch_pos  = 0;
+      rx_pos = 0;
+      ch_pos = 0;
       apr_pos = 0;
+      rx_prefix_pos = 0;
+      ch_prefix_pos = 0;
+      apr_prefix_pos = 0;
     end
     clear = i_flush;
 
@@ -297,6 +422,8 @@ module tb_align_formal;
     i_alloc_valid = 1'b0;
     i_retire = 1'b0;
     apr_new = 1'b0;
+    rx_new = 1'b0;
+    ch_new = 1'b0;
     if (!clear && !full_rate && $urandom_range(9) < 2) begin
       for (int c = 0; c < CTX_N; c++) begin
         if (!u_harness.active_r[c]) begin
@@ -311,6 +438,14 @@ module tb_align_formal;
           job.re_beats = i_ctx[c].ant8 ? 2 : 1;
           job.grp_beats = i_ctx[c].ant8 ? 5 : 3;
           job.apr_beats = int'(job_beats(i_ctx[c]));
+          job.rx_fate = random_fate();
+          job.ch_fate = random_fate();
+          job.apr_fate = random_fate();
+          job.rx_prefix = prefix_beats(job.rx_fate, job.res * job.re_beats);
+          job.ch_prefix = prefix_beats(job.ch_fate, job.grp_beats * job.groups);
+          job.apr_prefix = prefix_beats(job.apr_fate, job.apr_beats * job.res);
+          rx_new = rx_jobs.size() == 0;
+          ch_new = ch_jobs.size() == 0;
           rx_jobs.push_back(job);
           ch_jobs.push_back(job);
           if (i_ctx[c].apr) begin
@@ -328,7 +463,7 @@ module tb_align_formal;
         int unsigned c;
         c = (start + step) % CTX_N;
         if (u_harness.active_r[c] && u_harness.ended_r[c] && !u_harness.apr_queued_r[c] &&
-            !(u_harness.apr_in_job_r && u_harness.apr_ctx_r == CTX_W'(c)) &&
+            !u_harness.apr_job_open[c] &&
             u_harness.groups_r[c] == u_harness.group_count(
                 u_harness.ctx_view[c]
             )) begin
@@ -342,24 +477,22 @@ module tb_align_formal;
     // Streams: a beat left waiting is held, otherwise a new one may follow
     if (!u_harness.rx_stall_r) begin
       i_rx_tvalid = 1'b0;
-      if (rx_jobs.size() != 0 && (full_rate || $urandom_range(9) < 6)) begin
+      if (rx_jobs.size() != 0 && !rx_new && (full_rate || $urandom_range(9) < 6)) begin
         next_rx_beat();
         i_rx_tvalid = 1'b1;
       end
     end
     if (!u_harness.apr_stall_r) begin
       i_apr_tvalid = 1'b0;
-      // A job's start waits for the cycle after its commit, as the rules ask
-      if (apr_jobs.size() != 0 && !(apr_new && apr_pos == 0) && (full_rate || $urandom_range(
-              9
-          ) < 8)) begin
+      // A job's first beat waits for the cycle after its commit, as the rules ask
+      if (apr_jobs.size() != 0 && !apr_new && (full_rate || $urandom_range(9) < 8)) begin
         next_apr_beat();
         i_apr_tvalid = 1'b1;
       end
     end
     if (!u_harness.ch_stall_r) begin
       i_ch_tvalid = 1'b0;
-      if (ch_jobs.size() != 0 && (full_rate || $urandom_range(9) < 7)) begin
+      if (ch_jobs.size() != 0 && !ch_new && (full_rate || $urandom_range(9) < 7)) begin
         next_ch_beat();
         i_ch_tvalid = 1'b1;
       end
@@ -437,6 +570,64 @@ module tb_align_formal;
     end
   end
 
+  // Reach of the framing references
+  always @(posedge i_clk) begin
+    if (i_rst_n && !i_flush) begin
+      if (u_harness.rx_judge && !u_harness.rx_lost_r) begin
+        seen_run_ends[0] <= seen_run_ends[0] + int'(u_harness.rx_run_end_set != '0);
+        seen_late_starts[0] <= seen_late_starts[0] + int'(u_harness.rx_late_start);
+        seen_short_runs[0] <= seen_short_runs[0] + int'(u_harness.rx_short_run);
+      end
+      if (u_harness.ch_take && !u_harness.ch_lost_r) begin
+        seen_run_ends[1] <= seen_run_ends[1] + int'(u_harness.ch_run_end_set != '0);
+        seen_late_starts[1] <= seen_late_starts[1] + int'(u_harness.ch_late_start);
+        seen_short_runs[1] <= seen_short_runs[1] + int'(u_harness.ch_short_run);
+      end
+      if (u_harness.apr_judge && !u_harness.apr_lost_r) begin
+        seen_run_ends[2] <= seen_run_ends[2] + int'(u_harness.apr_run_end_set != '0);
+        seen_late_starts[2] <= seen_late_starts[2] + int'(u_harness.apr_late_start);
+        seen_short_runs[2] <= seen_short_runs[2] + int'(u_harness.apr_short_run);
+      end
+      if (u_harness.rx_take && !u_harness.rx_lost_r && !u_harness.rx_unsure_r &&
+          u_harness.rx_frame_r == u_harness.FRAME_DROP && !u_harness.rx_start) begin
+        seen_drop_beats <= seen_drop_beats + 1;
+      end
+      if (u_harness.adm.valid && u_harness.adm.fill && u_harness.rx_run_ended_r[u_harness.adm.ctx]) begin
+        seen_run_fills <= seen_run_fills + 1;
+      end
+      if (u_harness.grp_take && u_harness.ch_run_ended_r[u_harness.grp.ctx]) begin
+        seen_run_groups <= seen_run_groups + 1;
+      end
+      if (u_harness.replaced && u_harness.apr_run_ended_r[u_harness.adm.ctx]) begin
+        seen_run_priors <= seen_run_priors + 1;
+      end
+    end
+    if (u_harness.flush_start && u_harness.rx_frame_r == u_harness.FRAME_EXPECT &&
+        !u_harness.rx_unsure_r && !u_harness.rx_held_r && !u_harness.rx_lost_r &&
+        !u_harness.rx_pend_r && u_harness.rx_queued_r != '0) begin
+      seen_quiet_flushes <= seen_quiet_flushes + 1;
+    end
+    seen_losses[0] <= seen_losses[0] + int'(u_harness.rx_lost_r && !u_harness.rx_checked_r && $past(
+        u_harness.rx_checked_r
+    ));
+    seen_losses[1] <= seen_losses[1] + int'(u_harness.ch_lost_r && !u_harness.ch_checked_r && $past(
+        u_harness.ch_checked_r
+    ));
+    seen_losses[2] <= seen_losses[2] + int'(u_harness.apr_lost_r && !u_harness.apr_checked_r &&
+                                            $past(
+        u_harness.apr_checked_r
+    ));
+    if (int'(u_harness.fill_wait_r) > longest_owed_wait) begin
+      longest_owed_wait <= int'(u_harness.fill_wait_r);
+    end
+    if (int'(u_harness.apr_start_wait_r) > longest_owed_wait) begin
+      longest_owed_wait <= int'(u_harness.apr_start_wait_r);
+    end
+    if (int'(u_harness.ch_group_wait_r) > longest_owed_wait) begin
+      longest_owed_wait <= int'(u_harness.ch_group_wait_r);
+    end
+  end
+
   // One prior job of 24 REs in groups of six, three prior beats per RE, with every source
   // presenting a beat in every cycle and nothing else holding the RX input back. From the second
   // RE on, every RE must be admitted three cycles after the one before.
@@ -454,6 +645,9 @@ module tb_align_formal;
     desc.group_size = GS_W'(MAX_GROUP);
     i_apr_rules = 1'b0;
     reset_for(3);
+    i_rx_tvalid  = 1'b0;
+    i_ch_tvalid  = 1'b0;
+    i_apr_tvalid = 1'b0;
     @(negedge i_clk);
     full_rate = 1'b1;
     i_ctx[0] = desc;
@@ -464,6 +658,12 @@ module tb_align_formal;
     job.re_beats = 1;
     job.grp_beats = 3;
     job.apr_beats = int'(job_beats(desc));
+    job.rx_fate = FATE_SENT;
+    job.ch_fate = FATE_SENT;
+    job.apr_fate = FATE_SENT;
+    job.rx_prefix = 0;
+    job.ch_prefix = 0;
+    job.apr_prefix = 0;
     rx_jobs.push_back(job);
     ch_jobs.push_back(job);
     apr_jobs.push_back(job);
@@ -513,6 +713,19 @@ module tb_align_formal;
     seen_apr_groups = 0;
     seen_apr_errors = 0;
     longest_apr_wait = 0;
+    seen_run_ends = '{default: 0};
+    seen_late_starts = '{default: 0};
+    seen_short_runs = '{default: 0};
+    seen_losses = '{default: 0};
+    seen_drop_beats = 0;
+    seen_run_fills = 0;
+    seen_run_groups = 0;
+    seen_run_priors = 0;
+    seen_quiet_flushes = 0;
+    longest_owed_wait = 0;
+    rx_prefix_pos = 0;
+    ch_prefix_pos = 0;
+    apr_prefix_pos = 0;
     i_apr_tdata = '0;
     i_apr_tuser = '0;
     i_apr_tlast = 1'b0;
@@ -549,6 +762,17 @@ module tb_align_formal;
              longest_ch_wait, longest_rx_wait);
     $display("%0d prior groups checked, %0d prior errors, longest prior beat wait %0d cycles",
              seen_apr_groups, seen_apr_errors, longest_apr_wait);
+    $display(
+        "runs that ended a job (RX, channel, prior): %0d %0d %0d, late starts %0d %0d %0d, other runs %0d %0d %0d",
+        seen_run_ends[0], seen_run_ends[1], seen_run_ends[2], seen_late_starts[0],
+        seen_late_starts[1], seen_late_starts[2], seen_short_runs[0], seen_short_runs[1],
+        seen_short_runs[2]);
+    $display(
+        "%0d fills, %0d zero groups and %0d zero prior groups of jobs ended by a run, longest owed wait %0d cycles",
+        seen_run_fills, seen_run_groups, seen_run_priors, longest_owed_wait);
+    $display(
+        "%0d RX beats dropped silently, %0d flushes between RX jobs, references lost %0d %0d %0d times",
+        seen_drop_beats, seen_quiet_flushes, seen_losses[0], seen_losses[1], seen_losses[2]);
     if (seen_pairs < 100 || seen_reused < 50 || seen_jobs < 500 || seen_starts < 500 ||
         seen_flush < 5 || longest_ch_wait < 8 || longest_rx_wait < 3 || seen_pair_res < 1000 ||
         seen_half < 50 || seen_apr_groups < 1000 || seen_apr_errors < 20) begin
