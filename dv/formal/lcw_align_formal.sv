@@ -18,6 +18,9 @@ module lcw_align_formal
     parameter int unsigned RX_WAIT   = 12,
     parameter int unsigned APR_WAIT  = 8,
     parameter int unsigned OWED_WAIT = 6,
+    // Commit numbers, from whose difference the order of two held jobs follows. A job can stay
+    // held while many later ones retire, so the simulation widens them.
+    parameter int unsigned JOB_ID_W  = $clog2(2 * CTX_N),
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
     input logic                       i_clk,
@@ -47,9 +50,6 @@ module lcw_align_formal
     input logic      [ REC_PTR_W-1:0] i_watch
 );
 
-  // Commit numbers wrap at more than twice the contexts, so that the order of two held jobs
-  // follows from their difference
-  localparam int unsigned JOB_ID_W = $clog2(2 * CTX_N);
   localparam int unsigned COUNT_W = $clog2(MAX_RES + 1) + 1;
   localparam int unsigned WAIT_W = 10;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_LEN + 1);
@@ -266,7 +266,9 @@ module lcw_align_formal
 
   // Older of two queued jobs, by commit number
   function automatic logic older(logic [JOB_ID_W-1:0] first, logic [JOB_ID_W-1:0] second);
-    return JOB_ID_W'(second - first) != '0 && JOB_ID_W'(second - first) <= JOB_ID_W'(CTX_N);
+    logic [JOB_ID_W-1:0] distance;
+    distance = second - first;
+    return distance != '0 && !distance[JOB_ID_W-1];
   endfunction
 
   // Queued contexts whose tag a start beat carries, and the oldest queued job of an input
@@ -1535,11 +1537,17 @@ module lcw_align_formal
     end
   end
 
-  // Context of the prior job in progress, which must not retire
+  // Contexts of the jobs in progress, which must not retire
+  logic [CTX_N-1:0] rx_job_open;
+  logic [CTX_N-1:0] ch_job_open;
   logic [CTX_N-1:0] apr_job_open;
 
   always_comb begin
+    rx_job_open = '0;
+    ch_job_open = '0;
     apr_job_open = '0;
+    rx_job_open[rx_job_ctx_r] = rx_frame_r == FRAME_JOB;
+    ch_job_open[ch_job_ctx_r] = ch_frame_r == FRAME_JOB;
     apr_job_open[apr_job_ctx_r] = apr_frame_r == FRAME_JOB;
   end
 
@@ -1683,6 +1691,9 @@ module lcw_align_formal
     for (int b = 0; b < ERR_N; b++) begin
       if (!i_rst_n) begin
         credit_r[b] <= '0;
+      end else if (flush_start && credit_r[b][CREDIT_BITS-1]) begin
+        // A beat whose errors were raised before it was taken may be judged again after a flush
+        credit_r[b] <= '0;
       end else if (int'($signed(credit_r[b])) < CREDIT_MAX) begin
         credit_r[b] <= credit_r[b] + CREDIT_BITS'(events_judged[b]) - CREDIT_BITS'(err_set[b]);
       end else begin
@@ -1702,6 +1713,8 @@ module lcw_align_formal
   logic [ CTX_W-1:0] unfinished_ctx;
   logic [ CTX_W-1:0] owing_ctx;
   logic              first_record_loaded;
+  logic [       1:0] credit_hist_r;
+  logic              credit_steady;
   logic              fill_owed;
   logic              apr_start_owed;
   logic              ch_group_owed;
@@ -1723,6 +1736,9 @@ module lcw_align_formal
   assign first_record_loaded = groups_r[unfinished_ctx] != '0 &&
       REC_PTR_W'(loaded_r - first_rec_r[unfinished_ctx]) != '0 &&
       REC_PTR_W'(loaded_r - first_rec_r[unfinished_ctx]) <= REC_PTR_W'(REC_N);
+  // Admission sees the credits through registers, so a credit counts once it has stood for a
+  // slot
+  assign credit_steady = i_credit_ok == '1 && credit_hist_r == '1;
   assign fill_owed = unfinished != '0 && rx_fill_due_r[unfinished_ctx] &&
       next_re_r[unfinished_ctx] == '0 && !rx_lost_r;
   assign apr_start_owed = unfinished != '0 && ctx_view[unfinished_ctx].apr &&
@@ -1732,14 +1748,15 @@ module lcw_align_formal
       !ch_lost_r;
 
   always_ff @(posedge i_clk) begin
+    credit_hist_r <= {credit_hist_r[0], i_credit_ok == '1};
     if (clear || !fill_owed || (adm.valid && adm.ctx == unfinished_ctx)) begin
       fill_wait_r <= '0;
-    end else if (first_record_loaded && i_credit_ok == '1 && fill_wait_r != '1) begin
+    end else if (first_record_loaded && credit_steady && fill_wait_r != '1) begin
       fill_wait_r <= fill_wait_r + 1'b1;
     end
     if (clear || !apr_start_owed || rx_take) begin
       apr_start_wait_r <= '0;
-    end else if (first_record_loaded && i_credit_ok == '1 && apr_start_wait_r != '1) begin
+    end else if (first_record_loaded && credit_steady && apr_start_wait_r != '1) begin
       apr_start_wait_r <= apr_start_wait_r + 1'b1;
     end
     if (clear || !ch_group_owed || grp_take) begin
@@ -1872,13 +1889,16 @@ module lcw_align_formal
   ) == '0);
 
   // A context is retired once its job's last RE was admitted and every one of its groups was
-  // sent. Reuse of a context while the channel receiver still owes groups of its old job is left
-  // out, because a group names its job only by context.
+  // sent, and once every input has passed the job and left it. Reuse of a context while the
+  // channel receiver still owes groups of its old job is left out, because a group names its job
+  // only by context. The controller frees a context a latency after the job's last RE, so the
+  // inputs are done with the job by then.
   m_retire_ended :
   assume property (@(posedge i_clk) !i_retire ||
     (i_rst_n && !i_flush && 32'(i_retire_ctx) < CTX_N && active_r[i_retire_ctx] &&
-     ended_r[i_retire_ctx] && !apr_queued_r[i_retire_ctx] &&
-     !apr_job_open[i_retire_ctx] &&
+     ended_r[i_retire_ctx] && !rx_queued_r[i_retire_ctx] && !ch_queued_r[i_retire_ctx] &&
+     !apr_queued_r[i_retire_ctx] &&
+     !rx_job_open[i_retire_ctx] && !ch_job_open[i_retire_ctx] && !apr_job_open[i_retire_ctx] &&
      groups_r[i_retire_ctx] == group_count(
       ctx_view[i_retire_ctx]
   )));

@@ -4,7 +4,7 @@ module tb_align_formal;
 
   localparam int unsigned MAX_RES = 24;
   localparam int unsigned MAX_GROUP = 6;
-  localparam int unsigned CYCLES = 60000;
+  localparam int unsigned CYCLES = 80000;
 
   // How a job's first beat reaches an input: as sent, without its start flag, with a tag no job
   // has, behind stray beats, or after a copy of the whole job without start flags
@@ -101,7 +101,8 @@ module tb_align_formal;
   lcw_align_formal #(
       .MAX_RES  (MAX_RES),
       .MAX_GROUP(MAX_GROUP),
-      .MAX_JOBS (CTX_N)
+      .MAX_JOBS (CTX_N),
+      .JOB_ID_W (16)
   ) u_harness (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -462,8 +463,9 @@ module tb_align_formal;
       for (int step = 0; step < CTX_N; step++) begin
         int unsigned c;
         c = (start + step) % CTX_N;
-        if (u_harness.active_r[c] && u_harness.ended_r[c] && !u_harness.apr_queued_r[c] &&
-            !u_harness.apr_job_open[c] &&
+        if (u_harness.active_r[c] && u_harness.ended_r[c] && !u_harness.rx_queued_r[c] &&
+            !u_harness.ch_queued_r[c] && !u_harness.apr_queued_r[c] &&
+            !u_harness.rx_job_open[c] && !u_harness.ch_job_open[c] && !u_harness.apr_job_open[c] &&
             u_harness.groups_r[c] == u_harness.group_count(
                 u_harness.ctx_view[c]
             )) begin
