@@ -902,11 +902,11 @@ module lcw_align_formal
 
   // A start beat that names no queued job and whose judgment may come before or after a commit of
   // its own tag, because the input may judge a beat on the port before it takes it or after it
-  // took it into the hold register, and a beat without a start taken in the cycle of the first
-  // commit, which may or may not see that job queued
+  // took it into the hold register, and a beat without a start on the port in the cycle of the
+  // first commit, which the input may judge before it sees that job queued
   logic rx_clash;
 
-  assign rx_clash = i_alloc_valid && ((rx_take && rx_expect && !rx_beat_start && rx_queued_r == '0) ||
+  assign rx_clash = i_alloc_valid && ((i_rx_tvalid && rx_expect && !rx_beat_start && rx_queued_r == '0) ||
       ((rx_take || (i_rx_tvalid && rx_queued_r != '0)) && rx_start &&
        rx_tag == ctx_view[i_alloc_ctx].tag) ||
       (rx_held_r && rx_held_start_r && rx_held_tag_r == ctx_view[i_alloc_ctx].tag) ||
@@ -1130,7 +1130,9 @@ module lcw_align_formal
             ch_early_set = ch_cut_end.end_early;
             ch_early_from = ch_cut_end.next_group;
           end
-          if (!ch_cut_end.ends) begin
+          // A start that cuts a packet before the last group is a start inside the job, also
+          // when that packet's end flag ended the job early
+          if (!ch_cut_end.ends || ch_cut_end.end_early) begin
             ch_ev_end_early = 1'b1;
             ch_early_set = 1'b1;
             ch_early_from = ch_in_packet_r && ch_packet_beats_r <= ch_need ?
@@ -1257,7 +1259,7 @@ module lcw_align_formal
 
   logic ch_clash;
 
-  assign ch_clash = i_alloc_valid && ((ch_take && ch_expect && !ch_start && ch_queued_r == '0) ||
+  assign ch_clash = i_alloc_valid && ((i_ch_tvalid && ch_expect && !ch_start && ch_queued_r == '0) ||
       ((ch_take || (i_ch_tvalid && ch_queued_r != '0)) && ch_start &&
        ch_tag == ctx_view[i_alloc_ctx].tag));
 
@@ -1553,7 +1555,7 @@ module lcw_align_formal
 
   logic apr_clash;
 
-  assign apr_clash = i_alloc_valid && ((apr_take && apr_expect && !apr_beat_start &&
+  assign apr_clash = i_alloc_valid && ((i_apr_tvalid && apr_expect && !apr_beat_start &&
       apr_queued_r == '0) ||
       ((apr_take || (i_apr_tvalid && apr_queued_r != '0)) && apr_start &&
        apr_tag == ctx_view[i_alloc_ctx].tag) ||
@@ -1645,6 +1647,7 @@ module lcw_align_formal
       (1 << ERR_APR_START) | (1 << ERR_APR_CUT));
 
   logic [ERR_N-1:0][    EVENT_W-1:0] events;
+  logic [ERR_N-1:0][    EVENT_W-1:0] events_waiting_r;
   logic [ERR_N-1:0][    EVENT_W-1:0] events_judged;
   logic [ERR_N-1:0]                  error_checked;
   logic [ERR_N-1:0][CREDIT_BITS-1:0] credit_r;
@@ -1686,6 +1689,14 @@ module lcw_align_formal
   function automatic int credit_left(logic [CREDIT_BITS-1:0] credit, logic [EVENT_W-1:0] count);
     return int'($signed(credit)) + int'(count);
   endfunction
+
+  // The events of a beat left waiting on the port, as its errors may be raised a cycle after the
+  // input saw it
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < ERR_N; b++) begin
+      events_waiting_r[b] <= events[b] - events_judged[b];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < ERR_N; b++) begin
@@ -2073,7 +2084,7 @@ module lcw_align_formal
   for (genvar b = 0; b < ERR_N; b++) begin : g_error_event
     a_error_event :
     assert property (@(posedge i_clk) !i_rst_n || !err_set[b] || !error_checked[b] || credit_left(
-        credit_r[b], events[b]
+        credit_r[b], events[b] > events_waiting_r[b] ? events[b] : events_waiting_r[b]
     ) > 0);
   end
 
