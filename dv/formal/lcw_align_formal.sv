@@ -1058,6 +1058,8 @@ module lcw_align_formal
   logic                                  ch_ev_end_early;
   logic                                  ch_ev_end_missing;
   logic                                  ch_allow_short;
+  logic                                  ch_cut_short;
+  logic                                  ch_cut_early;
   logic                                  ch_short_run;
   logic                                  ch_late_start;
   logic                                  ch_expect;
@@ -1103,6 +1105,8 @@ module lcw_align_formal
     ch_ev_end_early = 1'b0;
     ch_ev_end_missing = 1'b0;
     ch_allow_short = 1'b0;
+    ch_cut_short = 1'b0;
+    ch_cut_early = 1'b0;
     ch_short_run = 1'b0;
     ch_late_start = 1'b0;
     ch_expect = 1'b0;
@@ -1123,7 +1127,7 @@ module lcw_align_formal
           // A start cuts the packet in progress, then ends the job if it is still open. The end
           // flag's errors were counted at the packet's first beat.
           if (ch_in_packet_r && ch_packet_beats_r <= ch_need) begin
-            ch_ev_short = ch_packet_beats_r < ch_need;
+            ch_cut_short = ch_packet_beats_r < ch_need;
             ch_allow_short = ch_packet_beats_r == ch_need;
             ch_cut_end =
                 ch_group_end(ctx_view[ch_job_ctx_r], ch_job_group_r, ch_packet_end_r, 1'b1);
@@ -1133,7 +1137,7 @@ module lcw_align_formal
           // A start that cuts a packet before the last group is a start inside the job, also
           // when that packet's end flag ended the job early
           if (!ch_cut_end.ends || ch_cut_end.end_early) begin
-            ch_ev_end_early = 1'b1;
+            ch_cut_early = 1'b1;
             ch_early_set = 1'b1;
             ch_early_from = ch_in_packet_r && ch_packet_beats_r <= ch_need ?
                 ch_cut_end.next_group : ch_job_group_r;
@@ -1662,10 +1666,10 @@ module lcw_align_formal
       events[ERR_RX_HALF]  = EVENT_W'(rx_ev_half);
     end
     if (i_rst_n && i_ch_tvalid) begin
-      events[ERR_CH_START]       = ch_ev_start;
-      events[ERR_CH_SHORT]       = EVENT_W'(ch_ev_short) + EVENT_W'(ch_allow_short);
-      events[ERR_CH_LONG]        = EVENT_W'(ch_ev_long);
-      events[ERR_CH_END_EARLY]   = EVENT_W'(ch_ev_end_early);
+      events[ERR_CH_START] = ch_ev_start;
+      events[ERR_CH_SHORT] = EVENT_W'(ch_ev_short) + EVENT_W'(ch_cut_short) + EVENT_W'(ch_allow_short);
+      events[ERR_CH_LONG] = EVENT_W'(ch_ev_long);
+      events[ERR_CH_END_EARLY] = EVENT_W'(ch_ev_end_early) + EVENT_W'(ch_cut_early);
       events[ERR_CH_END_MISSING] = EVENT_W'(ch_ev_end_missing);
     end
     if (apr_beat_valid) begin
