@@ -59,6 +59,9 @@ module lcw_align_formal
   localparam int unsigned EVENT_W = $clog2(CTX_N + 2) + 1;
   localparam int unsigned CREDIT_BITS = 10;
   localparam int unsigned LATE_N = 12;
+  // Contexts that jobs can take. Every job takes the lowest free context, so with at most
+  // MAX_JOBS held no higher one is ever used, and the reference logic leaves them out.
+  localparam int unsigned CTX_M = MAX_JOBS < CTX_N ? MAX_JOBS : CTX_N;
   localparam int CREDIT_MAX = 200;
 
   logic                                rx_tready;
@@ -140,13 +143,17 @@ module lcw_align_formal
     endcase
   endfunction
 
+  // Groups of a job, counted by their first REs so that no divider is needed
   function automatic logic [COUNT_W-1:0] group_count(ctx_view_t desc);
     logic [COUNT_W-1:0] count;
+    logic [   RE_W:0] first;
     count = '0;
-    for (int re = 0; re < MAX_RES; re++) begin
-      if (RE_W'(re) < desc.re_count && (re == 0 || GS_W'(re) % desc.group_size == '0)) begin
+    first = '0;
+    for (int group = 0; group < MAX_RES; group++) begin
+      if (first < {1'b0, desc.re_count}) begin
         count = count + 1'b1;
       end
+      first = first + (RE_W + 1)'(desc.group_size);
     end
     return count;
   endfunction
@@ -173,6 +180,14 @@ module lcw_align_formal
 
   always_ff @(posedge i_clk) begin
     ctx_view_r <= ctx_view;
+  end
+
+  logic [CTX_N-1:0][COUNT_W-1:0] group_counts;
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      group_counts[c] = c < CTX_M ? group_count(ctx_view[c]) : '0;
+    end
   end
 
   // The proof starts in reset, and every reset lasts two cycles or more
@@ -276,7 +291,7 @@ module lcw_align_formal
                                                 ctx_view_t [CTX_N-1:0] view);
     logic [CTX_N-1:0] hits;
     for (int c = 0; c < CTX_N; c++) begin
-      hits[c] = queued[c] && view[c].tag == tag;
+      hits[c] = c < CTX_M && queued[c] && view[c].tag == tag;
     end
     return hits;
   endfunction
@@ -285,8 +300,8 @@ module lcw_align_formal
                                               logic [CTX_N-1:0][JOB_ID_W-1:0] jobs);
     logic [CTX_N-1:0] first;
     for (int c = 0; c < CTX_N; c++) begin
-      first[c] = queued[c];
-      for (int other = 0; other < CTX_N; other++) begin
+      first[c] = c < CTX_M && queued[c];
+      for (int other = 0; other < CTX_M; other++) begin
         if (queued[other] && other != c && older(jobs[other], jobs[c])) begin
           first[c] = 1'b0;
         end
@@ -406,7 +421,7 @@ module lcw_align_formal
 
   always_comb begin
     apr_head_ctx = '0;
-    for (int c = 0; c < CTX_N; c++) begin
+    for (int c = 0; c < CTX_M; c++) begin
       if (apr_head[c]) begin
         apr_head_ctx = CTX_W'(c);
       end
@@ -450,7 +465,7 @@ module lcw_align_formal
 
   always_comb begin
     apr_pending = '0;
-    for (int c = 0; c < CTX_N; c++) begin
+    for (int c = 0; c < CTX_M; c++) begin
       if (active_r[c] && !ended_r[c] && ctx_view[c].apr) begin
         apr_pending = apr_pending + (COUNT_W + 4)'(apr_done_r[c] - next_re_r[c]);
       end
@@ -478,7 +493,7 @@ module lcw_align_formal
 
   always_comb begin
     rx_head_ctx = '0;
-    for (int c = 0; c < CTX_N; c++) begin
+    for (int c = 0; c < CTX_M; c++) begin
       if (rx_head[c]) begin
         rx_head_ctx = CTX_W'(c);
       end
@@ -610,7 +625,7 @@ module lcw_align_formal
   function automatic logic [CTX_W-1:0] first_index(logic [CTX_N-1:0] mask);
     logic [CTX_W-1:0] index;
     index = '0;
-    for (int c = CTX_N - 1; c >= 0; c--) begin
+    for (int c = CTX_M - 1; c >= 0; c--) begin
       if (mask[c]) begin
         index = CTX_W'(c);
       end
@@ -622,7 +637,7 @@ module lcw_align_formal
       logic [CTX_N-1:0] queued, logic [CTX_N-1:0][JOB_ID_W-1:0] jobs, logic [CTX_W-1:0] ctx);
     logic [CTX_N-1:0] ahead;
     for (int c = 0; c < CTX_N; c++) begin
-      ahead[c] = queued[c] && older(jobs[c], jobs[ctx]);
+      ahead[c] = c < CTX_M && queued[c] && older(jobs[c], jobs[ctx]);
     end
     return ahead;
   endfunction
@@ -647,10 +662,10 @@ module lcw_align_formal
         result.known[i] = known;
       end
     end
-    for (int c = 0; c < CTX_N; c++) begin
+    for (int c = 0; c < CTX_M; c++) begin
       if (passed[c]) begin
         newer = 0;
-        for (int other = 0; other < CTX_N; other++) begin
+        for (int other = 0; other < CTX_M; other++) begin
           if (passed[other] && older(jobs[c], jobs[other])) begin
             newer++;
           end
@@ -994,12 +1009,12 @@ module lcw_align_formal
 
   // Outcome of a job's packet: the last group ends the job, an end flag before it ends the job
   // early, and the rest of a long packet is dropped through its TLAST
-  function automatic group_end_t ch_group_end(ctx_view_t desc, logic [COUNT_W-1:0] group,
+  function automatic group_end_t ch_group_end(logic [COUNT_W-1:0] groups, logic [COUNT_W-1:0] group,
                                               logic end_flag, logic over);
     group_end_t result;
     result = '0;
     result.next_group = group + 1'b1;
-    if (group + 1'b1 == group_count(desc)) begin
+    if (group + 1'b1 == groups) begin
       result.ends = 1'b1;
       result.end_missing = !end_flag;
       result.drop = !end_flag || !over;
@@ -1081,7 +1096,7 @@ module lcw_align_formal
       (ch_packet_beats_r == 3'd7 ? 3'd7 : ch_packet_beats_r + 1'b1);
   assign ch_head = oldest(ch_queued_r, job_r);
   assign ch_head_ctx = first_index(ch_head);
-  assign ch_head_len = group_count(ctx_view[ch_head_ctx]);
+  assign ch_head_len = group_counts[ch_head_ctx];
   assign ch_need = ctx_view[ch_job_ctx_r].ant8 ? 3'd5 : 3'd3;
   assign ch_beat_passed = is_passed(ch_passed_r, ch_tag);
   assign ch_passed_unknown = ch_passed_r.known != '1;
@@ -1130,7 +1145,7 @@ module lcw_align_formal
             ch_cut_short = ch_packet_beats_r < ch_need;
             ch_allow_short = ch_packet_beats_r == ch_need;
             ch_cut_end =
-                ch_group_end(ctx_view[ch_job_ctx_r], ch_job_group_r, ch_packet_end_r, 1'b1);
+                ch_group_end(group_counts[ch_job_ctx_r], ch_job_group_r, ch_packet_end_r, 1'b1);
             ch_early_set = ch_cut_end.end_early;
             ch_early_from = ch_cut_end.next_group;
           end
@@ -1216,7 +1231,8 @@ module lcw_align_formal
 
       // The end flag is read from a packet's first beat, and its errors can be raised there
       if (ch_first) begin
-        ch_packet_end = ch_group_end(ctx_view[ch_work_ctx], ch_work_group, ch_packet_flag, 1'b1);
+        ch_packet_end =
+            ch_group_end(group_counts[ch_work_ctx], ch_work_group, ch_packet_flag, 1'b1);
         ch_ev_end_missing = ch_packet_end.end_missing;
         ch_ev_end_early = ch_packet_end.end_early;
       end
@@ -1224,11 +1240,12 @@ module lcw_align_formal
       // A packet's last beat without TLAST makes it long at once, or short when a start follows
       ch_ev_long = ch_beat_number == ch_work_need && !i_ch_tlast;
       if (ch_beat_number <= ch_work_need && i_ch_tlast) begin
-        ch_ev_short   = ch_beat_number < ch_work_need;
-        ch_packet_end = ch_group_end(ctx_view[ch_work_ctx], ch_work_group, ch_packet_flag, 1'b1);
+        ch_ev_short = ch_beat_number < ch_work_need;
+        ch_packet_end =
+            ch_group_end(group_counts[ch_work_ctx], ch_work_group, ch_packet_flag, 1'b1);
       end else if (ch_beat_number == ch_work_need + 1'b1) begin
         ch_packet_end =
-            ch_group_end(ctx_view[ch_work_ctx], ch_work_group, ch_packet_flag, i_ch_tlast);
+            ch_group_end(group_counts[ch_work_ctx], ch_work_group, ch_packet_flag, i_ch_tlast);
       end
       if ((ch_beat_number <= ch_work_need && i_ch_tlast) ||
           ch_beat_number == ch_work_need + 1'b1) begin
@@ -1739,8 +1756,8 @@ module lcw_align_formal
 
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
-      unfinished[c] = active_r[c] && !ended_r[c];
-      owing[c] = unfinished[c] && groups_r[c] < group_count(ctx_view[c]);
+      unfinished[c] = c < CTX_M && active_r[c] && !ended_r[c];
+      owing[c] = unfinished[c] && groups_r[c] < group_counts[c];
     end
   end
 
