@@ -21,6 +21,9 @@ module lcw_align_formal
     // Commit numbers, from whose difference the order of two held jobs follows. A job can stay
     // held while many later ones retire, so the simulation widens them.
     parameter int unsigned JOB_ID_W  = $clog2(2 * CTX_N),
+    // Passed tags kept by each input, twelve by the rules. The proof keeps fewer, and
+    // a_passed_room shows that no more jobs pass within its depth.
+    parameter int unsigned LATE_N    = 12,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
     input logic                       i_clk,
@@ -58,7 +61,6 @@ module lcw_align_formal
   localparam int unsigned RUN_W = $clog2(3 * MAX_RES + 1) + 1;
   localparam int unsigned EVENT_W = $clog2(CTX_N + 2) + 1;
   localparam int unsigned CREDIT_BITS = 10;
-  localparam int unsigned LATE_N = 12;
   // Contexts that jobs can take. Every job takes the lowest free context, so with at most
   // MAX_JOBS held no higher one is ever used, and the reference logic leaves them out.
   localparam int unsigned CTX_M = MAX_JOBS < CTX_N ? MAX_JOBS : CTX_N;
@@ -1658,6 +1660,25 @@ module lcw_align_formal
     apr_skip_seen_r <= apr_skip_r;
   end
 
+  // Jobs that each input passed since reset, for a list shorter than the rules'
+  logic [2:0][CTX_W+4:0] passes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passes_r <= '0;
+    end else begin
+      if (rx_judge && passes_r[0] != '1) begin
+        passes_r[0] <= passes_r[0] + (CTX_W + 5)'($countones(rx_remove));
+      end
+      if (ch_take && passes_r[1] != '1) begin
+        passes_r[1] <= passes_r[1] + (CTX_W + 5)'($countones(ch_remove));
+      end
+      if (apr_judge && passes_r[2] != '1) begin
+        passes_r[2] <= passes_r[2] + (CTX_W + 5)'($countones(apr_remove));
+      end
+    end
+  end
+
   // Error events against the errors raised. A beat's events are counted when it is judged, and
   // the beat on the port may have raised its own already.
   localparam logic [ERR_N-1:0] RX_ERRORS = ERR_N'((1 << ERR_RX_SHORT) | (1 << ERR_RX_LONG) |
@@ -2108,6 +2129,10 @@ module lcw_align_formal
         credit_r[b], events[b] > events_waiting_r[b] ? events[b] : events_waiting_r[b]
     ) > 0);
   end
+
+  a_passed_room :
+  assert property (@(posedge i_clk) !i_rst_n || LATE_N >= 12 ||
+    (32'(passes_r[0]) <= LATE_N && 32'(passes_r[1]) <= LATE_N && 32'(passes_r[2]) <= LATE_N));
 
   // Reachability
   c_watched_pair :
