@@ -1546,7 +1546,7 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on three proof harnesses in ``dv/formal`` and
 runs each harness again in the simulator on random stimulus, three seeds of
-40,000 cycles for the packer and of 60,000 for the aligner. A harness holds the
+40,000 cycles for the packer and of 80,000 for the aligner. A harness holds the
 unit, small reference models and the environment as assumptions. Every property
 is a clocked assertion of one expression, so the proof tool and the simulator
 check the same text. A proof that fails, times out or ends undecided fails the
@@ -1610,7 +1610,17 @@ environment.
        cycles of a ready QR unit for every group the jobs held may still be
        owed, plus 16 (32 cycles in the proof). On the RX input it is taken
        within 12 cycles in which the oldest queued job's first record is
-       loaded and a credit is there
+       loaded and a credit is there. From a model of each input's framing
+       (runs, late starts, silent drops and the flush rule): a fill RE only for
+       a job that its RX input ended with one, and REs, prior groups and
+       channel groups only for jobs that their input started, skipped or ended
+       by a run, so a shorter run ends none. Channel groups that a skip, a run
+       or an early end replaces are zero and flagged, and replaced prior groups
+       are zero. No framing error bit beyond the events of the beats judged, so
+       none from the later beats of a run or from a silent drop. A job that a
+       run ended or a start skipped gets its fill RE, its first zero group or
+       its RE 0 with zero priors within 6 cycles in which it can go, with no
+       later start
      - Anything past the depth, which reaches the first REs after reset. The
        simulation harness, with all twelve contexts held and jobs of up to 24
        REs in groups of up to 6, reaches the rest. The two start bounds are
@@ -1619,7 +1629,10 @@ environment.
        channel receiver still owes groups of its old job is assumed away,
        because a group names its job only by context. The simulation harness
        therefore holds a context whose groups were dropped until the next
-       flush
+       flush. A context retires only once every input has passed its job,
+       though the rules let a job stay on the prior queue after its context
+       is freed. Cases that the rules leave to the timing switch an input's
+       model off until the next flush (see below)
 
 Each proof task runs the engine that was fastest on it. The bounded proofs of
 the packer and the aligner are run by yosys-smtbmc with Bitwuzla, which keeps
@@ -1635,13 +1648,20 @@ the time of the whole set: ``prove_packet`` holds it, ``prove_watch`` holds
 tasks of one harness together hold every assertion, and each task checks the
 size of its named groups first, so a renamed assertion stops it instead of
 dropping out. The cover tasks keep Yices, which was faster on them than
-Bitwuzla.
+Bitwuzla. The aligner's prove task leaves out the check that each step's
+assumptions can hold, which took a fifth of its time, because its cover task
+shows them satisfiable. It also keeps six passed tags per input in place of the
+rules' twelve, which changes nothing there, as ``a_passed_room`` shows that no
+input passes more jobs within the depth.
 
 The table gives wall-clock times in seconds, each measured beside the earlier
 engine on the same machine while other jobs were running. Every task passed
 with both. The packer's times with the earlier engine were taken at eight
 contexts, and its Bitwuzla times at twelve, where the ``cover`` task took 38
-seconds.
+seconds. The aligner's times are those of its harness with the framing models,
+run on the first receivers with runs and late starts, and with the properties
+that those still failed held as assumptions so that the run reached the full
+depth. To depth 14 Bitwuzla took 188 seconds, and the ``cover`` task took 268.
 
 .. list-table::
    :header-rows: 1
@@ -1664,9 +1684,9 @@ seconds.
      - 197
    * - ``lcw_align.prove``
      - Bitwuzla
-     - 108
-     - ABC bmc3
-     - 158
+     - 788
+     - ABC bmc3, to depth 14
+     - 344
    * - ``lcw_ctrl.prove_taps``, ``prove_order``, ``prove_state``
      - ABC PDR
      - 28, 24, 7
@@ -1688,6 +1708,31 @@ Each harness follows every group, record or job by one free index that the
 proof holds constant (``i_watch``), so the proof covers every position and the
 reference models stay a few registers wide. In simulation the testbench moves
 the index to the next group or record as soon as the watched one has left.
+
+The aligner harness also holds a model of each input's framing. It judges every
+beat in the cycle the input takes it, against that input's queue, and knows
+whether the input is in a job, a run or a silent drop, and which twelve jobs it
+passed last. An input may judge a beat on the port before it takes it, so a
+beat's fills, zero groups and errors may come first. For each framing error bit
+the harness keeps a credit of the events that the rules give to the beats taken
+and to the beat on the port, and a bit raised with no credit left fails
+``a_error_event``. The bound of 6 cycles counts, on the RX input, the cycles in
+which the job's first record is loaded and a credit has stood for a whole slot,
+because admission sees the credits through registers, and on the channel input
+the cycles in which the QR unit is ready and no older job still owes groups.
+
+A few cases turn on the implementation's timing, and there a model stops
+checking its input: a start that names no queued job and a commit of its tag
+while the beat waits on the port or in a hold register, a beat without a start
+on the port in the cycle of the first commit, a channel start taken while its
+queue is empty, and, after a flush that may have cut a beat in a hold register,
+a beat without a start while a job is queued. A stopped model starts again at
+the next flush, and its error credits at the next reset. The simulation harness
+sends about one job in ten on each input without its start flag, with a tag
+that no job has, behind stray beats, or after a copy of the whole job without
+start flags, and its sources may keep a beat presented in reset. Each run
+prints how many runs ended a job, how many late starts, other runs and silently
+dropped beats it saw, and how often a model stopped.
 
 Mutant m04, in the channel receiver, sets the quiet bit instead of clearing it
 when a start flag cuts a channel packet short. That branch leaves the start beat
