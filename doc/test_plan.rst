@@ -1719,20 +1719,23 @@ and to the beat on the port, and a bit raised with no credit left fails
 ``a_error_event``. The bound of 6 cycles counts, on the RX input, the cycles in
 which the job's first record is loaded and a credit has stood for a whole slot,
 because admission sees the credits through registers, and on the channel input
-the cycles in which the QR unit is ready and no older job still owes groups.
+the cycles in which the QR unit is ready, the factorization store has room and
+no older job still owes groups.
 
 A few cases turn on the implementation's timing, and there a model stops
 checking its input: a start that names no queued job and a commit of its tag
 while the beat waits on the port or in a hold register, a beat without a start
 on the port in the cycle of the first commit, a channel start taken while its
-queue is empty, and, after a flush that may have cut a beat in a hold register,
-a beat without a start while a job is queued. A stopped model starts again at
-the next flush, and its error credits at the next reset. The simulation harness
-sends about one job in ten on each input without its start flag, with a tag
-that no job has, behind stray beats, or after a copy of the whole job without
-start flags, and its sources may keep a beat presented in reset. Each run
-prints how many runs ended a job, how many late starts, other runs and silently
-dropped beats it saw, and how often a model stopped.
+queue is empty, a commit of a job with priors while the last prior beat taken
+may still wait behind the zero groups of an ended job, and, after a flush that
+may have cut a beat in a hold register, a beat without a start while a job is
+queued. A stopped model starts again at the next flush, and its error credits
+at the next reset. The simulation harness sends about one job in ten on each
+input without its start flag, with a tag that no job has, behind stray beats,
+or after a copy of the whole job without start flags, and its sources may keep
+a beat presented in reset. Each run prints how many runs ended a job, how many
+late starts, other runs and silently dropped beats it saw, and how often a
+model stopped.
 
 Mutant m04, in the channel receiver, sets the quiet bit instead of clearing it
 when a start flag cuts a channel packet short. That branch leaves the start beat

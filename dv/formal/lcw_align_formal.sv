@@ -1577,12 +1577,30 @@ module lcw_align_formal
   end
 
   logic apr_clash;
+  logic apr_held_drop_r;
+  logic apr_held_start_r;
+  logic [TAG_W-1:0] apr_held_tag_r;
 
-  assign apr_clash = i_alloc_valid && ((i_apr_tvalid && apr_expect && !apr_beat_start &&
+  assign apr_clash = i_alloc_valid && ctx_view[i_alloc_ctx].apr && ((i_apr_tvalid && apr_expect && !apr_beat_start &&
       apr_queued_r == '0) ||
       ((apr_take || (i_apr_tvalid && apr_queued_r != '0)) && apr_start &&
        apr_tag == ctx_view[i_alloc_ctx].tag) ||
-      (apr_pend_r && apr_pend_tag_r == ctx_view[i_alloc_ctx].tag));
+      (apr_pend_r && apr_pend_tag_r == ctx_view[i_alloc_ctx].tag) ||
+      apr_held_drop_r || (apr_held_start_r && apr_held_tag_r == ctx_view[i_alloc_ctx].tag));
+
+  // The last beat taken may wait in the hold register behind the zero groups of an ended job and
+  // be judged only then: a beat without a start that found no job queued, and a start that named
+  // none. A commit before the next beat may change how it is judged.
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      apr_held_drop_r  <= 1'b0;
+      apr_held_start_r <= 1'b0;
+    end else if (apr_take) begin
+      apr_held_drop_r  <= apr_expect && !apr_start && apr_queued_r == '0;
+      apr_held_start_r <= apr_start && apr_beat_hits == '0;
+      apr_held_tag_r   <= apr_tag;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1771,6 +1789,7 @@ module lcw_align_formal
   logic              fill_owed;
   logic              apr_start_owed;
   logic              ch_group_owed;
+  logic              store_room;
   logic [WAIT_W-1:0] fill_wait_r;
   logic [WAIT_W-1:0] apr_start_wait_r;
   logic [WAIT_W-1:0] ch_group_wait_r;
@@ -1797,6 +1816,8 @@ module lcw_align_formal
   assign apr_start_owed = unfinished != '0 && ctx_view[unfinished_ctx].apr &&
       apr_skip_seen_r[unfinished_ctx] && !apr_lost_r && rx_queued_r[unfinished_ctx] &&
       !rx_lost_r && i_rx_tvalid && rx_start && rx_tag == ctx_view[unfinished_ctx].tag;
+  // The factorization store holds REC_N records, so a group waits while that many are out
+  assign store_room = REC_PTR_W'(sent_r - released_r) < REC_PTR_W'(REC_N);
   assign ch_group_owed = owing != '0 && ch_skip_r[owing_ctx] && groups_r[owing_ctx] == '0 &&
       !ch_lost_r;
 
@@ -1814,7 +1835,7 @@ module lcw_align_formal
     end
     if (clear || !ch_group_owed || grp_take) begin
       ch_group_wait_r <= '0;
-    end else if (i_grp_ready && ch_group_wait_r != '1) begin
+    end else if (i_grp_ready && store_room && ch_group_wait_r != '1) begin
       ch_group_wait_r <= ch_group_wait_r + 1'b1;
     end
   end
@@ -2087,18 +2108,18 @@ module lcw_align_formal
 
   a_re_started :
   assert property (@(posedge i_clk) clear || !adm.valid || adm.fill || rx_lost_r ||
-    !rx_queued_r[adm.ctx] || (rx_judge && rx_remove[adm.ctx]));
+    !rx_queued_r[adm.ctx] || (rx_beat_valid && rx_remove[adm.ctx]));
 
   a_apr_started :
   assert property (@(posedge i_clk) clear || !adm.valid || adm.fill || !ctx_view[adm.ctx].apr ||
-    apr_lost_r || !apr_queued_r[adm.ctx] || (apr_judge && apr_remove[adm.ctx]));
+    apr_lost_r || !apr_queued_r[adm.ctx] || (apr_beat_valid && apr_remove[adm.ctx]));
 
   a_apr_replaced :
   assert property (@(posedge i_clk) clear || !replaced_hist_r[Y_DELAY-1] || adm_apr == '0);
 
   a_group_started :
   assert property (@(posedge i_clk) clear || !grp_take || ch_lost_r || !ch_queued_r[grp.ctx] ||
-    (ch_take && ch_remove[grp.ctx]));
+    (i_rst_n && i_ch_tvalid && ch_remove[grp.ctx]));
 
   // The channel input has no hold register, so a start waits on the port while its queue is empty
   a_ch_start_waits :
@@ -2106,8 +2127,9 @@ module lcw_align_formal
     ch_lost_r);
 
   a_group_zero :
-  assert property (@(posedge i_clk) clear || !grp_take || ch_lost_r || !ch_zero_r[grp.ctx] ||
-    groups_r[grp.ctx] < ch_zero_from_r[grp.ctx] || (grp.err && grp.h == '0));
+  assert property (@(posedge i_clk) clear || !grp_take || ch_lost_r ||
+    !((ch_zero_r[grp.ctx] && groups_r[grp.ctx] >= ch_zero_from_r[grp.ctx]) ||
+      (i_rst_n && i_ch_tvalid && ch_skip_set[grp.ctx])) || (grp.err && grp.h == '0));
 
   // A job that a run ended, or whose start named a later job, gets its fill RE, its first zero
   // group or its RE 0 with zero priors within two slots of cycles in which it can, with no later

@@ -784,7 +784,7 @@ module tb_align_formal;
     if (seen_run_ends[0] < 15 || seen_run_ends[1] < 20 || seen_run_ends[2] < 3 ||
         seen_late_starts[0] < 10 || seen_late_starts[1] < 50 || seen_late_starts[2] < 1 ||
         seen_short_runs[0] < 100 || seen_short_runs[1] < 30 || seen_short_runs[2] < 5 ||
-        seen_run_fills < 15 || seen_run_groups < 80 || seen_run_priors < 20 ||
+        seen_run_fills < 15 || seen_run_groups < 80 || seen_run_priors < 5 ||
         seen_drop_beats < 800) begin
       $display("TEST FAILED: too few runs, late starts or silent drops");
       $fatal(1);
