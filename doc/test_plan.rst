@@ -1600,7 +1600,8 @@ environment.
    * - ``lcw_align_formal``
      - Jobs of at most 4 REs in groups of at most 2, at most two jobs held in
        the twelve contexts, three record buffers, flushes of 8 cycles. Bounded:
-       18 cycles from reset
+       18 cycles from reset, 16 for the checks of passed jobs and replaced
+       groups (``prove_frame``) and 15 for the error checks (``prove_errors``)
      - No transfer on either input in reset, the cycle after or a flush.
        Groups only for jobs held and no more than ``ceil(RE_COUNT /
        GROUP_SIZE)`` per job. REs in order, within the count, the last one
@@ -1648,8 +1649,13 @@ the time of the whole set: ``prove_packet`` holds it, ``prove_watch`` holds
 tasks of one harness together hold every assertion, and each task checks the
 size of its named groups first, so a renamed assertion stops it instead of
 dropping out. The cover tasks keep Yices, which was faster on them than
-Bitwuzla. The aligner's prove task leaves out the check that each step's
-assumptions can hold, which took a fifth of its time, because its cover task
+Bitwuzla. The aligner's framing checks that cost most run as tasks of their
+own at smaller depths: ``prove_frame`` holds ``a_fill_due``, ``a_fill_last``,
+``a_re_started``, ``a_apr_started``, ``a_group_started``, ``a_ch_start_waits``,
+``a_group_zero`` and ``a_apr_replaced``, ``prove_errors`` holds the
+``a_error_event`` checks, and ``prove`` the others, the waits of jobs ended by
+a run among them. The aligner's tasks leave out the check that each step's
+assumptions can hold, which took a fifth of their time, because its cover task
 shows them satisfiable. It also keeps six passed tags per input in place of the
 rules' twelve, which changes nothing there, as ``a_passed_room`` shows that no
 input passes more jobs within the depth.
@@ -1658,10 +1664,9 @@ The table gives wall-clock times in seconds, each measured beside the earlier
 engine on the same machine while other jobs were running. Every task passed
 with both. The packer's times with the earlier engine were taken at eight
 contexts, and its Bitwuzla times at twelve, where the ``cover`` task took 38
-seconds. The aligner's times are those of its harness with the framing models,
-run on the first receivers with runs and late starts, and with the properties
-that those still failed held as assumptions so that the run reached the full
-depth. To depth 14 Bitwuzla took 188 seconds, and the ``cover`` task took 268.
+seconds. The aligner's Bitwuzla times are those of its harness with the
+framing models, on the receivers with runs and late starts, where its ``cover``
+task took 370 seconds. Its bmc3 time is that of the harness before the models.
 
 .. list-table::
    :header-rows: 1
@@ -1682,11 +1687,11 @@ depth. To depth 14 Bitwuzla took 188 seconds, and the ``cover`` task took 268.
      - 83
      - ABC bmc3
      - 197
-   * - ``lcw_align.prove``
+   * - ``lcw_align.prove``, ``prove_frame``, ``prove_errors``
      - Bitwuzla
-     - 788
-     - ABC bmc3, to depth 14
-     - 344
+     - 803, 512, 519
+     - ABC bmc3, ``prove``
+     - 158
    * - ``lcw_ctrl.prove_taps``, ``prove_order``, ``prove_state``
      - ABC PDR
      - 28, 24, 7
