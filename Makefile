@@ -154,7 +154,8 @@ FORMAL_DIR := build/formal
 FORMAL_SEEDS := 1 2 3
 FORMAL_TIMEOUT ?= 1200
 # Longest first, so that they start at once when jobs are few
-FORMAL_PROOFS := lcw_align.prove lcw_pack.prove_packet lcw_align.cover lcw_pack.data \
+FORMAL_PROOFS := lcw_align.prove lcw_align.prove_frame lcw_align.prove_errors lcw_pack.prove_packet \
+  lcw_align.cover lcw_pack.data \
   lcw_pack.prove_watch lcw_pack.prove_rest lcw_ctrl.prove_taps lcw_ctrl.prove_state \
   lcw_ctrl.prove_order lcw_ctrl.cover lcw_pack.cover
 FORMAL_HARNESSES := ctrl pack align
