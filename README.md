@@ -178,15 +178,16 @@ boundary`, `make regress` and `make pnr JOB=lcw_align` ran, and the rows of
 those targets give their figures. The other units' layouts and `make ber` and
 `make accuracy`, which ran on the model alone (the RTL matches the model bit
 for bit on every top-level case), are from the 1.3 RTL. `make pnr-block` was
-not run for 1.3. `.ci/run` ran with an empty HOME in a fresh clone of the framing
-change (c2dd905) merged with a revision of the aligner's formal harness that
-models runs: lint, 661 of 661 test runs, elab and coverage passed, and the formal step
-failed on that revision (an assertion of the harness in simulation, and the
-proof at step 8), which is therefore not in the tree. `make formal mutants`
-then ran in a fresh clone of c2dd905, which keeps the aligner harness of
-release 1.3, and passed in 28 minutes, with every formal task and '70 rows: 63
-killed, 6 equivalent, 1 survived (0 waived, 1 listed as known issues, 0
-unwaived), 0 errors'. Later commits change only the README.
+not run for 1.3. `.ci/run` ran with an empty HOME in a fresh clone of c2dd905
+merged with a revision of the aligner's formal harness: lint, 661 of 661 test
+runs, elab and coverage passed, and that harness revision failed in formal.
+`make formal mutants` then ran in a fresh clone of c2dd905, which keeps the
+aligner harness of release 1.3, and passed in 28 minutes, with every formal
+task and '70 rows: 63 killed, 6 equivalent, 1 survived (0 waived, 1 listed as
+known issues, 0 unwaived), 0 errors'. The harness that now models the runs,
+late starts and silent drops, split into three proof tasks, passed `make
+formal` with an empty HOME in a fresh clone of the commit that adds it, in 15
+minutes. Later commits change only the README.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -226,7 +227,7 @@ unwaived), 0 errors'. Later commits change only the README.
 | Line and branch coverage of the RTL | 90% | 98.3% and 98.1%, 364 of 364 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
-| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles | `make formal` |
+| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), with a model of each input's runs, late starts and silent drops (groups and fills only for jobs an input started, skipped or ended by a run, replaced groups zero, no error bit beyond the rules, and a run-ended job's fill or zero group within two slots), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles (`prove`, 894 s), 16 (`prove_frame`, 572 s) and 15 (`prove_errors`, 763 s) against a 1,200 s limit a task | `make formal` |
 | Mutants (70 one-line faults: 63 drawn, six of them over lines of release 1.3 and six over the lines of the framing change after it, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 63 killed, 6 proved equivalent (m04, m05, m21 and m43 by miters of their own, m19 and m25 by the equivalence checker), none waived, m50 open (known issues). m06 lost its line to the runs and follows its fault to the RX receiver's run flag, where `top_r1_qpsk` kills it | `make mutants` |
 | Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues) | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact | `make netlist-test` |
@@ -584,12 +585,14 @@ is laid out only by `make pnr-block` (see the known issues).
   proof proves that no malformed pair is admitted and that RX_HALF comes only
   with the fill that ends a job, and simulation alone checks that a malformed
   RE always ends its job.
-- The aligner's proof and its simulation harness state the properties of
-  release 1.3 (order, pairing, half flags, prior groups, progress of well-framed
-  jobs), which hold on the framing change (`make formal`), but none of the
-  runs, late starts and silent drops. Those are checked by the top-level tests
-  and by the receivers' own assertions. A revision of the harness that models
-  them failed its own checks in `.ci/run` and is not in the tree.
+- The aligner proof checks the framing rules of runs, late starts and silent
+  drops only at its bounded depths (15 to 18 cycles from reset), which reach a
+  run that ends a job and a late start, with six passed tags per input in
+  place of the rules' twelve (no input passes more jobs within the depth).
+  Longer sequences are checked by the same properties in the simulation
+  harness and by the top-level tests. Where the rules leave an outcome to the
+  receivers' timing (a beat presented in a commit's cycle, a beat behind owed
+  zero groups), the harness stops modelling that input until the next flush.
 - The aligner proof assumes that a context is not reused while the channel
   receiver still owes groups of the context's old job, because a group names
   its job only by context.
