@@ -797,6 +797,17 @@ module tb_top;
     if (polls >= POLL_LIMIT) fail($sformatf("%s never cleared", what));
   endtask
 
+  task automatic wait_flush_done();
+    logic [31:0] ctrl;
+    int polls;
+    polls = 0;
+    do begin
+      host_read(ADDR_CTRL, ctrl);
+      polls++;
+    end while (ctrl[0] !== 1'b0 && polls < POLL_LIMIT);
+    if (polls >= POLL_LIMIT) fail("CTRL.FLUSH never cleared");
+  endtask
+
   task automatic run_ops(int first, int stop = -1);
     logic [31:0] data;
     host_busy = 1;
@@ -1081,7 +1092,6 @@ module tb_top;
                                  int apr_rest = -1);
     logic [1:0] resp;
     logic [31:0] ctrl;
-    int polls;
     int id;
     @(negedge clk);
     u_sink.hold = 1;
@@ -1107,12 +1117,7 @@ module tb_top;
     $display("flush at cycle %0d, LLR beat %s, %0d LLR beats so far", write_cycle + 1,
              flush_held ? "held" : "not presented", u_score.beats_seen);
     u_score.flush_begin(flush_held);
-    polls = 0;
-    do begin
-      host_read(ADDR_CTRL, ctrl);
-      polls++;
-    end while (ctrl[0] !== 1'b0 && polls < POLL_LIMIT);
-    if (polls >= POLL_LIMIT) fail("CTRL.FLUSH never cleared");
+    wait_flush_done();
     host_read(ADDR_IRQ_STATUS, ctrl);
     if (ctrl[IRQ_FLUSH_DONE] !== 1'b1) fail("FLUSH_DONE not set after the flush");
 
@@ -1388,8 +1393,6 @@ module tb_top;
   // after the flush are never sent.
   task automatic scenario_flush_commit();
     logic [1:0] resp;
-    logic [31:0] ctrl;
-    int polls;
     int lat;
     int first_tag;
     if (meta.flush_rx <= 0) fail("flush_commit needs meta flush_rx");
@@ -1411,12 +1414,7 @@ module tb_top;
     if (resp !== OKAY) fail($sformatf("flush write got BRESP %0d", resp));
     @(negedge clk);
     u_score.flush_begin(llr_tvalid && !llr_tuser[26]);
-    polls = 0;
-    do begin
-      host_read(ADDR_CTRL, ctrl);
-      polls++;
-    end while (ctrl[0] !== 1'b0 && polls < POLL_LIMIT);
-    if (polls >= POLL_LIMIT) fail("CTRL.FLUSH never cleared");
+    wait_flush_done();
     wait_cycles(DRAIN_CYCLES);
     u_score.flush_end();
     foreach (expected[i])
