@@ -187,7 +187,9 @@ task and '70 rows: 63 killed, 6 equivalent, 1 survived (0 waived, 1 listed as
 known issues, 0 unwaived), 0 errors'. The harness that now models the runs,
 late starts and silent drops, split into three proof tasks, passed `make
 formal` with an empty HOME in a fresh clone of the commit that adds it, in 15
-minutes. Later commits change only the README.
+minutes. Later commits change only the README and move the testbench's poll
+of CTRL.FLUSH into one task, after which the flush tests passed again in the
+simulator and two of them in Verilator.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
