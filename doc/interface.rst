@@ -279,19 +279,25 @@ that the start ends, so they are dropped, RX_START is set, and the job starts as
 usual. The rest of a job behind a spurious TLAST is a run that ends the next
 job only when its length matches that job's exactly.
 
-Each input keeps the tags of the last twelve jobs that it has passed (started,
-skipped or ended by a run). A late start is a start whose tag is among them
-while no queued job has that tag. It most likely opens a job that a damaged tag
-or a stray run has already passed, so it raises the error and is dropped, and
-a silent drop follows. Otherwise each such job would take the next job's place
-in turn. Reset clears the tags, and a flush keeps them. The checks tell jobs
-apart only by their tags, so with repeated tags a lost or damaged start can
-give one job the beats of another.
+Each input marks the tag of a job that it passes without the job's own start,
+that is a job skipped or ended by a run, because that start may still come. A
+job that it passes with its own start clears its tag's mark. A late start is a
+start whose tag is marked while no queued job has that tag. It opens a job that
+the input has already passed, so it raises the error with its own tag, clears
+the mark and is dropped, and a silent drop follows. Otherwise each such job
+would take the next job's place in turn. Any other start of no queued job
+begins a run, also one whose tag is that of a job the input passed with its own
+start, so a damaged tag that names an earlier job still lets its job end from
+its own beats. There is a mark for each of the 256 tags, so a mark holds however
+many jobs pass before its start comes. Reset clears the marks, and a flush keeps
+them. The checks tell jobs apart only by their tags, so with repeated tags a
+lost or damaged start can give one job the beats of another.
 
 Some beats are dropped silently. They set no error bit and never end a job, and
 a silent drop lasts through the end mark or up to a start, whichever comes
 first. One follows RX_LONG, APR_LONG, CH_END_MISSING, RX_HALF, a late start,
-and a flush that cut partial input (Reset and flush). It starts after the beat
+a quiet start on the prior input (below), and a flush that cut partial input
+(Reset and flush). It starts after the beat
 that causes it, and none starts when that beat carries the end mark. The extra
 beats of a long channel packet are dropped silently through its TLAST or up to
 a start. Beats without the start flag that come while no job is queued are
@@ -372,6 +378,18 @@ up to its last beat or the next start, as the channel input discards its
 packets. Only the prior errors that they show are raised. A job stays on the
 prior input's queue until that input has passed it, also when its context is
 freed earlier. A fill RE has zero priors.
+
+The prior input's queue holds up to sixteen jobs. The twelve contexts bound the
+queued jobs that the RX input has not ended, so when a job with priors is
+committed while the queue holds sixteen, the oldest queued job is one that the
+RX input has ended. It leaves the queue without being passed, and its tag gets a
+quiet mark in place of any other. A quiet start is a start whose tag has the
+quiet mark while no queued job has that tag. It raises no error, clears the
+mark and is dropped, and a silent drop follows, so the job's beats are
+discarded without being framed or checked. A run framed against a job that
+leaves the queue this way goes on to its end mark and ends no job. The prior
+stream can therefore lag the RX stream by any number of jobs that the RX input
+has ended.
 
 The prior input takes at most one beat per cycle. Its ready is registered and
 does not look at the beat, so a beat is judged in the cycle it is taken. A

@@ -36,6 +36,7 @@ rtl/lcw_chyp_redetect.sv
 rtl/lcw_chyp_decide.sv
 rtl/lcw_chyp.sv
 rtl/lcw_align_match.sv
+rtl/lcw_align_tags.sv
 rtl/lcw_align_rx.sv
 rtl/lcw_align_ch.sv
 rtl/lcw_align_apr.sv

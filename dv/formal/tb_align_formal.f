@@ -1,5 +1,6 @@
 rtl/lcw_pkg.sv
 rtl/lcw_align_match.sv
+rtl/lcw_align_tags.sv
 rtl/lcw_align_rx.sv
 rtl/lcw_align_ch.sv
 rtl/lcw_align_apr.sv
