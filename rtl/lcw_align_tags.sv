@@ -43,15 +43,23 @@ module lcw_align_tags
 
 `ifndef SYNTHESIS
   // A written entry holds its value, port B's when both ports name it
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_b |=> mark_r[$past(i_wr_b_tag)] == $past(i_wr_b_val));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_b |=> mark_r[$past(
+      i_wr_b_tag
+  )] == $past(
+      i_wr_b_val
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_a && !(i_wr_b && i_wr_b_tag == i_wr_a_tag) |=>
-      mark_r[$past(i_wr_a_tag)] == $past(i_wr_a_val));
+      mark_r[$past(
+      i_wr_a_tag
+  )] == $past(
+      i_wr_a_val
+  ));
 
   // An entry that neither port names keeps its value
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_wr_a && !i_wr_b |=> mark_r == $past(mark_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_a && !i_wr_b |=> mark_r == $past(
+      mark_r
+  ));
 
   // Reset clears every entry
   assert property (@(posedge i_clk) !i_rst_n |=> mark_r == '0);
