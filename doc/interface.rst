@@ -246,7 +246,8 @@ Start flag, tag of a later queued job          Every job ahead of it ends with a
                                                error, then this job starts
 Start flag, tag of no queued job, queue        Error flag, and a run begins with this
 not empty                                      beat. A late start (below) is dropped
-                                               instead
+                                               instead, and so is a quiet start on the
+                                               prior input, without the error flag
 Start flag and the queue is empty              Not taken until a job is committed,
                                                unless taken into the hold register
 No start flag, queue not empty                 Error flag, and a run begins with this
@@ -281,17 +282,30 @@ job only when its length matches that job's exactly.
 
 Each input marks the tag of a job that it passes without the job's own start,
 that is a job skipped or ended by a run, because that start may still come. A
-job that it passes with its own start clears its tag's mark. A late start is a
-start whose tag is marked while no queued job has that tag. It opens a job that
-the input has already passed, so it raises the error with its own tag, clears
-the mark and is dropped, and a silent drop follows. Otherwise each such job
-would take the next job's place in turn. Any other start of no queued job
-begins a run, also one whose tag is that of a job the input passed with its own
-start, so a damaged tag that names an earlier job still lets its job end from
-its own beats. There is a mark for each of the 256 tags, so a mark holds however
-many jobs pass before its start comes. Reset clears the marks, and a flush keeps
-them. The checks tell jobs apart only by their tags, so with repeated tags a
-lost or damaged start can give one job the beats of another.
+start that names a later queued job also marks the job that it starts, because
+its tag may be a damaged one and that job's own start may follow. When the
+input starts its oldest queued job with a start of that job's tag, it clears
+every mark, because a source that keeps the order of the jobs sends no earlier
+job's start after that. A late start is a start whose tag is marked while no
+queued job has that tag. It opens a job that the input has already passed, so
+it raises the error with its own tag, clears the mark and is dropped, and a
+silent drop follows. Otherwise each such job would take the next job's place in
+turn. Any other start of no queued job begins a run, also one whose tag is that
+of a job the input passed with its own start, so a damaged tag that names an
+earlier job still lets its job end from its own beats. A tag has at most one
+mark (on the prior input a late or a quiet mark, below), and a new mark
+replaces the old one. There is a mark for each of the 256 tags, so the marks
+hold however many jobs pass without their own starts. Reset clears the marks,
+and a flush keeps them.
+
+The checks tell jobs apart only by their tags. With repeated tags a lost or
+damaged start can give one job the beats of another, and so can a prior stream
+that lags behind the RX stream while a later job with priors has the tag of
+an earlier one whose prior beats are still to come. A job sent twice begins a
+run with its second start, which ends the oldest queued job when the lengths
+match. A damaged start tag that lands on a marked tag is taken as a late start,
+so its job waits for a later job's start or a flush. That takes two faults on
+the input, such as a lost start just before it.
 
 Some beats are dropped silently. They set no error bit and never end a job, and
 a silent drop lasts through the end mark or up to a start, whichever comes
@@ -376,14 +390,16 @@ RX stream ends a job with priors early, the groups already held for it are
 dropped, and the job's remaining prior beats are framed, checked and discarded
 up to its last beat or the next start, as the channel input discards its
 packets. Only the prior errors that they show are raised. A job stays on the
-prior input's queue until that input has passed it, also when its context is
-freed earlier. A fill RE has zero priors.
+prior input's queue until that input has passed it or it leaves by the rule
+below, also when its context is freed earlier. A fill RE has zero priors.
 
 The prior input's queue holds up to sixteen jobs. The twelve contexts bound the
 queued jobs that the RX input has not ended, so when a job with priors is
-committed while the queue holds sixteen, the oldest queued job is one that the
-RX input has ended. It leaves the queue without being passed, and its tag gets a
-quiet mark in place of any other. A quiet start is a start whose tag has the
+copied into a context while the queue holds sixteen and no job leaves it in
+that cycle, the oldest queued job is one that the RX input has ended. It leaves
+the queue without being passed, and its tag gets a quiet mark. A prior beat
+taken in the cycle of that copy is judged after it, against the queue without
+the job that left. A quiet start is a start whose tag has the
 quiet mark while no queued job has that tag. It raises no error, clears the
 mark and is dropped, and a silent drop follows, so the job's beats are
 discarded without being framed or checked. A run framed against a job that
@@ -794,8 +810,12 @@ a transfer, and ``o_llr_tvalid`` and ``o_irq`` are low. A request presented in
 the first cycle after reset is taken in a later cycle.
 
 A flush is a write of 1 to CTRL.FLUSH. It clears the pipeline, the job contexts,
-a pending commit, the SFBC pair store, partial input and the output buffer, and
-keeps the registers and the sticky status. With W the cycle of the write's last
+every input's job queue, a pending commit, the SFBC pair store, partial input and
+the output buffer, and keeps the registers, the sticky status and the inputs'
+marks (Jobs and framing). A source must drop the beats of the jobs committed
+before the flush that it has not yet sent, the prior source its whole backlog
+included. Such beats that still come after the flush name no queued job, and
+while a new job is queued they form runs that end it when the lengths match. With W the cycle of the write's last
 handshake, the flush runs in cycles W+1 to W+8, during which no input stream and
 no AXI4-Lite channel accepts a transfer. A beat already presented on the LLR
 stream stays until it is taken. A group with a beat on the bus when the flush

@@ -2,8 +2,9 @@
 //
 // One entry of WIDTH bits for each of the 2^TAG_W tags, so a mark holds however many jobs pass
 // before the start that it waits for comes. A write replaces its tag's entry. With two writes to
-// one tag in a cycle, port B's value is kept. Reset clears every entry and a flush keeps them, so
-// the module has no flush input. The read is combinational.
+// one tag in a cycle, port B's value is kept. A clear empties every other entry in its cycle.
+// Reset clears every entry and a flush keeps them, so the module has no flush input. The read is
+// combinational.
 module lcw_align_tags
   import lcw_pkg::*;
 #(
@@ -11,6 +12,7 @@ module lcw_align_tags
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
+    input  logic             i_clear,
     input  logic             i_wr_a,
     input  logic [TAG_W-1:0] i_wr_a_tag,
     input  logic [WIDTH-1:0] i_wr_a_val,
@@ -34,6 +36,8 @@ module lcw_align_tags
           mark_r[t] <= i_wr_b_val;
         end else if (i_wr_a && i_wr_a_tag == TAG_W'(t)) begin
           mark_r[t] <= i_wr_a_val;
+        end else if (i_clear) begin
+          mark_r[t] <= '0;
         end
       end
     end
@@ -56,8 +60,11 @@ module lcw_align_tags
       i_wr_a_val
   ));
 
-  // An entry that neither port names keeps its value
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_a && !i_wr_b |=> mark_r == $past(
+  // Without a write every entry keeps its value, or a clear empties them all
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear && !i_wr_a && !i_wr_b |=> mark_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clear && !i_wr_a && !i_wr_b |=> mark_r == $past(
       mark_r
   ));
 
