@@ -283,10 +283,10 @@ job only when its length matches that job's exactly.
 Each input marks the tag of a job that it passes without the job's own start,
 that is a job skipped or ended by a run, because that start may still come. A
 start that names a later queued job also marks the job that it starts, because
-its tag may be a damaged one and that job's own start may follow. When the
-input starts its oldest queued job with a start of that job's tag, it clears
-every mark, because a source that keeps the order of the jobs sends no earlier
-job's start after that. A late start is a start whose tag is marked while no
+its tag may be a damaged one and that job's own start may follow. When a start
+names the oldest queued job and no job was skipped for it, the input clears
+every mark as it starts that job, because a source that keeps the order of the
+jobs sends no earlier job's start after that. A late start is a start whose tag is marked while no
 queued job has that tag. It opens a job that the input has already passed, so
 it raises the error with its own tag, clears the mark and is dropped, and a
 silent drop follows. Otherwise each such job would take the next job's place in
