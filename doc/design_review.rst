@@ -693,7 +693,11 @@ as a run against the oldest queued job (``interface.rst``, Jobs and framing),
 and it had the same review from the requirements and the interface. L1 is
 the case that showed the fault, and L2 to L7 came from working the first
 version of the run rules through lost starts, damaged tags, stray beats,
-leftover beats, resets and flushes on the three inputs.
+leftover beats, resets and flushes on the three inputs. L8 and L9 are the two
+cases in which a job still waited after the runs, a start with a recently
+passed job's tag and a prior stream that lags by more jobs than contexts.
+Their fixes, per-tag marks and a bounded prior queue, had the same review, which
+found L10 to L15.
 
 .. list-table::
    :header-rows: 1
@@ -739,9 +743,9 @@ leftover beats, resets and flushes on the three inputs.
        names no queued job and begins a run that ends J4, J3's ends J5, and
        so on, with one remembered tag covering only the last job a run ended.
      - High
-     - Each input keeps the tags of the last twelve jobs it has passed, and
-       a start with one of them that no queued job has is a late start,
-       dropped with a silent drop behind it. A flush keeps the tags.
+     - A skip marks the tags of the jobs it skips and of the job it starts,
+       and a start with a marked tag that no queued job has is a late start,
+       dropped with a silent drop behind it. A flush keeps the marks (L8).
      - ``top_run_late_start``, ``top_apr_run_late_start``
    * - L4
      - A reset or a flush in mid-job, with the source still sending the cut
@@ -787,3 +791,96 @@ leftover beats, resets and flushes on the three inputs.
        with repeated tags a lost or damaged start can give one job the beats
        of another.
      - No test
+   * - L8
+     - Job P (tag 1) done with its own start. Job 0 (tag 2, priors) and jobs
+       1 to 11 (no priors) hold every context, and job 12 (priors) waits in
+       the shadow. Job 0's prior start carries tag 1. With the tags of the
+       last twelve passed jobs, that start is late and dropped, so job 0
+       waits for ever and the RX input holds jobs 1 to 11 behind it. On the
+       RX or channel input a job with no later job committed waits the same
+       way.
+     - High
+     - An input marks only the tags of jobs it passed without their own
+       start (skipped or ended by a run) and of a job that a skip started.
+       A start of no queued job is late only when its tag is marked, and any
+       other one begins a run. There is a mark for every tag, so a mark
+       holds however many jobs pass without their own starts.
+     - ``top_recent_apr_full``, ``top_recent_rx`` and ``top_recent_ch``,
+       each from reset and behind a clean job, and ``top_late_far_rx``.
+       Each fails on the RTL with the last twelve tags
+   * - L9
+     - Jobs 0 to 19 with priors and the prior stream held. The RX stream
+       lost jobs 0 to 7, whose contexts free when job 8's start skips them,
+       and jobs 12 to 19 are committed. A queue of sixteen prior jobs that
+       keeps every job until the prior input passes it overflows, and an
+       assertion fires with the thirteenth. Once the RX input has passed
+       more than twelve jobs since a job ended, the job's age no longer
+       tells that it ended, and its priors would be stored as a live job's.
+     - High
+     - The queue keeps a sticky ended bit per job. A job with priors copied
+       into a context while the queue holds sixteen evicts the oldest,
+       which the twelve contexts make an ended job, and its tag gets a quiet
+       mark. A quiet start raises nothing and is dropped with a silent drop
+       behind it.
+     - ``top_apr_queue_one``, ``top_apr_queue_eight``,
+       ``top_apr_queue_plain`` (one ended job, then fourteen jobs without
+       priors) and ``top_apr_queue_evicted`` (a malformed evicted job
+       raises nothing, a malformed queued ended job raises APR_SHORT). Each
+       fails on the RTL with the old queue
+   * - L10
+     - Two faults on one input. Job P's start is lost, and its run ends it
+       and marks tag 1. P's own start never comes. Job 0's start tag is then
+       damaged to 1, so it is a late start, and job 0 waits for a later start
+       or a flush.
+     - Medium
+     - A start that names the oldest queued job and skipped none clears
+       every mark, because an in-order source sends no earlier start after
+       it. The damaged tag must then meet a mark set since the last such
+       start. The case of two faults on neighbouring jobs stays open and is
+       listed in the README's known issues.
+     - ``top_marks_cleared_rx``: after a job sent correctly, a damaged tag
+       equal to an earlier run-ended job's ends its job. The two-fault case
+       has no test
+   * - L11
+     - A prior stream that lags the RX stream, and a later job with priors
+       that reuses the tag of an earlier one whose prior beats are still to
+       come. The earlier job's start matches the later queued job, which
+       skips every job between and takes the earlier job's priors, unflagged.
+     - Medium
+     - The checks tell jobs apart only by tag. The interface states that a
+       lagging prior stream with repeated tags can give one job the priors
+       of another.
+     - No test
+   * - L12
+     - Job A sent twice, then job B of the same length. A's second start is
+       not marked, so it begins a run that ends B, and B's own start is then
+       late. The twelve-tag rule dropped it as a late start.
+     - Low
+     - None. A repeated start cannot be told apart from a damaged tag that
+       names an earlier job, which must begin a run (L8). Stated in the
+       interface.
+     - The model's self-check (``dv/model/check_model.py``)
+   * - L13
+     - A flush with a prior backlog, then new jobs with priors committed.
+       The backlog's beats name no queued job and form runs that end the
+       new jobs.
+     - Medium
+     - The interface states that a flush empties every input's queue and
+       keeps the marks, and that a source must drop its backlog at a flush.
+     - No test
+   * - L14
+     - A job with priors copied into a context in the cycle that the prior
+       input takes the start of the job it evicts. Whether the start opens
+       the job (and its errors count) or is a quiet start depended on the
+       order.
+     - Low
+     - The interface states that the eviction comes first and the beat is
+       judged after it.
+     - The prior receiver's assertions in every top-level test. No directed
+       test
+   * - L15
+     - A tag with a quiet mark that a later job with the same tag, skipped,
+       marks again. The text made its start both late and quiet.
+     - Low
+     - A tag has one mark at a time, and a new mark replaces the old one.
+     - The model's self-check
