@@ -50,10 +50,8 @@ module lcw_align_rx
     output logic         [     TAG_W-1:0]            o_err_tag
 );
 
-  // Run length in beats, up to two per RE, and the tags of passed jobs kept for
-  // late starts
+  // Run length in beats, up to two per RE
   localparam int unsigned RUN_W = RE_W + 1;
-  localparam int unsigned PASSED_N = CTX_N;
 
   // A take waits for the handshake of the beat on the port, a step does not
   typedef enum logic [1:0] {
@@ -151,12 +149,12 @@ module lcw_align_rx
 
   // Runs and late starts
   logic         [     RUN_W-1:0]                       run_len;
-  logic         [  PASSED_N-1:0]                       passed_valid_r;
-  logic         [  PASSED_N-1:0][TAG_W-1:0]            passed_tag_r;
-  logic                                                passed_pend_r;
-  logic                                                passed_nxt;
-  logic         [  PASSED_N-1:0]                       passed_hit;
-  logic                                                late_hit;
+  logic                                                pass_pend_r;
+  logic                                                pass_nxt;
+  logic                                                pass_mark_pend_r;
+  logic                                                pass_mark_nxt;
+  logic                                                mark_clear;
+  logic                                                tag_marked;
   logic                                                start_flag;
   logic                                                unknown;
   logic                                                late;
@@ -265,20 +263,32 @@ module lcw_align_rx
   // of no queued job is judged only once no job is entering the queue.
   assign run_len = cur.ant8 ? {cur.count, 1'b0} : {1'b0, cur.count};
 
-  always_comb begin
-    for (int unsigned k = 0; k < PASSED_N; k++) begin
-      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == beat_user[RX_USER_TAG+:TAG_W]);
-    end
-  end
+  // Marks of the jobs passed without their own start. A job is passed at the
+  // execution of a slot decided while idle, and a late start clears its mark at
+  // its own execution, so the two writes never meet.
+  assign mark_clear = exec && late_pend_r;
 
-  assign late_hit = |passed_hit;
+  lcw_align_tags #(
+      .WIDTH(1)
+  ) u_marks (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_a    (exec && pass_pend_r),
+      .i_wr_a_tag(pend_r.tag),
+      .i_wr_a_val(pass_mark_pend_r),
+      .i_wr_b    (mark_clear),
+      .i_wr_b_tag(beat_tag_pend_r),
+      .i_wr_b_val(1'b0),
+      .i_rd_tag  (beat_user[RX_USER_TAG+:TAG_W]),
+      .o_rd_val  (tag_marked)
+  );
 
   // A start of no queued job begins a run in a decision of its own and stays in
   // front, to be counted as the run's first beat in the next. This keeps the tag
   // search out of the run's end and its fill.
   assign start_flag = beat_start && !state_r.run_start;
   assign unknown = !state_r.active && start_flag && !queue_empty && !tag_hit && !i_job_alloc;
-  assign late = unknown && late_hit;
+  assign late = unknown && tag_marked;
   assign run_beat = !state_r.active && !start_flag && !queue_empty && !state_r.quiet;
   assign run_first = run_beat && !state_r.run;
 
@@ -333,7 +343,8 @@ module lcw_align_rx
     drop_hold_nxt = 1'b0;
     y_hold_nxt = hold_valid_r;
     apr_nxt = 1'b0;
-    passed_nxt = 1'b0;
+    pass_nxt = 1'b0;
+    pass_mark_nxt = 1'b0;
 
     is_re = state_r.active ? !beat_start : (start_flag && tag_hit_head);
     is_fill = state_r.active ? beat_start : (start_flag && tag_hit && !tag_hit_head);
@@ -380,7 +391,8 @@ module lcw_align_rx
       pend_nxt               = cur;
       pend_nxt.run           = 1'b0;
       pend_nxt.run_start     = 1'b0;
-      passed_nxt             = !state_r.active;
+      pass_nxt               = !state_r.active;
+      pass_mark_nxt          = !is_re;
       if (job_last) begin
         pend_nxt.active = 1'b0;
         pend_nxt.job    = state_r.job + 1'b1;
@@ -432,7 +444,8 @@ module lcw_align_rx
       tag_pend_r       <= '0;
       late_pend_r      <= 1'b0;
       pop_pend_r       <= 1'b0;
-      passed_pend_r    <= 1'b0;
+      pass_pend_r      <= 1'b0;
+      pass_mark_pend_r <= 1'b0;
       drop_hold_pend_r <= 1'b0;
       y_hold_pend_r    <= 1'b0;
       apr_pend_r       <= 1'b0;
@@ -447,7 +460,8 @@ module lcw_align_rx
       tag_pend_r       <= cur.tag;
       late_pend_r      <= decide && late;
       pop_pend_r       <= pop_nxt;
-      passed_pend_r    <= passed_nxt;
+      pass_pend_r      <= pass_nxt;
+      pass_mark_pend_r <= pass_mark_nxt;
       drop_hold_pend_r <= drop_hold_nxt;
       y_hold_pend_r    <= y_hold_nxt;
       apr_pend_r       <= apr_nxt;
@@ -459,22 +473,6 @@ module lcw_align_rx
       end else begin
         o_adm.valid <= 1'b0;
       end
-    end
-  end
-
-  // Tags of the jobs passed, newest first: every slot decided while idle starts
-  // or ends the oldest queued job. A flush keeps them.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      passed_valid_r <= '0;
-    end else if (exec && passed_pend_r) begin
-      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (exec && passed_pend_r) begin
-      passed_tag_r <= {passed_tag_r[PASSED_N-2:0], pend_r.tag};
     end
   end
 
@@ -653,17 +651,29 @@ module lcw_align_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide && state_r.run && !start_flag |-> err_nxt == '0);
 
-  // A late start names a passed job and no queued one, and reports its own tag
+  // A late start names a marked tag and no queued one, reports its own tag and
+  // clears its mark
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      decide && late |-> passed_valid_r != '0 && !tag_hit && !queue_empty);
+      decide && late |-> tag_marked && !tag_hit && !queue_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide && late |-> act_nxt != ACT_NONE && err_nxt[ERR_RX_START]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exec && late_pend_r |-> o_err_tag == beat_user[RX_USER_TAG+:TAG_W]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      mark_clear |-> !(exec && pass_pend_r));
 
   // Only a slot decided while idle passes a job
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      exec && passed_pend_r |-> slot_pend_r.valid && !state_r.active);
+      exec && pass_pend_r |-> slot_pend_r.valid && !state_r.active);
+
+  // A job passed with its own start leaves its tag unmarked. A skipped job and a
+  // job ended by a run are marked, and both get their fill at RE 0.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && !state_r.active && start_flag && tag_hit_head && act_nxt != ACT_NONE |->
+      pass_nxt && !pass_mark_nxt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      exec && pass_pend_r && pass_mark_pend_r |->
+      slot_pend_r.fill && slot_pend_r.job_last && slot_pend_r.re_index == '0);
 `endif
 
 endmodule
