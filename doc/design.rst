@@ -430,16 +430,21 @@ RX_START, loads the whole length and leaves the beat in front with
 ignores its start flag. The tag search then never reaches the run's end or its
 fill slot, and the error path costs two more cycles.
 
-The receiver keeps the tags of the last twelve jobs it has passed in a shift
-register, ``passed_tag_r``, with valid bits that only reset clears. Every slot
-decided while no job is in progress passes the oldest queued job, because the
-job starts, is skipped or is ended by a run there, and the job's tag is
-shifted in when that slot is carried out. A start of no queued job whose tag
-hits a valid entry is a late start. It raises RX_START with its own tag and is
-dropped, and a silent drop follows unless it carries TLAST. The twelve tag
-compares sit beside the queue search's own compares on the path from the port,
-and the late start's tag is registered from the beat in every cycle and chosen
-behind the register.
+The receiver keeps one mark per tag in an ``lcw_align_tags`` instance,
+``u_marks``. Reset clears the marks and a flush keeps them. Every slot decided
+while no job is in progress passes the oldest queued job, and the job's mark is
+written when that slot is carried out. It is set when the job was skipped or
+ended by a run, and cleared when the job was started by its own start, also
+when its first eight-antenna RE then ends with RX_HALF or a cut. A start of no
+queued job whose tag is marked is a late start. It raises RX_START with its own
+tag, is dropped and clears the mark, and a silent drop follows unless it
+carries TLAST. Any other start of no queued job begins a run. For example, when
+job 1 (tag 7) is skipped by the start of job 2, a start with tag 7 that comes
+after job 2 is a late start, while a damaged start with the tag of job 2 begins
+a run against the next queued job. The mark read is a 256-to-1 multiplexer on
+the beat's tag beside the queue search's compares. It feeds only the decision,
+which the ready register follows a cycle later, and the late start's tag is
+registered from the beat in every cycle and chosen behind the register.
 
 A silent drop after RX_HALF follows the bad RE's beats. When the held first
 beat is bad, it is the only beat dropped, and its TLAST means no silent drop.
