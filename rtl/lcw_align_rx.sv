@@ -65,6 +65,10 @@ module lcw_align_rx
     logic             quiet;
     logic             run;
     logic             run_start;
+    // The start in front has skipped jobs, one per decision. It is judged again until
+    // it is taken, also from the hold register, and then marks its own job and clears
+    // no mark.
+    logic             skipped;
     logic [RUN_W-1:0] run_left;
     logic [JOB_W-1:0] job;
     logic [CTX_W-1:0] ctx;
@@ -154,6 +158,7 @@ module lcw_align_rx
   logic                                                pass_mark_pend_r;
   logic                                                pass_mark_nxt;
   logic                                                mark_clear;
+  logic                                                marks_clear;
   logic                                                tag_marked;
   logic                                                start_flag;
   logic                                                unknown;
@@ -265,17 +270,20 @@ module lcw_align_rx
 
   // Marks of the jobs passed without their own start. A job is passed at the
   // execution of a slot decided while idle, and a late start clears its mark at
-  // its own execution, so the two writes never meet.
+  // its own execution, so the two never meet. A job started in order, with no
+  // skip for its start, clears every mark instead of writing its own.
   assign mark_clear = exec && late_pend_r;
+  assign marks_clear = exec && pass_pend_r && !pass_mark_pend_r;
 
   lcw_align_tags #(
       .WIDTH(1)
   ) u_marks (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_a    (exec && pass_pend_r),
+      .i_clear   (marks_clear),
+      .i_wr_a    (exec && pass_pend_r && pass_mark_pend_r),
       .i_wr_a_tag(pend_r.tag),
-      .i_wr_a_val(pass_mark_pend_r),
+      .i_wr_a_val(1'b1),
       .i_wr_b    (mark_clear),
       .i_wr_b_tag(beat_tag_pend_r),
       .i_wr_b_val(1'b0),
@@ -391,8 +399,9 @@ module lcw_align_rx
       pend_nxt               = cur;
       pend_nxt.run           = 1'b0;
       pend_nxt.run_start     = 1'b0;
+      pend_nxt.skipped       = is_fill && !state_r.active;
       pass_nxt               = !state_r.active;
-      pass_mark_nxt          = !is_re;
+      pass_mark_nxt          = !is_re || state_r.skipped;
       if (job_last) begin
         pend_nxt.active = 1'b0;
         pend_nxt.job    = state_r.job + 1'b1;
@@ -660,20 +669,35 @@ module lcw_align_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exec && late_pend_r |-> o_err_tag == beat_user[RX_USER_TAG+:TAG_W]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      mark_clear |-> !(exec && pass_pend_r));
+      mark_clear |-> !(exec && pass_pend_r) && !marks_clear);
 
   // Only a slot decided while idle passes a job
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exec && pass_pend_r |-> slot_pend_r.valid && !state_r.active);
 
-  // A job passed with its own start leaves its tag unmarked. A skipped job and a
-  // job ended by a run are marked, and both get their fill at RE 0.
+  // A job started in order clears every mark, and a job started by a start that
+  // skipped jobs is marked
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide && !state_r.active && start_flag && tag_hit_head && act_nxt != ACT_NONE |->
-      pass_nxt && !pass_mark_nxt);
+      pass_nxt && (pass_mark_nxt == state_r.skipped));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) marks_clear |=> !tag_marked);
+
+  // A skipped job and a job ended by a run are marked, and both get their fill at RE 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      exec && pass_pend_r && pass_mark_pend_r |->
-      slot_pend_r.fill && slot_pend_r.job_last && slot_pend_r.re_index == '0);
+      decide && !state_r.active && start_flag && tag_hit && !tag_hit_head && act_nxt != ACT_NONE
+      |-> pass_nxt && pass_mark_nxt && pend_nxt.skipped &&
+      slot_nxt.fill && slot_nxt.job_last && slot_nxt.re_index == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && run_done && act_nxt != ACT_NONE |-> pass_nxt && pass_mark_nxt);
+
+  // The skip flag belongs to a start in front, on the port or held, that names a
+  // queued job, and leaves with the beat
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.skipped |-> !state_r.active && beat_start && (hold_valid_r || i_rx_tvalid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && state_r.skipped |-> start_flag && tag_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && (act_nxt == ACT_TAKE || drop_hold_nxt) |-> !pend_nxt.skipped);
 `endif
 
 endmodule
