@@ -432,19 +432,24 @@ fill slot, and the error path costs two more cycles.
 
 The receiver keeps one mark per tag in an ``lcw_align_tags`` instance,
 ``u_marks``. Reset clears the marks and a flush keeps them. Every slot decided
-while no job is in progress passes the oldest queued job, and the job's mark is
-written when that slot is carried out. It is set when the job was skipped or
-ended by a run, and cleared when the job was started by its own start, also
-when its first eight-antenna RE then ends with RX_HALF or a cut. A start of no
-queued job whose tag is marked is a late start. It raises RX_START with its own
-tag, is dropped and clears the mark, and a silent drop follows unless it
-carries TLAST. Any other start of no queued job begins a run. For example, when
-job 1 (tag 7) is skipped by the start of job 2, a start with tag 7 that comes
-after job 2 is a late start, while a damaged start with the tag of job 2 begins
-a run against the next queued job. The mark read is a 256-to-1 multiplexer on
-the beat's tag beside the queue search's compares. It feeds only the decision,
-which the ready register follows a cycle later, and the late start's tag is
-registered from the beat in every cycle and chosen behind the register.
+while no job is in progress passes the oldest queued job, and the job is marked
+when that slot is carried out if it was skipped or ended by a run. A start
+skips one job per decision and stays in front, on the port or in the hold
+register, until it names the oldest job. The ``skipped`` bit of the state
+remembers that it skipped, so the job it then starts is marked too, and the bit
+leaves with the beat. A job started by a start that skipped nothing clears
+every mark instead, also when its first eight-antenna RE then ends with
+RX_HALF or a cut. A start of no queued job whose tag is marked is a late start.
+It raises RX_START with its own tag, is dropped and clears the mark, and a
+silent drop follows unless it carries TLAST. Any other start of no queued job
+begins a run. For example, when job 1 (tag 7) is skipped by the start of job 2
+(tag 8), a start with tag 7 or 8 that comes ahead of job 3's start is a late
+start. Once job 3 has started in order, a damaged start with tag 7 begins a run
+against the next queued job.
+The mark read is a 256-to-1 multiplexer on the beat's tag beside the queue
+search's compares. It feeds only the decision, which the ready register follows
+a cycle later, and the late start's tag is registered from the beat in every
+cycle and chosen behind the register.
 
 A silent drop after RX_HALF follows the bad RE's beats. When the held first
 beat is bad, it is the only beat dropped, and its TLAST means no silent drop.
