@@ -2,6 +2,7 @@
 """Self-checks of the floating-point model against py3gpp and exhaustive search."""
 
 import sys
+from dataclasses import replace
 
 import numpy as np
 
@@ -404,8 +405,9 @@ def framing_fill_and_discard():
 @check
 def framing_runs_and_silent_drops():
     """Beats without their job's start form a run against the oldest queued job, a run whose
-    end mark completes the job's length ends it as a skip does, a start with a passed job's
-    tag is a late start, and silent drops end at the end mark or at a start."""
+    end mark completes the job's length ends it as a skip does, a start with the tag of a job
+    passed without its own start is a late start, and silent drops end at the end mark or at
+    a start."""
     y = np.zeros((4, 2), dtype=np.int64)
 
     def rx(tag, count, start=True, last=True):
@@ -429,9 +431,15 @@ def framing_runs_and_silent_drops():
     # a run longer than the job at its TLAST is dropped, and the job starts after it
     assert framed([four, three], rx(1, 4, False, False) + rx(1, 2, False) + rx(1, 4)
                   + rx(2, 3)) == ([whole, good], {"RX_START"})
-    # a second start of a started job is late, so its beats end no job
-    assert framed([four, three], rx(1, 4) + rx(1, 3) + rx(2, 3)) == ([whole, good],
-                                                                    {"RX_START"})
+    # a second start of a started job begins a run, which ends the next job, whose own start
+    # is then late
+    assert framed([four, three, replace(three, tag=5)], rx(1, 4) + rx(1, 3) + rx(2, 3)
+                  + rx(5, 3)) == ([whole, fill, good], {"RX_START"})
+    # a skipped job's start stays late however many jobs pass before it comes
+    ones = [dp.Job(tag=tag, re_count=1) for tag in range(2, 15)]
+    beats = sum((rx(j.tag, 1) for j in ones), []) + rx(1, 4) + rx(15, 4)
+    assert framed([four] + ones + [replace(four, tag=15)], beats) == \
+        ([fill] + [[(0, False)]] * 13 + [whole], {"RX_START"})
     # RX_LONG drops silently through TLAST, and a lost start behind it ends its job
     assert framed([four, three], rx(1, 4, last=False) + rx(1, 3, False) + rx(2, 3)) == \
         ([whole, good], {"RX_LONG"})
@@ -463,6 +471,26 @@ def framing_runs_and_silent_drops():
     out = fr.frame_apr([prior], beats, fr.Outcome())
     assert all(p.err and not any(p.values) for p in out.priors[0].values())
     assert len(out.priors[0]) == 2 and out.errors == {"APR_START"}
+
+    # a job that left the full prior queue: its start is quiet, and a run framed against it
+    # ends no job
+    def apr(tag, count, start=True):
+        return [fr.AprBeat(data=5, start=start and i == 0, tag=tag, last=i == count - 1)
+                for i in range(count)]
+
+    pair = [prior, replace(prior, tag=4)]
+    out = fr.frame_apr(pair, apr(3, 2) + apr(4, 2), fr.Outcome(), evicted={0})
+    assert out.priors[0] == {} and len(out.priors[1]) == 2 and out.errors == set()
+    assert not any(p.err for p in out.priors[1].values())
+    out = fr.frame_apr(pair, apr(3, 2, start=False) + apr(4, 2), fr.Outcome(), evicted={0: 1})
+    assert out.priors[0] == {} and len(out.priors[1]) == 2 and out.errors == {"APR_START"}
+    assert not any(p.err for p in out.priors[1].values())
+    # a quiet start's silent drop ends at its TLAST, and a quiet mark serves once, so a second
+    # start with that tag begins a run
+    out = fr.frame_apr(pair + [replace(prior, tag=9)], apr(3, 2) + apr(4, 2) + apr(3, 2),
+                       fr.Outcome(), evicted={0})
+    assert len(out.priors[1]) == 2 and not any(p.err for p in out.priors[1].values())
+    assert all(p.err for p in out.priors[2].values()) and out.errors == {"APR_START"}
 
 
 # Eight receive antennas

@@ -1,6 +1,5 @@
 """Job framing of doc/interface.rst at transaction level, each input against its job queue."""
 
-from collections import deque
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -10,7 +9,7 @@ ERR = {
     "CH_LONG": 6, "CH_START": 7, "CH_END_EARLY": 8, "CH_END_MISSING": 9, "SFBC_LONE": 10,
     "JOB_CUT": 11, "RX_HALF": 12, "APR_SHORT": 13, "APR_LONG": 14, "APR_START": 15, "APR_CUT": 16,
 }
-PASSED_TAGS = 12     # tags of the last jobs an input passed, for late starts
+LATE, QUIET = "late", "quiet"   # marks of a tag whose job an input passed without its start
 GROUP_BEATS = 3
 GROUP_BEATS_ANT8 = 5
 
@@ -94,9 +93,11 @@ class _Input:
     the shadow. Prior beats sent ahead of every commit are marked early.
 
     A unit is a beat on the RX and prior inputs and a packet on the channel input, where only
-    a packet that ends at TLAST counts towards a run's length. A start is late when its tag is
-    one of the last jobs the input passed and no queued job has it, so a case that repeats a
-    tag must not send the later job's start before that job is committed.
+    a packet that ends at TLAST counts towards a run's length. Each tag holds at most one mark:
+    late when the input passed its job without the job's own start, quiet when the job left
+    the prior queue unpassed. A start of no queued job whose tag is marked is late or quiet,
+    so a case that repeats a tag must not send the later job's start before that job is
+    committed.
     """
 
     def __init__(self, jobs, start_error, length):
@@ -105,12 +106,29 @@ class _Input:
         self.start_error = start_error
         self.length = length        # units of a job, as a run counts them
         self.run = None             # units counted in the run in progress
+        self.run_job = None         # job the run is framed against, None once it left the queue
         self.silent = False         # dropping silently through the end mark or up to a start
-        self.passed = deque(maxlen=PASSED_TAGS)
+        self.marks = {}             # tag -> LATE or QUIET
 
     def drop_silently(self, mark):
         """A silent drop after the unit that raised an error, unless it carries the end mark."""
         self.silent = not mark
+
+    def pass_job(self, job, own_start):
+        tag = self.jobs[job].tag
+        if own_start:
+            self.marks.pop(tag, None)
+        else:
+            self.marks[tag] = LATE
+
+    def evict(self, job):
+        """The oldest queued job leaves the queue unpassed, and its tag gets the quiet mark."""
+        if not self.queue or self.queue[0] != job:
+            raise ValueError(f"job {job} leaves the queue while it is not the oldest queued job")
+        self.queue.pop(0)
+        self.marks[self.jobs[job].tag] = QUIET
+        if self.run_job == job:
+            self.run_job = None
 
     def expect_start(self, start, tag, mark, out, end_job, counts=True):
         """Job started by a unit while a start is expected, or None when the unit is dropped or
@@ -129,29 +147,35 @@ class _Input:
                 for j in self.queue[:ahead]:
                     out.errors.add(self.start_error)
                     end_job(j)
-                self.passed.extend(tags[:ahead + 1])
+                    self.pass_job(j, own_start=False)
                 job = self.queue[ahead]
+                self.pass_job(job, own_start=True)
                 self.queue = self.queue[ahead + 1:]
                 return job
             if not self.queue:
                 if start:
                     raise ValueError("start beat with no job committed")
                 return None
-            out.errors.add(self.start_error)
-            if start and tag in self.passed:
+
+            # late and quiet starts
+            marked = self.marks.pop(tag, None) if start else None
+            if marked != QUIET:
+                out.errors.add(self.start_error)
+            if marked is not None:
                 self.drop_silently(mark)
                 return None
             self.run = 0
+            self.run_job = self.queue[0]
 
-        # only a run whose end mark completes the oldest queued job's length ends that job
+        # only a run whose end mark completes its job's length ends that job
         self.run += int(counts)
         if mark:
-            oldest = self.queue[0]
-            if self.run == self.length(self.jobs[oldest]):
+            job = self.run_job
+            if job is not None and self.run == self.length(self.jobs[job]):
                 self.queue.pop(0)
-                end_job(oldest)
-                self.passed.append(self.jobs[oldest].tag)
-            self.run = None
+                end_job(job)
+                self.pass_job(job, own_start=False)
+            self.run = self.run_job = None
         return None
 
 
@@ -289,17 +313,29 @@ def group_bytes(job, words):
     return tuple(values)
 
 
-def frame_apr(jobs, beats, out):
+def frame_apr(jobs, beats, out, evicted=()):
     """Prior groups of the jobs with priors, framed by count against their own queue.
 
     The RX stream has no say here: a group whose RE never comes is still framed and
     checked, and a fill RE takes zero priors wherever it falls.
+
+    evicted names the jobs (indices into jobs) that left the full prior queue unpassed at a
+    commit, which the model cannot see since it takes every job as committed up front. Each
+    leaves ahead of every beat, or, given as a dict (parse_evicted), ahead of the beat at that
+    position in beats. A job must be the oldest queued one when it leaves, and keeps no priors.
     """
     prior_jobs = [j for j in range(len(jobs)) if getattr(jobs[j], "apr", False)]
     inp = _Input([jobs[j] for j in prior_jobs], "APR_START",
                   lambda j: j.re_count * apr_beats(j))
     for j in prior_jobs:
         out.priors[j] = {}
+    if not isinstance(evicted, dict):
+        evicted = dict.fromkeys(evicted, 0)
+    leaving = {}
+    for j, position in sorted(evicted.items()):
+        if j not in prior_jobs:
+            raise ValueError(f"job {j} has no priors, so it never was on the prior queue")
+        leaving.setdefault(position, []).append(prior_jobs.index(j))
 
     def zero_rest(local):
         j = prior_jobs[local]
@@ -308,7 +344,9 @@ def frame_apr(jobs, beats, out):
 
     current = None      # index into prior_jobs
     words = []          # beats of the group in progress
-    for beat in beats:
+    for position, beat in enumerate(beats):
+        for local in leaving.pop(position, []):
+            inp.evict(local)
         if beat.early:
             if beat.start or current is not None:
                 raise ValueError("an early prior beat must come ahead of every job")
@@ -339,7 +377,21 @@ def frame_apr(jobs, beats, out):
                 out.errors.add("APR_LONG")
                 inp.drop_silently(False)
             current = None
+    for position in sorted(leaving):
+        for local in leaving[position]:
+            inp.evict(local)
     return out
+
+
+def parse_evicted(text):
+    """Evicted prior jobs of a case's apr_evicted setting, a comma-separated list of job
+    indices in commit order, each with an optional @ and the position of the prior beat that
+    it leaves ahead of."""
+    evicted = {}
+    for item in text.replace(",", " ").split():
+        job, _, position = item.partition("@")
+        evicted[int(job)] = int(position or 0)
+    return evicted
 
 
 def re_priors(job, prior_groups, taken):
