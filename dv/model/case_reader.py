@@ -88,6 +88,15 @@ def read_apr(folder):
     return beats
 
 
+def read_evicted(folder):
+    """Prior jobs that left the full prior queue unpassed, from apr_evicted in meta.txt."""
+    for line in (folder / "meta.txt").read_text().splitlines():
+        key, _, value = line.partition("=")
+        if key.strip() == "apr_evicted":
+            return fr.parse_evicted(value)
+    return {}
+
+
 def read_expected(folder):
     return [" ".join(fields) for fields in _lines(folder / "expected.txt")]
 
@@ -112,7 +121,7 @@ def read_case(folder, check=True):
     out = fr.Outcome()
     fr.frame_rx(jobs, read_rx(folder), out)
     fr.frame_ch(jobs, read_ch(folder), out)
-    fr.frame_apr(jobs, read_apr(folder), out)
+    fr.frame_apr(jobs, read_apr(folder), out, read_evicted(folder))
     res, lines = [], []
     for index, job in enumerate(jobs):
         taken = out.res[index]

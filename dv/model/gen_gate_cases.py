@@ -163,7 +163,7 @@ def prior_positions(folder):
     out = fr.Outcome()
     fr.frame_rx(jobs, cr.read_rx(folder), out)
     fr.frame_ch(jobs, cr.read_ch(folder), out)
-    fr.frame_apr(jobs, cr.read_apr(folder), out)
+    fr.frame_apr(jobs, cr.read_apr(folder), out, cr.read_evicted(folder))
     flags = {}
     for index, j in enumerate(jobs):
         taken = out.res[index]

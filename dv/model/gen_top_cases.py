@@ -523,7 +523,7 @@ def framed(test, seed):
     fr.frame_rx(jobs, rx, out)
     fr.frame_ch(jobs, ch, out)
     apr = prior_stream(test, seed, jobs, out)
-    fr.frame_apr(jobs, apr, out)
+    fr.frame_apr(jobs, apr, out, fr.parse_evicted(str(test.meta.get("apr_evicted", ""))))
     return jobs, rx, ch, apr, out
 
 
