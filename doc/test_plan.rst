@@ -48,9 +48,12 @@ without a handshake, and its last beat must leave ``LAT`` cycles after a slot
 of the grid that begins at least two cycles after the start beat was taken.
 Both monitors follow runs, late starts and silent drops as well. A run of
 beats outside a job whose TLAST completes the oldest queued job's length ends
-that job, a start of no queued job whose tag is among the last twelve jobs
-passed is dropped, and the beats behind RX_LONG, RX_HALF, such a start or a
-flush that cut a job are dropped through TLAST or up to a start.
+that job. Each monitor marks the tag of a job that the RX input passed without
+its own start and clears it when a job is passed with its own start. A start of
+no queued job whose tag is marked is a late start, which clears the mark and is
+dropped. Reset clears the marks and a flush keeps them. The beats behind
+RX_LONG, RX_HALF, a late start or a flush that cut a job are dropped through
+TLAST or up to a start.
 
 A test is one case under one scenario.
 

@@ -1033,7 +1033,7 @@ module tb_top;
     host_stop = 0;
     u_score.restart();
     u_score.grid_phase = -1;
-    u_score.rx_passed_tags.delete();
+    u_score.rx_late_tags.delete();
     reset_shadow();
     load_traffic(stop, job_end - stop, apr_stop, apr_end - apr_stop);
     u_rx.present_now();

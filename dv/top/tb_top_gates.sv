@@ -94,7 +94,7 @@ module tb_top_gates
   bit eight_antennas[int];
   tb_top_pkg::rx_job_t rx_queue[$];
   tb_top_pkg::rx_drop_t rx_drops;
-  int rx_passed_tags[$];
+  bit rx_late_tags[int];
   int early_gate[$];
   int early_cycle[$];
 
@@ -597,7 +597,7 @@ module tb_top_gates
       rx_half_held = 0;
       rx_queue.delete();
       rx_drops = tb_top_pkg::rx_drop_idle();
-      rx_passed_tags.delete();
+      rx_late_tags.delete();
       aw_done = 0;
       w_done  = 0;
     end else begin
@@ -611,7 +611,7 @@ module tb_top_gates
             )) || (!i_rx_tuser[0] && !rx_in_job)) begin
           rx_in_job = 0;
           rx_half_held = 0;
-          tb_top_pkg::rx_drop(rx_queue, rx_passed_tags, rx_drops, i_rx_tuser[0],
+          tb_top_pkg::rx_drop(rx_queue, rx_late_tags, rx_drops, i_rx_tuser[0],
                               int'(i_rx_tuser[8:1]), i_rx_tlast, oldest_beats());
         end else if (i_rx_tuser[0]) begin
           bit held;
@@ -621,7 +621,7 @@ module tb_top_gates
           queued = tb_top_pkg::rx_queued(rx_queue, int'(i_rx_tuser[8:1]));
           held = 0;
           if (queued)
-            held = tb_top_pkg::rx_start(rx_queue, rx_passed_tags, int'(i_rx_tuser[8:1]), first_due);
+            held = tb_top_pkg::rx_start(rx_queue, rx_late_tags, int'(i_rx_tuser[8:1]), first_due);
           rx_in_job = queued;
           rx_tag = int'(i_rx_tuser[8:1]);
           rx_re = 0;

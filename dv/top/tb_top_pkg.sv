@@ -135,18 +135,12 @@ package tb_top_pkg;
     return 0;
   endfunction
 
-  // Tags of the last jobs that an input has passed (started, skipped or ended by a run), which
-  // make a start of no queued job a late start. Reset clears them and a flush keeps them.
-  localparam int PASSED_TAGS = 12;
-
-  function automatic void rx_pass(ref int passed[$], input int tag);
-    passed.push_back(tag);
-    if (passed.size() > PASSED_TAGS) void'(passed.pop_front());
-  endfunction
-
-  function automatic bit rx_passed(ref int passed[$], input int tag);
-    foreach (passed[i]) if (passed[i] == tag) return 1;
-    return 0;
+  // Tags of jobs that the RX input passed without their own start (skipped or ended by a run).
+  // A start of no queued job with a marked tag is a late start. A job passed with its own start
+  // clears its mark. Reset clears the marks and a flush keeps them.
+  function automatic void rx_pass(ref bit late_tags[int], input int tag, input bit own_start);
+    if (own_start) late_tags.delete(tag);
+    else late_tags[tag] = 1;
   endfunction
 
   // Start of a queued job on the RX input. The jobs ahead of it leave the queue, and the result
@@ -155,14 +149,14 @@ package tb_top_pkg;
   // on the port, ends the job in progress and skips queued jobs one at a time until an
   // eight-antenna job is the oldest, whose first-beat ready then takes it. We therefore count it
   // as held whenever an eight-antenna job is queued ahead of the one it names.
-  function automatic bit rx_start(ref rx_job_t queue[$], ref int passed[$], input int tag,
+  function automatic bit rx_start(ref rx_job_t queue[$], ref bit late_tags[int], input int tag,
                                   input bit first_due);
     rx_job_t job;
     bit held;
     held = first_due;
     while (queue.size() > 0) begin
       job = queue.pop_front();
-      rx_pass(passed, job.tag);
+      rx_pass(late_tags, job.tag, job.tag == tag);
       if (job.tag == tag) break;
       if (job.ant8) held = 1;
     end
@@ -190,13 +184,15 @@ package tb_top_pkg;
   endfunction
 
   // A beat outside a job that starts no queued job. A run whose TLAST completes the oldest
-  // queued job's length in beats ends that job. A start with a passed tag is a late start, and
-  // a silent drop follows unless it has TLAST.
-  function automatic void rx_drop(ref rx_job_t queue[$], ref int passed[$], ref rx_drop_t state,
-                                  input bit start, input int tag, input bit last, input int length);
+  // queued job's length in beats ends that job. A start with a marked tag is a late start, which
+  // clears the mark, and a silent drop follows unless it has TLAST.
+  function automatic void rx_drop(ref rx_job_t queue[$], ref bit late_tags[int],
+                                  ref rx_drop_t state, input bit start, input int tag,
+                                  input bit last, input int length);
     if (start) begin
       rx_drop_start(state);
-      if (rx_passed(passed, tag)) begin
+      if (late_tags.exists(tag)) begin
+        late_tags.delete(tag);
         state.silent = !last;
         return;
       end
@@ -208,7 +204,7 @@ package tb_top_pkg;
     state.run_beats++;
     if (last) begin
       if (state.run_beats == length) begin
-        rx_pass(passed, queue[0].tag);
+        rx_pass(late_tags, queue[0].tag, 0);
         void'(queue.pop_front());
       end
       state.run_beats = 0;

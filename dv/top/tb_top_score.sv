@@ -71,7 +71,7 @@ module tb_top_score
   int rx_time[int][$];
   int held_start[int];
   rx_job_t rx_queue[$];
-  int rx_passed_tags[$];
+  bit rx_late_tags[int];
   int rx_handshakes[$];
   int rx_handshake_tags[$];
   int rx_tag;
@@ -155,7 +155,7 @@ module tb_top_score
     ch_long5 = 0;
     antenna_change = 0;
     antenna_changes = 0;
-    rx_passed_tags.delete();
+    rx_late_tags.delete();
     restart();
   endfunction
 
@@ -582,7 +582,7 @@ module tb_top_score
         bit held;
         bit first_due;
         first_due = rx_in_job && !rx_half_held && tag_antennas[rx_tag] == 8;
-        held = rx_start(rx_queue, rx_passed_tags, int'(i_rx_tuser[8:1]), first_due);
+        held = rx_start(rx_queue, rx_late_tags, int'(i_rx_tuser[8:1]), first_due);
         if (tag_antennas[int'(i_rx_tuser[8:1])] != antennas_last && antennas_last != 0 &&
             rx_handshakes.size() > groups_seen) begin
           antenna_change = 10 * antennas_last + tag_antennas[int'(i_rx_tuser[8:1])];
@@ -602,8 +602,8 @@ module tb_top_score
         // are dropped, in a run that may end the oldest queued job or silently.
         rx_in_job = 0;
         rx_half_held = 0;
-        rx_drop(rx_queue, rx_passed_tags, rx_drops, i_rx_tuser[0], int'(i_rx_tuser[8:1]),
-                i_rx_tlast, oldest_beats());
+        rx_drop(rx_queue, rx_late_tags, rx_drops, i_rx_tuser[0], int'(i_rx_tuser[8:1]), i_rx_tlast,
+                oldest_beats());
       end else if (rx_in_job && tag_antennas[rx_tag] != 8) begin
         rx_re++;
         admitted = rx_re < tag_re_count[rx_tag];
