@@ -305,6 +305,21 @@ $(call add_test,top_lost_rx_full_a8,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_
 $(call add_test,top_lost_rx_full_a8_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_rx_full_a8_behind)
 $(call add_test,top_lost_ch_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full)
 $(call add_test,top_lost_ch_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full_behind)
+# Starts with the tag of a job that the input passed with its own start, a skipped job's late
+# start after thirteen other jobs, and a prior stream held while the RX input ends jobs with
+# priors, so that the prior queue holds more jobs than contexts
+$(call add_test,top_recent_apr_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=recent_apr_full)
+$(call add_test,top_recent_apr_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=recent_apr_full_behind)
+$(call add_test,top_recent_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=recent_rx)
+$(call add_test,top_recent_rx_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=recent_rx_behind)
+$(call add_test,top_recent_ch,tb_top,dv/top/tb_top.f,1 2,+lcw_case=recent_ch)
+$(call add_test,top_recent_ch_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=recent_ch_behind)
+$(call add_test,top_late_far_rx,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=late_far_rx)
+$(call add_test,top_late_far_rx_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=late_far_rx_behind)
+$(call add_test,top_apr_queue_one,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_queue_one)
+$(call add_test,top_apr_queue_eight,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_queue_eight)
+$(call add_test,top_apr_queue_plain,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_queue_plain)
+$(call add_test,top_apr_queue_evicted,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_queue_evicted)
 # Stray runs and late starts on the RX and prior inputs, silent drops through the end mark
 # behind RX_LONG, APR_LONG and CH_END_MISSING, runs longer than a job, the rest of a job behind
 # a spurious TLAST, a run behind RX_LONG's TLAST, and flushes followed at once by a commit

@@ -71,6 +71,7 @@ class Spec:
     same_as: int = -1       # reuse the stimulus of this earlier spec of the test
     nvi: str = ""           # "zero" or "tiny" noise weight in place of the drawn one
     gate: int = 0           # the job's first beat on each input waits for this many commits
+    apr_gate: int = 0       # the job's first prior beat waits for this many commits instead
 
 
 @dataclass
@@ -87,6 +88,8 @@ class Test:
     reg_errors: tuple = ()  # error bits that those register actions raise
     first_gate: int = 0     # the first job's first beats wait for this many accepted commits
     apr_lead: int = 0       # prior beats without a start ahead of every commit
+    apr_evicted: tuple = ()  # jobs that leave the prior queue unpassed, as the model frames them
+    reg_cleared: tuple = ()  # error bits that a W1C of the register actions clears for good
 
 
 def job(tag, res, group, mode=dp.SU, rank=1, mods=(0, 0, 0, 0), lvec=None, **kw):
@@ -388,6 +391,8 @@ def ch_beats(spec, h, nvi_m, nvi_e):
                                    end=end, tag=j.tag, last=b == len(words) - 1 and not cut))
         if cut:
             break
+    if "tag" in faults:
+        beats[0].tag = faults["tag"][0]
     if "stray_after" in faults:
         # the last packet again, without start and end flags, after the job's packets
         beats += [replace(beat, start=False, end=False) for beat in beats[-3:]]
@@ -523,7 +528,10 @@ def framed(test, seed):
     fr.frame_rx(jobs, rx, out)
     fr.frame_ch(jobs, ch, out)
     apr = prior_stream(test, seed, jobs, out)
-    fr.frame_apr(jobs, apr, out)
+    if test.apr_evicted:
+        fr.frame_apr(jobs, apr, out, evicted=set(test.apr_evicted))
+    else:
+        fr.frame_apr(jobs, apr, out)
     return jobs, rx, ch, apr, out
 
 
@@ -554,6 +562,7 @@ def build(test, seed):
             counts = qam1024_positions(j, taken, out.groups[index])
             positions.append(f"{j.tag:02x} " + " ".join(f"{p}:{c}" for p, c in counts.items()))
     out.errors.update(test.reg_errors)
+    errors = out.error_bits() & ~sum(1 << fr.ERR[name] for name in test.reg_cleared)
     rx_lines = [rx_line(b) for b in rx]
     ch_lines = [ch_line(b) for b in ch]
     apr_lines = [apr_line(b) for b in apr]
@@ -563,7 +572,7 @@ def build(test, seed):
         if apr_lines:
             apr_lines[test.apr_lead] += f" {test.first_gate}"
     regs = regs_lines(jobs) if test.regs is None else test.regs
-    return regs, rx_lines, ch_lines, apr_lines, expected, out.error_bits(), positions, out
+    return regs, rx_lines, ch_lines, apr_lines, expected, errors, positions, out
 
 
 def write(test, seed):
@@ -815,7 +824,8 @@ def tests():
                      busy, seed_from="err_tag"))
     return out + qam1024_tests() + late + ant8_tests() + acc_tests() + qr_rate_tests() + \
         reuse_tests() + lag_tests() + context_tests() + \
-        (prior_tests() + lost_start_tests() if PRIORS else []) + silent_drop_tests()
+        (prior_tests() + lost_start_tests() if PRIORS else []) + silent_drop_tests() + \
+        (passed_job_tests() if PRIORS else [])
 
 
 # 1024-QAM
@@ -2376,7 +2386,7 @@ def prior_stream(test, seed, jobs, out):
         taken = out.res[index]
         view = channel_view(j, taken, out.groups[index]) if taken else [None] * j.re_count
         beats += gated(prior_beats(spec, prior_values(spec, view, rng), rng, index + 1),
-                       spec.gate)
+                       spec.apr_gate or spec.gate)
     return beats
 
 
@@ -2861,6 +2871,139 @@ def lost_start_tests():
         [spec(j, rx_fault=(("no_start",),)) for j in shaped(LOST_SHAPES_X8, ant8=True)]
         + [spec(any_job(13, 12, 6, rank=3, mods=(1, 0, 2, 0), ant8=True))],
         spec(any_job(0x20, 12, 6, rank=2, mods=(1, 2, 0, 0), ant8=True)), "RX_START")
+    return out
+
+
+# Starts that name a job the input passed, and a prior stream that lags the RX stream by more
+# jobs than there are contexts. A commit gates the held prior stream, and a trailing job
+# without priors is committed only so that its commit comes late enough to be that gate.
+
+def error_reads(error, tag):
+    return [f"read {ERR_STATUS:03x} {1 << fr.ERR[error]:08x} ffffffff",
+            f"read {ERR_JOB:03x} {1 << 31 | tag:08x} ffffffff"]
+
+
+def passed_job_tests():
+    first = {"measure": "lat"}
+    busy = {"rx_valid": 80, "ch_valid": 70, "llr_ready": 70, "apr_valid": 75}
+    out = []
+
+    def spec(j, **kw):
+        return Spec(j, snr=snr_of(j), prior="random" if has_priors(j) else "", **kw)
+
+    def meta_of(jobs, meta):
+        meta = dict(meta)
+        meta.update({"done_job": f"{len(jobs) << 16 | jobs[-1].job.tag:08x}", "idle": 1,
+                     "budget": LOST_BUDGET})
+        return meta
+
+    def add(name, note, specs, clean, error="", held=False):
+        """From reset and behind the clean job, the faulted jobs' beats gated on their own
+        commits as in lost_start_tests(). With held, the first faulted job waits for the last
+        commit, which stays in the shadow. With error, ERR_STATUS and ERR_JOB are read once
+        the last commit is accepted, when the first faulted job's start error is the only
+        one."""
+        for behind in (False, True):
+            jobs = ([clean] if behind else []) + specs
+            lost = [i for i, s in enumerate(jobs) if s.rx_fault or s.ch_fault or s.apr_fault]
+            jobs = [replace(s, gate=i + 1) if i in lost else s for i, s in enumerate(jobs)]
+            regs = None
+            if held:
+                jobs[lost[0]] = replace(jobs[lost[0]], gate=len(jobs))
+                regs = held_commit_regs([s.job for s in jobs], error, jobs[lost[0]].job)
+            elif error:
+                reads = error_reads(error, jobs[lost[0]].job.tag)
+                regs = regs_lines([s.job for s in jobs]) + reads
+            where = "behind a clean job" if behind else "from reset"
+            out.append(Test(name + ("_behind" if behind else ""), f"{note}, {where}", jobs,
+                            meta_of(jobs, busy if behind else first), regs=regs))
+
+    clean = spec(any_job(0x20, 12, 6, rank=2, mods=(1, 2, 0, 0)))
+    clean_apr = spec(apr_job(0x20, 12, 6, rank=2, mods=(1, 2, 0, 0)))
+
+    # A damaged start that carries the tag of a job passed with its own start begins a run,
+    # which ends the job it was meant for
+    done = spec(any_job(1, 4, 4))
+    plain = [spec(any_job(3 + i, 4, 4)) for i in range(CONTEXTS - 1)]
+    add("recent_apr_full", "a job with priors passes, then the first of twelve jobs that hold"
+        " every context sends its four one-beat prior groups behind a start with the passed"
+        " job's tag and TLAST on the last, and a thirteenth job with priors waits in the shadow",
+        [spec(apr_job(1, 4, 4)), spec(apr_job(2, 4, 4), apr_fault=(("tag", 1),))] + plain
+        + [spec(apr_job(14, 4, 4))], clean_apr, "APR_START", held=True)
+    add("recent_rx", "a job passes, then the last job sends its four RX beats behind a start"
+        " with the passed job's tag",
+        [done, spec(any_job(2, 4, 4), rx_fault=(("tag", 1),))], clean)
+    add("recent_ch", "a job passes, then the last job sends its channel packet with the start"
+        " and end flags and the passed job's tag",
+        [done, spec(any_job(2, 4, 4), ch_fault=(("tag", 1),))], clean)
+
+    # The skipped job's start comes after thirteen other jobs passed, ahead of a queued job of
+    # the same length. It is still late, so it must not end that job.
+    add("late_far_rx", "the RX stream loses a job, which the next start skips, thirteen jobs"
+        " pass, and the lost job's start and four beats with TLAST come ahead of the last job's"
+        " own beats",
+        [spec(any_job(1, 4, 4), rx_fault=(("cut", 0),))]
+        + [spec(any_job(2 + i, 4, 4)) for i in range(CONTEXTS + 1)]
+        + [spec(any_job(15, 4, 4), rx_fault=(("stray_run", 1),))], clean, "RX_START")
+
+    # The RX input ends jobs with priors whose prior beats are held until every commit, so the
+    # prior queue holds them beside the live jobs
+    def lagging(name, note, specs, meta, regs=None, **kw):
+        jobs = [s.job for s in specs]
+        if regs is None:
+            regs = regs_lines(jobs) + error_reads("RX_START", jobs[0].tag)
+        out.append(Test(name, note, specs, meta_of(specs, meta), regs=regs, **kw))
+
+    commits = CONTEXTS + 2
+    lagging("apr_queue_one", "a job with priors whose RX start is lost, which its RX run ends,"
+            " then twelve jobs with priors, the prior stream held until every job is queued",
+            [spec(apr_job(1, 4, 4), rx_fault=(("no_start",),), gate=1, apr_gate=commits)]
+            + [spec(apr_job(2 + i, 4, 4)) for i in range(CONTEXTS)]
+            + [spec(any_job(commits, 4, 4))], first)
+
+    def twenty(faults=None):
+        faults = faults or {}
+        commits = 21
+        skipped = [spec(apr_job(1 + i, 4, 4), rx_fault=(("cut", 0),),
+                        apr_fault=faults.get(i, ()), apr_gate=commits if i == 0 else 0)
+                   for i in range(8)]
+        return skipped + [spec(apr_job(1 + i, 4, 4), apr_fault=faults.get(i, ()))
+                          for i in range(8, 20)] + [spec(any_job(commits, 4, 4))]
+
+    lagging("apr_queue_eight", "twenty jobs with priors, the RX beats of the first eight lost,"
+            " so the ninth job's start skips them, the prior stream held until every job is"
+            " queued, then sent in order", twenty(), first)
+
+    # Thirteen and more jobs without priors pass on the RX input before the prior stream goes
+    passing = CONTEXTS + 2
+    trailing = CONTEXTS
+    gate = 1 + passing + 1 + trailing
+    lagging("apr_queue_plain", "a job with priors whose RX beats are lost, so the next start"
+            f" skips it, then {passing} jobs without priors, a job with priors and"
+            f" {trailing} more jobs without priors, the prior stream held until the RX input"
+            " has passed every job ahead of the second job with priors",
+            [spec(apr_job(1, 4, 4), rx_fault=(("cut", 0),), apr_gate=gate)]
+            + [spec(any_job(2 + i, 4, 4)) for i in range(passing)]
+            + [spec(apr_job(2 + passing, 4, 4))]
+            + [spec(any_job(3 + passing + i, 4, 4)) for i in range(trailing)], first)
+
+    # The first four of the twenty jobs leave the prior queue unpassed. ERR_STATUS is cleared
+    # before the last commit lets the prior stream go, so ERR_JOB names the job whose beats
+    # raised APR_SHORT. TREADY stays high, because the testbench places the slot grid at the
+    # first RX admission and the eight fill REs come ahead of it.
+    early_tlast = (("short", 2, 0),)
+    specs = twenty({1: early_tlast, 5: early_tlast})
+    jobs = [s.job for s in specs]
+    regs = regs_lines(jobs)
+    last_wait = len(regs) - 1 - regs[::-1].index("wait_shadow")
+    regs[last_wait + 1:last_wait + 1] = error_reads("RX_START", jobs[0].tag) + [
+        f"{ERR_STATUS:03x} ffffffff 0", f"read {ERR_STATUS:03x} 00000000 ffffffff"]
+    regs += ["wait_shadow"] + error_reads("APR_SHORT", jobs[5].tag)
+    lagging("apr_queue_evicted", "the apr_queue_eight jobs with TLAST on the third of four prior"
+            " beats of the second job, which has left the prior queue, and of the sixth job,"
+            " which is queued", specs, {"rx_valid": 80, "ch_valid": 70, "apr_valid": 75},
+            regs=regs, apr_evicted=(0, 1, 2, 3),
+            reg_cleared=("RX_START",))
     return out
 
 
