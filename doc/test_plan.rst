@@ -1085,6 +1085,80 @@ cycles, which a hang exceeds.
        flag and the RX stream intact. Every RE of each job must use a zero
        group, flagged, with CH_START set
 
+Passed jobs
+-----------
+
+Each input marks the tag of a job that it passes without the job's own start,
+and only a start with a marked tag is late. A damaged start that carries the
+tag of a job passed with its own start therefore begins a run, which ends the
+job it was meant for, and a skipped job's start is late however many jobs pass
+before it comes. The prior input's queue holds up to sixteen jobs, so the prior
+stream may lag the RX stream by any number of jobs that the RX input has ended.
+The cases below use rank-1 QPSK jobs of 4 REs in one group and the lost-start
+conventions above (gated beats, from reset and behind a clean job, DONE_JOB,
+idle STATUS and the 20,000-cycle watchdog). Where the start error is the only
+one by the time the last commit is accepted, ERR_STATUS and ERR_JOB are read
+then.
+
+The apr_queue cases hold the prior stream on the gate of the last commit. That
+commit belongs to a job without priors that is placed last only so that its
+commit is accepted late enough. When it is accepted, every job with priors is
+queued and every job ahead of the twelve last ones is done. These cases run
+from reset only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Coverage
+   * - recent_apr_full, recent_apr_full_behind
+     - A job with priors (tag 1) is done. Then twelve jobs hold every context
+       and a thirteenth with priors waits in the shadow. The first of the
+       twelve has priors, and its four prior groups come behind a start with
+       tag 1. It must leave with zero priors, flagged, and APR_START, and
+       ERR_JOB must read its own tag (2). The others run bit-exact
+   * - recent_rx, recent_rx_behind
+     - A job (tag 1) is done, then the last job (tag 2) sends its RX beats
+       behind a start with tag 1. No later job is committed. The job must end
+       with one fill RE and RX_START
+   * - recent_ch, recent_ch_behind
+     - The same on the channel input, whose one packet carries the start flag,
+       the end flag and tag 1. Every RE of the job must use a zero group,
+       flagged, with CH_START set
+   * - late_far_rx, late_far_rx_behind
+     - A job's RX beats are lost, so the next start skips it, and thirteen
+       jobs pass. Its start then comes with four beats and TLAST, ahead of the
+       beats of a queued job of the same length. The late start must be
+       dropped with RX_START, and the queued job must run bit-exact. ERR_JOB
+       holds the skipped job's tag
+   * - apr_queue_one
+     - A job with priors whose RX beats come without a start is ended by their
+       run, and twelve jobs with priors follow. The prior stream then sends
+       all thirteen jobs' prior beats, framed correctly, while the queue holds
+       thirteen jobs. Every job must leave, with RX_START alone
+   * - apr_queue_eight
+     - Twenty jobs with priors, and the RX beats of the first eight lost, so
+       the ninth job's start skips them. Sixteen are queued when the rest are
+       committed, so the first four leave the queue unpassed and their prior
+       beats are dropped as quiet starts. Every job must leave, with RX_START
+       alone
+   * - apr_queue_plain
+     - A job with priors that the next RX start skips, fourteen jobs without
+       priors, a second job with priors and twelve more without. The prior
+       stream waits until the first fifteen jobs are done, so the RX input has
+       passed fourteen jobs since it ended the first. Both jobs' priors then
+       come correctly. Every job must leave, with RX_START alone
+   * - apr_queue_evicted
+     - The apr_queue_eight jobs with the prior TLAST on the third of four
+       beats of the job with tag 2, which has left the queue, and of the job
+       with tag 6, which is still queued. ERR_STATUS is cleared once RX_START
+       has been read, and the prior stream goes after that. The beats of tag
+       2 must raise nothing, so ERR_STATUS must then read APR_SHORT alone and
+       ERR_JOB tag 6. The inputs have random valid. TREADY stays high,
+       because the testbench finds the slot grid at the first RX admission,
+       which comes after the eight fill REs
+
 Reset from unknown state
 ------------------------
 
