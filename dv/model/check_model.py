@@ -406,8 +406,8 @@ def framing_fill_and_discard():
 def framing_runs_and_silent_drops():
     """Beats without their job's start form a run against the oldest queued job, a run whose
     end mark completes the job's length ends it as a skip does, a start with the tag of a job
-    passed without its own start is a late start, and silent drops end at the end mark or at
-    a start."""
+    passed without its own start, or started by a skip, is a late start until a start of the
+    oldest queued job clears the marks, and silent drops end at the end mark or at a start."""
     y = np.zeros((4, 2), dtype=np.int64)
 
     def rx(tag, count, start=True, last=True):
@@ -435,11 +435,25 @@ def framing_runs_and_silent_drops():
     # is then late
     assert framed([four, three, replace(three, tag=5)], rx(1, 4) + rx(1, 3) + rx(2, 3)
                   + rx(5, 3)) == ([whole, fill, good], {"RX_START"})
-    # a skipped job's start stays late however many jobs pass before it comes
-    ones = [dp.Job(tag=tag, re_count=1) for tag in range(2, 15)]
-    beats = sum((rx(j.tag, 1) for j in ones), []) + rx(1, 4) + rx(15, 4)
-    assert framed([four] + ones + [replace(four, tag=15)], beats) == \
-        ([fill] + [[(0, False)]] * 13 + [whole], {"RX_START"})
+    # a skipped job's start stays late however many jobs pass without their own starts
+    ones = [dp.Job(tag=tag, re_count=1) for tag in range(2, 16)]
+    beats = rx(2, 1) + sum((rx(j.tag, 1, start=False) for j in ones[1:]), []) + rx(1, 4) \
+        + rx(16, 4)
+    assert framed([four] + ones + [replace(four, tag=16)], beats) == \
+        ([fill, [(0, False)]] + [fill] * 13 + [whole], {"RX_START"})
+    # a start of the oldest queued job clears every mark, so a later start with the tag of a
+    # job that a run ended begins a run, which ends its job
+    assert framed([four, three, replace(four, tag=3), replace(three, tag=4)],
+                  rx(1, 4, start=False) + rx(2, 3) + rx(1, 4) + rx(4, 3)) == \
+        ([fill, good, fill, good], {"RX_START"})
+    # a start that skips a job marks the job it starts, so that job's own start is late and
+    # does not end the next job of its length
+    assert framed([four, replace(four, tag=2), replace(four, tag=5)],
+                  rx(2, 4) + rx(2, 4) + rx(5, 4)) == ([fill, whole, whole], {"RX_START"})
+    # a start that ends a run and names the oldest queued job clears the marks as well
+    assert framed([four, three, replace(four, tag=3), replace(three, tag=4)],
+                  rx(1, 4, start=False) + rx(9, 1, last=False) + rx(2, 3) + rx(1, 4)
+                  + rx(4, 3)) == ([fill, good, fill, good], {"RX_START"})
     # RX_LONG drops silently through TLAST, and a lost start behind it ends its job
     assert framed([four, three], rx(1, 4, last=False) + rx(1, 3, False) + rx(2, 3)) == \
         ([whole, good], {"RX_LONG"})
@@ -491,6 +505,34 @@ def framing_runs_and_silent_drops():
                        fr.Outcome(), evicted={0})
     assert len(out.priors[1]) == 2 and not any(p.err for p in out.priors[1].values())
     assert all(p.err for p in out.priors[2].values()) and out.errors == {"APR_START"}
+    # a start of the oldest queued job clears the quiet marks too, so the evicted job's start
+    # behind it begins a run, which ends the next job, whose own start is then late
+    out = fr.frame_apr(pair + [replace(prior, tag=9), replace(prior, tag=10)],
+                       apr(4, 2) + apr(3, 2) + apr(9, 2) + apr(10, 2), fr.Outcome(),
+                       evicted={0})
+    assert not any(p.err for j in (1, 3) for p in out.priors[j].values())
+    assert all(p.err for p in out.priors[2].values()) and out.errors == {"APR_START"}
+
+    # one mark per tag, the newest in place of the one before
+    def ended(j):
+        return None
+
+    same = [prior, prior, replace(prior, tag=9)]
+    inp = fr._Input(same, "APR_START", lambda j: j.re_count)
+    inp.evict(0)
+    assert inp.marks == {3: fr.QUIET}
+    for i in range(2):
+        inp.expect_start(False, 3, i == 1, fr.Outcome(), ended)
+    assert inp.marks == {3: fr.LATE} and inp.queue == [2]
+    inp = fr._Input(same, "APR_START", lambda j: j.re_count)
+    for i in range(2):
+        inp.expect_start(False, 3, i == 1, fr.Outcome(), ended)
+    assert inp.marks == {3: fr.LATE}
+    inp.evict(1)
+    assert inp.marks == {3: fr.QUIET}
+    errors = fr.Outcome()
+    assert inp.expect_start(True, 3, False, errors, ended) is None
+    assert inp.marks == {} and errors.errors == set() and inp.silent
 
 
 # Eight receive antennas

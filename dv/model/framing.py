@@ -93,11 +93,12 @@ class _Input:
     the shadow. Prior beats sent ahead of every commit are marked early.
 
     A unit is a beat on the RX and prior inputs and a packet on the channel input, where only
-    a packet that ends at TLAST counts towards a run's length. Each tag holds at most one mark:
-    late when the input passed its job without the job's own start, quiet when the job left
-    the prior queue unpassed. A start of no queued job whose tag is marked is late or quiet,
-    so a case that repeats a tag must not send the later job's start before that job is
-    committed.
+    a packet that ends at TLAST counts towards a run's length. Each tag holds at most one mark,
+    and a new one replaces the old: late when the input passed its job without the job's own
+    start or started it with a start that skipped jobs, quiet when the job left the prior
+    queue unpassed. A start of the oldest queued job clears every mark. A start of no queued
+    job whose tag is marked is late or quiet, so a case that repeats a tag must not send the
+    later job's start before that job is committed.
     """
 
     def __init__(self, jobs, start_error, length):
@@ -114,12 +115,9 @@ class _Input:
         """A silent drop after the unit that raised an error, unless it carries the end mark."""
         self.silent = not mark
 
-    def pass_job(self, job, own_start):
-        tag = self.jobs[job].tag
-        if own_start:
-            self.marks.pop(tag, None)
-        else:
-            self.marks[tag] = LATE
+    def mark(self, job):
+        """A job passed without its own start, or started by a start that skipped jobs."""
+        self.marks[self.jobs[job].tag] = LATE
 
     def evict(self, job):
         """The oldest queued job leaves the queue unpassed, and its tag gets the quiet mark."""
@@ -147,9 +145,12 @@ class _Input:
                 for j in self.queue[:ahead]:
                     out.errors.add(self.start_error)
                     end_job(j)
-                    self.pass_job(j, own_start=False)
+                    self.mark(j)
                 job = self.queue[ahead]
-                self.pass_job(job, own_start=True)
+                if ahead:
+                    self.mark(job)
+                else:
+                    self.marks.clear()
                 self.queue = self.queue[ahead + 1:]
                 return job
             if not self.queue:
@@ -174,7 +175,7 @@ class _Input:
             if job is not None and self.run == self.length(self.jobs[job]):
                 self.queue.pop(0)
                 end_job(job)
-                self.pass_job(job, own_start=False)
+                self.mark(job)
             self.run = self.run_job = None
         return None
 
