@@ -31,7 +31,8 @@
 //                 before the flush_prior and reset_prior scenarios act),
 //                 apr_valid (percent, as rx_valid), apr_pause_at and apr_pause (the prior
 //                 source presents nothing new for apr_pause cycles once apr_pause_at beats
-//                 were taken).
+//                 were taken), apr_evicted (prior jobs that leave the full prior queue, read
+//                 by the model only).
 //                 Other keys are reported and skipped.
 package tb_top_pkg;
 
@@ -135,14 +136,11 @@ package tb_top_pkg;
     return 0;
   endfunction
 
-  // Tags of jobs that the RX input passed without their own start (skipped or ended by a run).
-  // A start of no queued job with a marked tag is a late start. A job passed with its own start
-  // clears its mark. Reset clears the marks and a flush keeps them.
-  function automatic void rx_pass(ref bit late_tags[int], input int tag, input bit own_start);
-    if (own_start) late_tags.delete(tag);
-    else late_tags[tag] = 1;
-  endfunction
-
+  // The late tags mark the jobs that the RX input passed without their own start (skipped or
+  // ended by a run) and a job started by a start that skipped jobs. A start of no queued job
+  // with a marked tag is a late start. A start of the oldest queued job clears every mark.
+  // Reset clears the marks and a flush keeps them.
+  //
   // Start of a queued job on the RX input. The jobs ahead of it leave the queue, and the result
   // is set when the beat goes into the hold register. With FIRST_DUE (an eight-antenna job in
   // progress and no first beat held) the beat is taken unseen at once. Any other start is judged
@@ -153,13 +151,18 @@ package tb_top_pkg;
                                   input bit first_due);
     rx_job_t job;
     bit held;
+    bit skipped;
     held = first_due;
+    skipped = 0;
     while (queue.size() > 0) begin
       job = queue.pop_front();
-      rx_pass(late_tags, job.tag, job.tag == tag);
       if (job.tag == tag) break;
+      late_tags[job.tag] = 1;
+      skipped = 1;
       if (job.ant8) held = 1;
     end
+    if (skipped) late_tags[tag] = 1;
+    else late_tags.delete();
     return held;
   endfunction
 
@@ -204,7 +207,7 @@ package tb_top_pkg;
     state.run_beats++;
     if (last) begin
       if (state.run_beats == length) begin
-        rx_pass(late_tags, queue[0].tag, 0);
+        late_tags[queue[0].tag] = 1;
         void'(queue.pop_front());
       end
       state.run_beats = 0;
@@ -561,6 +564,8 @@ package tb_top_pkg;
         meta.done_job   = 32'(value.atohex());
       end else if (key == "scenario" && value.len() > 0) begin
         meta.scenario = value;
+      end else if (key == "apr_evicted") begin
+        // the model's prior framing only
       end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
                    key == "llr_stall" || key == "llr_sparse" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
