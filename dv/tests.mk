@@ -320,6 +320,11 @@ $(call add_test,top_apr_queue_one,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_queue
 $(call add_test,top_apr_queue_eight,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_queue_eight)
 $(call add_test,top_apr_queue_plain,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_queue_plain)
 $(call add_test,top_apr_queue_evicted,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=apr_queue_evicted)
+$(call add_test,top_marks_cleared_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=marks_cleared_rx)
+$(call add_test,top_marks_cleared_rx_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=marks_cleared_rx_behind)
+$(call add_test,top_marks_flush_rx,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=marks_flush_rx +lcw_scenario=flush_commit)
+$(call add_test,top_skip_marks_started_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=skip_marks_started_rx)
+$(call add_test,top_skip_marks_started_rx_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=skip_marks_started_rx_behind)
 # Stray runs and late starts on the RX and prior inputs, silent drops through the end mark
 # behind RX_LONG, APR_LONG and CH_END_MISSING, runs longer than a job, the rest of a job behind
 # a spurious TLAST, a run behind RX_LONG's TLAST, and flushes followed at once by a commit
