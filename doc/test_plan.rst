@@ -49,9 +49,10 @@ of the grid that begins at least two cycles after the start beat was taken.
 Both monitors follow runs, late starts and silent drops as well. A run of
 beats outside a job whose TLAST completes the oldest queued job's length ends
 that job. Each monitor marks the tag of a job that the RX input passed without
-its own start and clears it when a job is passed with its own start. A start of
-no queued job whose tag is marked is a late start, which clears the mark and is
-dropped. Reset clears the marks and a flush keeps them. The beats behind
+its own start, and of a job started by a start that skipped jobs. A start of
+the oldest queued job clears every mark. A start of no queued job whose tag is
+marked is a late start, which clears the mark and is dropped. Reset clears the
+marks and a flush keeps them. The beats behind
 RX_LONG, RX_HALF, a late start or a flush that cut a job are dropped through
 TLAST or up to a start.
 
@@ -1092,11 +1093,14 @@ Passed jobs
 -----------
 
 Each input marks the tag of a job that it passes without the job's own start,
-and only a start with a marked tag is late. A damaged start that carries the
-tag of a job passed with its own start therefore begins a run, which ends the
-job it was meant for, and a skipped job's start is late however many jobs pass
-before it comes. The prior input's queue holds up to sixteen jobs, so the prior
-stream may lag the RX stream by any number of jobs that the RX input has ended.
+and the tag of a job that a start which skipped jobs has started. A start of
+the oldest queued job that skipped nothing clears every mark, and only a start
+with a marked tag is late. A damaged start that carries the tag of an earlier
+job therefore begins a run once a job has started in order since, and the run
+ends the job it was meant for. A skipped job's start stays late however many
+jobs pass without their own starts before it comes. The prior input's queue
+holds up to sixteen jobs, so the prior stream may lag the RX stream by any
+number of jobs that the RX input has ended.
 The cases below use rank-1 QPSK jobs of 4 REs in one group and the lost-start
 conventions above (gated beats, from reset and behind a clean job, DONE_JOB,
 idle STATUS and the 20,000-cycle watchdog). Where the start error is the only
@@ -1131,10 +1135,37 @@ from reset only.
        flagged, with CH_START set
    * - late_far_rx, late_far_rx_behind
      - A job's RX beats are lost, so the next start skips it, and thirteen
-       jobs pass. Its start then comes with four beats and TLAST, ahead of the
-       beats of a queued job of the same length. The late start must be
-       dropped with RX_START, and the queued job must run bit-exact. ERR_JOB
-       holds the skipped job's tag
+       jobs follow whose RX starts are lost, each ended by its own run. No
+       start of an oldest queued job comes between. The skipped job's start
+       then comes with four beats and TLAST, ahead of the beats of a queued
+       job of the same length. The late start must be dropped with RX_START,
+       and the queued job must run bit-exact. ERR_JOB holds the skipped job's
+       tag
+   * - marks_cleared_rx, marks_cleared_rx_behind
+     - A job (tag 1) whose RX start is lost is ended by its run, and a good
+       job (tag 2) starts in order, which clears the marks. The next job
+       (tag 3) sends its four RX beats behind a start with tag 1, while it and
+       eleven 8-RE jobs whose RX starts are lost hold every context and a last
+       job waits in the shadow. ERR_STATUS is cleared before the last commit.
+       The start must begin a run that ends the job with one fill RE and
+       RX_START, so ERR_JOB must read tag 3, each 8-RE job is ended by its own
+       run, and the last job runs bit-exact
+   * - marks_flush_rx
+     - The flush_commit scenario. A job (tag 1) whose RX start is lost is
+       ended by its run before the flush. After the flush a job of the same
+       length is committed, and the first job's own start and four beats come
+       ahead of its beats. The mark survives the flush, so the start must be
+       dropped with RX_START and the new job must run bit-exact. The reset
+       side, where the same start begins a run, has no test, because the reset
+       scenario sends the whole case again from its first beat and so marks
+       the job again before its start comes
+   * - skip_marks_started_rx, skip_marks_started_rx_behind
+     - The first job's RX start carries the second job's tag, so it skips the
+       first job, which ends with one fill RE, and starts the second job with
+       the first job's beats. The second job's own start and beats follow.
+       That job was marked when it started, so its start must be dropped as
+       a late start and the third job, of the same length, must run
+       bit-exact
    * - apr_queue_one
      - A job with priors whose RX beats come without a start is ended by their
        run, and twelve jobs with priors follow. The prior stream then sends

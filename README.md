@@ -542,6 +542,14 @@ is laid out only by `make pnr-block` (see the known issues).
   example behind jobs that runs ended on the RX input, overflows it (an
   assertion fires at 14, and 20 such jobs hang). The interface does not bound
   the lag.
+- The aligner's late-start rule still keeps the tags of the last twelve passed
+  jobs, where `doc/interface.rst` (Jobs and framing) now keeps a mark per tag
+  for the jobs passed without their own start, clears the marks at a start in
+  order and evicts from a prior queue of sixteen. The tests of the new rules
+  fail on the current design and are listed in `dv/known_failures.txt`:
+  `top_recent_*`, `top_late_far_rx*` and `top_marks_cleared_rx*` end by the
+  watchdog or with a wrong LLR beat or ERR_JOB, and `top_apr_queue_*` by the
+  prior queue's assertion or the watchdog.
 - Seven mutant rows had left the table in earlier releases because their
   lines were gone (m14 in 1.0, m02, m22, m26 and m30 in 1.1, m38 and m28 in
   1.2). Their faults are back as rows m54 to m60, on the lines that now do the
