@@ -31,7 +31,8 @@
 //                 before the flush_prior and reset_prior scenarios act),
 //                 apr_valid (percent, as rx_valid), apr_pause_at and apr_pause (the prior
 //                 source presents nothing new for apr_pause cycles once apr_pause_at beats
-//                 were taken).
+//                 were taken), apr_evicted (prior jobs that leave the full prior queue, read
+//                 by the model only).
 //                 Other keys are reported and skipped.
 package tb_top_pkg;
 
@@ -135,37 +136,33 @@ package tb_top_pkg;
     return 0;
   endfunction
 
-  // Tags of the last jobs that an input has passed (started, skipped or ended by a run), which
-  // make a start of no queued job a late start. Reset clears them and a flush keeps them.
-  localparam int PASSED_TAGS = 12;
-
-  function automatic void rx_pass(ref int passed[$], input int tag);
-    passed.push_back(tag);
-    if (passed.size() > PASSED_TAGS) void'(passed.pop_front());
-  endfunction
-
-  function automatic bit rx_passed(ref int passed[$], input int tag);
-    foreach (passed[i]) if (passed[i] == tag) return 1;
-    return 0;
-  endfunction
-
+  // The late tags mark the jobs that the RX input passed without their own start (skipped or
+  // ended by a run) and a job started by a start that skipped jobs. A start of no queued job
+  // with a marked tag is a late start. A start of the oldest queued job clears every mark.
+  // Reset clears the marks and a flush keeps them.
+  //
   // Start of a queued job on the RX input. The jobs ahead of it leave the queue, and the result
   // is set when the beat goes into the hold register. With FIRST_DUE (an eight-antenna job in
   // progress and no first beat held) the beat is taken unseen at once. Any other start is judged
   // on the port, ends the job in progress and skips queued jobs one at a time until an
   // eight-antenna job is the oldest, whose first-beat ready then takes it. We therefore count it
   // as held whenever an eight-antenna job is queued ahead of the one it names.
-  function automatic bit rx_start(ref rx_job_t queue[$], ref int passed[$], input int tag,
+  function automatic bit rx_start(ref rx_job_t queue[$], ref bit late_tags[int], input int tag,
                                   input bit first_due);
     rx_job_t job;
     bit held;
+    bit skipped;
     held = first_due;
+    skipped = 0;
     while (queue.size() > 0) begin
       job = queue.pop_front();
-      rx_pass(passed, job.tag);
       if (job.tag == tag) break;
+      late_tags[job.tag] = 1;
+      skipped = 1;
       if (job.ant8) held = 1;
     end
+    if (skipped) late_tags[tag] = 1;
+    else late_tags.delete();
     return held;
   endfunction
 
@@ -190,13 +187,15 @@ package tb_top_pkg;
   endfunction
 
   // A beat outside a job that starts no queued job. A run whose TLAST completes the oldest
-  // queued job's length in beats ends that job. A start with a passed tag is a late start, and
-  // a silent drop follows unless it has TLAST.
-  function automatic void rx_drop(ref rx_job_t queue[$], ref int passed[$], ref rx_drop_t state,
-                                  input bit start, input int tag, input bit last, input int length);
+  // queued job's length in beats ends that job. A start with a marked tag is a late start, which
+  // clears the mark, and a silent drop follows unless it has TLAST.
+  function automatic void rx_drop(ref rx_job_t queue[$], ref bit late_tags[int],
+                                  ref rx_drop_t state, input bit start, input int tag,
+                                  input bit last, input int length);
     if (start) begin
       rx_drop_start(state);
-      if (rx_passed(passed, tag)) begin
+      if (late_tags.exists(tag)) begin
+        late_tags.delete(tag);
         state.silent = !last;
         return;
       end
@@ -208,7 +207,7 @@ package tb_top_pkg;
     state.run_beats++;
     if (last) begin
       if (state.run_beats == length) begin
-        rx_pass(passed, queue[0].tag);
+        late_tags[queue[0].tag] = 1;
         void'(queue.pop_front());
       end
       state.run_beats = 0;
@@ -565,6 +564,8 @@ package tb_top_pkg;
         meta.done_job   = 32'(value.atohex());
       end else if (key == "scenario" && value.len() > 0) begin
         meta.scenario = value;
+      end else if (key == "apr_evicted") begin
+        // the model's prior framing only
       end else if (key == "rx_valid" || key == "ch_valid" || key == "llr_ready" ||
                    key == "llr_stall" || key == "llr_sparse" || key == "lat" || key == "budget" ||
                    key == "gate_shadow" || key == "flush_ops" || key == "flush_rx" ||
