@@ -93,9 +93,6 @@ module lcw_align_ch
   localparam int unsigned LAYER_BITS = BEAT_ANT_N * ANT_BITS;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
 
-  // Tags of the last jobs passed, for late starts
-  localparam int unsigned PASSED_N = 12;
-
   ch_state_t                 state_r;
   ch_state_t                 pend_r;
   ch_state_t                 pend_nxt;
@@ -146,11 +143,13 @@ module lcw_align_ch
   logic      [     RE_W-1:0] run_next;
   logic                      run_last;
   logic                      partial;
-  logic      [ PASSED_N-1:0] passed_valid_r;
-  logic      [    TAG_W-1:0] passed_tag_r   [  PASSED_N];
-  logic      [ PASSED_N-1:0] passed_hit;
   logic                      passed;
+  logic                      passed_own_nxt;
+  logic                      passed_own_r;
   logic                      late_start;
+  logic                      late_nxt;
+  logic                      late_r;
+  logic                      late_clear;
 
   // Group assembly and output
   logic      [CH_DATA_W-1:0] beat_r         [CHAN_BEATS];
@@ -197,19 +196,29 @@ module lcw_align_ch
   // A flush that cuts a job, a run or a silent drop leaves a silent drop behind it
   assign partial    = (state_r.mode == CH_RECV) || state_r.run || state_r.quiet;
 
-  // Late start: a start of no queued job that names one of the last jobs passed
-  always_comb begin
-    for (int unsigned k = 0; k < PASSED_N; k++) begin
-      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == i_ch_tuser[CH_USER_TAG+:TAG_W]);
-    end
-  end
-
-  assign late_start = |passed_hit;
+  // Marks of passed tags. The read is a 256:1 mux on the beat's tag, so it only steers the
+  // registered outcome of a start of no queued job and never the ready.
+  lcw_align_tags #(
+      .WIDTH(1)
+  ) u_tags (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_a    (passed),
+      .i_wr_a_tag(pend_r.tag),
+      .i_wr_a_val(!passed_own_r),
+      .i_wr_b    (late_clear),
+      .i_wr_b_tag(tag_pend_r),
+      .i_wr_b_val(1'b0),
+      .i_rd_tag  (i_ch_tuser[CH_USER_TAG+:TAG_W]),
+      .o_rd_val  (late_start)
+  );
 
   // A job is passed when the receiver leaves the start it was expecting: started, skipped or
-  // ended by a run
+  // ended by a run. Its tag is marked unless its own start began it, and a late start clears the
+  // mark of its own tag.
   assign passed = exec && (state_r.mode == CH_IDLE) &&
       ((pend_r.mode != CH_IDLE) || (pend_r.job != state_r.job));
+  assign late_clear = exec && late_r;
 
   // Job of the next group: the current one, or the oldest queued one when idle. Every start
   // that is taken ends a run or a silent drop.
@@ -264,6 +273,8 @@ module lcw_align_ch
     push_nxt.ant8    = cur.ant8;
     err_nxt          = '0;
     tag_nxt          = cur.tag;
+    passed_own_nxt   = 1'b0;
+    late_nxt         = 1'b0;
 
     early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
     missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
@@ -337,6 +348,7 @@ module lcw_align_ch
       act_nxt               = ACT_BEAT;
       err_nxt[ERR_CH_START] = 1'b1;
       if (late_start) begin
+        late_nxt       = 1'b1;
         tag_nxt        = i_ch_tuser[CH_USER_TAG+:TAG_W];
         pend_nxt.run   = 1'b0;
         pend_nxt.quiet = !end_mark;
@@ -351,6 +363,7 @@ module lcw_align_ch
       pend_nxt.mode         = CH_ZERO;
     end else if (i_ch_tvalid && (state_r.mode == CH_RECV || tag_hit_head)) begin
       // Beat of the current group, or the first beat of the oldest queued job
+      passed_own_nxt              = (state_r.mode == CH_IDLE);
       err_nxt[ERR_CH_END_EARLY]   = (cur.beat == '0) && early;
       err_nxt[ERR_CH_END_MISSING] = (cur.beat == '0) && missing;
       if (!complete) begin
@@ -428,6 +441,8 @@ module lcw_align_ch
       tready_r      <= 1'b0;
       err_pend_r    <= '0;
       tag_pend_r    <= '0;
+      passed_own_r  <= 1'b0;
+      late_r        <= 1'b0;
       out_valid_r   <= 1'b0;
       out_job_r     <= '0;
 
@@ -438,12 +453,14 @@ module lcw_align_ch
         state_r.open_end <= state_r.open_end;
       end
     end else begin
-      act_r       <= act_nxt;
-      tready_r    <= (act_nxt == ACT_BEAT);
-      pend_r      <= pend_nxt;
-      err_pend_r  <= err_nxt;
-      tag_pend_r  <= tag_nxt;
-      out_valid_r <= out_valid_nxt;
+      act_r        <= act_nxt;
+      tready_r     <= (act_nxt == ACT_BEAT);
+      pend_r       <= pend_nxt;
+      err_pend_r   <= err_nxt;
+      tag_pend_r   <= tag_nxt;
+      passed_own_r <= passed_own_nxt;
+      late_r       <= late_nxt;
+      out_valid_r  <= out_valid_nxt;
 
       if (exec) begin
         state_r <= pend_r;
@@ -451,25 +468,6 @@ module lcw_align_ch
 
       if (push_nxt.push) begin
         out_job_r <= push_nxt.job;
-      end
-    end
-  end
-
-  // Passed tags, newest first. A flush keeps them, so a start of a job passed before it is
-  // still late.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      passed_valid_r <= '0;
-    end else if (passed) begin
-      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (passed) begin
-      passed_tag_r[0] <= pend_r.tag;
-      for (int unsigned k = 1; k < PASSED_N; k++) begin
-        passed_tag_r[k] <= passed_tag_r[k-1];
       end
     end
   end
@@ -617,30 +615,37 @@ module lcw_align_ch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && run_beat && i_ch_tlast && run_last |-> !pend_nxt.run);
 
-  // A late start names a passed job and no queued one, reports its own tag and is dropped
-  // without a run
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_start |-> passed_valid_r != '0);
+  // A start of no queued job is late exactly when its tag is marked. A late start reports its
+  // own tag and is dropped without a run, and any other begins a run.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && late_start && !tag_hit &&
-      act_nxt == ACT_BEAT |-> !run_beat && !pend_nxt.run && pend_nxt.mode == CH_IDLE &&
-      pend_nxt.quiet == !end_mark && err_nxt[ERR_CH_START] &&
+      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && !tag_hit &&
+      act_nxt == ACT_BEAT |-> late_nxt == late_start && run_beat == !late_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && late_nxt |-> !run_beat && !pend_nxt.run && pend_nxt.mode == CH_IDLE &&
+      pend_nxt.job == state_r.job && pend_nxt.quiet == !end_mark && err_nxt[ERR_CH_START] &&
       tag_nxt == i_ch_tuser[CH_USER_TAG+:TAG_W]);
 
-  // Jobs are passed one at a time, only from the expected start
+  // Jobs are passed one at a time, only from the expected start, and never by a late start
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       passed |-> state_r.mode == CH_IDLE && pend_r.job - state_r.job <= JOB_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) passed |-> !late_r);
+
+  // Only the start of the oldest queued job passes it with its mark clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && passed_own_nxt |-> state_r.mode == CH_IDLE && i_ch_tvalid && beat_start &&
+      tag_hit_head);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && act_nxt == ACT_STEP && state_r.mode == CH_IDLE |-> !passed_own_nxt);
 
   // Nothing is taken while zero groups are owed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r.mode == CH_ZERO |-> act_nxt != ACT_BEAT);
 
-  // Reset leaves no run, silent drop or passed tag, and a flush keeps the passed tags. A flush
-  // leaves a silent drop exactly when it cut partial input.
-  assert property (@(posedge i_clk)
-      !i_rst_n |=> !state_r.run && !state_r.quiet && passed_valid_r == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !state_r.run && $stable(
-      passed_valid_r
-  ));
+  // Reset leaves no run or silent drop. A flush writes no mark and leaves a silent drop exactly
+  // when it cut partial input.
+  assert property (@(posedge i_clk) !i_rst_n |=> !state_r.run && !state_r.quiet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !state_r.run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !passed && !late_clear);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && partial |=> state_r.quiet);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !partial |=> !state_r.quiet);
 `endif
