@@ -489,15 +489,20 @@ is the end mark when it is itself a first beat with the end flag, or when
 a cut packet ends at that packet's TLAST when the packet began with the end
 flag.
 
-The receiver also keeps the tags of the last twelve jobs it has passed in a
-shift register, newest first, each with a valid bit. A job is passed when a
-decision taken in ``CH_IDLE`` leaves it behind: a start of the oldest queued
-job, a skip, or a run that ends it. A start whose tag names no queued job but
-matches a valid entry is a late start. It raises CH_START with its own tag
-rather than the oldest queued job's, is dropped, and sets ``quiet`` unless the
-start beat is itself the end mark. The twelve compares sit beside the queue's
-own tag compares on the path from ``i_ch_tuser``, and a queued job's tag always
-wins.
+The receiver also keeps one mark for each of the 256 tags in an
+``lcw_align_tags`` instance. A job is passed when a decision taken in
+``CH_IDLE`` leaves it behind, and its tag's mark is written when that decision
+is carried out. A start of the oldest queued job writes 0, while a skip or a run
+that ends the job writes 1, because the job's own start may still come. A start
+whose tag names no queued job and whose mark is set is a late start. It raises
+CH_START with its own tag rather than the oldest queued job's, is dropped,
+clears the mark and sets ``quiet`` unless the start beat is itself the end
+mark. Any other start of no queued job begins a run. For example, when job 0's
+start carries the tag of the job before it, which started normally, the beats
+of job 0 form a run that ends it with zero groups. Reset clears the marks and a
+flush keeps them. The mark is read through a 256:1 multiplexer on the tag from
+``i_ch_tuser``, so it only selects the registered outcome of the decision and
+never reaches the ready. A queued job's tag always wins.
 
 ===================  ==========================================  ==============================
 State                Set by                                      Cleared by
@@ -510,7 +515,8 @@ State                Set by                                      Cleared by
                      flag, a run past its length, a late start   partial input
                      that is not the end mark, a flush that
                      found partial input
-``passed_valid_r``   A job passed, shifting in its tag           Reset only
+Tag mark             A job skipped or ended by a run             A start of that job, a late
+                                                                 start with the tag, reset
 ===================  ==========================================  ==============================
 
 Partial input for a flush means ``CH_RECV`` (inside a job, extra beats of a
