@@ -144,8 +144,11 @@ module lcw_align_ch
   logic                      run_last;
   logic                      partial;
   logic                      passed;
-  logic                      passed_own_nxt;
-  logic                      passed_own_r;
+  logic                      in_order_nxt;
+  logic                      in_order_r;
+  logic                      mark_clear;
+  logic                      skip_start_nxt;
+  logic                      skip_start_r;
   logic                      late_start;
   logic                      late_nxt;
   logic                      late_r;
@@ -203,9 +206,10 @@ module lcw_align_ch
   ) u_tags (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_clear   (mark_clear),
       .i_wr_a    (passed),
       .i_wr_a_tag(pend_r.tag),
-      .i_wr_a_val(!passed_own_r),
+      .i_wr_a_val(!in_order_r),
       .i_wr_b    (late_clear),
       .i_wr_b_tag(tag_pend_r),
       .i_wr_b_val(1'b0),
@@ -214,10 +218,13 @@ module lcw_align_ch
   );
 
   // A job is passed when the receiver leaves the start it was expecting: started, skipped or
-  // ended by a run. Its tag is marked unless its own start began it, and a late start clears the
-  // mark of its own tag.
+  // ended by a run. Its tag is marked unless its own start began it in order, and then every mark
+  // is cleared. A start that skipped jobs is judged again after their zero groups and then marks
+  // the job it starts, because its tag may be a damaged one. A late start clears the mark of its
+  // own tag.
   assign passed = exec && (state_r.mode == CH_IDLE) &&
       ((pend_r.mode != CH_IDLE) || (pend_r.job != state_r.job));
+  assign mark_clear = passed && in_order_r;
   assign late_clear = exec && late_r;
 
   // Job of the next group: the current one, or the oldest queued one when idle. Every start
@@ -273,8 +280,11 @@ module lcw_align_ch
     push_nxt.ant8    = cur.ant8;
     err_nxt          = '0;
     tag_nxt          = cur.tag;
-    passed_own_nxt   = 1'b0;
+    in_order_nxt     = 1'b0;
     late_nxt         = 1'b0;
+
+    // The waiting start beat has skipped jobs until it is taken
+    skip_start_nxt   = skip_start_r && !(tready_r && i_ch_tvalid);
 
     early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
     missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
@@ -361,9 +371,10 @@ module lcw_align_ch
       err_nxt[ERR_CH_START] = 1'b1;
       pend_nxt              = cur;
       pend_nxt.mode         = CH_ZERO;
+      skip_start_nxt        = 1'b1;
     end else if (i_ch_tvalid && (state_r.mode == CH_RECV || tag_hit_head)) begin
       // Beat of the current group, or the first beat of the oldest queued job
-      passed_own_nxt              = (state_r.mode == CH_IDLE);
+      in_order_nxt                = (state_r.mode == CH_IDLE) && !skip_start_r;
       err_nxt[ERR_CH_END_EARLY]   = (cur.beat == '0) && early;
       err_nxt[ERR_CH_END_MISSING] = (cur.beat == '0) && missing;
       if (!complete) begin
@@ -441,7 +452,8 @@ module lcw_align_ch
       tready_r      <= 1'b0;
       err_pend_r    <= '0;
       tag_pend_r    <= '0;
-      passed_own_r  <= 1'b0;
+      in_order_r    <= 1'b0;
+      skip_start_r  <= 1'b0;
       late_r        <= 1'b0;
       out_valid_r   <= 1'b0;
       out_job_r     <= '0;
@@ -458,7 +470,8 @@ module lcw_align_ch
       pend_r       <= pend_nxt;
       err_pend_r   <= err_nxt;
       tag_pend_r   <= tag_nxt;
-      passed_own_r <= passed_own_nxt;
+      in_order_r   <= in_order_nxt;
+      skip_start_r <= skip_start_nxt;
       late_r       <= late_nxt;
       out_valid_r  <= out_valid_nxt;
 
@@ -630,12 +643,30 @@ module lcw_align_ch
       passed |-> state_r.mode == CH_IDLE && pend_r.job - state_r.job <= JOB_W'(1));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) passed |-> !late_r);
 
-  // Only the start of the oldest queued job passes it with its mark clear
+  // Only a start of the oldest queued job that skipped no job passes it in order, and only that
+  // pass clears the marks
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide && passed_own_nxt |-> state_r.mode == CH_IDLE && i_ch_tvalid && beat_start &&
-      tag_hit_head);
+      decide && in_order_nxt |-> state_r.mode == CH_IDLE && i_ch_tvalid && beat_start &&
+      tag_hit_head && !skip_start_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide && act_nxt == ACT_STEP && state_r.mode == CH_IDLE |-> !passed_own_nxt);
+      decide && act_nxt == ACT_STEP && state_r.mode == CH_IDLE |-> !in_order_nxt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_clear |-> passed && !late_clear && !i_flush);
+
+  // A skip start is flagged from its decision until its beat is taken, and meanwhile it names a
+  // queued job, so the job it starts in the end is marked
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && tag_hit && !tag_hit_head
+      |=> skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      skip_start_r && !(o_ch_tready && i_ch_tvalid) |=> skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ch_tready && i_ch_tvalid |=> !skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && skip_start_r && state_r.mode == CH_IDLE |-> i_ch_tvalid && beat_start &&
+      tag_hit && !state_r.run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip_start_r |-> state_r.mode != CH_RECV && !late_r);
 
   // Nothing is taken while zero groups are owed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
