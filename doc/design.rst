@@ -492,8 +492,14 @@ flag.
 The receiver also keeps one mark for each of the 256 tags in an
 ``lcw_align_tags`` instance. A job is passed when a decision taken in
 ``CH_IDLE`` leaves it behind, and its tag's mark is written when that decision
-is carried out. A start of the oldest queued job writes 0, while a skip or a run
-that ends the job writes 1, because the job's own start may still come. A start
+is carried out. A start of the oldest queued job that skipped no job writes 0
+and clears every other mark in the same cycle, because a source that keeps the
+job order sends no earlier start after it. A skip or a run that ends the job
+writes 1, because the job's own start may still come. A start that names a
+later queued job stays on the input while the jobs it skipped get their zero
+groups, and ``skip_start_r`` holds from that decision until the beat is taken.
+When the start is judged again and names the oldest queued job, it writes 1 for
+that job too and clears nothing, since its tag may be a damaged one. A start
 whose tag names no queued job and whose mark is set is a late start. It raises
 CH_START with its own tag rather than the oldest queued job's, is dropped,
 clears the mark and sets ``quiet`` unless the start beat is itself the end
@@ -515,8 +521,10 @@ State                Set by                                      Cleared by
                      flag, a run past its length, a late start   partial input
                      that is not the end mark, a flush that
                      found partial input
-Tag mark             A job skipped or ended by a run             A start of that job, a late
-                                                                 start with the tag, reset
+Tag mark             A job skipped, ended by a run or started    A start of the oldest job that
+                     by a start that skipped jobs                skipped none (every mark), a
+                                                                 late start with the tag, reset
+``skip_start_r``     A start that names a later queued job       Its beat taken, reset, a flush
 ===================  ==========================================  ==============================
 
 Partial input for a flush means ``CH_RECV`` (inside a job, extra beats of a
