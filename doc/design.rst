@@ -499,15 +499,26 @@ is the end mark when it is itself a first beat with the end flag, or when
 a cut packet ends at that packet's TLAST when the packet began with the end
 flag.
 
-The receiver also keeps the tags of the last twelve jobs it has passed in a
-shift register, newest first, each with a valid bit. A job is passed when a
-decision taken in ``CH_IDLE`` leaves it behind: a start of the oldest queued
-job, a skip, or a run that ends it. A start whose tag names no queued job but
-matches a valid entry is a late start. It raises CH_START with its own tag
-rather than the oldest queued job's, is dropped, and sets ``quiet`` unless the
-start beat is itself the end mark. The twelve compares sit beside the queue's
-own tag compares on the path from ``i_ch_tuser``, and a queued job's tag always
-wins.
+The receiver also keeps one mark for each of the 256 tags in an
+``lcw_align_tags`` instance. A job is passed when a decision taken in
+``CH_IDLE`` leaves it behind, and its tag's mark is written when that decision
+is carried out. A start of the oldest queued job that skipped no job writes 0
+and clears every other mark in the same cycle, because a source that keeps the
+job order sends no earlier start after it. A skip or a run that ends the job
+writes 1, because the job's own start may still come. A start that names a
+later queued job stays on the input while the jobs it skipped get their zero
+groups, and ``skip_start_r`` holds from that decision until the beat is taken.
+When the start is judged again and names the oldest queued job, it writes 1 for
+that job too and clears nothing, since its tag may be a damaged one. A start
+whose tag names no queued job and whose mark is set is a late start. It raises
+CH_START with its own tag rather than the oldest queued job's, is dropped,
+clears the mark and sets ``quiet`` unless the start beat is itself the end
+mark. Any other start of no queued job begins a run. For example, when job 0's
+start carries the tag of the job before it, which started normally, the beats
+of job 0 form a run that ends it with zero groups. Reset clears the marks and a
+flush keeps them. The mark is read through a 256:1 multiplexer on the tag from
+``i_ch_tuser``, so it only selects the registered outcome of the decision and
+never reaches the ready. A queued job's tag always wins.
 
 ===================  ==========================================  ==============================
 State                Set by                                      Cleared by
@@ -520,7 +531,10 @@ State                Set by                                      Cleared by
                      flag, a run past its length, a late start   partial input
                      that is not the end mark, a flush that
                      found partial input
-``passed_valid_r``   A job passed, shifting in its tag           Reset only
+Tag mark             A job skipped, ended by a run or started    A start of the oldest job that
+                     by a start that skipped jobs                skipped none (every mark), a
+                                                                 late start with the tag, reset
+``skip_start_r``     A start that names a later queued job       Its beat taken, reset, a flush
 ===================  ==========================================  ==============================
 
 Partial input for a flush means ``CH_RECV`` (inside a job, extra beats of a

@@ -93,9 +93,6 @@ module lcw_align_ch
   localparam int unsigned LAYER_BITS = BEAT_ANT_N * ANT_BITS;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
 
-  // Tags of the last jobs passed, for late starts
-  localparam int unsigned PASSED_N = 12;
-
   ch_state_t                 state_r;
   ch_state_t                 pend_r;
   ch_state_t                 pend_nxt;
@@ -146,11 +143,16 @@ module lcw_align_ch
   logic      [     RE_W-1:0] run_next;
   logic                      run_last;
   logic                      partial;
-  logic      [ PASSED_N-1:0] passed_valid_r;
-  logic      [    TAG_W-1:0] passed_tag_r   [  PASSED_N];
-  logic      [ PASSED_N-1:0] passed_hit;
   logic                      passed;
+  logic                      in_order_nxt;
+  logic                      in_order_r;
+  logic                      mark_clear;
+  logic                      skip_start_nxt;
+  logic                      skip_start_r;
   logic                      late_start;
+  logic                      late_nxt;
+  logic                      late_r;
+  logic                      late_clear;
 
   // Group assembly and output
   logic      [CH_DATA_W-1:0] beat_r         [CHAN_BEATS];
@@ -197,19 +199,33 @@ module lcw_align_ch
   // A flush that cuts a job, a run or a silent drop leaves a silent drop behind it
   assign partial    = (state_r.mode == CH_RECV) || state_r.run || state_r.quiet;
 
-  // Late start: a start of no queued job that names one of the last jobs passed
-  always_comb begin
-    for (int unsigned k = 0; k < PASSED_N; k++) begin
-      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == i_ch_tuser[CH_USER_TAG+:TAG_W]);
-    end
-  end
-
-  assign late_start = |passed_hit;
+  // Marks of passed tags. The read is a 256:1 mux on the beat's tag, so it only steers the
+  // registered outcome of a start of no queued job and never the ready.
+  lcw_align_tags #(
+      .WIDTH(1)
+  ) u_tags (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (mark_clear),
+      .i_wr_a    (passed),
+      .i_wr_a_tag(pend_r.tag),
+      .i_wr_a_val(!in_order_r),
+      .i_wr_b    (late_clear),
+      .i_wr_b_tag(tag_pend_r),
+      .i_wr_b_val(1'b0),
+      .i_rd_tag  (i_ch_tuser[CH_USER_TAG+:TAG_W]),
+      .o_rd_val  (late_start)
+  );
 
   // A job is passed when the receiver leaves the start it was expecting: started, skipped or
-  // ended by a run
+  // ended by a run. Its tag is marked unless its own start began it in order, and then every mark
+  // is cleared. A start that skipped jobs is judged again after their zero groups and then marks
+  // the job it starts, because its tag may be a damaged one. A late start clears the mark of its
+  // own tag.
   assign passed = exec && (state_r.mode == CH_IDLE) &&
       ((pend_r.mode != CH_IDLE) || (pend_r.job != state_r.job));
+  assign mark_clear = passed && in_order_r;
+  assign late_clear = exec && late_r;
 
   // Job of the next group: the current one, or the oldest queued one when idle. Every start
   // that is taken ends a run or a silent drop.
@@ -264,6 +280,11 @@ module lcw_align_ch
     push_nxt.ant8    = cur.ant8;
     err_nxt          = '0;
     tag_nxt          = cur.tag;
+    in_order_nxt     = 1'b0;
+    late_nxt         = 1'b0;
+
+    // The waiting start beat has skipped jobs until it is taken
+    skip_start_nxt   = skip_start_r && !(tready_r && i_ch_tvalid);
 
     early            = (cur.beat == '0) ? beat_end && !last_group : cur.early;
     missing          = (cur.beat == '0) ? !beat_end && last_group : cur.missing;
@@ -337,6 +358,7 @@ module lcw_align_ch
       act_nxt               = ACT_BEAT;
       err_nxt[ERR_CH_START] = 1'b1;
       if (late_start) begin
+        late_nxt       = 1'b1;
         tag_nxt        = i_ch_tuser[CH_USER_TAG+:TAG_W];
         pend_nxt.run   = 1'b0;
         pend_nxt.quiet = !end_mark;
@@ -349,8 +371,10 @@ module lcw_align_ch
       err_nxt[ERR_CH_START] = 1'b1;
       pend_nxt              = cur;
       pend_nxt.mode         = CH_ZERO;
+      skip_start_nxt        = 1'b1;
     end else if (i_ch_tvalid && (state_r.mode == CH_RECV || tag_hit_head)) begin
       // Beat of the current group, or the first beat of the oldest queued job
+      in_order_nxt                = (state_r.mode == CH_IDLE) && !skip_start_r;
       err_nxt[ERR_CH_END_EARLY]   = (cur.beat == '0) && early;
       err_nxt[ERR_CH_END_MISSING] = (cur.beat == '0) && missing;
       if (!complete) begin
@@ -428,6 +452,9 @@ module lcw_align_ch
       tready_r      <= 1'b0;
       err_pend_r    <= '0;
       tag_pend_r    <= '0;
+      in_order_r    <= 1'b0;
+      skip_start_r  <= 1'b0;
+      late_r        <= 1'b0;
       out_valid_r   <= 1'b0;
       out_job_r     <= '0;
 
@@ -438,12 +465,15 @@ module lcw_align_ch
         state_r.open_end <= state_r.open_end;
       end
     end else begin
-      act_r       <= act_nxt;
-      tready_r    <= (act_nxt == ACT_BEAT);
-      pend_r      <= pend_nxt;
-      err_pend_r  <= err_nxt;
-      tag_pend_r  <= tag_nxt;
-      out_valid_r <= out_valid_nxt;
+      act_r        <= act_nxt;
+      tready_r     <= (act_nxt == ACT_BEAT);
+      pend_r       <= pend_nxt;
+      err_pend_r   <= err_nxt;
+      tag_pend_r   <= tag_nxt;
+      in_order_r   <= in_order_nxt;
+      skip_start_r <= skip_start_nxt;
+      late_r       <= late_nxt;
+      out_valid_r  <= out_valid_nxt;
 
       if (exec) begin
         state_r <= pend_r;
@@ -451,25 +481,6 @@ module lcw_align_ch
 
       if (push_nxt.push) begin
         out_job_r <= push_nxt.job;
-      end
-    end
-  end
-
-  // Passed tags, newest first. A flush keeps them, so a start of a job passed before it is
-  // still late.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      passed_valid_r <= '0;
-    end else if (passed) begin
-      passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (passed) begin
-      passed_tag_r[0] <= pend_r.tag;
-      for (int unsigned k = 1; k < PASSED_N; k++) begin
-        passed_tag_r[k] <= passed_tag_r[k-1];
       end
     end
   end
@@ -617,30 +628,55 @@ module lcw_align_ch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && run_beat && i_ch_tlast && run_last |-> !pend_nxt.run);
 
-  // A late start names a passed job and no queued one, reports its own tag and is dropped
-  // without a run
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_start |-> passed_valid_r != '0);
+  // A start of no queued job is late exactly when its tag is marked. A late start reports its
+  // own tag and is dropped without a run, and any other begins a run.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && late_start && !tag_hit &&
-      act_nxt == ACT_BEAT |-> !run_beat && !pend_nxt.run && pend_nxt.mode == CH_IDLE &&
-      pend_nxt.quiet == !end_mark && err_nxt[ERR_CH_START] &&
+      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && !tag_hit &&
+      act_nxt == ACT_BEAT |-> late_nxt == late_start && run_beat == !late_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && late_nxt |-> !run_beat && !pend_nxt.run && pend_nxt.mode == CH_IDLE &&
+      pend_nxt.job == state_r.job && pend_nxt.quiet == !end_mark && err_nxt[ERR_CH_START] &&
       tag_nxt == i_ch_tuser[CH_USER_TAG+:TAG_W]);
 
-  // Jobs are passed one at a time, only from the expected start
+  // Jobs are passed one at a time, only from the expected start, and never by a late start
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       passed |-> state_r.mode == CH_IDLE && pend_r.job - state_r.job <= JOB_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) passed |-> !late_r);
+
+  // Only a start of the oldest queued job that skipped no job passes it in order, and only that
+  // pass clears the marks
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && in_order_nxt |-> state_r.mode == CH_IDLE && i_ch_tvalid && beat_start &&
+      tag_hit_head && !skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && act_nxt == ACT_STEP && state_r.mode == CH_IDLE |-> !in_order_nxt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_clear |-> passed && !late_clear && !i_flush);
+
+  // A skip start is flagged from its decision until its beat is taken, and meanwhile it names a
+  // queued job, so the job it starts in the end is marked
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide && state_r.mode == CH_IDLE && i_ch_tvalid && beat_start && tag_hit && !tag_hit_head
+      |=> skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      skip_start_r && !(o_ch_tready && i_ch_tvalid) |=> skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ch_tready && i_ch_tvalid |=> !skip_start_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && skip_start_r && state_r.mode == CH_IDLE |-> i_ch_tvalid && beat_start &&
+      tag_hit && !state_r.run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip_start_r |-> state_r.mode != CH_RECV && !late_r);
 
   // Nothing is taken while zero groups are owed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r.mode == CH_ZERO |-> act_nxt != ACT_BEAT);
 
-  // Reset leaves no run, silent drop or passed tag, and a flush keeps the passed tags. A flush
-  // leaves a silent drop exactly when it cut partial input.
-  assert property (@(posedge i_clk)
-      !i_rst_n |=> !state_r.run && !state_r.quiet && passed_valid_r == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !state_r.run && $stable(
-      passed_valid_r
-  ));
+  // Reset leaves no run or silent drop. A flush writes no mark and leaves a silent drop exactly
+  // when it cut partial input.
+  assert property (@(posedge i_clk) !i_rst_n |=> !state_r.run && !state_r.quiet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !state_r.run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !passed && !late_clear);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && partial |=> state_r.quiet);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !partial |=> !state_r.quiet);
 `endif
