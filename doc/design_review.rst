@@ -874,8 +874,9 @@ found L10 to L15.
        the job (and its errors count) or is a quiet start depended on the
        order.
      - Low
-     - The interface states that the eviction comes first and the beat is
-       judged after it.
+     - The interface states that a start taken in that cycle is judged after
+       the eviction, and that a run ending the job in that cycle ends it
+       instead.
      - The prior receiver's assertions in every top-level test. No directed
        test
    * - L15

@@ -395,11 +395,11 @@ below, also when its context is freed earlier. A fill RE has zero priors.
 
 The prior input's queue holds up to sixteen jobs. The twelve contexts bound the
 queued jobs that the RX input has not ended, so when a job with priors is
-copied into a context while the queue holds sixteen and no job leaves it in
-that cycle, the oldest queued job is one that the RX input has ended. It leaves
-the queue without being passed, and its tag gets a quiet mark. A prior beat
-taken in the cycle of that copy is judged after it, against the queue without
-the job that left. A quiet start is a start whose tag has the
+copied into a context while the queue holds sixteen, the oldest queued job is
+one that the RX input has ended. Unless a run ends that job in the same cycle,
+it leaves the queue without being passed, and its tag gets a quiet mark. A
+start taken in the cycle of that copy is judged after it, against the queue
+without the job that left. A quiet start is a start whose tag has the
 quiet mark while no queued job has that tag. It raises no error, clears the
 mark and is dropped, and a silent drop follows, so the job's beats are
 discarded without being framed or checked. A run framed against a job that
