@@ -1,13 +1,14 @@
 // Prior stream receiver: job framing, group assembly and the three-group buffer
 //
-// Prior jobs enter a ring of their own at commit, with their tags, so a start is matched only
-// against queued prior jobs. The ready is a register that does not look at the beat, and a beat
-// is judged in its handshake cycle. A beat that cannot be used yet (a start that cuts or skips a
-// job, a start with no prior job queued, a group's first beat with the buffer full, a start that
-// ends a run, any beat while zero groups are still owed) waits in a one-beat hold register with
-// the ready low. Beats that lost their start are counted as a run against the oldest queued prior
-// job, which gets zero groups only when the run's TLAST is that job's last beat. The tags of the
-// last twelve passed jobs mark a late start.
+// Prior jobs enter a queue of their own at commit, with their tags, so a start is matched only
+// against queued prior jobs. The job in progress leaves the queue when it starts and is framed
+// from the state. The ready is a register that does not look at the beat, and a beat is judged in
+// its handshake cycle. A beat that cannot be used yet (a start that cuts or skips a job, a start
+// with no prior job queued, a group's first beat with the buffer full, a start that ends a run,
+// any beat while zero groups are still owed) waits in a one-beat hold register with the ready
+// low. Beats that lost their start are counted as a run against the oldest queued prior job,
+// which gets zero groups only when the run's TLAST is that job's last beat. Per-tag marks of the
+// jobs passed without their start tell a late or quiet start from one that begins a run.
 module lcw_align_apr
   import lcw_pkg::*;
 #(
@@ -40,8 +41,8 @@ module lcw_align_apr
   localparam int unsigned COUNT_W = $clog2(BUF_N + 1);
   localparam int unsigned BEAT_BYTES = APR_DATA_W / PRIOR_W;
   localparam int unsigned RING_W = CTX_W;
+  localparam int unsigned QUEUE_W = RING_W + 1;
   localparam logic [JOB_W-1:0] JOB_AGE_MAX = JOB_W'(CTX_N);
-  localparam int unsigned PASSED_N = CTX_N;
 
   typedef enum logic [1:0] {
     APR_IDLE,
@@ -54,7 +55,7 @@ module lcw_align_apr
     apr_mode_e            mode;
     logic                 quiet;
     logic                 over;
-    logic [JOB_W-1:0]     pos;
+    logic                 ended;
     logic [JOB_W-1:0]     job;
     logic [TAG_W-1:0]     tag;
     logic [RE_W-1:0]      remain;
@@ -68,17 +69,36 @@ module lcw_align_apr
     logic             err;
   } apr_meta_t;
 
+  // Mark of a tag: passed without its start (late), or left the queue unpassed (quiet)
+  typedef struct packed {
+    logic quiet;
+    logic late;
+  } apr_mark_t;
+
+  localparam apr_mark_t MARK_NONE = '{quiet: 1'b0, late: 1'b0};
+  localparam apr_mark_t MARK_LATE = '{quiet: 1'b0, late: 1'b1};
+  localparam apr_mark_t MARK_QUIET = '{quiet: 1'b1, late: 1'b0};
+
   function automatic logic [BUF_W-1:0] buf_next(logic [BUF_W-1:0] index);
     return (index == BUF_W'(BUF_N - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  // Prior job ring, with each job's sequence number in the aligner's job ring
+  // A job that the RX side has finished lies 1 to CTX_N jobs behind it
+  function automatic logic rx_done(logic [JOB_W-1:0] rx_job, logic [JOB_W-1:0] job);
+    logic [JOB_W-1:0] age;
+    age = rx_job - job;
+    return (age != '0) && (age <= JOB_AGE_MAX);
+  endfunction
+
+  // Prior job queue, with each job's sequence number in the aligner's job ring
   logic         [    RING_N-1:0][CTX_W-1:0] ring_r;
   logic         [    RING_N-1:0][JOB_W-1:0] seq_r;
   logic         [    RING_N-1:0][TAG_W-1:0] tag_r;
   logic         [    RING_N-1:0][ RE_W-1:0] re_count_r;
   logic         [    RING_N-1:0][      1:0] group_beats_r;
-  logic         [     JOB_W-1:0]            tail_r;
+  logic         [    RING_N-1:0]            ended_r;
+  logic         [   QUEUE_W-1:0]            head_r;
+  logic         [   QUEUE_W-1:0]            tail_r;
 
   apr_state_t                               state_r;
   apr_state_t                               state_nxt;
@@ -86,28 +106,35 @@ module lcw_align_apr
   logic                                     tready_r;
 
   // Queue search
-  logic         [     JOB_W-1:0]            queue_head;
-  logic         [     JOB_W-1:0]            queue_count;
+  logic         [    RING_W-1:0]            head;
+  logic         [   QUEUE_W-1:0]            queue_count;
   logic                                     queue_empty;
+  logic                                     queue_full;
+  logic                                     commit;
+  logic                                     full_commit;
+  logic                                     leave;
+  logic                                     evict;
+  logic                                     head_ended;
   // Only the framing fields of a queued descriptor are read here
   // verilator lint_off UNUSEDSIGNAL
   lcw_desc_t                                head_desc;
   // verilator lint_on UNUSEDSIGNAL
   logic         [    RING_N-1:0]            tag_equal;
-  logic         [     CTX_N-1:0]            match;
+  logic         [    RING_N-1:0]            match;
   logic                                     tag_hit;
   logic                                     tag_hit_head;
   logic         [      RE_W-1:0]            head_re_count;
 
-  // Tags of passed jobs, newest first, behind the one passed in the last cycle
-  logic         [  PASSED_N-1:0]            passed_valid_r;
-  logic         [  PASSED_N-1:0][TAG_W-1:0] passed_tag_r;
-  logic                                     passed_pend_r;
-  logic         [     TAG_W-1:0]            passed_pend_tag_r;
-  logic         [  PASSED_N-1:0]            passed_hit;
-  logic                                     passed_pend_hit;
-  logic                                     passed_push;
-  logic                                     late_start;
+  // Tag marks, with the write of the last decision pending in front of the array
+  logic         [     TAG_W-1:0]            beat_tag;
+  apr_mark_t                                mark_array;
+  apr_mark_t                                mark;
+  logic                                     mark_write;
+  logic         [     TAG_W-1:0]            mark_write_tag;
+  apr_mark_t                                mark_write_val;
+  logic                                     mark_pend_r;
+  logic         [     TAG_W-1:0]            mark_pend_tag_r;
+  apr_mark_t                                mark_pend_val_r;
 
   // Beat on the port or in the hold register
   logic                                     hold_valid_r;
@@ -123,17 +150,19 @@ module lcw_align_apr
   logic                                     beat_last;
   logic                                     beat_start;
   logic                                     consume;
+  logic                                     own_start;
+  logic                                     skip;
   logic                                     run_beat;
   logic                                     run_first;
   logic                                     run_end;
   logic                                     silent_drop;
   logic                                     late_drop;
+  logic                                     quiet_drop;
   logic                                     flush_quiet;
 
   // Beat checks
   logic                                     last_group;
   logic                                     last_in_group;
-  logic         [     JOB_W-1:0]            rx_age;
   logic                                     discard;
   logic                                     room;
   logic         [     ERR_N-1:0]            err_nxt;
@@ -151,76 +180,108 @@ module lcw_align_apr
   logic                                     drop;
   logic         [     JOB_W-1:0]            head_age;
 
+  assign commit      = i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr;
+  assign head        = head_r[RING_W-1:0];
+  assign queue_count = tail_r - head_r;
+  assign queue_empty = (queue_count == '0);
+  assign queue_full  = (queue_count == QUEUE_W'(RING_N));
+
+  // A commit to a full queue moves the head on in any case. When no job leaves, the head job is
+  // evicted, and while that can happen the idle state takes no decision.
+  assign full_commit = commit && queue_full && !i_flush;
+  assign evict       = full_commit && !leave;
+
   // Prior jobs in commit order. The framing counts are copied as well, because the RX side can
-  // end a job early and free its context while the prior stream still owes the job's beats.
+  // end a job early and free its context while the prior stream still owes the job's beats. An
+  // entry's ended bit holds once the RX side has finished the job, because the age alone wraps
+  // when the prior stream lags by more jobs than the age can tell apart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      head_r        <= '0;
       tail_r        <= '0;
       ring_r        <= '0;
       seq_r         <= '0;
       tag_r         <= '0;
       re_count_r    <= '0;
       group_beats_r <= '0;
-    end else if (i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr) begin
-      tail_r                            <= tail_r + 1'b1;
-      ring_r[tail_r[RING_W-1:0]]        <= i_alloc_ctx;
-      seq_r[tail_r[RING_W-1:0]]         <= i_job_tail;
-      tag_r[tail_r[RING_W-1:0]]         <= ctx_desc(i_ctx, i_alloc_ctx).tag;
-      re_count_r[tail_r[RING_W-1:0]]    <= ctx_desc(i_ctx, i_alloc_ctx).re_count;
-      group_beats_r[tail_r[RING_W-1:0]] <= job_beats(ctx_desc(i_ctx, i_alloc_ctx));
+      ended_r       <= '0;
+    end else begin
+      for (int unsigned e = 0; e < RING_N; e++) begin
+        ended_r[e] <= ended_r[e] || rx_done(i_rx_job, seq_r[e]);
+      end
+      if (leave || evict) begin
+        head_r <= head_r + 1'b1;
+      end
+      if (commit) begin
+        tail_r                            <= tail_r + 1'b1;
+        ring_r[tail_r[RING_W-1:0]]        <= i_alloc_ctx;
+        seq_r[tail_r[RING_W-1:0]]         <= i_job_tail;
+        tag_r[tail_r[RING_W-1:0]]         <= ctx_desc(i_ctx, i_alloc_ctx).tag;
+        re_count_r[tail_r[RING_W-1:0]]    <= ctx_desc(i_ctx, i_alloc_ctx).re_count;
+        group_beats_r[tail_r[RING_W-1:0]] <= job_beats(ctx_desc(i_ctx, i_alloc_ctx));
+        ended_r[tail_r[RING_W-1:0]]       <= 1'b0;
+      end
     end
   end
-
-  // A run leaves its job queued, so the head is the run's own job
-  assign queue_head = (state_r.mode == APR_IDLE || state_r.mode == APR_RUN) ? state_r.pos :
-      state_r.pos + 1'b1;
 
   // Tag search. A context can be reused while the prior stream still owes beats of its old job
   // (one that the RX side ended early), so starts are matched against the tags kept at commit
   // and only framing fields are read from the context.
+  assign beat_tag = beat_user[APR_USER_TAG+:TAG_W];
+
   always_comb begin
     for (int unsigned e = 0; e < RING_N; e++) begin
-      tag_equal[e] = (tag_r[e] == beat_user[APR_USER_TAG+:TAG_W]);
+      tag_equal[e] = (tag_r[e] == beat_tag);
     end
   end
-
-  assign queue_count = tail_r - queue_head;
 
   always_comb begin
-    for (int unsigned k = 0; k < CTX_N; k++) begin
+    for (int unsigned k = 0; k < RING_N; k++) begin
       logic [RING_W-1:0] entry;
-      entry = queue_head[RING_W-1:0] + RING_W'(k);
-      match[k] = (JOB_W'(k) < queue_count) && tag_equal[entry];
+      entry = head + RING_W'(k);
+      match[k] = (QUEUE_W'(k) < queue_count) && tag_equal[entry];
     end
   end
 
-  assign queue_empty   = (queue_count == '0);
   assign tag_hit       = |match;
   assign tag_hit_head  = match[0];
-  assign head_desc     = ctx_desc(i_ctx, ring_r[queue_head[RING_W-1:0]]);
-  assign head_re_count = re_count_r[queue_head[RING_W-1:0]];
+  assign head_desc     = ctx_desc(i_ctx, ring_r[head]);
+  assign head_re_count = re_count_r[head];
+  assign head_ended    = ended_r[head] || rx_done(i_rx_job, seq_r[head]);
 
-  // The oldest entry no longer counts while a newer tag is pending
-  always_comb begin
-    for (int unsigned k = 0; k < PASSED_N; k++) begin
-      passed_hit[k] = passed_valid_r[k] && (passed_tag_r[k] == beat_user[APR_USER_TAG+:TAG_W]);
-    end
-    passed_hit[PASSED_N-1] = passed_hit[PASSED_N-1] && !passed_pend_r;
-  end
+  // Marks of passed tags. Reset clears them and a flush keeps them. A decision's write waits a
+  // cycle in the pending register, so that the port's decision does not enable all 256 entries,
+  // and the read takes the pending write over the array. An eviction writes directly and wins,
+  // because any pending write is older.
+  lcw_align_tags #(
+      .WIDTH($bits(apr_mark_t))
+  ) u_marks (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_a    (mark_pend_r),
+      .i_wr_a_tag(mark_pend_tag_r),
+      .i_wr_a_val(mark_pend_val_r),
+      .i_wr_b    (evict),
+      .i_wr_b_tag(tag_r[head]),
+      .i_wr_b_val(MARK_QUIET),
+      .i_rd_tag  (beat_tag),
+      .o_rd_val  (mark_array)
+  );
 
-  assign passed_pend_hit = passed_pend_r && (passed_pend_tag_r == beat_user[APR_USER_TAG+:TAG_W]);
-  assign late_start = passed_pend_hit || (|passed_hit);
+  assign mark = (mark_pend_r && mark_pend_tag_r == beat_tag) ? mark_pend_val_r : mark_array;
 
   // Job of the next beat: the current one, or the oldest queued one when idle. The LLR count is
   // only used for a job that the RX side has not finished, whose context is still its own.
   always_comb begin
-    cur = state_r;
+    cur       = state_r;
+    cur.ended = state_r.ended || rx_done(i_rx_job, state_r.job);
     if (state_r.mode == APR_IDLE) begin
       cur.over        = 1'b0;
-      cur.job         = seq_r[queue_head[RING_W-1:0]];
-      cur.tag         = tag_r[queue_head[RING_W-1:0]];
+      cur.ended       = head_ended;
+      cur.job         = seq_r[head];
+      cur.tag         = tag_r[head];
       cur.remain      = head_re_count;
-      cur.group_beats = group_beats_r[queue_head[RING_W-1:0]];
+      cur.group_beats = group_beats_r[head];
       cur.llrs        = job_llrs(head_desc);
       cur.beat        = '0;
     end
@@ -235,8 +296,7 @@ module lcw_align_apr
 
   assign last_group    = (cur.remain == RE_W'(1));
   assign last_in_group = (cur.beat == cur.group_beats - 1'b1);
-  assign rx_age        = i_rx_job - cur.job;
-  assign discard       = (rx_age != '0) && (rx_age <= JOB_AGE_MAX);
+  assign discard       = cur.ended;
   assign room          = (count_r != COUNT_W'(BUF_N));
 
   always_comb begin
@@ -247,11 +307,13 @@ module lcw_align_apr
     consume     = 1'b0;
     data_beat   = 1'b0;
     count_beat  = 1'b0;
+    own_start   = 1'b0;
+    skip        = 1'b0;
     run_first   = 1'b0;
     run_end     = 1'b0;
     silent_drop = 1'b0;
     late_drop   = 1'b0;
-    passed_push = 1'b0;
+    quiet_drop  = 1'b0;
     write_beat  = 1'b0;
     push        = 1'b0;
     push_zero   = 1'b0;
@@ -265,7 +327,6 @@ module lcw_align_apr
       // finished the job. Every beat waits in the hold register meanwhile.
       if (discard) begin
         state_nxt.mode = APR_IDLE;
-        state_nxt.pos  = state_r.pos + 1'b1;
       end else if (room) begin
         push             = 1'b1;
         push_zero        = 1'b1;
@@ -273,7 +334,6 @@ module lcw_align_apr
         state_nxt.remain = state_r.remain - 1'b1;
         if (last_group) begin
           state_nxt.mode = APR_IDLE;
-          state_nxt.pos  = state_r.pos + 1'b1;
         end
       end
     end else if (state_r.mode == APR_RECV && beat_valid && beat_start) begin
@@ -295,22 +355,27 @@ module lcw_align_apr
       consume         = 1'b1;
       silent_drop     = 1'b1;
       state_nxt.quiet = state_r.quiet && !beat_last;
+    end else if (state_r.mode == APR_IDLE && full_commit) begin
+      // The head job leaves the queue in this cycle, so the beat waits to be judged against
+      // the next one
     end else if (state_r.mode == APR_IDLE && beat_valid && !beat_start) begin
       err_nxt[ERR_APR_START] = 1'b1;
       count_beat             = 1'b1;
       run_first              = 1'b1;
     end else if (state_r.mode == APR_IDLE && beat_valid && !queue_empty && !tag_hit &&
                  !i_job_alloc) begin
-      // Start of no queued prior job, judged once no job is entering the queue. The start of a
-      // passed job is dropped with the beats behind it.
-      err_nxt[ERR_APR_START] = 1'b1;
+      // Start of no queued prior job, judged once no job is entering the queue. A start of a
+      // job passed without its start (late) or evicted from the queue (quiet) is dropped with
+      // the beats behind it, and any other begins a run.
+      err_nxt[ERR_APR_START] = !mark.quiet;
       count_beat             = 1'b1;
-      run_first              = !late_start;
-      late_drop              = late_start;
+      run_first              = !mark.late && !mark.quiet;
+      late_drop              = mark.late;
+      quiet_drop             = mark.quiet;
     end else if (state_r.mode == APR_IDLE && beat_valid && tag_hit && !tag_hit_head) begin
       // Start of a later prior job: the oldest one gets zero groups
       err_nxt[ERR_APR_START] = 1'b1;
-      passed_push            = 1'b1;
+      skip                   = 1'b1;
       state_nxt              = cur;
       state_nxt.mode         = APR_ZERO;
       state_nxt.quiet        = 1'b0;
@@ -322,7 +387,7 @@ module lcw_align_apr
     // needs a free buffer entry unless the job is discarded.
     if (data_beat && (cur.beat != '0 || room || discard)) begin
       consume         = 1'b1;
-      passed_push     = (state_r.mode == APR_IDLE);
+      own_start       = (state_r.mode == APR_IDLE);
       write_beat      = !discard;
       state_nxt       = cur;
       state_nxt.mode  = APR_RECV;
@@ -338,7 +403,6 @@ module lcw_align_apr
         if (last_group) begin
           err_nxt[ERR_APR_LONG] = !beat_last;
           state_nxt.mode        = APR_IDLE;
-          state_nxt.pos         = cur.pos + 1'b1;
           state_nxt.quiet       = !beat_last;
         end
       end else begin
@@ -357,7 +421,6 @@ module lcw_align_apr
       state_nxt.quiet = 1'b0;
       if (beat_last && !cur.over && last_group && last_in_group) begin
         run_end          = 1'b1;
-        passed_push      = 1'b1;
         state_nxt.mode   = APR_ZERO;
         state_nxt.remain = head_re_count;
         state_nxt.beat   = '0;
@@ -373,17 +436,32 @@ module lcw_align_apr
       end
     end
 
-    // A late start loads the run counters too, which the idle state does not read, so that
-    // the passed tags stay out of their enables
-    run_beat = count_beat && !late_drop;
-    if (late_drop) begin
+    // A dropped start loads the run counters too, which the idle state does not read, so that
+    // the marks stay out of their enables
+    run_beat = count_beat && !late_drop && !quiet_drop;
+    if (late_drop || quiet_drop) begin
       run_end         = 1'b0;
-      passed_push     = 1'b0;
       state_nxt.mode  = APR_IDLE;
       state_nxt.over  = 1'b0;
       state_nxt.quiet = !beat_last;
     end
+
+    // A run whose job is evicted counts no further and ends at its TLAST or a start
+    if (state_r.mode == APR_RUN && full_commit && state_nxt.mode == APR_RUN) begin
+      state_nxt.over = 1'b1;
+    end
+
+    state_nxt.ended = cur.ended;
   end
+
+  // The head job leaves the queue when it starts, when a start skips it and when a run ends it
+  assign leave = own_start || skip || run_end;
+
+  // A job passed with its own start clears its mark, one passed without it gets the late mark,
+  // and a dropped start clears the mark of its own tag
+  assign mark_write = leave || late_drop || quiet_drop;
+  assign mark_write_tag = (late_drop || quiet_drop) ? beat_tag : cur.tag;
+  assign mark_write_val = (skip || run_end) ? MARK_LATE : MARK_NONE;
 
   assign hold_take = port_beat && !consume;
   assign hold_valid_nxt = hold_take || (hold_valid_r && !consume);
@@ -409,25 +487,18 @@ module lcw_align_apr
     end
   end
 
-  // Reset clears the passed tags, and a flush keeps them. A passed tag waits a cycle in the
-  // pending register, so that the port's decision does not enable the whole shift register.
+  // A write decided before a flush still lands, because a flush keeps the marks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      passed_pend_r  <= 1'b0;
-      passed_valid_r <= '0;
+      mark_pend_r <= 1'b0;
     end else begin
-      passed_pend_r <= passed_push;
-      if (passed_pend_r) begin
-        passed_valid_r <= {passed_valid_r[PASSED_N-2:0], 1'b1};
-      end
+      mark_pend_r <= mark_write;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    passed_pend_tag_r <= cur.tag;
-    if (passed_pend_r) begin
-      passed_tag_r <= {passed_tag_r[PASSED_N-2:0], passed_pend_tag_r};
-    end
+    mark_pend_tag_r <= mark_write_tag;
+    mark_pend_val_r <= mark_write_val;
   end
 
   always_ff @(posedge i_clk) begin
@@ -483,7 +554,7 @@ module lcw_align_apr
   assign o_grp_err    = meta_r[rd_r].err;
   assign o_grp        = slot_r[rd_r];
   assign o_err_set    = err_nxt;
-  assign o_err_tag    = late_drop ? beat_user[APR_USER_TAG+:TAG_W] : cur.tag;
+  assign o_err_tag    = late_drop ? beat_tag : cur.tag;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_apr_tready);
@@ -511,17 +582,29 @@ module lcw_align_apr
       o_grp_err
   ));
 
-  // The prior job queue never holds more jobs than contexts
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r - queue_head) <= JOB_W'(CTX_N));
+  // The prior job queue never holds more than sixteen jobs
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= QUEUE_W'(RING_N));
+
+  // The head moves one entry at a time, by a job leaving or by an eviction. Only a commit to a
+  // full queue evicts, the twelve contexts leave the evicted job one that the RX side has
+  // finished, and the idle state takes no decision meanwhile.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(leave && evict));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) leave |-> !queue_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evict |-> commit && queue_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evict |-> head_ended);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r.mode == APR_IDLE && full_commit |-> !consume || silent_drop);
 
   // A zero group is always flagged, and a data group never is
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_err == push_zero);
 
-  // A run counts against a queued job, and one past the job's last beat counts no further
+  // A run counts against a queued job, and one past the job's last beat counts no further. A
+  // run that can still end its job frames the head job.
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       state_r.mode == APR_RUN |-> queue_count != '0 && state_r.beat < state_r.group_beats);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      state_r.mode == APR_RUN |-> state_r.over == (state_r.remain == '0));
+      state_r.mode == APR_RUN && !state_r.over |->
+      state_r.remain != '0 && state_r.job == seq_r[head] && state_r.tag == tag_r[head]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r.mode != APR_RUN |-> !state_r.over);
 
   // Nothing is held during a run, and a start ends it without being taken
@@ -540,34 +623,38 @@ module lcw_align_apr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       run_beat && !run_first |-> err_nxt == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      run_first |-> err_nxt == (ERR_N'(1) << ERR_APR_START) &&
-      o_err_tag == tag_r[queue_head[RING_W-1:0]]);
+      run_first |-> err_nxt == (ERR_N'(1) << ERR_APR_START) && o_err_tag == tag_r[head]);
 
   // A silent drop raises nothing and passes no job, and no job, run or zero group is inside one
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      silent_drop |-> err_nxt == '0 && !passed_push && state_nxt.mode == state_r.mode);
+      silent_drop |-> err_nxt == '0 && !mark_write && state_nxt.mode == state_r.mode);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r.mode != APR_IDLE |-> !state_r.quiet);
 
-  // A start is taken as the oldest job's, as a run's first beat or as a late start
+  // A start is taken as the oldest job's, as a run's first beat or as a late or quiet start
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      consume && beat_start |-> tag_hit_head || run_first || late_drop);
+      consume && beat_start |-> tag_hit_head || run_first || late_drop || quiet_drop);
 
-  // A late start is a passed tag that no queued or entering job has. It raises the start
-  // error with its own tag, passes no job and leaves a silent drop unless it has TLAST.
+  // A late or quiet start has a marked tag that no queued or entering job has. It passes no
+  // job and leaves a silent drop unless it has TLAST. Only a late start raises an error, the
+  // start error with its own tag.
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      late_drop |-> late_start && !tag_hit && !queue_empty && !i_job_alloc);
+      late_drop || quiet_drop |-> !tag_hit && !queue_empty && !i_job_alloc);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      late_drop |-> err_nxt == (ERR_N'(1) << ERR_APR_START) &&
-      o_err_tag == beat_user[APR_USER_TAG+:TAG_W]);
+      late_drop || quiet_drop |-> !leave && state_nxt.mode == APR_IDLE &&
+      state_nxt.quiet == !beat_last);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      late_drop |-> !passed_push && state_nxt.mode == APR_IDLE && state_nxt.quiet == !beat_last);
+      late_drop |-> mark == MARK_LATE && err_nxt == (ERR_N'(1) << ERR_APR_START) &&
+      o_err_tag == beat_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      quiet_drop |-> mark == MARK_QUIET && err_nxt == '0);
 
-  // Passed tags fill from the newest entry, reset clears them and a flush passes no job
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (passed_valid_r & (passed_valid_r + 1'b1)) == '0);
-  assert property (@(posedge i_clk) !i_rst_n |=> passed_valid_r == '0 && !passed_pend_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !passed_push);
+  // A tag holds one mark at most. Reset clears the pending write, and a flush or an eviction
+  // comes with no decision that writes one.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark.late && mark.quiet));
+  assert property (@(posedge i_clk) !i_rst_n |=> !mark_pend_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !mark_write && !evict);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evict |-> !mark_write);
 `endif
 
 endmodule
