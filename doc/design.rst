@@ -547,19 +547,22 @@ The prior input (``lcw_align_apr``) keeps its own queue of the jobs with
 priors, filled at commit with each job's sequence number, tag, RE count and
 beats per group. The RX side can end a job early and free its context while the
 prior stream still owes the job's beats, and the copies keep a later job in
-that context from taking the old job's start or changing its framing. The
-receiver builds each group in place in a buffer of three groups (nine beats)
-and counts it only once its last beat is in, so a flush, a reset or a discard
-drops a partial group whole. Groups of jobs that the RX side has already ended
-are dropped from the head, one per cycle. The RX receiver admits an RE of a job
-with priors only while the buffer's head group belongs to that RE, and the
-group then leaves on ``o_adm_apr`` through a delay line of three stages beside
-``o_adm_y``. A group replaced by zeros sets the RE's error flag. Three groups
-are what three beats per RE need with a registered ready and a registered
-group-complete flag (design review P3). Note that the full-rate test also
-passes with two groups, because the source there starts ahead of the RX stream,
-so the third group is margin that the test does not measure. The aligner has no
-clock gates.
+that context from taking the old job's start or changing its framing. A job
+leaves the queue when the receiver starts it, when a start skips it and when a
+run ends it, and the receiver then frames it from its state, so all 16 entries
+of the ring hold queued jobs. The head and tail pointers have five bits, so
+that a full queue is told apart from an empty one. The receiver builds each
+group in place in a buffer of three groups (nine beats) and counts it only once
+its last beat is in, so a flush, a reset or a discard drops a partial group
+whole. Groups of jobs that the RX side has already ended are dropped from the
+head, one per cycle. The RX receiver admits an RE of a job with priors only
+while the buffer's head group belongs to that RE, and the group then leaves on
+``o_adm_apr`` through a delay line of three stages beside ``o_adm_y``. A group
+replaced by zeros sets the RE's error flag. Three groups are what three beats
+per RE need with a registered ready and a registered group-complete flag
+(design review P3). Note that the full-rate test also passes with two groups,
+because the source there starts ahead of the RX stream, so the third group is
+margin that the test does not measure. The aligner has no clock gates.
 
 The prior receiver works in four modes.
 
@@ -595,32 +598,68 @@ finished the job. While zero groups are written every beat waits in the hold
 register, because a beat without the start flag may begin a run against a job
 that is committed meanwhile.
 
-We keep the tags of the last twelve jobs that the input has passed in a shift
-register, newest first, with a valid bit per entry. A tag enters when a job's
-first beat is taken, when a start skips the job and when a run ends it. A start
-that names no queued prior job raises APR_START once no job is being committed,
-because a queued tag wins over a passed one. When its tag is a passed one it is
-a late start. It is dropped, the error carries its own tag, and a silent drop
-follows unless it has TLAST. Any other such start begins a run, and the error
-carries the oldest queued job's tag. Reset clears the valid bits, and a flush
-keeps them. For example, when a run with TLAST on the fourth beat has ended a
+The queue is bounded by its 16 entries and not by the contexts, because a job
+that the RX side has ended stays queued until the prior stream has passed it.
+When a job with priors is committed to a full queue and no job leaves in that
+cycle, the head job is evicted. It leaves the queue unpassed, and its tag gets
+the quiet mark (below). At such a commit the twelve contexts leave at most
+eleven queued jobs that the RX side has not ended, so the evicted job is always
+one it has ended, which an assertion checks. In a cycle with such a commit
+``APR_IDLE`` takes no decision, and the beat waits in the hold register to be
+judged against the next head. A run whose job is evicted gets the ``over`` bit,
+so it goes on to its TLAST or a start and ends no job. For example, with jobs 0
+to 15 queued and jobs 0 to 7 ended on the RX side, the commit of job 16 evicts
+job 0, and job 0's start is later dropped silently as a quiet start.
+
+The RX side has ended a job when the RX job number minus the job's own is 1 to
+12. The prior stream can lag by more jobs than that, for example behind many
+jobs without priors, and the six-bit difference then wraps. Each queue entry
+therefore has an ended bit, set in every cycle in which its age is in that
+range and cleared when the entry is written at commit. The state keeps one for
+the job in progress, copied from its entry when the job starts. The discard of
+a job's beats and zero groups uses these bits. The buffer still drops its head
+group by age, because its three groups drain within a few cycles.
+
+Each of the 256 tags has a mark in ``lcw_align_tags``, with one bit for the
+late mark and one for the quiet mark. A tag holds one mark at most.
+
+==============================================  ===============
+Event                                           Mark of the tag
+==============================================  ===============
+A job's first beat is taken with its own start  Cleared
+A start skips the job, or a run ends it         Late
+The job is evicted from the queue               Quiet
+A late or quiet start is dropped                Cleared
+==============================================  ===============
+
+A start that names no queued prior job is judged once no job is being
+committed, because a queued tag wins over a marked one. With the late mark it
+is a late start. It is dropped, the error APR_START carries its own tag, and a
+silent drop follows unless it has TLAST. A quiet start is handled in the same
+way but raises no error. Any other such start begins a run, and the error
+carries the oldest queued job's tag. Reset clears the marks, and a flush keeps
+them. For example, when a run with TLAST on the fourth beat has ended a
 four-beat job with tag 0x40, the job's own start then raises APR_START with tag
-0x40, and its beats are dropped through its TLAST.
+0x40, and its beats are dropped through its TLAST. Had the job come with its own
+start instead, a later start with tag 0x40 that names no queued job would begin
+a run.
 
-A passed tag waits one cycle in a pending register before it is shifted in, so
-that the decision on the port does not enable all twelve entries. The compare
-includes the pending tag and leaves out the oldest entry while one is pending.
-A late start also loads the run counters, which ``APR_IDLE`` does not read, to
-keep the compare out of their enables.
+The mark write of a decision waits one cycle in a pending register, so that the
+decision on the port does not enable all 256 entries. A read of the pending tag
+takes the pending value. An eviction writes the array directly, and it wins
+over a pending write to the same tag, which is always older. A dropped start
+also loads the run counters, which ``APR_IDLE`` does not read, to keep the mark
+out of their enables.
 
-The silent drop is the ``quiet`` bit, and it is only set in ``APR_IDLE``.
-APR_LONG and a late start set it when their beat has no TLAST. TLAST ends it,
-and so does any start, which is then judged. Reset clears it. A flush sets it
-when the receiver is in ``APR_RECV`` or ``APR_RUN``, already quiet, or holds a
-beat, and clears it otherwise. For example, when the four one-beat prior
-groups of a job come without the start flag and with TLAST on the fourth, the
-first beat raises APR_START with the job's tag, the fourth ends the run, and
-``APR_ZERO`` writes four flagged zero groups.
+The silent drop is the ``quiet`` bit of the state, which is not the quiet mark,
+and it is only set in ``APR_IDLE``. APR_LONG, a late start and a quiet start
+set it when their beat has no TLAST. TLAST ends it, and so does any start,
+which is then judged. Reset clears it. A flush sets it when the receiver is in
+``APR_RECV`` or ``APR_RUN``, already quiet, or holds a beat, and clears it
+otherwise. For example, when the four one-beat prior groups of a job come
+without the start flag and with TLAST on the fourth, the first beat raises
+APR_START with the job's tag, the fourth ends the run, and ``APR_ZERO`` writes
+four flagged zero groups.
 
 Records and admission
 ---------------------
