@@ -91,94 +91,90 @@ module lcw_align_apr
   endfunction
 
   // Prior job queue, with each job's sequence number in the aligner's job ring
-  logic         [    RING_N-1:0][CTX_W-1:0] ring_r;
-  logic         [    RING_N-1:0][JOB_W-1:0] seq_r;
-  logic         [    RING_N-1:0][TAG_W-1:0] tag_r;
-  logic         [    RING_N-1:0][ RE_W-1:0] re_count_r;
-  logic         [    RING_N-1:0][      1:0] group_beats_r;
-  logic         [    RING_N-1:0]            ended_r;
-  logic         [   QUEUE_W-1:0]            head_r;
-  logic         [   QUEUE_W-1:0]            tail_r;
+  logic         [    RING_N-1:0][    JOB_W-1:0] seq_r;
+  logic         [    RING_N-1:0][    TAG_W-1:0] tag_r;
+  logic         [    RING_N-1:0][     RE_W-1:0] re_count_r;
+  logic         [    RING_N-1:0][          1:0] group_beats_r;
+  logic         [    RING_N-1:0][LLR_CNT_W-1:0] llrs_r;
+  logic         [    RING_N-1:0]                ended_r;
+  logic         [   QUEUE_W-1:0]                head_r;
+  logic         [   QUEUE_W-1:0]                tail_r;
 
-  apr_state_t                               state_r;
-  apr_state_t                               state_nxt;
-  apr_state_t                               cur;
-  logic                                     tready_r;
+  apr_state_t                                   state_r;
+  apr_state_t                                   state_nxt;
+  apr_state_t                                   cur;
+  logic                                         tready_r;
 
   // Queue search
-  logic         [    RING_W-1:0]            head;
-  logic         [   QUEUE_W-1:0]            queue_count;
-  logic                                     queue_empty;
-  logic                                     queue_full;
-  logic                                     commit;
-  logic                                     full_commit;
-  logic                                     leave;
-  logic                                     evict;
-  logic                                     head_ended;
-  // Only the framing fields of a queued descriptor are read here
-  // verilator lint_off UNUSEDSIGNAL
-  lcw_desc_t                                head_desc;
-  // verilator lint_on UNUSEDSIGNAL
-  logic         [    RING_N-1:0]            tag_equal;
-  logic         [    RING_N-1:0]            match;
-  logic                                     tag_hit;
-  logic                                     tag_hit_head;
-  logic         [      RE_W-1:0]            head_re_count;
+  logic         [    RING_W-1:0]                head;
+  logic         [   QUEUE_W-1:0]                queue_count;
+  logic                                         queue_empty;
+  logic                                         queue_full;
+  logic                                         commit;
+  logic                                         full_commit;
+  logic                                         leave;
+  logic                                         evict;
+  logic                                         head_ended;
+  logic         [    RING_N-1:0]                queued;
+  logic         [    RING_N-1:0]                tag_equal;
+  logic                                         tag_hit;
+  logic                                         tag_hit_head;
+  logic         [      RE_W-1:0]                head_re_count;
 
   // Tag marks, with the write of the last decision pending in front of the array
-  logic         [     TAG_W-1:0]            beat_tag;
-  apr_mark_t                                mark_array;
-  apr_mark_t                                mark;
-  logic                                     mark_write;
-  logic         [     TAG_W-1:0]            mark_write_tag;
-  apr_mark_t                                mark_write_val;
-  logic                                     mark_pend_r;
-  logic         [     TAG_W-1:0]            mark_pend_tag_r;
-  apr_mark_t                                mark_pend_val_r;
+  logic         [     TAG_W-1:0]                beat_tag;
+  apr_mark_t                                    mark_array;
+  apr_mark_t                                    mark;
+  logic                                         mark_write;
+  logic         [     TAG_W-1:0]                mark_write_tag;
+  apr_mark_t                                    mark_write_val;
+  logic                                         mark_pend_r;
+  logic         [     TAG_W-1:0]                mark_pend_tag_r;
+  apr_mark_t                                    mark_pend_val_r;
 
   // Beat on the port or in the hold register
-  logic                                     hold_valid_r;
-  logic         [APR_DATA_W-1:0]            hold_data_r;
-  logic         [APR_USER_W-1:0]            hold_user_r;
-  logic                                     hold_last_r;
-  logic                                     hold_take;
-  logic                                     hold_valid_nxt;
-  logic                                     port_beat;
-  logic                                     beat_valid;
-  logic         [APR_DATA_W-1:0]            beat_data;
-  logic         [APR_USER_W-1:0]            beat_user;
-  logic                                     beat_last;
-  logic                                     beat_start;
-  logic                                     consume;
-  logic                                     own_start;
-  logic                                     skip;
-  logic                                     run_beat;
-  logic                                     run_first;
-  logic                                     run_end;
-  logic                                     silent_drop;
-  logic                                     late_drop;
-  logic                                     quiet_drop;
-  logic                                     flush_quiet;
+  logic                                         hold_valid_r;
+  logic         [APR_DATA_W-1:0]                hold_data_r;
+  logic         [APR_USER_W-1:0]                hold_user_r;
+  logic                                         hold_last_r;
+  logic                                         hold_take;
+  logic                                         hold_valid_nxt;
+  logic                                         port_beat;
+  logic                                         beat_valid;
+  logic         [APR_DATA_W-1:0]                beat_data;
+  logic         [APR_USER_W-1:0]                beat_user;
+  logic                                         beat_last;
+  logic                                         beat_start;
+  logic                                         consume;
+  logic                                         own_start;
+  logic                                         skip;
+  logic                                         run_beat;
+  logic                                         run_first;
+  logic                                         run_end;
+  logic                                         silent_drop;
+  logic                                         late_drop;
+  logic                                         quiet_drop;
+  logic                                         flush_quiet;
 
   // Beat checks
-  logic                                     last_group;
-  logic                                     last_in_group;
-  logic                                     discard;
-  logic                                     room;
-  logic         [     ERR_N-1:0]            err_nxt;
+  logic                                         last_group;
+  logic                                         last_in_group;
+  logic                                         discard;
+  logic                                         room;
+  logic         [     ERR_N-1:0]                err_nxt;
 
   // Buffer
-  lcw_apr_grp_t [     BUF_N-1:0]            slot_r;
-  apr_meta_t    [     BUF_N-1:0]            meta_r;
-  logic         [     BUF_W-1:0]            wr_r;
-  logic         [     BUF_W-1:0]            rd_r;
-  logic         [   COUNT_W-1:0]            count_r;
-  logic                                     write_beat;
-  logic                                     push;
-  logic                                     push_zero;
-  logic                                     push_err;
-  logic                                     drop;
-  logic         [     JOB_W-1:0]            head_age;
+  lcw_apr_grp_t [     BUF_N-1:0]                slot_r;
+  apr_meta_t    [     BUF_N-1:0]                meta_r;
+  logic         [     BUF_W-1:0]                wr_r;
+  logic         [     BUF_W-1:0]                rd_r;
+  logic         [   COUNT_W-1:0]                count_r;
+  logic                                         write_beat;
+  logic                                         push;
+  logic                                         push_zero;
+  logic                                         push_err;
+  logic                                         drop;
+  logic         [     JOB_W-1:0]                head_age;
 
   assign commit      = i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr;
   assign head        = head_r[RING_W-1:0];
@@ -191,19 +187,19 @@ module lcw_align_apr
   assign full_commit = commit && queue_full && !i_flush;
   assign evict       = full_commit && !leave;
 
-  // Prior jobs in commit order. The framing counts are copied as well, because the RX side can
-  // end a job early and free its context while the prior stream still owes the job's beats. An
+  // Prior jobs in commit order. The framing and LLR counts are copied as well, because the RX side
+  // can end a job early and free its context while the prior stream still owes the job's beats. An
   // entry's ended bit holds once the RX side has finished the job, because the age alone wraps
   // when the prior stream lags by more jobs than the age can tell apart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       head_r        <= '0;
       tail_r        <= '0;
-      ring_r        <= '0;
       seq_r         <= '0;
       tag_r         <= '0;
       re_count_r    <= '0;
       group_beats_r <= '0;
+      llrs_r        <= '0;
       ended_r       <= '0;
     end else begin
       for (int unsigned e = 0; e < RING_N; e++) begin
@@ -214,45 +210,37 @@ module lcw_align_apr
       end
       if (commit) begin
         tail_r                            <= tail_r + 1'b1;
-        ring_r[tail_r[RING_W-1:0]]        <= i_alloc_ctx;
         seq_r[tail_r[RING_W-1:0]]         <= i_job_tail;
         tag_r[tail_r[RING_W-1:0]]         <= ctx_desc(i_ctx, i_alloc_ctx).tag;
         re_count_r[tail_r[RING_W-1:0]]    <= ctx_desc(i_ctx, i_alloc_ctx).re_count;
         group_beats_r[tail_r[RING_W-1:0]] <= job_beats(ctx_desc(i_ctx, i_alloc_ctx));
+        llrs_r[tail_r[RING_W-1:0]]        <= job_llrs(ctx_desc(i_ctx, i_alloc_ctx));
         ended_r[tail_r[RING_W-1:0]]       <= 1'b0;
       end
     end
   end
 
   // Tag search. A context can be reused while the prior stream still owes beats of its old job
-  // (one that the RX side ended early), so starts are matched against the tags kept at commit
-  // and only framing fields are read from the context.
+  // (one that the RX side ended early), so starts are matched against the tags kept at commit.
+  // The queued entries and the head's tag come from registers alone, so that the beat's tag
+  // meets only the compares and an OR.
   assign beat_tag = beat_user[APR_USER_TAG+:TAG_W];
 
   always_comb begin
     for (int unsigned e = 0; e < RING_N; e++) begin
+      queued[e]    = (QUEUE_W'(RING_W'(e) - head) < queue_count);
       tag_equal[e] = (tag_r[e] == beat_tag);
     end
   end
 
-  always_comb begin
-    for (int unsigned k = 0; k < RING_N; k++) begin
-      logic [RING_W-1:0] entry;
-      entry = head + RING_W'(k);
-      match[k] = (QUEUE_W'(k) < queue_count) && tag_equal[entry];
-    end
-  end
-
-  assign tag_hit       = |match;
-  assign tag_hit_head  = match[0];
-  assign head_desc     = ctx_desc(i_ctx, ring_r[head]);
+  assign tag_hit       = |(queued & tag_equal);
+  assign tag_hit_head  = !queue_empty && (tag_r[head] == beat_tag);
   assign head_re_count = re_count_r[head];
   assign head_ended    = ended_r[head] || rx_done(i_rx_job, seq_r[head]);
 
-  // Marks of passed tags. Reset clears them and a flush keeps them. A decision's write waits a
-  // cycle in the pending register, so that the port's decision does not enable all 256 entries,
-  // and the read takes the pending write over the array. An eviction writes directly and wins,
-  // because any pending write is older.
+  // Marks of passed tags. Reset clears them and a flush keeps them. A write waits a cycle in the
+  // pending register, so that the port's decision does not enable all 256 entries, and the read
+  // takes the pending write over the array. At most one write is decided in a cycle.
   lcw_align_tags #(
       .WIDTH($bits(apr_mark_t))
   ) u_marks (
@@ -261,17 +249,16 @@ module lcw_align_apr
       .i_wr_a    (mark_pend_r),
       .i_wr_a_tag(mark_pend_tag_r),
       .i_wr_a_val(mark_pend_val_r),
-      .i_wr_b    (evict),
-      .i_wr_b_tag(tag_r[head]),
-      .i_wr_b_val(MARK_QUIET),
+      .i_wr_b    (1'b0),
+      .i_wr_b_tag('0),
+      .i_wr_b_val(MARK_NONE),
       .i_rd_tag  (beat_tag),
       .o_rd_val  (mark_array)
   );
 
   assign mark = (mark_pend_r && mark_pend_tag_r == beat_tag) ? mark_pend_val_r : mark_array;
 
-  // Job of the next beat: the current one, or the oldest queued one when idle. The LLR count is
-  // only used for a job that the RX side has not finished, whose context is still its own.
+  // Job of the next beat: the current one, or the oldest queued one when idle
   always_comb begin
     cur       = state_r;
     cur.ended = state_r.ended || rx_done(i_rx_job, state_r.job);
@@ -282,7 +269,7 @@ module lcw_align_apr
       cur.tag         = tag_r[head];
       cur.remain      = head_re_count;
       cur.group_beats = group_beats_r[head];
-      cur.llrs        = job_llrs(head_desc);
+      cur.llrs        = llrs_r[head];
       cur.beat        = '0;
     end
   end
@@ -457,11 +444,11 @@ module lcw_align_apr
   // The head job leaves the queue when it starts, when a start skips it and when a run ends it
   assign leave = own_start || skip || run_end;
 
-  // A job passed with its own start clears its mark, one passed without it gets the late mark,
-  // and a dropped start clears the mark of its own tag
-  assign mark_write = leave || late_drop || quiet_drop;
-  assign mark_write_tag = (late_drop || quiet_drop) ? beat_tag : cur.tag;
-  assign mark_write_val = (skip || run_end) ? MARK_LATE : MARK_NONE;
+  // A job passed with its own start clears its mark, one passed without it gets the late mark
+  // and an evicted one the quiet mark. A dropped start clears the mark of its own tag.
+  assign mark_write = leave || evict || late_drop || quiet_drop;
+  assign mark_write_tag = (late_drop || quiet_drop) ? beat_tag : tag_r[head];
+  assign mark_write_val = evict ? MARK_QUIET : (skip || run_end) ? MARK_LATE : MARK_NONE;
 
   assign hold_take = port_beat && !consume;
   assign hold_valid_nxt = hold_take || (hold_valid_r && !consume);
@@ -627,7 +614,7 @@ module lcw_align_apr
 
   // A silent drop raises nothing and passes no job, and no job, run or zero group is inside one
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      silent_drop |-> err_nxt == '0 && !mark_write && state_nxt.mode == state_r.mode);
+      silent_drop |-> err_nxt == '0 && !leave && state_nxt.mode == state_r.mode);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r.mode != APR_IDLE |-> !state_r.quiet);
 
@@ -649,12 +636,13 @@ module lcw_align_apr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       quiet_drop |-> mark == MARK_QUIET && err_nxt == '0);
 
-  // A tag holds one mark at most. Reset clears the pending write, and a flush or an eviction
-  // comes with no decision that writes one.
+  // A tag holds one mark at most. Reset clears the pending write, a flush writes none, and an
+  // eviction comes with no other write.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark.late && mark.quiet));
   assert property (@(posedge i_clk) !i_rst_n |=> !mark_pend_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !mark_write && !evict);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) evict |-> !mark_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evict |-> !leave && !late_drop && !quiet_drop);
 `endif
 
 endmodule
