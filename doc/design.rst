@@ -544,25 +544,28 @@ which names context 0, and its tag search matches nothing because the queue
 count is zero.
 
 The prior input (``lcw_align_apr``) keeps its own queue of the jobs with
-priors, filled at commit with each job's sequence number, tag, RE count and
-beats per group. The RX side can end a job early and free its context while the
-prior stream still owes the job's beats, and the copies keep a later job in
-that context from taking the old job's start or changing its framing. A job
-leaves the queue when the receiver starts it, when a start skips it and when a
-run ends it, and the receiver then frames it from its state, so all 16 entries
-of the ring hold queued jobs. The head and tail pointers have five bits, so
-that a full queue is told apart from an empty one. The receiver builds each
-group in place in a buffer of three groups (nine beats) and counts it only once
-its last beat is in, so a flush, a reset or a discard drops a partial group
-whole. Groups of jobs that the RX side has already ended are dropped from the
-head, one per cycle. The RX receiver admits an RE of a job with priors only
-while the buffer's head group belongs to that RE, and the group then leaves on
-``o_adm_apr`` through a delay line of three stages beside ``o_adm_y``. A group
-replaced by zeros sets the RE's error flag. Three groups are what three beats
-per RE need with a registered ready and a registered group-complete flag
-(design review P3). Note that the full-rate test also passes with two groups,
-because the source there starts ahead of the RX stream, so the third group is
-margin that the test does not measure. The aligner has no clock gates.
+priors, filled at commit with each job's sequence number, tag, RE count, beats
+per group and LLR count. The RX side can end a job early and free its context
+while the prior stream still owes the job's beats, and the copies keep a later
+job in that context from taking the old job's start or changing its framing. A
+job leaves the queue when the receiver starts it, when a start skips it and
+when a run ends it, and the receiver then frames it from its state, so all 16
+entries of the ring hold queued jobs. The head and tail pointers have five
+bits, so that a full queue is told apart from an empty one. A start's tag is
+compared with every entry, and the compares of the queued entries, which the
+pointers give, are ORed, so no rotation by the head lies behind the port. The
+receiver builds each group in place in a buffer of three groups (nine beats)
+and counts it only once its last beat is in, so a flush, a reset or a discard
+drops a partial group whole. Groups of jobs that the RX side has already ended
+are dropped from the head, one per cycle. The RX receiver admits an RE of a job
+with priors only while the buffer's head group belongs to that RE, and the
+group then leaves on ``o_adm_apr`` through a delay line of three stages beside
+``o_adm_y``. A group replaced by zeros sets the RE's error flag. Three groups
+are what three beats per RE need with a registered ready and a registered
+group-complete flag (design review P3). Note that the full-rate test also
+passes with two groups, because the source there starts ahead of the RX stream,
+so the third group is margin that the test does not measure. The aligner has no
+clock gates.
 
 The prior receiver works in four modes.
 
@@ -644,12 +647,13 @@ four-beat job with tag 0x40, the job's own start then raises APR_START with tag
 start instead, a later start with tag 0x40 that names no queued job would begin
 a run.
 
-The mark write of a decision waits one cycle in a pending register, so that the
-decision on the port does not enable all 256 entries. A read of the pending tag
-takes the pending value. An eviction writes the array directly, and it wins
-over a pending write to the same tag, which is always older. A dropped start
-also loads the run counters, which ``APR_IDLE`` does not read, to keep the mark
-out of their enables.
+Every mark write, an eviction's included, waits one cycle in a pending
+register, so that the decision on the port does not enable all 256 entries. A
+read of the pending tag takes the pending value. At most one write is decided
+in a cycle, because ``APR_IDLE`` takes no decision while a commit can evict,
+and a run that ends its job in that cycle leaves the queue in place of an
+eviction. A dropped start also loads the run counters, which ``APR_IDLE`` does
+not read, to keep the mark out of their enables.
 
 The silent drop is the ``quiet`` bit of the state, which is not the quiet mark,
 and it is only set in ``APR_IDLE``. APR_LONG, a late start and a quiet start
