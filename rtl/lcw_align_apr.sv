@@ -128,6 +128,8 @@ module lcw_align_apr
   logic                                         mark_write;
   logic         [     TAG_W-1:0]                mark_write_tag;
   apr_mark_t                                    mark_write_val;
+  logic                                         mark_clear;
+  logic                                         mark_clear_r;
   logic                                         mark_pend_r;
   logic         [     TAG_W-1:0]                mark_pend_tag_r;
   apr_mark_t                                    mark_pend_val_r;
@@ -148,6 +150,7 @@ module lcw_align_apr
   logic                                         consume;
   logic                                         own_start;
   logic                                         skip;
+  logic                                         skipped_r;
   logic                                         run_beat;
   logic                                         run_first;
   logic                                         run_end;
@@ -238,14 +241,17 @@ module lcw_align_apr
   assign head_re_count = re_count_r[head];
   assign head_ended    = ended_r[head] || rx_done(i_rx_job, seq_r[head]);
 
-  // Marks of passed tags. Reset clears them and a flush keeps them. A write waits a cycle in the
-  // pending register, so that the port's decision does not enable all 256 entries, and the read
-  // takes the pending write over the array. At most one write is decided in a cycle.
+  // Marks of passed tags. Reset clears them and a flush keeps them. A write or a clear waits a
+  // cycle in the pending registers, so that the port's decision does not enable all 256 entries,
+  // and the read takes the pending write, then the pending clear, over the array. At most one
+  // write or clear is decided in a cycle. A clear waits as a write does, so the write decided
+  // in the cycle before it lands first and is cleared with the rest.
   lcw_align_tags #(
       .WIDTH($bits(apr_mark_t))
   ) u_marks (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_clear   (mark_clear_r),
       .i_wr_a    (mark_pend_r),
       .i_wr_a_tag(mark_pend_tag_r),
       .i_wr_a_val(mark_pend_val_r),
@@ -256,7 +262,15 @@ module lcw_align_apr
       .o_rd_val  (mark_array)
   );
 
-  assign mark = (mark_pend_r && mark_pend_tag_r == beat_tag) ? mark_pend_val_r : mark_array;
+  always_comb begin
+    if (mark_pend_r && mark_pend_tag_r == beat_tag) begin
+      mark = mark_pend_val_r;
+    end else if (mark_clear_r) begin
+      mark = MARK_NONE;
+    end else begin
+      mark = mark_array;
+    end
+  end
 
   // Job of the next beat: the current one, or the oldest queued one when idle
   always_comb begin
@@ -444,11 +458,14 @@ module lcw_align_apr
   // The head job leaves the queue when it starts, when a start skips it and when a run ends it
   assign leave = own_start || skip || run_end;
 
-  // A job passed with its own start clears its mark, one passed without it gets the late mark
-  // and an evicted one the quiet mark. A dropped start clears the mark of its own tag.
-  assign mark_write = leave || evict || late_drop || quiet_drop;
+  // A start of the oldest job clears every mark, unless it skipped jobs on the way. Then the
+  // job that it starts gets the late mark, as does a job passed without its start, and an
+  // evicted job gets the quiet mark. A dropped start clears the mark of its own tag.
+  assign mark_clear = own_start && !skipped_r;
+  assign mark_write = skip || run_end || (own_start && skipped_r) || evict || late_drop ||
+      quiet_drop;
   assign mark_write_tag = (late_drop || quiet_drop) ? beat_tag : tag_r[head];
-  assign mark_write_val = evict ? MARK_QUIET : (skip || run_end) ? MARK_LATE : MARK_NONE;
+  assign mark_write_val = evict ? MARK_QUIET : (late_drop || quiet_drop) ? MARK_NONE : MARK_LATE;
 
   assign hold_take = port_beat && !consume;
   assign hold_valid_nxt = hold_take || (hold_valid_r && !consume);
@@ -474,12 +491,23 @@ module lcw_align_apr
     end
   end
 
-  // A write decided before a flush still lands, because a flush keeps the marks
+  // A write or clear decided before a flush still lands, because a flush keeps the marks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_pend_r <= 1'b0;
+      mark_pend_r  <= 1'b0;
+      mark_clear_r <= 1'b0;
     end else begin
-      mark_pend_r <= mark_write;
+      mark_pend_r  <= mark_write;
+      mark_clear_r <= mark_clear;
+    end
+  end
+
+  // The held start skipped jobs, so its later start of the oldest job clears nothing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      skipped_r <= 1'b0;
+    end else begin
+      skipped_r <= skip || (skipped_r && !consume);
     end
   end
 
@@ -636,13 +664,32 @@ module lcw_align_apr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       quiet_drop |-> mark == MARK_QUIET && err_nxt == '0);
 
-  // A tag holds one mark at most. Reset clears the pending write, a flush writes none, and an
-  // eviction comes with no other write.
+  // A tag holds one mark at most. Reset clears the pending write and clear, a flush writes and
+  // clears nothing, and an eviction comes with no other write.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark.late && mark.quiet));
-  assert property (@(posedge i_clk) !i_rst_n |=> !mark_pend_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !mark_write && !evict);
+  assert property (@(posedge i_clk) !i_rst_n |=> !mark_pend_r && !mark_clear_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush |-> !mark_write && !mark_clear && !evict);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evict |-> !leave && !late_drop && !quiet_drop);
+
+  // A job leaves the queue with exactly one mark write or clear. A start of the oldest job
+  // clears every mark only when it skipped nothing, and otherwise marks that job late.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark_write && mark_clear));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leave |-> mark_write || mark_clear);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      own_start && skipped_r |-> mark_write && mark_write_val == MARK_LATE &&
+      mark_write_tag == tag_r[head]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      skip |-> mark_write && mark_write_val == MARK_LATE && mark_write_tag == tag_r[head]);
+
+  // After a clear every tag reads unmarked, except one written in the same cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_clear_r && !(mark_pend_r && mark_pend_tag_r == beat_tag) |-> mark == MARK_NONE);
+
+  // The skip flag belongs to the held start, and a skip always leaves the start held
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skipped_r |-> hold_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) skip |-> !consume);
 `endif
 
 endmodule
