@@ -626,14 +626,25 @@ group by age, because its three groups drain within a few cycles.
 Each of the 256 tags has a mark in ``lcw_align_tags``, with one bit for the
 late mark and one for the quiet mark. A tag holds one mark at most.
 
-==============================================  ===============
-Event                                           Mark of the tag
-==============================================  ===============
-A job's first beat is taken with its own start  Cleared
-A start skips the job, or a run ends it         Late
-The job is evicted from the queue               Quiet
-A late or quiet start is dropped                Cleared
-==============================================  ===============
+==================================================  ==================
+Event                                               Mark
+==================================================  ==================
+A start of the oldest job that skipped no job       Every tag cleared
+A start skips the job, or a run ends it             Late
+A start that skipped jobs starts the job            Late
+The job is evicted from the queue                   Quiet
+A late or quiet start is dropped                    Its tag cleared
+==================================================  ==================
+
+A start that skips jobs waits in the hold register while each skipped job's
+zero groups are written, and is judged again after each. The ``skipped_r``
+flag is set by the skip and cleared when the beat is taken or flushed. When
+the start finally names the oldest job, the flag makes it mark that job late
+instead of clearing the marks, because its tag may be a damaged one. A start
+that cut a job or ended a run skipped nothing, so it clears the marks. For
+example, with tags 5, 6 and 7 queued, a start with tag 7 marks 5 and 6 late as
+it skips them and 7 as it starts, and the later starts with tags 5 and 6 are
+both late.
 
 A start that names no queued prior job is judged once no job is being
 committed, because a queued tag wins over a marked one. With the late mark it
@@ -643,16 +654,20 @@ way but raises no error. Any other such start begins a run, and the error
 carries the oldest queued job's tag. Reset clears the marks, and a flush keeps
 them. For example, when a run with TLAST on the fourth beat has ended a
 four-beat job with tag 0x40, the job's own start then raises APR_START with tag
-0x40, and its beats are dropped through its TLAST. Had the job come with its own
-start instead, a later start with tag 0x40 that names no queued job would begin
-a run.
+0x40, and its beats are dropped through its TLAST. Once the next job has come
+with its own start, which clears every mark, a start with tag 0x40 that names
+no queued job begins a run instead.
 
-Every mark write, an eviction's included, waits one cycle in a pending
-register, so that the decision on the port does not enable all 256 entries. A
-read of the pending tag takes the pending value. At most one write is decided
-in a cycle, because ``APR_IDLE`` takes no decision while a commit can evict,
-and a run that ends its job in that cycle leaves the queue in place of an
-eviction. A dropped start also loads the run counters, which ``APR_IDLE`` does
+Every mark write, an eviction's included, and the clear wait one cycle in
+pending registers, so that the decision on the port does not enable all 256
+entries. A read of the pending tag takes the pending value, and otherwise a
+pending clear reads as unmarked. At most one write or clear is decided in a
+cycle, because ``APR_IDLE`` takes no decision while a commit can evict, and a
+run that ends its job in that cycle leaves the queue in place of an eviction.
+The clear therefore lands in the cycle after any write decided before it, and
+that write is cleared with the rest. For example, when a commit evicts the head
+job and the held start of the next job is taken in the following cycle, the
+quiet mark lands first and the clear then removes it. A dropped start also loads the run counters, which ``APR_IDLE`` does
 not read, to keep the mark out of their enables.
 
 The silent drop is the ``quiet`` bit of the state, which is not the quiet mark,
