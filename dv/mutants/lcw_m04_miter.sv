@@ -128,17 +128,12 @@ module lcw_m04_miter
     end
   end
 
-  // Tags of the jobs passed, for late starts, compared entry by entry as the beats are
-  localparam int unsigned PASSED_N = 12;
+  // Marks of passed tags and the flags that write them
+  logic marks_same;
 
-  logic passed_same;
-
-  always_comb begin
-    passed_same = u_gold.passed_valid_r == u_mutant.passed_valid_r;
-    for (int unsigned k = 0; k < PASSED_N; k++) begin
-      passed_same = passed_same && u_gold.passed_tag_r[k] == u_mutant.passed_tag_r[k];
-    end
-  end
+  assign marks_same = u_gold.u_tags.mark_r == u_mutant.u_tags.mark_r &&
+      u_gold.in_order_r == u_mutant.in_order_r && u_gold.skip_start_r == u_mutant.skip_start_r &&
+      u_gold.late_r == u_mutant.late_r;
 
   // Quiet bits of the two copies
   logic state_quiet_differs;
@@ -157,7 +152,7 @@ module lcw_m04_miter
     u_gold.act_r == u_mutant.act_r && u_gold.tready_r == u_mutant.tready_r &&
     u_gold.err_pend_r == u_mutant.err_pend_r && u_gold.tag_pend_r == u_mutant.tag_pend_r &&
     u_gold.out_valid_r == u_mutant.out_valid_r && u_gold.out_r == u_mutant.out_r &&
-    u_gold.out_job_r == u_mutant.out_job_r && beats_same && passed_same));
+    u_gold.out_job_r == u_mutant.out_job_r && beats_same && marks_same));
 
   m_quiet_in_reset :
   assume property (@(posedge i_clk) i_rst_n || !i_ch_tvalid);
@@ -188,7 +183,7 @@ module lcw_m04_miter
     u_gold.act_r == u_mutant.act_r && u_gold.tready_r == u_mutant.tready_r &&
     u_gold.err_pend_r == u_mutant.err_pend_r && u_gold.tag_pend_r == u_mutant.tag_pend_r &&
     u_gold.out_valid_r == u_mutant.out_valid_r && u_gold.out_r == u_mutant.out_r &&
-    u_gold.out_job_r == u_mutant.out_job_r && beats_same && passed_same);
+    u_gold.out_job_r == u_mutant.out_job_r && beats_same && marks_same);
 
   // The receiver has three modes from reset on, and the fourth code would take a start beat as a
   // group beat

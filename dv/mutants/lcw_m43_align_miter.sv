@@ -208,13 +208,14 @@ module lcw_m43_align_miter
       u_gold.apr_pend_r == u_mutant.apr_pend_r &&
       u_gold.o_rec_skip == u_mutant.o_rec_skip && u_gold.hold_valid_r == u_mutant.hold_valid_r &&
       u_gold.hold_ready_r == u_mutant.hold_ready_r && u_gold.grid_r == u_mutant.grid_r &&
-      u_gold.late_pend_r == u_mutant.late_pend_r && u_gold.passed_pend_r == u_mutant.passed_pend_r &&
-      u_gold.passed_valid_r == u_mutant.passed_valid_r;
+      u_gold.late_pend_r == u_mutant.late_pend_r && u_gold.pass_pend_r == u_mutant.pass_pend_r &&
+      u_gold.pass_mark_pend_r == u_mutant.pass_mark_pend_r;
 
   assign data_same = u_gold.beats_r == u_mutant.beats_r &&
       u_gold.hold_data_r == u_mutant.hold_data_r && u_gold.hold_user_r == u_mutant.hold_user_r &&
       u_gold.hold_last_r == u_mutant.hold_last_r && u_gold.apr_r == u_mutant.apr_r &&
-      u_gold.passed_tag_r == u_mutant.passed_tag_r && u_gold.beat_tag_pend_r == u_mutant.beat_tag_pend_r;
+      u_gold.u_marks.mark_r == u_mutant.u_marks.mark_r &&
+      u_gold.beat_tag_pend_r == u_mutant.beat_tag_pend_r;
 
   assign y_hold_differs = u_gold.y_hold_pend_r != u_mutant.y_hold_pend_r;
 

@@ -20,13 +20,14 @@ withdraw: expect fail
 smtbmc bitwuzla
 
 [script]
-~withdraw: read_slang -D SYNTHESIS --top lcw_m04_miter lcw_pkg.sv lcw_align_match.sv lcw_align_ch.sv lcw_align_ch_mutant.sv lcw_m04_miter.sv
-withdraw: read_slang -D SYNTHESIS -D LCW_SOURCE_WITHDRAWS --top lcw_m04_miter lcw_pkg.sv lcw_align_match.sv lcw_align_ch.sv lcw_align_ch_mutant.sv lcw_m04_miter.sv
+~withdraw: read_slang -D SYNTHESIS --top lcw_m04_miter lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_ch.sv lcw_align_ch_mutant.sv lcw_m04_miter.sv
+withdraw: read_slang -D SYNTHESIS -D LCW_SOURCE_WITHDRAWS --top lcw_m04_miter lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_ch.sv lcw_align_ch_mutant.sv lcw_m04_miter.sv
 prep -top lcw_m04_miter
 
 [files]
 ../../rtl/lcw_pkg.sv
 ../../rtl/lcw_align_match.sv
+../../rtl/lcw_align_tags.sv
 ../../rtl/lcw_align_ch.sv
 lcw_m04_miter.sv
 lcw_align_ch_mutant.sv ${MUTANT_FILE}

@@ -35,8 +35,8 @@ smtbmc bitwuzla
 # unit. The two units share that text and read it with equal operands, so we take X as zero in
 # both. The receivers need no such step, because they read no vector past its end.
 [script]
-exact: read_slang -D SYNTHESIS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
-always: read_slang -D SYNTHESIS -D LCW_READ_ALWAYS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
+exact: read_slang -D SYNTHESIS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
+always: read_slang -D SYNTHESIS -D LCW_READ_ALWAYS --top lcw_m43_align_miter lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_rx.sv lcw_align_rx_mutant.sv lcw_ctrl.sv lcw_m43_align_miter.sv
 align: prep -top lcw_m43_align_miter
 prove_rot: read_slang -D SYNTHESIS --top lcw_m43_rot_miter lcw_pkg.sv lcw_clock_gate.sv lcw_rot_buf.sv lcw_rot_apr.sv lcw_rot.sv lcw_m43_rot_miter.sv
 rot_read: read_slang -D SYNTHESIS -D LCW_VECTOR_AT_TAP --top lcw_m43_rot_miter lcw_pkg.sv lcw_clock_gate.sv lcw_rot_buf.sv lcw_rot_apr.sv lcw_rot.sv lcw_m43_rot_miter.sv
@@ -48,6 +48,7 @@ rot: setundef -zero
 [files]
 ../../rtl/lcw_pkg.sv
 ../../rtl/lcw_align_match.sv
+../../rtl/lcw_align_tags.sv
 ../../rtl/lcw_align_rx.sv
 ../../rtl/lcw_ctrl.sv
 ../../rtl/lcw_clock_gate.sv
