@@ -1166,6 +1166,13 @@ from reset only.
        That job was marked when it started, so its start must be dropped as
        a late start and the third job, of the same length, must run
        bit-exact
+   * - late_cleared_ch, late_cleared_ch_behind
+     - The first job's channel packet is lost, so the second job's start
+       skips it. The last job then sends the first job's packet, whose start
+       is late and clears its mark, and its own packet behind a start with
+       the first job's tag (1). That start must begin a run that ends the
+       job, so every RE of the first and last jobs uses a zero group, flagged,
+       with CH_START set
    * - apr_queue_one
      - A job with priors whose RX beats come without a start is ended by their
        run, and twelve jobs with priors follow. The prior stream then sends

@@ -306,8 +306,9 @@ $(call add_test,top_lost_rx_full_a8_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_cas
 $(call add_test,top_lost_ch_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full)
 $(call add_test,top_lost_ch_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full_behind)
 # Starts with the tag of a job that the input passed with its own start, a skipped job's late
-# start after thirteen other jobs, and a prior stream held while the RX input ends jobs with
-# priors, so that the prior queue holds more jobs than contexts
+# start after thirteen other jobs, a damaged channel start with the tag of a late start before
+# it, and a prior stream held while the RX input ends jobs with priors, so that the prior queue
+# holds more jobs than contexts
 $(call add_test,top_recent_apr_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=recent_apr_full)
 $(call add_test,top_recent_apr_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=recent_apr_full_behind)
 $(call add_test,top_recent_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=recent_rx)
@@ -325,6 +326,8 @@ $(call add_test,top_marks_cleared_rx_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case
 $(call add_test,top_marks_flush_rx,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=marks_flush_rx +lcw_scenario=flush_commit)
 $(call add_test,top_skip_marks_started_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=skip_marks_started_rx)
 $(call add_test,top_skip_marks_started_rx_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=skip_marks_started_rx_behind)
+$(call add_test,top_late_cleared_ch,tb_top,dv/top/tb_top.f,1 2,+lcw_case=late_cleared_ch)
+$(call add_test,top_late_cleared_ch_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=late_cleared_ch_behind)
 # Stray runs and late starts on the RX and prior inputs, silent drops through the end mark
 # behind RX_LONG, APR_LONG and CH_END_MISSING, runs longer than a job, the rest of a job behind
 # a spurious TLAST, a run behind RX_LONG's TLAST, and flushes followed at once by a commit

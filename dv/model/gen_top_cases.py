@@ -393,6 +393,11 @@ def ch_beats(spec, h, nvi_m, nvi_e):
             break
     if "tag" in faults:
         beats[0].tag = faults["tag"][0]
+    if "late_packet" in faults:
+        # one packet with the start and end flags and tag k ahead of the job's own packets
+        words = channel_words(h[0], nvi_m[0], nvi_e[0])
+        beats = [fr.ChBeat(data=word, start=b == 0, end=True, tag=faults["late_packet"][0],
+                           last=b == len(words) - 1) for b, word in enumerate(words)] + beats
     if "stray_after" in faults:
         # the last packet again, without start and end flags, after the job's packets
         beats += [replace(beat, start=False, end=False) for beat in beats[-3:]]
@@ -3054,6 +3059,14 @@ def passed_job_tests():
         " the same length",
         [spec(any_job(1, 4, 4), rx_fault=(("tag", 2),)), spec(any_job(2, 4, 4)),
          spec(any_job(3, 4, 4))], clean)
+
+    # A late start clears its own mark, so a later start with the same tag begins a run, which
+    # ends the job that it was meant for
+    add("late_cleared_ch", "the channel stream loses a job, which the next start skips, then"
+        " the last job sends the lost job's packet, whose start is late, and its own packet"
+        " behind a start with the lost job's tag",
+        [spec(any_job(1, 4, 4), ch_fault=(("cut", 0, 0),)), spec(any_job(2, 4, 4)),
+         spec(any_job(3, 4, 4), ch_fault=(("late_packet", 1), ("tag", 1)))], clean)
     return out
 
 
