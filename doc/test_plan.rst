@@ -1632,6 +1632,11 @@ those jobs, and each is killed by the test of the row it brings back.
      - Six control rows over the lines of the run and late-start change.
        That change touched only the aligner's three receivers, so the
        datapath pool had no line to draw from
+   * - After 1.3
+     - m78 to m83
+     - Six control rows over the lines of the passed-job marks change, which
+       touched only the aligner's receivers and their tag marks, so the
+       datapath pool again had no line to draw from
 
 The table below lists every row whose fault text or test changed and every row
 that left and came back. Rows that only moved to another line number are not
@@ -1725,6 +1730,16 @@ listed.
      - ``fill`` of ``lcw_align_rx`` gained a fourth term, the end of a run
        that completes its job (``run_done``). The row still turns the first
        ``||`` into ``&&``
+     - After 1.3
+   * - m68
+     - The per-entry ``match`` of ``lcw_align_apr`` went when the tag search
+       came to read a queued bit for each ring entry. Its job, a queued entry
+       whose tag equals the beat's, is now the AND of ``queued`` and
+       ``tag_equal`` in ``tag_hit``, and the row turns that AND into an OR
+     - After 1.3
+   * - m75
+     - ``tag_hit`` is now the OR over that AND, on the same line as m68. The
+       row still turns the OR into an AND
      - After 1.3
 
 The waiver column changed as proofs were made. Rows m19 and m25 have been
@@ -1896,6 +1911,103 @@ there alone.
      - ``top_lost_rx_full``
      - The receiver's assertion that a run never counts past its job's
        length
+
+The passed-job marks change replaced the receivers' lists of passed tags by
+one mark per tag (``lcw_align_tags``) and gave the prior receiver a queue of
+sixteen jobs with eviction (Jobs and framing). Rows m68 and m75 changed their
+text, as listed above, and the other 22 rows on the three receivers only moved.
+Two of them now share their text with another line, and each stays on the
+branch whose job it had: m04 on the start inside a job at line 334 (line 421
+clears the quiet bit for a run's beat), and m73 on the dropped start at line
+447 (line 407 leaves the silent drop behind APR_LONG).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Rows
+     - File
+     - Lines
+   * - m03, m06, m07, m12, m43, m44, m61, m62, m72, m77
+     - ``lcw_align_rx.sv``
+     - 262 to 265, 283 to 301, 440 to 462, 282 to 300, 437 to 459, 346 to
+       365, 301 to 319, 300 to 318, 412 to 433, 413 to 434
+   * - m04, m08, m13, m15, m31, m32, m42
+     - ``lcw_align_ch.sv``
+     - 313 to 334, 325 to 346, 541 to 552, 231 to 247, 325 to 346, 327 to
+       348, 496 to 507
+   * - m66, m67, m73, m74, m76
+     - ``lcw_align_apr.sv``
+     - 481 to 567, 273 to 335, 384 to 447, 250 to 313, 287 to 348
+
+The miters of m04 and m43 now hold the marks equal in the two copies, from
+power-up and in their same-registers assertions, where they held the passed
+tags. For m04 these are the channel receiver's mark array (``u_tags``) and its
+in-order, skip-start and late bits. For m43 they are the RX receiver's mark
+array (``u_marks``) and its two pending pass bits. The RX receiver's skip flag
+sits in its state register, which the miter compares whole. Both proofs closed
+again, and every other row on the three receivers was killed by its own test.
+
+The six new rows and the tests that kill them are listed below. m82 survived
+``top_recent_ch`` and every other channel test, because only a start that
+repeats the tag of an earlier late start, before any job starts in order, sees
+the mark that the late start left. The case ``late_cleared_ch`` (Passed jobs)
+was added for it. m80 survives every test and is proved equivalent below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 20 26
+
+   * - Row
+     - Fault
+     - Test
+     - First failure
+   * - m78
+     - ``lcw_align_apr``: the full-queue test inverted, so a commit to a
+       queue that is not full evicts the head job
+     - ``top_apr_queue_eight``
+     - The receiver's assertion that an evicted job has ended
+   * - m79
+     - ``lcw_align_apr``: the default of ``quiet_drop`` set, so every beat
+       is handled as a quiet start, which leaves the input idle and clears
+       the mark of the beat's tag
+     - ``top_apr_queue_evicted``
+     - The receiver's assertion that a dropped start names no queued job
+   * - m80
+     - ``lcw_align_ch``: the late-start bit set by a reset or flush
+     - ``top_flush_channel``
+     - None, equivalent
+   * - m81
+     - ``lcw_align_apr``: the branch of a dropped start taken only for a
+       start that is both late and quiet, which never happens, so a late
+       start goes on as a run
+     - ``top_apr_run_late_start``
+     - The receiver's assertion that a dropped start passes no job and
+       leaves the input idle
+   * - m82
+     - ``lcw_align_ch``: a late start sets the mark of its tag in place of
+       clearing it, so a later start with that tag is late again
+     - ``top_late_cleared_ch``
+     - The testbench's watchdog, because the last job waits for a start
+       that never comes
+   * - m83
+     - ``lcw_align_rx``: the mark of a passed job inverted, so a job started
+       in order is marked and a job skipped or ended by a run is not
+     - ``top_recent_rx``
+     - The receiver's assertion that a job started in order clears the marks
+
+The late-start bit of ``lcw_align_ch`` is read only by the clear of a late
+start's mark, and only in a cycle that executes a step or a beat. In the cycle
+after a reset or flush no action is pending and the ready is low, so nothing
+executes, and from the next cycle on both copies hold the decision's value. The miter
+of ``dv/mutants/m80.sby`` holds every other register of the two copies equal,
+and lets the two late-start bits differ only while no action is pending and the
+ready is low. It proves every output equal by k-induction at depth 2, from one
+power-up state of the two copies with every input free, resets and flushes
+included. Its cover task reaches a difference of the bits and a later clear of
+a late start's mark.
+``make mutants UNITS=align`` then gave 27 of the 30 aligner rows killed and
+m04, m43 and m80 proved equivalent.
 
 Formal proofs
 -------------
