@@ -1843,26 +1843,25 @@ environment.
        the twelve contexts, three record buffers, flushes of 8 cycles. Bounded:
        18 cycles from reset, 16 for the checks of passed jobs and replaced
        groups (``prove_frame``) and 15 for the error checks (``prove_errors``)
-     - No transfer on either input in reset, the cycle after or a flush.
-       Groups only for jobs held and no more than ``ceil(RE_COUNT /
-       GROUP_SIZE)`` per job. REs in order, within the count, the last one
-       marked, none after it. Every RE but a fill RE is paired with a loaded
-       record of its own job and of group ``floor(i / GROUP_SIZE)``. A start
-       beat with a queued job's tag is taken on the channel input within two
-       cycles of a ready QR unit for every group the jobs held may still be
-       owed, plus 16 (32 cycles in the proof). On the RX input it is taken
-       within 12 cycles in which the oldest queued job's first record is
-       loaded and a credit is there. From a model of each input's framing
-       (runs, late starts, silent drops and the flush rule): a fill RE only for
-       a job that its RX input ended with one, and REs, prior groups and
-       channel groups only for jobs that their input started, skipped or ended
-       by a run, so a shorter run ends none. Channel groups that a skip, a run
-       or an early end replaces are zero and flagged, and replaced prior groups
-       are zero. No framing error bit beyond the events of the beats judged, so
-       none from the later beats of a run or from a silent drop. A job that a
-       run ended or a start skipped gets its fill RE, its first zero group or
-       its RE 0 with zero priors within 6 cycles in which it can go, with no
-       later start
+     - No transfer on either input in reset, the cycle after or a flush. Groups
+       only for jobs held and no more than ``ceil(RE_COUNT / GROUP_SIZE)`` per
+       job. REs in order, within the count, the last one marked, none after it.
+       Every RE but a fill RE is paired with a loaded record of its own job and
+       of group ``floor(i / GROUP_SIZE)``. A start beat with a queued job's tag
+       is taken on the channel input within two cycles of a ready QR unit for
+       every group the jobs held may still be owed, plus 16 (32 cycles in the
+       proof). On the RX input it is taken within 12 cycles in which the oldest
+       queued job's first record is loaded and a credit is there. From a model
+       of each input's framing (runs, tag marks, late starts, silent drops and
+       the flush rule): a fill RE only for a job that its RX input ended with
+       one, and REs, prior groups and channel groups only for jobs that their
+       input started, skipped or ended by a run, so a shorter run ends none.
+       Channel groups that a skip, a run or an early end replaces are zero and
+       flagged, and replaced prior groups are zero. No framing error bit beyond
+       the events of the beats judged, so none from the later beats of a run or
+       from a silent drop. A job that a run ended or a start skipped gets its
+       fill RE, its first zero group or its RE 0 with zero priors within 6
+       cycles in which it can go, with no later start
      - Anything past the depth, which reaches the first REs after reset. The
        simulation harness, with all twelve contexts held and jobs of up to 24
        REs in groups of up to 6, reaches the rest. The two start bounds are
@@ -1872,9 +1871,11 @@ environment.
        because a group names its job only by context. The simulation harness
        therefore holds a context whose groups were dropped until the next
        flush. A context retires only once every input has passed its job,
-       though the rules let a job stay on the prior queue after its context
-       is freed. Cases that the rules leave to the timing switch an input's
-       model off until the next flush (see below)
+       though the rules let a job stay on the prior queue after its context is
+       freed, so the prior queue never holds more than twelve jobs, and neither
+       the proof nor the simulation covers a job leaving the full queue, quiet
+       marks or quiet starts. Cases that the rules leave to the timing switch
+       an input's model off until the next flush (see below)
 
 Each proof task runs the engine that was fastest on it. The bounded proofs of
 the packer and the aligner are run by yosys-smtbmc with Bitwuzla, which keeps
@@ -1897,9 +1898,9 @@ own at smaller depths: ``prove_frame`` holds ``a_fill_due``, ``a_fill_last``,
 ``a_error_event`` checks, and ``prove`` the others, the waits of jobs ended by
 a run among them. The aligner's tasks leave out the check that each step's
 assumptions can hold, which took a fifth of their time, because its cover task
-shows them satisfiable. It also keeps six passed tags per input in place of the
-rules' twelve, which changes nothing there, as ``a_passed_room`` shows that no
-input passes more jobs within the depth.
+shows them satisfiable. It also keeps six marks per input in place of the
+rules' 256, which changes nothing there, as ``a_mark_room`` shows that no
+input marks more tags within the depth.
 
 The table gives wall-clock times in seconds, each measured beside the earlier
 engine on the same machine while other jobs were running. Every task passed
@@ -1957,9 +1958,12 @@ the index to the next group or record as soon as the watched one has left.
 
 The aligner harness also holds a model of each input's framing. It judges every
 beat in the cycle the input takes it, against that input's queue, and knows
-whether the input is in a job, a run or a silent drop, and which twelve jobs it
-passed last. An input may judge a beat on the port before it takes it, so a
-beat's fills, zero groups and errors may come first. For each framing error bit
+whether the input is in a job, a run or a silent drop, and which tags it has
+marked. A model that stopped checking no longer knows the marks, so until a
+start of the oldest queued job that skips none clears them all, a start of no
+queued job whose tag it has not marked since stops it again. An input may judge
+a beat on the port before it takes it, so a beat's fills, zero groups and
+errors may come first. For each framing error bit
 the harness keeps a credit of the events that the rules give to the beats taken
 and to the beat on the port, and a bit raised with no credit left fails
 ``a_error_event``. The bound of 6 cycles counts, on the RX input, the cycles in
@@ -1976,10 +1980,11 @@ queue is empty, a commit of a job with priors while the last prior beat taken
 may still wait behind the zero groups of an ended job, and, after a flush that
 may have cut a beat in a hold register, a beat without a start while a job is
 queued. A stopped model starts again at the next flush, and its error credits
-at the next reset. The simulation harness sends about one job in ten on each
+at the next reset. The simulation harness sends about one job in eight on each
 input without its start flag, with a tag that no job has, behind stray beats,
-or after a copy of the whole job without start flags, and its sources may keep
-a beat presented in reset. Each run prints how many runs ended a job, how many
+after a copy of the whole job without start flags, or after the next job's
+beats, so that the next job's start skips it and its own start comes late. Its
+sources may keep a beat presented in reset. Each run prints how many runs ended a job, how many
 late starts, other runs and silently dropped beats it saw, and how often a
 model stopped.
 

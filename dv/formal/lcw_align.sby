@@ -1,7 +1,8 @@
 # Input aligner framing with jobs of at most four REs in groups of at most two, at two, four or
 # eight antennas, at most two jobs held in the package's twelve contexts, a free watched record
 # position, and a prior stream that either keeps the framing rules or is free. A model of each
-# input's framing follows its runs, late starts and silent drops. The prove and cover tasks are
+# input's framing follows its runs, tag marks, late starts and silent drops. The prove and cover
+# tasks are
 # bounded at 18 cycles from reset, which reaches the first REs of the first jobs, a two-beat RE,
 # an RX_HALF fill (cover steps 10 to 13), the second RE of a prior job with its prior group (step
 # 15), a channel run that ends a job (step 6), a late start and a silent drop (step 7), the fill RE
@@ -32,10 +33,10 @@ prove: smtbmc --nopresat bitwuzla
 bmc_more: smtbmc --nopresat bitwuzla
 cover: smtbmc yices
 
-# Six passed tags per input are as many as the rules' twelve here, because no more jobs pass an
-# input within the depth, which a_passed_room checks.
+# Six marks per input are as many as the rules' 256 here, because no input marks more tags
+# within the depth, which a_mark_room checks.
 [script]
-read_slang --top lcw_align_formal -G LATE_N=6 lcw_pkg.sv lcw_align_match.sv lcw_align_rx.sv lcw_align_ch.sv lcw_align_apr.sv lcw_align.sv lcw_align_formal.sv
+read_slang --top lcw_align_formal -G MARK_N=6 lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_rx.sv lcw_align_ch.sv lcw_align_apr.sv lcw_align.sv lcw_align_formal.sv
 prep -top lcw_align_formal
 
 # The framing checks that take longest run as two more tasks at smaller depths, so that each task
@@ -52,6 +53,7 @@ prove_errors: chformal -assert -remove lcw_align_formal/t:$check @errors %d
 [files]
 ../../rtl/lcw_pkg.sv
 ../../rtl/lcw_align_match.sv
+../../rtl/lcw_align_tags.sv
 ../../rtl/lcw_align_rx.sv
 ../../rtl/lcw_align_ch.sv
 ../../rtl/lcw_align_apr.sv

@@ -21,9 +21,9 @@ module lcw_align_formal
     // Commit numbers, from whose difference the order of two held jobs follows. A job can stay
     // held while many later ones retire, so the simulation widens them.
     parameter int unsigned JOB_ID_W  = $clog2(2 * CTX_N),
-    // Passed tags kept by each input, twelve by the rules. The proof keeps fewer, and
-    // a_passed_room shows that no more jobs pass within its depth.
-    parameter int unsigned LATE_N    = 12,
+    // Marked tags that each input's model holds, one for each tag by the rules. The proof holds
+    // fewer, and a_mark_room shows that no input marks more tags within its depth.
+    parameter int unsigned MARK_N    = 2 ** TAG_W,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
     input logic                       i_clk,
@@ -616,12 +616,14 @@ module lcw_align_formal
     FRAME_DROP
   } frame_e;
 
-  // Tags of the last jobs an input passed, newest first
+  // Tags an input has marked, a set of MARK_N entries. While unknown is set, a tag in no entry
+  // may be marked or not, and over records a mark that found no free entry.
   typedef struct packed {
-    logic [LATE_N-1:0][TAG_W-1:0] tags;
-    logic [LATE_N-1:0]            valid;
-    logic [LATE_N-1:0]            known;
-  } passed_t;
+    logic [MARK_N-1:0][TAG_W-1:0] tags;
+    logic [MARK_N-1:0]            valid;
+    logic                         unknown;
+    logic                         over;
+  } marks_t;
 
   // Lowest context of a mask, and the queued jobs older than a context's
   function automatic logic [CTX_W-1:0] first_index(logic [CTX_N-1:0] mask);
@@ -644,120 +646,117 @@ module lcw_align_formal
     return ahead;
   endfunction
 
-  // Jobs leave a queue oldest first, so the jobs a beat passes go in ahead of the list in commit
-  // order. Entries that a lost model passes are not known.
-  function automatic passed_t pass_jobs(passed_t list, logic [CTX_N-1:0] passed,
-                                        logic [CTX_N-1:0][JOB_ID_W-1:0] jobs,
-                                        ctx_view_t [CTX_N-1:0] view, logic known);
-    passed_t result;
-    int unsigned count;
-    int unsigned newer;
-    count = $countones(passed);
-    for (int i = 0; i < LATE_N; i++) begin
-      if (i >= count) begin
-        result.tags[i]  = list.tags[i-count];
-        result.valid[i] = list.valid[i-count];
-        result.known[i] = list.known[i-count];
-      end else begin
-        result.tags[i]  = '0;
-        result.valid[i] = 1'b0;
-        result.known[i] = known;
-      end
-    end
-    for (int c = 0; c < CTX_M; c++) begin
-      if (passed[c]) begin
-        newer = 0;
-        for (int other = 0; other < CTX_M; other++) begin
-          if (passed[other] && older(jobs[c], jobs[other])) begin
-            newer++;
-          end
-        end
-        if (newer < LATE_N) begin
-          result.tags[newer]  = view[c].tag;
-          result.valid[newer] = 1'b1;
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // A tag found among the known entries was passed. One not found there is unknown while any
-  // entry is unknown.
-  function automatic logic is_passed(passed_t list, logic [TAG_W-1:0] tag);
+  function automatic logic is_marked(marks_t marks, logic [TAG_W-1:0] tag);
     logic found;
     found = 1'b0;
-    for (int i = 0; i < LATE_N; i++) begin
-      if (list.known[i] && list.valid[i] && list.tags[i] == tag) begin
+    for (int i = 0; i < MARK_N; i++) begin
+      if (marks.valid[i] && marks.tags[i] == tag) begin
         found = 1'b1;
       end
     end
     return found;
   endfunction
 
-  function automatic passed_t forget_passed(passed_t list);
-    passed_t result;
-    result = list;
-    result.known = '0;
+  // A beat marks the tags of a set of jobs, clears one tag's mark (a late start), or clears every
+  // mark (a start of the oldest queued job that skipped none)
+  function automatic marks_t update_marks(marks_t marks, logic [CTX_N-1:0] jobs, logic unmark,
+                                          logic [TAG_W-1:0] tag, logic clear_all,
+                                          ctx_view_t [CTX_N-1:0] view);
+    marks_t result;
+    logic   placed;
+    result = marks;
+    if (clear_all) begin
+      result.valid   = '0;
+      result.unknown = 1'b0;
+    end
+    for (int i = 0; i < MARK_N; i++) begin
+      if (unmark && marks.tags[i] == tag) begin
+        result.valid[i] = 1'b0;
+      end
+    end
+    for (int c = 0; c < CTX_M; c++) begin
+      if (jobs[c]) begin
+        placed = is_marked(result, view[c].tag);
+        for (int i = 0; i < MARK_N; i++) begin
+          if (!placed && !result.valid[i]) begin
+            result.tags[i]  = view[c].tag;
+            result.valid[i] = 1'b1;
+            placed          = 1'b1;
+          end
+        end
+        result.over = result.over || !placed;
+      end
+    end
+    return result;
+  endfunction
+
+  // A lost model no longer knows which tags its input has marked
+  function automatic marks_t forget_marks(marks_t marks);
+    marks_t result;
+    result         = marks;
+    result.valid   = '0;
+    result.unknown = 1'b1;
     return result;
   endfunction
 
   // RX input
-  frame_e                rx_frame_r;
-  logic                  rx_unsure_r;
-  logic                  rx_lost_r;
-  logic                  rx_checked_r;
-  logic    [  CTX_W-1:0] rx_job_ctx_r;
-  logic    [COUNT_W-1:0] rx_job_re_r;
-  logic                  rx_job_half_r;
-  logic    [  RUN_W-1:0] rx_run_r;
-  passed_t               rx_passed_r;
-  logic                  rx_passed_unknown;
-  logic                  rx_pend_r;
-  logic    [  TAG_W-1:0] rx_pend_tag_r;
-  logic                  rx_pend_last_r;
-  logic                  rx_held_r;
-  logic                  rx_held_start_r;
-  logic    [  TAG_W-1:0] rx_held_tag_r;
-  logic    [  CTX_N-1:0] rx_fill_due_r;
-  logic    [  CTX_N-1:0] rx_run_ended_r;
+  frame_e               rx_frame_r;
+  logic                 rx_unsure_r;
+  logic                 rx_lost_r;
+  logic                 rx_checked_r;
+  logic   [  CTX_W-1:0] rx_job_ctx_r;
+  logic   [COUNT_W-1:0] rx_job_re_r;
+  logic                 rx_job_half_r;
+  logic   [  RUN_W-1:0] rx_run_r;
+  marks_t               rx_marks_r;
+  logic                 rx_pend_r;
+  logic   [  TAG_W-1:0] rx_pend_tag_r;
+  logic                 rx_pend_last_r;
+  logic                 rx_held_r;
+  logic                 rx_held_start_r;
+  logic   [  TAG_W-1:0] rx_held_tag_r;
+  logic   [  CTX_N-1:0] rx_fill_due_r;
+  logic   [  CTX_N-1:0] rx_run_ended_r;
 
-  logic                  rx_pend_judge;
-  logic                  rx_judge;
-  logic                  rx_beat_valid;
-  logic                  rx_beat_start;
-  logic    [  TAG_W-1:0] rx_beat_tag;
-  logic                  rx_beat_half;
-  logic                  rx_beat_last;
-  logic    [  CTX_N-1:0] rx_beat_hits;
-  logic                  rx_beat_passed;
-  logic    [  RUN_W-1:0] rx_head_len;
+  logic                 rx_pend_judge;
+  logic                 rx_judge;
+  logic                 rx_beat_valid;
+  logic                 rx_beat_start;
+  logic   [  TAG_W-1:0] rx_beat_tag;
+  logic                 rx_beat_half;
+  logic                 rx_beat_last;
+  logic   [  CTX_N-1:0] rx_beat_hits;
+  logic                 rx_beat_marked;
+  logic   [  CTX_N-1:0] rx_mark_set;
+  logic                 rx_mark_clear;
+  logic   [  RUN_W-1:0] rx_head_len;
 
-  frame_e                rx_frame_nxt;
-  logic                  rx_unsure_nxt;
-  logic                  rx_lost_nxt;
-  logic    [  CTX_W-1:0] rx_job_ctx_nxt;
-  logic    [COUNT_W-1:0] rx_job_re_nxt;
-  logic                  rx_job_half_nxt;
-  logic    [  RUN_W-1:0] rx_run_nxt;
-  logic                  rx_pend_nxt;
-  logic    [  CTX_N-1:0] rx_remove;
-  logic    [  CTX_N-1:0] rx_fill_set;
-  logic    [  CTX_N-1:0] rx_run_end_set;
-  logic    [EVENT_W-1:0] rx_ev_start;
-  logic                  rx_ev_short;
-  logic                  rx_ev_long;
-  logic                  rx_ev_cut;
-  logic                  rx_ev_half;
-  logic                  rx_short_run;
-  logic                  rx_late_start;
-  logic                  rx_expect;
-  logic                  rx_in_job;
-  logic                  rx_in_run;
-  logic    [  CTX_W-1:0] rx_work_ctx;
-  logic    [COUNT_W-1:0] rx_work_re;
-  logic                  rx_work_half;
-  logic    [  RUN_W-1:0] rx_work_run;
-  logic    [  CTX_N-1:0] rx_skipped;
+  frame_e               rx_frame_nxt;
+  logic                 rx_unsure_nxt;
+  logic                 rx_lost_nxt;
+  logic   [  CTX_W-1:0] rx_job_ctx_nxt;
+  logic   [COUNT_W-1:0] rx_job_re_nxt;
+  logic                 rx_job_half_nxt;
+  logic   [  RUN_W-1:0] rx_run_nxt;
+  logic                 rx_pend_nxt;
+  logic   [  CTX_N-1:0] rx_remove;
+  logic   [  CTX_N-1:0] rx_fill_set;
+  logic   [  CTX_N-1:0] rx_run_end_set;
+  logic   [EVENT_W-1:0] rx_ev_start;
+  logic                 rx_ev_short;
+  logic                 rx_ev_long;
+  logic                 rx_ev_cut;
+  logic                 rx_ev_half;
+  logic                 rx_short_run;
+  logic                 rx_late_start;
+  logic                 rx_expect;
+  logic                 rx_in_job;
+  logic                 rx_in_run;
+  logic   [  CTX_W-1:0] rx_work_ctx;
+  logic   [COUNT_W-1:0] rx_work_re;
+  logic                 rx_work_half;
+  logic   [  RUN_W-1:0] rx_work_run;
+  logic   [  CTX_N-1:0] rx_skipped;
 
   assign rx_pend_judge = rx_pend_r && rx_queued_r != '0;
   assign rx_judge = rx_take || rx_pend_judge;
@@ -767,8 +766,7 @@ module lcw_align_formal
   assign rx_beat_half = !rx_beat_start && i_rx_tuser[RX_USER_HALF];
   assign rx_beat_last = rx_pend_judge ? rx_pend_last_r : i_rx_tlast;
   assign rx_beat_hits = tag_hits(rx_queued_r, rx_beat_tag, ctx_view);
-  assign rx_beat_passed = is_passed(rx_passed_r, rx_beat_tag);
-  assign rx_passed_unknown = rx_passed_r.known != '1;
+  assign rx_beat_marked = is_marked(rx_marks_r, rx_beat_tag);
   assign rx_head_len = RUN_W'(ctx_view[rx_head_ctx].re_count) << ctx_view[rx_head_ctx].ant8;
 
   always_comb begin
@@ -790,6 +788,8 @@ module lcw_align_formal
     rx_ev_half = 1'b0;
     rx_short_run = 1'b0;
     rx_late_start = 1'b0;
+    rx_mark_set = '0;
+    rx_mark_clear = 1'b0;
     rx_expect = 1'b0;
     rx_in_job = 1'b0;
     rx_in_run = 1'b0;
@@ -841,12 +841,14 @@ module lcw_align_formal
           rx_ev_start = EVENT_W'($countones(rx_skipped));
           rx_fill_set = rx_fill_set | rx_skipped;
           rx_remove = rx_skipped | rx_beat_hits;
+          rx_mark_set = rx_skipped != '0 ? rx_remove : '0;
+          rx_mark_clear = rx_skipped == '0;
           rx_in_job = 1'b1;
           rx_work_re = '0;
           rx_work_half = 1'b0;
-        end else if (!rx_beat_passed && rx_passed_unknown) begin
+        end else if (!rx_beat_marked && rx_marks_r.unknown) begin
           rx_lost_nxt = 1'b1;
-        end else if (rx_beat_passed) begin
+        end else if (rx_beat_marked) begin
           rx_ev_start   = 1;
           rx_late_start = 1'b1;
           rx_frame_nxt  = rx_beat_last ? FRAME_EXPECT : FRAME_DROP;
@@ -910,6 +912,7 @@ module lcw_align_formal
       end else if (rx_work_run == rx_head_len) begin
         rx_fill_set[rx_head_ctx] = 1'b1;
         rx_remove[rx_head_ctx] = 1'b1;
+        rx_mark_set[rx_head_ctx] = 1'b1;
         rx_run_end_set[rx_head_ctx] = 1'b1;
       end else begin
         rx_short_run = 1'b1;
@@ -935,13 +938,13 @@ module lcw_align_formal
       rx_unsure_r    <= 1'b0;
       rx_lost_r      <= 1'b0;
       rx_checked_r   <= 1'b1;
-      rx_passed_r    <= '{tags: '0, valid: '0, known: '1};
+      rx_marks_r     <= '{tags: '0, valid: '0, unknown: 1'b0, over: 1'b0};
       rx_pend_r      <= 1'b0;
       rx_held_r      <= 1'b0;
       rx_fill_due_r  <= '0;
       rx_run_ended_r <= '0;
     end else if (i_flush) begin
-      // A flush leaves partial input in a silent drop, and keeps the passed tags
+      // A flush leaves partial input in a silent drop, and keeps the marks
       if (flush_start) begin
         rx_frame_r <= (!rx_lost_r && (rx_frame_r != FRAME_EXPECT || rx_pend_r)) ? FRAME_DROP :
             FRAME_EXPECT;
@@ -961,8 +964,11 @@ module lcw_align_formal
         rx_job_re_r   <= rx_job_re_nxt;
         rx_job_half_r <= rx_job_half_nxt;
         rx_run_r      <= rx_run_nxt;
-        rx_passed_r   <= pass_jobs(rx_passed_r, rx_remove, job_r, ctx_view, !rx_lost_r);
-        rx_pend_r     <= rx_pend_nxt;
+        if (!rx_lost_r) begin
+          rx_marks_r <= update_marks(rx_marks_r, rx_mark_set, rx_late_start, rx_beat_tag,
+                                     rx_mark_clear, ctx_view);
+        end
+        rx_pend_r <= rx_pend_nxt;
         if (!rx_pend_judge) begin
           rx_pend_tag_r  <= rx_tag;
           rx_pend_last_r <= i_rx_tlast;
@@ -971,7 +977,7 @@ module lcw_align_formal
       if ((rx_judge && rx_lost_nxt) || (rx_pend_judge && rx_take) || rx_clash) begin
         rx_lost_r    <= 1'b1;
         rx_checked_r <= 1'b0;
-        rx_passed_r  <= forget_passed(rx_passed_r);
+        rx_marks_r <= forget_marks(rx_marks_r);
       end
       if (rx_take) begin
         rx_held_r       <= !(adm.valid && !adm.fill);
@@ -1035,8 +1041,7 @@ module lcw_align_formal
   logic       [  CTX_W-1:0]              ch_job_ctx_r;
   logic       [COUNT_W-1:0]              ch_job_group_r;
   logic       [COUNT_W-1:0]              ch_run_r;
-  passed_t                               ch_passed_r;
-  logic                                  ch_passed_unknown;
+  marks_t                                ch_marks_r;
   logic                                  ch_in_packet_r;
   logic                                  ch_packet_end_r;
   logic                                  ch_packet_unknown_r;
@@ -1055,7 +1060,9 @@ module lcw_align_formal
   logic       [  CTX_W-1:0]              ch_head_ctx;
   logic       [COUNT_W-1:0]              ch_head_len;
   logic       [        2:0]              ch_need;
-  logic                                  ch_beat_passed;
+  logic                                  ch_beat_marked;
+  logic       [  CTX_N-1:0]              ch_mark_set;
+  logic                                  ch_mark_clear;
 
   frame_e                                ch_frame_nxt;
   logic                                  ch_unsure_nxt;
@@ -1100,8 +1107,7 @@ module lcw_align_formal
   assign ch_head_ctx = first_index(ch_head);
   assign ch_head_len = group_counts[ch_head_ctx];
   assign ch_need = ctx_view[ch_job_ctx_r].ant8 ? 3'd5 : 3'd3;
-  assign ch_beat_passed = is_passed(ch_passed_r, ch_tag);
-  assign ch_passed_unknown = ch_passed_r.known != '1;
+  assign ch_beat_marked = is_marked(ch_marks_r, ch_tag);
 
   always_comb begin
     ch_frame_nxt = ch_frame_r;
@@ -1126,6 +1132,8 @@ module lcw_align_formal
     ch_cut_early = 1'b0;
     ch_short_run = 1'b0;
     ch_late_start = 1'b0;
+    ch_mark_set = '0;
+    ch_mark_clear = 1'b0;
     ch_expect = 1'b0;
     ch_in_job = 1'b0;
     ch_in_run = 1'b0;
@@ -1198,11 +1206,13 @@ module lcw_align_formal
           ch_ev_start = EVENT_W'($countones(ch_skipped));
           ch_skip_set = ch_skipped;
           ch_remove = ch_skipped | ch_hits;
+          ch_mark_set = ch_skipped != '0 ? ch_remove : '0;
+          ch_mark_clear = ch_skipped == '0;
           ch_in_job = 1'b1;
           ch_work_group = '0;
-        end else if (!ch_beat_passed && ch_passed_unknown) begin
+        end else if (!ch_beat_marked && ch_marks_r.unknown) begin
           ch_lost_nxt = 1'b1;
-        end else if (ch_beat_passed) begin
+        end else if (ch_beat_marked) begin
           ch_ev_start   = 1;
           ch_late_start = 1'b1;
           ch_frame_nxt  = ch_end_mark ? FRAME_EXPECT : FRAME_DROP;
@@ -1273,6 +1283,7 @@ module lcw_align_formal
       end else if (ch_run_nxt == ch_head_len) begin
         ch_skip_set[ch_head_ctx] = 1'b1;
         ch_remove[ch_head_ctx] = 1'b1;
+        ch_mark_set[ch_head_ctx] = 1'b1;
         ch_run_end_set[ch_head_ctx] = 1'b1;
       end else begin
         ch_short_run = 1'b1;
@@ -1292,7 +1303,7 @@ module lcw_align_formal
       ch_unsure_r         <= 1'b0;
       ch_lost_r           <= 1'b0;
       ch_checked_r        <= 1'b1;
-      ch_passed_r         <= '{tags: '0, valid: '0, known: '1};
+      ch_marks_r          <= '{tags: '0, valid: '0, unknown: 1'b0, over: 1'b0};
       ch_in_packet_r      <= 1'b0;
       ch_packet_unknown_r <= 1'b0;
       ch_zero_r           <= '0;
@@ -1310,12 +1321,15 @@ module lcw_align_formal
       ch_run_ended_r <= '0;
     end else begin
       if (ch_take) begin
-        ch_frame_r          <= ch_frame_nxt;
-        ch_unsure_r         <= ch_unsure_nxt;
-        ch_job_ctx_r        <= ch_job_ctx_nxt;
-        ch_job_group_r      <= ch_job_group_nxt;
-        ch_run_r            <= ch_run_nxt;
-        ch_passed_r         <= pass_jobs(ch_passed_r, ch_remove, job_r, ctx_view, !ch_lost_r);
+        ch_frame_r     <= ch_frame_nxt;
+        ch_unsure_r    <= ch_unsure_nxt;
+        ch_job_ctx_r   <= ch_job_ctx_nxt;
+        ch_job_group_r <= ch_job_group_nxt;
+        ch_run_r       <= ch_run_nxt;
+        if (!ch_lost_r) begin
+          ch_marks_r <=
+              update_marks(ch_marks_r, ch_mark_set, ch_late_start, ch_tag, ch_mark_clear, ctx_view);
+        end
         ch_in_packet_r      <= !i_ch_tlast;
         ch_packet_end_r     <= ch_packet_flag;
         ch_packet_beats_r   <= ch_beat_number;
@@ -1324,7 +1338,7 @@ module lcw_align_formal
       if ((ch_take && ch_lost_nxt) || ch_clash) begin
         ch_lost_r    <= 1'b1;
         ch_checked_r <= 1'b0;
-        ch_passed_r  <= forget_passed(ch_passed_r);
+        ch_marks_r <= forget_marks(ch_marks_r);
       end
       for (int c = 0; c < CTX_N; c++) begin
         if (i_alloc_valid && i_alloc_ctx == CTX_W'(c)) begin
@@ -1349,64 +1363,65 @@ module lcw_align_formal
   end
 
   // Prior input, framed by beats against the queue of jobs with priors
-  frame_e                             apr_frame_r;
-  logic                               apr_unsure_r;
-  logic                               apr_lost_r;
-  logic                               apr_checked_r;
-  logic                               apr_took_r;
-  logic    [  CTX_W-1:0]              apr_job_ctx_r;
-  logic    [COUNT_W-1:0]              apr_job_group_r;
-  logic    [        1:0]              apr_job_beat_r;
-  logic    [  RUN_W-1:0]              apr_run_r;
-  passed_t                            apr_passed_r;
-  logic                               apr_passed_unknown;
-  logic                               apr_pend_r;
-  logic    [  TAG_W-1:0]              apr_pend_tag_r;
-  logic                               apr_pend_last_r;
-  logic    [  CTX_N-1:0]              apr_zero_r;
-  logic    [  CTX_N-1:0]              apr_skip_r;
-  logic    [  CTX_N-1:0]              apr_skip_seen_r;
-  logic    [  CTX_N-1:0][COUNT_W-1:0] apr_zero_from_r;
-  logic    [  CTX_N-1:0]              apr_run_ended_r;
+  frame_e                            apr_frame_r;
+  logic                              apr_unsure_r;
+  logic                              apr_lost_r;
+  logic                              apr_checked_r;
+  logic                              apr_took_r;
+  logic   [  CTX_W-1:0]              apr_job_ctx_r;
+  logic   [COUNT_W-1:0]              apr_job_group_r;
+  logic   [        1:0]              apr_job_beat_r;
+  logic   [  RUN_W-1:0]              apr_run_r;
+  marks_t                            apr_marks_r;
+  logic                              apr_pend_r;
+  logic   [  TAG_W-1:0]              apr_pend_tag_r;
+  logic                              apr_pend_last_r;
+  logic   [  CTX_N-1:0]              apr_zero_r;
+  logic   [  CTX_N-1:0]              apr_skip_r;
+  logic   [  CTX_N-1:0]              apr_skip_seen_r;
+  logic   [  CTX_N-1:0][COUNT_W-1:0] apr_zero_from_r;
+  logic   [  CTX_N-1:0]              apr_run_ended_r;
 
-  logic                               apr_pend_judge;
-  logic                               apr_judge;
-  logic                               apr_beat_valid;
-  logic                               apr_beat_start;
-  logic    [  TAG_W-1:0]              apr_beat_tag;
-  logic                               apr_beat_last;
-  logic    [  CTX_N-1:0]              apr_beat_hits;
-  logic                               apr_beat_passed;
-  logic    [  RUN_W-1:0]              apr_head_len;
+  logic                              apr_pend_judge;
+  logic                              apr_judge;
+  logic                              apr_beat_valid;
+  logic                              apr_beat_start;
+  logic   [  TAG_W-1:0]              apr_beat_tag;
+  logic                              apr_beat_last;
+  logic   [  CTX_N-1:0]              apr_beat_hits;
+  logic                              apr_beat_marked;
+  logic   [  CTX_N-1:0]              apr_mark_set;
+  logic                              apr_mark_clear;
+  logic   [  RUN_W-1:0]              apr_head_len;
 
-  frame_e                             apr_frame_nxt;
-  logic                               apr_unsure_nxt;
-  logic                               apr_lost_nxt;
-  logic    [  CTX_W-1:0]              apr_job_ctx_nxt;
-  logic    [COUNT_W-1:0]              apr_job_group_nxt;
-  logic    [        1:0]              apr_job_beat_nxt;
-  logic    [  RUN_W-1:0]              apr_run_nxt;
-  logic                               apr_pend_nxt;
-  logic    [  CTX_N-1:0]              apr_remove;
-  logic    [  CTX_N-1:0]              apr_skip_set;
-  logic    [  CTX_N-1:0]              apr_run_end_set;
-  logic                               apr_cut_set;
-  logic                               apr_short_set;
-  logic    [EVENT_W-1:0]              apr_ev_start;
-  logic                               apr_ev_short;
-  logic                               apr_ev_long;
-  logic                               apr_ev_cut;
-  logic                               apr_short_run;
-  logic                               apr_late_start;
-  logic                               apr_expect;
-  logic                               apr_in_job;
-  logic                               apr_in_run;
-  logic    [  CTX_W-1:0]              apr_work_ctx;
-  logic    [COUNT_W-1:0]              apr_work_group;
-  logic    [        1:0]              apr_work_beat;
-  logic    [        1:0]              apr_work_beats;
-  logic    [  RUN_W-1:0]              apr_work_run;
-  logic    [  CTX_N-1:0]              apr_skipped;
+  frame_e                            apr_frame_nxt;
+  logic                              apr_unsure_nxt;
+  logic                              apr_lost_nxt;
+  logic   [  CTX_W-1:0]              apr_job_ctx_nxt;
+  logic   [COUNT_W-1:0]              apr_job_group_nxt;
+  logic   [        1:0]              apr_job_beat_nxt;
+  logic   [  RUN_W-1:0]              apr_run_nxt;
+  logic                              apr_pend_nxt;
+  logic   [  CTX_N-1:0]              apr_remove;
+  logic   [  CTX_N-1:0]              apr_skip_set;
+  logic   [  CTX_N-1:0]              apr_run_end_set;
+  logic                              apr_cut_set;
+  logic                              apr_short_set;
+  logic   [EVENT_W-1:0]              apr_ev_start;
+  logic                              apr_ev_short;
+  logic                              apr_ev_long;
+  logic                              apr_ev_cut;
+  logic                              apr_short_run;
+  logic                              apr_late_start;
+  logic                              apr_expect;
+  logic                              apr_in_job;
+  logic                              apr_in_run;
+  logic   [  CTX_W-1:0]              apr_work_ctx;
+  logic   [COUNT_W-1:0]              apr_work_group;
+  logic   [        1:0]              apr_work_beat;
+  logic   [        1:0]              apr_work_beats;
+  logic   [  RUN_W-1:0]              apr_work_run;
+  logic   [  CTX_N-1:0]              apr_skipped;
 
   assign apr_pend_judge = apr_pend_r && apr_queued_r != '0;
   assign apr_judge = apr_take || apr_pend_judge;
@@ -1415,8 +1430,7 @@ module lcw_align_formal
   assign apr_beat_tag = apr_pend_judge ? apr_pend_tag_r : apr_tag;
   assign apr_beat_last = apr_pend_judge ? apr_pend_last_r : i_apr_tlast;
   assign apr_beat_hits = tag_hits(apr_queued_r, apr_beat_tag, ctx_view);
-  assign apr_beat_passed = is_passed(apr_passed_r, apr_beat_tag);
-  assign apr_passed_unknown = apr_passed_r.known != '1;
+  assign apr_beat_marked = is_marked(apr_marks_r, apr_beat_tag);
   assign apr_head_len = RUN_W'(job_beats(
       i_ctx[apr_head_ctx]
   )) * RUN_W'(ctx_view[apr_head_ctx].re_count);
@@ -1441,6 +1455,8 @@ module lcw_align_formal
     apr_ev_cut = 1'b0;
     apr_short_run = 1'b0;
     apr_late_start = 1'b0;
+    apr_mark_set = '0;
+    apr_mark_clear = 1'b0;
     apr_expect = 1'b0;
     apr_in_job = 1'b0;
     apr_in_run = 1'b0;
@@ -1493,12 +1509,14 @@ module lcw_align_formal
           apr_ev_start = EVENT_W'($countones(apr_skipped));
           apr_skip_set = apr_skipped;
           apr_remove = apr_skipped | apr_beat_hits;
+          apr_mark_set = apr_skipped != '0 ? apr_remove : '0;
+          apr_mark_clear = apr_skipped == '0;
           apr_in_job = 1'b1;
           apr_work_group = '0;
           apr_work_beat = '0;
-        end else if (!apr_beat_passed && apr_passed_unknown) begin
+        end else if (!apr_beat_marked && apr_marks_r.unknown) begin
           apr_lost_nxt = 1'b1;
-        end else if (apr_beat_passed) begin
+        end else if (apr_beat_marked) begin
           apr_ev_start   = 1;
           apr_late_start = 1'b1;
           apr_frame_nxt  = apr_beat_last ? FRAME_EXPECT : FRAME_DROP;
@@ -1555,6 +1573,7 @@ module lcw_align_formal
       end else if (apr_work_run == apr_head_len) begin
         apr_skip_set[apr_head_ctx] = 1'b1;
         apr_remove[apr_head_ctx] = 1'b1;
+        apr_mark_set[apr_head_ctx] = 1'b1;
         apr_run_end_set[apr_head_ctx] = 1'b1;
       end else begin
         apr_short_run = 1'b1;
@@ -1609,7 +1628,7 @@ module lcw_align_formal
       apr_lost_r      <= 1'b0;
       apr_checked_r   <= 1'b1;
       apr_took_r      <= 1'b0;
-      apr_passed_r    <= '{tags: '0, valid: '0, known: '1};
+      apr_marks_r     <= '{tags: '0, valid: '0, unknown: 1'b0, over: 1'b0};
       apr_pend_r      <= 1'b0;
       apr_zero_r      <= '0;
       apr_skip_r      <= '0;
@@ -1637,8 +1656,11 @@ module lcw_align_formal
         apr_job_group_r <= apr_job_group_nxt;
         apr_job_beat_r  <= apr_job_beat_nxt;
         apr_run_r       <= apr_run_nxt;
-        apr_passed_r    <= pass_jobs(apr_passed_r, apr_remove, job_r, ctx_view, !apr_lost_r);
-        apr_pend_r      <= apr_pend_nxt;
+        if (!apr_lost_r) begin
+          apr_marks_r <= update_marks(apr_marks_r, apr_mark_set, apr_late_start, apr_beat_tag,
+                                      apr_mark_clear, ctx_view);
+        end
+        apr_pend_r <= apr_pend_nxt;
         if (!apr_pend_judge) begin
           apr_pend_tag_r  <= apr_tag;
           apr_pend_last_r <= i_apr_tlast;
@@ -1650,7 +1672,7 @@ module lcw_align_formal
       if ((apr_judge && apr_lost_nxt) || (apr_pend_judge && apr_take) || apr_clash) begin
         apr_lost_r    <= 1'b1;
         apr_checked_r <= 1'b0;
-        apr_passed_r  <= forget_passed(apr_passed_r);
+        apr_marks_r <= forget_marks(apr_marks_r);
       end
       for (int c = 0; c < CTX_N; c++) begin
         if (i_alloc_valid && i_alloc_ctx == CTX_W'(c)) begin
@@ -1676,25 +1698,6 @@ module lcw_align_formal
       end
     end
     apr_skip_seen_r <= apr_skip_r;
-  end
-
-  // Jobs that each input passed since reset, for a list shorter than the rules'
-  logic [2:0][CTX_W+4:0] passes_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      passes_r <= '0;
-    end else begin
-      if (rx_judge && passes_r[0] != '1) begin
-        passes_r[0] <= passes_r[0] + (CTX_W + 5)'($countones(rx_remove));
-      end
-      if (ch_take && passes_r[1] != '1) begin
-        passes_r[1] <= passes_r[1] + (CTX_W + 5)'($countones(ch_remove));
-      end
-      if (apr_judge && passes_r[2] != '1) begin
-        passes_r[2] <= passes_r[2] + (CTX_W + 5)'($countones(apr_remove));
-      end
-    end
   end
 
   // Error events against the errors raised. A beat's events are counted when it is judged, and
@@ -2152,9 +2155,10 @@ module lcw_align_formal
     ) > 0);
   end
 
-  a_passed_room :
-  assert property (@(posedge i_clk) !i_rst_n || LATE_N >= 12 ||
-    (32'(passes_r[0]) <= LATE_N && 32'(passes_r[1]) <= LATE_N && 32'(passes_r[2]) <= LATE_N));
+  // Every mark found a free entry, so that a list shorter than the rules' loses none
+  a_mark_room :
+  assert property (@(posedge i_clk) !i_rst_n ||
+    !(rx_marks_r.over || ch_marks_r.over || apr_marks_r.over));
 
   // Reachability
   c_watched_pair :

@@ -7,13 +7,15 @@ module tb_align_formal;
   localparam int unsigned CYCLES = 80000;
 
   // How a job's first beat reaches an input: as sent, without its start flag, with a tag no job
-  // has, behind stray beats, or after a copy of the whole job without start flags
+  // has, behind stray beats, after a copy of the whole job without start flags, or after the next
+  // job's beats
   typedef enum int {
     FATE_SENT,
     FATE_LOST,
     FATE_DAMAGED,
     FATE_STRAY,
-    FATE_COPY
+    FATE_COPY,
+    FATE_SWAP
   } fate_e;
 
   typedef struct {
@@ -102,7 +104,9 @@ module tb_align_formal;
       .MAX_RES  (MAX_RES),
       .MAX_GROUP(MAX_GROUP),
       .MAX_JOBS (CTX_N),
-      .JOB_ID_W (16)
+      .JOB_ID_W (16),
+      // Jobs carry tags below 16 and only jobs' tags are marked, so 16 marks lose none
+      .MARK_N   (16)
   ) u_harness (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -190,6 +194,7 @@ module tb_align_formal;
       3, 4, 5: return FATE_DAMAGED;
       6, 7: return FATE_STRAY;
       8, 9: return FATE_COPY;
+      10, 11: return FATE_SWAP;
       default: return FATE_SENT;
     endcase
   endfunction
@@ -247,11 +252,28 @@ module tb_align_formal;
     i_rst_n = 1'b1;
   endtask
 
+  // The first job's beats follow the next job's, when that job was committed before this cycle.
+  // Its start then skips the first job, whose own start comes late. Returns the first job's new
+  // place.
+  function automatic int unsigned swap_jobs(ref job_t jobs[$]);
+    job_t job;
+    if (jobs.size() < 2 || (i_alloc_valid && jobs[1].ctx == i_alloc_ctx)) begin
+      return 0;
+    end
+    job = jobs[0];
+    jobs[0] = jobs[1];
+    jobs[1] = job;
+    return 1;
+  endfunction
+
   // Next RX beat of the job at the head of the RX queue, now and then with a framing error or a
   // lost or repeated half of an eight-antenna RE
   task automatic next_rx_beat();
     job_t job;
     int unsigned beats;
+    if (rx_pos == 0 && rx_prefix_pos == 0 && rx_jobs[0].rx_fate == FATE_SWAP) begin
+      rx_jobs[swap_jobs(rx_jobs)].rx_fate = FATE_SENT;
+    end
     job   = rx_jobs[0];
     beats = job.res * job.re_beats;
     for (int b = 0; b < RX_DATA_W; b++) begin
@@ -304,6 +326,9 @@ module tb_align_formal;
   task automatic next_ch_beat();
     job_t job;
     int unsigned group;
+    if (ch_pos == 0 && ch_prefix_pos == 0 && ch_jobs[0].ch_fate == FATE_SWAP) begin
+      ch_jobs[swap_jobs(ch_jobs)].ch_fate = FATE_SENT;
+    end
     job = ch_jobs[0];
     for (int b = 0; b < CH_DATA_W; b++) begin
       i_ch_tdata[b] = 1'($urandom);
@@ -351,6 +376,13 @@ module tb_align_formal;
   // then a beat is lost or repeated, or TLAST, the start flag or the tag is wrong.
   task automatic next_apr_beat();
     job_t job;
+    if (apr_pos == 0 && apr_prefix_pos == 0 && apr_jobs[0].apr_fate == FATE_SWAP) begin
+      if (i_apr_rules) begin
+        apr_jobs[0].apr_fate = FATE_SENT;
+      end else begin
+        apr_jobs[swap_jobs(apr_jobs)].apr_fate = FATE_SENT;
+      end
+    end
     job = apr_jobs[0];
     for (int b = 0; b < APR_DATA_W; b++) begin
       i_apr_tdata[b] = 1'($urandom);
