@@ -430,16 +430,26 @@ RX_START, loads the whole length and leaves the beat in front with
 ignores its start flag. The tag search then never reaches the run's end or its
 fill slot, and the error path costs two more cycles.
 
-The receiver keeps the tags of the last twelve jobs it has passed in a shift
-register, ``passed_tag_r``, with valid bits that only reset clears. Every slot
-decided while no job is in progress passes the oldest queued job, because the
-job starts, is skipped or is ended by a run there, and the job's tag is
-shifted in when that slot is carried out. A start of no queued job whose tag
-hits a valid entry is a late start. It raises RX_START with its own tag and is
-dropped, and a silent drop follows unless it carries TLAST. The twelve tag
-compares sit beside the queue search's own compares on the path from the port,
-and the late start's tag is registered from the beat in every cycle and chosen
-behind the register.
+The receiver keeps one mark per tag in an ``lcw_align_tags`` instance,
+``u_marks``. Reset clears the marks and a flush keeps them. Every slot decided
+while no job is in progress passes the oldest queued job, and the job is marked
+when that slot is carried out if it was skipped or ended by a run. A start
+skips one job per decision and stays in front, on the port or in the hold
+register, until it names the oldest job. The ``skipped`` bit of the state
+remembers that it skipped, so the job it then starts is marked too, and the bit
+leaves with the beat. A job started by a start that skipped nothing clears
+every mark instead, also when its first eight-antenna RE then ends with
+RX_HALF or a cut. A start of no queued job whose tag is marked is a late start.
+It raises RX_START with its own tag, is dropped and clears the mark, and a
+silent drop follows unless it carries TLAST. Any other start of no queued job
+begins a run. For example, when job 1 (tag 7) is skipped by the start of job 2
+(tag 8), a start with tag 7 or 8 that comes ahead of job 3's start is a late
+start. Once job 3 has started in order, a damaged start with tag 7 begins a run
+against the next queued job.
+The mark read is a 256-to-1 multiplexer on the beat's tag beside the queue
+search's compares. It feeds only the decision, which the ready register follows
+a cycle later, and the late start's tag is registered from the beat in every
+cycle and chosen behind the register.
 
 A silent drop after RX_HALF follows the bad RE's beats. When the held first
 beat is bad, it is the only beat dropped, and its TLAST means no silent drop.
@@ -489,15 +499,26 @@ is the end mark when it is itself a first beat with the end flag, or when
 a cut packet ends at that packet's TLAST when the packet began with the end
 flag.
 
-The receiver also keeps the tags of the last twelve jobs it has passed in a
-shift register, newest first, each with a valid bit. A job is passed when a
-decision taken in ``CH_IDLE`` leaves it behind: a start of the oldest queued
-job, a skip, or a run that ends it. A start whose tag names no queued job but
-matches a valid entry is a late start. It raises CH_START with its own tag
-rather than the oldest queued job's, is dropped, and sets ``quiet`` unless the
-start beat is itself the end mark. The twelve compares sit beside the queue's
-own tag compares on the path from ``i_ch_tuser``, and a queued job's tag always
-wins.
+The receiver also keeps one mark for each of the 256 tags in an
+``lcw_align_tags`` instance. A job is passed when a decision taken in
+``CH_IDLE`` leaves it behind, and its tag's mark is written when that decision
+is carried out. A start of the oldest queued job that skipped no job writes 0
+and clears every other mark in the same cycle, because a source that keeps the
+job order sends no earlier start after it. A skip or a run that ends the job
+writes 1, because the job's own start may still come. A start that names a
+later queued job stays on the input while the jobs it skipped get their zero
+groups, and ``skip_start_r`` holds from that decision until the beat is taken.
+When the start is judged again and names the oldest queued job, it writes 1 for
+that job too and clears nothing, since its tag may be a damaged one. A start
+whose tag names no queued job and whose mark is set is a late start. It raises
+CH_START with its own tag rather than the oldest queued job's, is dropped,
+clears the mark and sets ``quiet`` unless the start beat is itself the end
+mark. Any other start of no queued job begins a run. For example, when job 0's
+start carries the tag of the job before it, which started normally, the beats
+of job 0 form a run that ends it with zero groups. Reset clears the marks and a
+flush keeps them. The mark is read through a 256:1 multiplexer on the tag from
+``i_ch_tuser``, so it only selects the registered outcome of the decision and
+never reaches the ready. A queued job's tag always wins.
 
 ===================  ==========================================  ==============================
 State                Set by                                      Cleared by
@@ -510,7 +531,10 @@ State                Set by                                      Cleared by
                      flag, a run past its length, a late start   partial input
                      that is not the end mark, a flush that
                      found partial input
-``passed_valid_r``   A job passed, shifting in its tag           Reset only
+Tag mark             A job skipped, ended by a run or started    A start of the oldest job that
+                     by a start that skipped jobs                skipped none (every mark), a
+                                                                 late start with the tag, reset
+``skip_start_r``     A start that names a later queued job       Its beat taken, reset, a flush
 ===================  ==========================================  ==============================
 
 Partial input for a flush means ``CH_RECV`` (inside a job, extra beats of a
@@ -544,10 +568,16 @@ which names context 0, and its tag search matches nothing because the queue
 count is zero.
 
 The prior input (``lcw_align_apr``) keeps its own queue of the jobs with
-priors, filled at commit with each job's sequence number, tag, RE count and
-beats per group. The RX side can end a job early and free its context while the
-prior stream still owes the job's beats, and the copies keep a later job in
-that context from taking the old job's start or changing its framing. The
+priors, filled at commit with each job's sequence number, tag, RE count, beats
+per group and LLR count. The RX side can end a job early and free its context
+while the prior stream still owes the job's beats, and the copies keep a later
+job in that context from taking the old job's start or changing its framing. A
+job leaves the queue when the receiver starts it, when a start skips it and
+when a run ends it, and the receiver then frames it from its state, so all 16
+entries of the ring hold queued jobs. The head and tail pointers have five
+bits, so that a full queue is told apart from an empty one. A start's tag is
+compared with every entry, and the compares of the queued entries, which the
+pointers give, are ORed, so no rotation by the head lies behind the port. The
 receiver builds each group in place in a buffer of three groups (nine beats)
 and counts it only once its last beat is in, so a flush, a reset or a discard
 drops a partial group whole. Groups of jobs that the RX side has already ended
@@ -595,32 +625,84 @@ finished the job. While zero groups are written every beat waits in the hold
 register, because a beat without the start flag may begin a run against a job
 that is committed meanwhile.
 
-We keep the tags of the last twelve jobs that the input has passed in a shift
-register, newest first, with a valid bit per entry. A tag enters when a job's
-first beat is taken, when a start skips the job and when a run ends it. A start
-that names no queued prior job raises APR_START once no job is being committed,
-because a queued tag wins over a passed one. When its tag is a passed one it is
-a late start. It is dropped, the error carries its own tag, and a silent drop
-follows unless it has TLAST. Any other such start begins a run, and the error
-carries the oldest queued job's tag. Reset clears the valid bits, and a flush
-keeps them. For example, when a run with TLAST on the fourth beat has ended a
+The queue is bounded by its 16 entries and not by the contexts, because a job
+that the RX side has ended stays queued until the prior stream has passed it.
+When a job with priors is committed to a full queue and no job leaves in that
+cycle, the head job is evicted. It leaves the queue unpassed, and its tag gets
+the quiet mark (below). At such a commit the twelve contexts leave at most
+eleven queued jobs that the RX side has not ended, so the evicted job is always
+one it has ended, which an assertion checks. In a cycle with such a commit
+``APR_IDLE`` takes no decision, and the beat waits in the hold register to be
+judged against the next head. A run whose job is evicted gets the ``over`` bit,
+so it goes on to its TLAST or a start and ends no job. For example, with jobs 0
+to 15 queued and jobs 0 to 7 ended on the RX side, the commit of job 16 evicts
+job 0, and job 0's start is later dropped silently as a quiet start.
+
+The RX side has ended a job when the RX job number minus the job's own is 1 to
+12. The prior stream can lag by more jobs than that, for example behind many
+jobs without priors, and the six-bit difference then wraps. Each queue entry
+therefore has an ended bit, set in every cycle in which its age is in that
+range and cleared when the entry is written at commit. The state keeps one for
+the job in progress, copied from its entry when the job starts. The discard of
+a job's beats and zero groups uses these bits. The buffer still drops its head
+group by age, because its three groups drain within a few cycles.
+
+Each of the 256 tags has a mark in ``lcw_align_tags``, with one bit for the
+late mark and one for the quiet mark. A tag holds one mark at most.
+
+==================================================  ==================
+Event                                               Mark
+==================================================  ==================
+A start of the oldest job that skipped no job       Every tag cleared
+A start skips the job, or a run ends it             Late
+A start that skipped jobs starts the job            Late
+The job is evicted from the queue                   Quiet
+A late or quiet start is dropped                    Its tag cleared
+==================================================  ==================
+
+A start that skips jobs waits in the hold register while each skipped job's
+zero groups are written, and is judged again after each. The ``skipped_r``
+flag is set by the skip and cleared when the beat is taken or flushed. When
+the start finally names the oldest job, the flag makes it mark that job late
+instead of clearing the marks, because its tag may be a damaged one. A start
+that cut a job or ended a run skipped nothing, so it clears the marks. For
+example, with tags 5, 6 and 7 queued, a start with tag 7 marks 5 and 6 late as
+it skips them and 7 as it starts, and the later starts with tags 5 and 6 are
+both late.
+
+A start that names no queued prior job is judged once no job is being
+committed, because a queued tag wins over a marked one. With the late mark it
+is a late start. It is dropped, the error APR_START carries its own tag, and a
+silent drop follows unless it has TLAST. A quiet start is handled in the same
+way but raises no error. Any other such start begins a run, and the error
+carries the oldest queued job's tag. Reset clears the marks, and a flush keeps
+them. For example, when a run with TLAST on the fourth beat has ended a
 four-beat job with tag 0x40, the job's own start then raises APR_START with tag
-0x40, and its beats are dropped through its TLAST.
+0x40, and its beats are dropped through its TLAST. Once the next job has come
+with its own start, which clears every mark, a start with tag 0x40 that names
+no queued job begins a run instead.
 
-A passed tag waits one cycle in a pending register before it is shifted in, so
-that the decision on the port does not enable all twelve entries. The compare
-includes the pending tag and leaves out the oldest entry while one is pending.
-A late start also loads the run counters, which ``APR_IDLE`` does not read, to
-keep the compare out of their enables.
+Every mark write, an eviction's included, and the clear wait one cycle in
+pending registers, so that the decision on the port does not enable all 256
+entries. A read of the pending tag takes the pending value, and otherwise a
+pending clear reads as unmarked. At most one write or clear is decided in a
+cycle, because ``APR_IDLE`` takes no decision while a commit can evict, and a
+run that ends its job in that cycle leaves the queue in place of an eviction.
+The clear therefore lands in the cycle after any write decided before it, and
+that write is cleared with the rest. For example, when a commit evicts the head
+job and the held start of the next job is taken in the following cycle, the
+quiet mark lands first and the clear then removes it. A dropped start also loads the run counters, which ``APR_IDLE`` does
+not read, to keep the mark out of their enables.
 
-The silent drop is the ``quiet`` bit, and it is only set in ``APR_IDLE``.
-APR_LONG and a late start set it when their beat has no TLAST. TLAST ends it,
-and so does any start, which is then judged. Reset clears it. A flush sets it
-when the receiver is in ``APR_RECV`` or ``APR_RUN``, already quiet, or holds a
-beat, and clears it otherwise. For example, when the four one-beat prior
-groups of a job come without the start flag and with TLAST on the fourth, the
-first beat raises APR_START with the job's tag, the fourth ends the run, and
-``APR_ZERO`` writes four flagged zero groups.
+The silent drop is the ``quiet`` bit of the state, which is not the quiet mark,
+and it is only set in ``APR_IDLE``. APR_LONG, a late start and a quiet start
+set it when their beat has no TLAST. TLAST ends it, and so does any start,
+which is then judged. Reset clears it. A flush sets it when the receiver is in
+``APR_RECV`` or ``APR_RUN``, already quiet, or holds a beat, and clears it
+otherwise. For example, when the four one-beat prior groups of a job come
+without the start flag and with TLAST on the fourth, the first beat raises
+APR_START with the job's tag, the fourth ends the run, and ``APR_ZERO`` writes
+four flagged zero groups.
 
 Records and admission
 ---------------------
