@@ -979,8 +979,10 @@ module lcw_align_formal
         rx_checked_r <= 1'b0;
         rx_marks_r <= forget_marks(rx_marks_r);
       end
+      // A start of no queued job is never admitted, so it stays in the hold register until it is
+      // judged, also when taken beside the admission of an eight-antenna RE
       if (rx_take) begin
-        rx_held_r       <= !(adm.valid && !adm.fill);
+        rx_held_r       <= !(adm.valid && !adm.fill) || (rx_start && rx_beat_hits == '0);
         rx_held_start_r <= rx_start && rx_beat_hits == '0;
         rx_held_tag_r   <= rx_tag;
       end else if (adm.valid && !adm.fill) begin
