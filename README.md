@@ -26,7 +26,9 @@ keeps working, and so does 1.2 software, which never sets the new DESC_CFG bit.
 The job contexts grew from eight to twelve after release 1.2, so back-to-back
 jobs of 12 REs run at one RE every three cycles at every antenna count. After
 release 1.3 a job whose start beat is lost or damaged ends from its own beats
-on each input, where it used to wait for a later job's start (Features).
+on each input, where it used to wait for a later job's start, and the prior
+stream may lag the RX stream by any number of jobs that the RX input has ended
+(Features).
 
 One target of the release is missed, and the known issues at the end list it
 with what the runs did not show: the a posteriori BER of 4x4 16-QAM with priors
@@ -101,8 +103,12 @@ target, because the search below the top still slices by distance alone
   long jobs on all three inputs. A job whose start beat is lost or whose tag is
   damaged ends from its own beats: they form a run against the oldest queued
   job, and a run whose end mark completes that job's length ends it with a fill
-  RE or zero groups and the input's start error (`doc/interface.rst`, Jobs and
-  framing).
+  RE or zero groups and the input's start error. Only a start whose tag is
+  marked, because the input passed that job without its own start, is dropped
+  as a late start, and a start in order clears the marks. The prior input's
+  queue holds sixteen jobs and lets the oldest job that the RX input has ended
+  leave with a quiet mark, so its beats are dropped without an error when they
+  come (`doc/interface.rst`, Jobs and framing).
 - Software flush, and per-entry tags in the 64-entry output buffer.
 - Clock gating of every candidate lane, re-detection lane, flip path, idle
   search stage, the lower stages' shared products, and the antenna rows 2 and 3
@@ -230,12 +236,12 @@ simulator and two of them in Verilator.
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
 | Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), with a model of each input's runs, late starts and silent drops (groups and fills only for jobs an input started, skipped or ended by a run, replaced groups zero, no error bit beyond the rules, and a run-ended job's fill or zero group within two slots), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles (`prove`, 894 s), 16 (`prove_frame`, 572 s) and 15 (`prove_errors`, 763 s) against a 1,200 s limit a task | `make formal` |
-| Mutants (70 one-line faults: 63 drawn, six of them over lines of release 1.3 and six over the lines of the framing change after it, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 63 killed, 6 proved equivalent (m04, m05, m21 and m43 by miters of their own, m19 and m25 by the equivalence checker), none waived, m50 open (known issues). m06 lost its line to the runs and follows its fault to the RX receiver's run flag, where `top_r1_qpsk` kills it | `make mutants` |
+| Mutants (76 one-line faults: 69 drawn, six of them over lines of release 1.3, six over the lines of the first framing change after it and six over the lines of the passed-job marks and prior queue change, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 68 killed, 7 proved equivalent (m04, m05, m21, m43 and m80 by miters of their own, m19 and m25 by the equivalence checker), none waived, m50 open (known issues). m06 lost its line to the runs and follows its fault to the RX receiver's run flag, where `top_r1_qpsk` kills it, and m68 follows the prior queue's tag match to its new AND of queued entries and tag compares | `make mutants` |
 | Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues) | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +1.0 ps (1,806,259 cells, 265,563 um2) | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -332.9 ps, inside units (below) | `make synth` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +15.0 ps (1,805,625 cells, 265,346 um2) | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -370.5 ps, inside units (below) | `make synth` |
 | Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 10 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps (known issues, table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
@@ -247,13 +253,15 @@ budget of 110 cycles at eight antennas by the two extra channel beats.
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, or runs from a block
 input into the aligner: the aligner's RX and prior receivers from the stream
-inputs (-332.9 and -293.9 ps in the netlist, +135.1 ps in the `lcw_align`
-layout), the LLR unit's combining path and its scaler (-272.2 and -242.6,
-+129.4 in `lcw_llr`), a lower stage's lane pipeline (-265.2, +297.5 in
-`lcw_lower:STAGE=1`), the counter-hypothesis unit's redetection lanes
-(-218.9), the QR unit's projection rows and pivot (-195.6 and -172.2), the top
-stage (-151.2, +234.4 in `lcw_top`) and the rotation unit's banks (-81.2,
-+265.5 in `lcw_rot`). The `lcw_chyp` and `lcw_qr` layouts miss setup at WC on
+inputs (-370.5 and -238.8 ps in the netlist, +90.0 ps in the `lcw_align`
+layout), a lower stage's lane pipeline (-266.4, +267.9 in
+`lcw_lower:STAGE=2`), the counter-hypothesis unit's redetection lanes
+(-256.3), the QR unit's projection rows and pivot (-252.6 and -183.3), the top
+stage (-210.5, +234.4 in `lcw_top`), the LLR unit's combining path and its
+scaler (-183.3 and -92.6, +129.4 in `lcw_llr`) and the rotation unit's banks
+(-75.2, +265.5 in `lcw_rot`). The figures come from the last `make synth`, on
+commit 91accba, and the units other than the aligner move by up to 90 ps
+between synthesis runs of the same RTL. The `lcw_chyp` and `lcw_qr` layouts miss setup at WC on
 other paths (known issues). No path crosses from one unit into another.
 
 ### Area per unit
@@ -274,11 +282,11 @@ packer).
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 17,531 | 13,268 | +32.1% |
 | `lcw_top` | 89,114 | 60,453 | 12,988 | 8,921 | +45.6% |
 | `lcw_rot` | 94,712 | 77,840 | 13,963 | 11,625 | +20.1% |
-| `lcw_align` | 24,804 | 12,585 | 3,600 | 1,858 | +93.8% |
+| `lcw_align` | 28,030 | 12,585 | 4,076 | 1,858 | +119.4% |
 | `lcw_pack` | 14,115 | 14,050 | 3,216 | 3,207 | +0.3% |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 2,942 | 2,202 | +33.6% |
 | `lcw_regs` | 3,702 | 3,664 | 504 | 498 | +1.2% |
-| Sum of the units | | | 266,326 | 206,506 | +29.0% |
+| Sum of the units | | | 266,802 | 206,506 | +29.2% |
 
 The lower stages and the counter-hypothesis unit grew by a third. Each lane
 now carries the penalty of its sliced values, and each flip lane scores a
@@ -287,9 +295,11 @@ the prior sideband of 640 bits moves with every RE through each stage on gated
 registers. The top stage grew by 46% for its prior entries, lane penalties and
 sideband, and the rotation unit by 20% for the conversion multipliers. The
 aligner grew by 68% in 1.3 for its nine-beat prior buffer, and by 15% more
-(3,128 to 3,600 um2, `make pnr JOB=lcw_align` on the framing change) for the
-run counts, the tags of the last twelve passed jobs on each input and the
-prior queue's copies of each job's framing. The LLR unit grew by 44% for
+(3,128 to 3,600 um2, `make pnr JOB=lcw_align` on the first framing change) for
+the run counts, the passed tags and the prior queue's copies of each job's
+framing, and by 13% more (4,076 um2) for the marks of every tag on each input
+(256 on the RX and channel inputs, 512 on the prior input) and the prior
+queue's ended bits and LLR counts. The LLR unit grew by 44% for
 the extrinsic stage of its search path, the penalty tables of its combining
 path and the wider scaler. The controller's growth comes
 from the twelve contexts, which release 1.2 did not have.
@@ -340,8 +350,8 @@ and gave the same cells and the same slacks. The register unit's VERSION
 constant changed after its layout and was not laid out again. The
 counter-hypothesis unit's prior line was changed after its layout missed setup,
 and its second layout stopped when the disk filled. The aligner was laid out
-again on the framing change after 1.3, with `make pnr JOB=lcw_align` on
-commit 36fe634, and its row gives that run. The 1.2 columns give each job's
+again on the framing changes after 1.3, last with `make pnr JOB=lcw_align` on
+commit 91accba, and its row gives that run. The 1.2 columns give each job's
 cells and setup slack at WC in the release 1.2 sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
@@ -354,7 +364,7 @@ cells and setup slack at WC in the release 1.2 sign-off runs.
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
 | `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 438 | 3,816 | 251.2 |
 | `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 535 | 3,637 | 264.6 |
-| `lcw_align` | 24,804 | 12,585 | 135.1 | 47.1 | 327.5 | 18.4 | 0 | pass | 72 | 1,370 | 174.8 |
+| `lcw_align` | 28,030 | 12,585 | 90.0 | 48.3 | 313.0 | 20.4 | 0 | pass | 151 | 1,344 | 174.8 |
 | `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 102 | 881 | 104.7 |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 69 | 603 | 463.1 |
 | `lcw_regs` | 3,702 | 3,664 | 297.3 | 65.3 | 403.8 | 22.6 | 0 | pass | 59 | 398 | 285.6 |
@@ -462,10 +472,10 @@ is laid out only by `make pnr-block` (see the known issues).
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
   timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
-- The whole-block synthesis meets the clock by 1.0 ps at the layout estimate
-  (`make synth`). Its worst paths in the netlist's own timing run from the RX
-  and prior stream inputs into the aligner (-332.9 and -293.9 ps), and the
-  aligner's layout meets setup by 135.1 ps.
+- Its worst paths in the whole-block synthesis's own timing (`make synth`) run
+  from the RX and prior stream inputs into the aligner (-370.5 and -238.8 ps),
+  where the RX decision now reads the tag marks. The aligner's layout meets
+  setup by 90.0 ps.
 - `make pnr-block` was not run for 1.1, 1.2, the twelve contexts or 1.3. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
@@ -535,21 +545,27 @@ is laid out only by `make pnr-block` (see the known issues).
   comes (design review L6). The rule is older than the runs, no test covers
   it, and it is not mended.
 - The start checks tell jobs apart only by their tags. With repeated tags a lost
-  or damaged start can give one job the beats of another (design review L7).
-- The prior input keeps a job queued until it has passed that job's beats,
-  also after the job's context is freed. Its queue holds 16 jobs, so a prior
-  stream that falls 14 or more jobs with priors behind the RX stream, for
-  example behind jobs that runs ended on the RX input, overflows it (an
-  assertion fires at 14, and 20 such jobs hang). The interface does not bound
-  the lag.
-- The aligner's late-start rule still keeps the tags of the last twelve passed
-  jobs, where `doc/interface.rst` (Jobs and framing) now keeps a mark per tag
-  for the jobs passed without their own start, clears the marks at a start in
-  order and evicts from a prior queue of sixteen. The tests of the new rules
-  fail on the current design and are listed in `dv/known_failures.txt`:
-  `top_recent_*`, `top_late_far_rx*` and `top_marks_cleared_rx*` end by the
-  watchdog or with a wrong LLR beat or ERR_JOB, and `top_apr_queue_*` by the
-  prior queue's assertion or the watchdog.
+  or damaged start can give one job the beats of another (design review L7),
+  and so can a prior stream that lags the RX stream while a later job with
+  priors reuses the tag of an earlier one whose prior beats are still to come
+  (L11).
+- A damaged start tag that lands on a marked tag is taken as a late start, so
+  its job waits for a later job's start or a flush. Since a start in order
+  clears the marks, this takes two faults on one input on neighbouring jobs,
+  such as a lost start whose run ended the job before (design review L10). No
+  test.
+- A job sent twice begins a run with its second start, which ends the next job
+  when the lengths match, and that job's own start is then late (design review
+  L12). The last-twelve-tags rule dropped such a start, but it cannot be told
+  apart from a damaged tag that names an earlier job, which must begin a run.
+- A flush empties the inputs' queues, and the interface asks every source to
+  drop the beats of the jobs committed before it. A prior source that keeps
+  sending its backlog after a flush ends the new jobs of the same length with
+  zero priors (design review L13). No test.
+- The prior receiver judges a start that waited in its hold register behind
+  zero groups against the queue as it is when the start is judged, so an
+  eviction in between makes it a quiet start. The interface states the order
+  only for a start taken in the eviction's own cycle. No test.
 - Seven mutant rows had left the table in earlier releases because their
   lines were gone (m14 in 1.0, m02, m22, m26 and m30 in 1.1, m38 and m28 in
   1.2). Their faults are back as rows m54 to m60, on the lines that now do the
