@@ -229,9 +229,13 @@ module lcw_align_apr
   // meets only the compares and an OR.
   assign beat_tag = beat_user[APR_USER_TAG+:TAG_W];
 
+  // The distance from the head wraps at RING_W bits. It is kept in a variable of that width,
+  // because a size cast would widen the subtraction to QUEUE_W bits.
   always_comb begin
+    logic [RING_W-1:0] distance;
     for (int unsigned e = 0; e < RING_N; e++) begin
-      queued[e]    = (QUEUE_W'(RING_W'(e) - head) < queue_count);
+      distance     = RING_W'(e) - head;
+      queued[e]    = (QUEUE_W'(distance) < queue_count);
       tag_equal[e] = (tag_r[e] == beat_tag);
     end
   end
@@ -597,8 +601,12 @@ module lcw_align_apr
       o_grp_err
   ));
 
-  // The prior job queue never holds more than sixteen jobs
+  // The prior job queue never holds more than sixteen jobs, and the tag search sees exactly the
+  // queued entries, the head's included, also when the queue wraps
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= QUEUE_W'(RING_N));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      queued
+  ) == 32'(queue_count) && (queue_empty || queued[head]));
 
   // The head moves one entry at a time, by a job leaving or by an eviction. Only a commit to a
   // full queue evicts, the twelve contexts leave the evicted job one that the RX side has
