@@ -1948,9 +1948,10 @@ environment.
        admission first, so no top-level test fills the buffer
    * - ``lcw_align_formal``
      - Jobs of at most 4 REs in groups of at most 2, at most two jobs held in
-       the twelve contexts, three record buffers, flushes of 8 cycles. Bounded:
-       18 cycles from reset, 16 for the checks of passed jobs and replaced
-       groups (``prove_frame``) and 15 for the error checks (``prove_errors``)
+       the twelve contexts, three record buffers, flushes of 8 cycles, tags 0
+       to 3 on descriptors and start beats. Bounded: 18 cycles from reset, 16
+       for the checks of passed jobs and replaced groups (``prove_frame``) and
+       15 for the error checks (``prove_errors``)
      - No transfer on either input in reset, the cycle after or a flush. Groups
        only for jobs held and no more than ``ceil(RE_COUNT / GROUP_SIZE)`` per
        job. REs in order, within the count, the last one marked, none after it.
@@ -1982,8 +1983,10 @@ environment.
        though the rules let a job stay on the prior queue after its context is
        freed, so the prior queue never holds more than twelve jobs, and neither
        the proof nor the simulation covers a job leaving the full queue, quiet
-       marks or quiet starts. Cases that the rules leave to the timing switch
-       an input's model off until the next flush (see below)
+       marks or quiet starts. The proof's models keep the marks of tags 0 to 3
+       alone, so it leaves out the other tags' marks, which the simulation
+       harness keeps for all 256. Cases that the rules leave to the timing
+       switch an input's model off until the next flush (see below)
 
 Each proof task runs the engine that was fastest on it. The bounded proofs of
 the packer and the aligner are run by yosys-smtbmc with Bitwuzla, which keeps
@@ -2006,17 +2009,19 @@ own at smaller depths: ``prove_frame`` holds ``a_fill_due``, ``a_fill_last``,
 ``a_error_event`` checks, and ``prove`` the others, the waits of jobs ended by
 a run among them. The aligner's tasks leave out the check that each step's
 assumptions can hold, which took a fifth of their time, because its cover task
-shows them satisfiable. It also keeps six marks per input in place of the
-rules' 256, which changes nothing there, as ``a_mark_room`` shows that no
-input marks more tags within the depth.
+shows them satisfiable. Its framing models keep the marks of four tags in
+place of the rules' 256, and an assumption (``m_tags_kept``) holds the
+descriptors' and the start beats' tags to those four. That took the three
+tasks from 878, 744 and 1106 seconds with six marked tags of any value down to
+the times below. With two jobs held, two tags still name no job.
 
 The table gives wall-clock times in seconds, each measured beside the earlier
 engine on the same machine while other jobs were running. Every task passed
 with both. The packer's times with the earlier engine were taken at eight
 contexts, and its Bitwuzla times at twelve, where the ``cover`` task took 38
 seconds. The aligner's Bitwuzla times are those of its harness with the
-framing models, on the receivers with runs and late starts, where its ``cover``
-task took 370 seconds. Its bmc3 time is that of the harness before the models.
+framing models and the tag marks, where its ``cover`` task took 110 seconds.
+Its bmc3 time is that of the harness before the models.
 
 .. list-table::
    :header-rows: 1
@@ -2039,7 +2044,7 @@ task took 370 seconds. Its bmc3 time is that of the harness before the models.
      - 197
    * - ``lcw_align.prove``, ``prove_frame``, ``prove_errors``
      - Bitwuzla
-     - 803, 512, 519
+     - 621, 359, 437
      - ABC bmc3, ``prove``
      - 158
    * - ``lcw_ctrl.prove_taps``, ``prove_order``, ``prove_state``
@@ -2069,16 +2074,16 @@ beat in the cycle the input takes it, against that input's queue, and knows
 whether the input is in a job, a run or a silent drop, and which tags it has
 marked. A model that stopped checking no longer knows the marks, so until a
 start of the oldest queued job that skips none clears them all, a start of no
-queued job whose tag it has not marked since stops it again. An input may judge
-a beat on the port before it takes it, so a beat's fills, zero groups and
-errors may come first. For each framing error bit
-the harness keeps a credit of the events that the rules give to the beats taken
-and to the beat on the port, and a bit raised with no credit left fails
-``a_error_event``. The bound of 6 cycles counts, on the RX input, the cycles in
-which the job's first record is loaded and a credit has stood for a whole slot,
-because admission sees the credits through registers, and on the channel input
-the cycles in which the QR unit is ready, the factorization store has room and
-no older job still owes groups.
+queued job whose tag it has not marked or cleared since stops it again. An
+input may judge a beat on the port before it takes it, so a beat's fills, zero
+groups and errors may come first. For each framing error bit the harness keeps
+a credit of the events that the rules give to the beats taken and to the beat
+on the port, and a bit raised with no credit left fails ``a_error_event``. The
+bound of 6 cycles counts, on the RX input, the cycles in which the job's first
+record is loaded and a credit has stood for a whole slot, because admission
+sees the credits through registers, and on the channel input the cycles in
+which the QR unit is ready, the factorization store has room and no older job
+still owes groups.
 
 A few cases turn on the implementation's timing, and there a model stops
 checking its input: a start that names no queued job and a commit of its tag

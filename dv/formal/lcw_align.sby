@@ -1,15 +1,19 @@
 # Input aligner framing with jobs of at most four REs in groups of at most two, at two, four or
 # eight antennas, at most two jobs held in the package's twelve contexts, a free watched record
 # position, and a prior stream that either keeps the framing rules or is free. A model of each
-# input's framing follows its runs, tag marks, late starts and silent drops. The prove and cover
-# tasks are
+# input's framing follows its runs, tag marks, late starts and silent drops. Descriptors and start
+# beats carry only tags 0 to 3 (assumption m_tags_kept), because the models keep the marks of
+# those tags alone, so the marks of tags 4 to 255 are not covered. A context retires only once
+# every input has passed its job, so the prior queue never fills, and a job leaving the full
+# queue, quiet marks and quiet starts are not covered either. The prove and cover tasks are
 # bounded at 18 cycles from reset, which reaches the first REs of the first jobs, a two-beat RE,
 # an RX_HALF fill (cover steps 10 to 13), the second RE of a prior job with its prior group (step
-# 15), a channel run that ends a job (step 6), a late start and a silent drop (step 7), the fill RE
-# and the zero priors of jobs that runs ended (step 10), and the 6 cycles that such a job's fill
-# RE or RE 0 may then wait (up to step 17). The checks that a fill, an RE or a group belongs to a
-# job its input passed, and the zero groups and priors, are bounded at 16 cycles (prove_frame),
-# and the error checks at 15 (prove_errors). PDR did not close within the time of a CI run.
+# 15), a channel run that ends a job (step 6), a silent drop (step 7), a late start (step 9), the
+# fill RE and the zero priors of jobs that runs ended (step 10), and the 6 cycles that such a
+# job's fill RE or RE 0 may then wait (up to step 17). The checks that a fill, an RE or a group
+# belongs to a job its input passed, and the zero groups and priors, are bounded at 16 cycles
+# (prove_frame), and the error checks at 15 (prove_errors). PDR did not close within the time of
+# a CI run.
 [tasks]
 prove
 prove_frame bmc_more
@@ -25,7 +29,7 @@ prove_errors: depth 15
 cover: mode cover
 cover: depth 18
 
-# Bitwuzla takes about 13 minutes on prove, 9 on prove_frame and 9 on prove_errors, most of it in
+# Bitwuzla takes about 10 minutes on prove, 6 on prove_frame and 7 on prove_errors, most of it in
 # the last two steps. The check that each step's assumptions can hold (presat) is left out for a
 # fifth of the time, as the cover task shows them satisfiable.
 [engines]
@@ -33,10 +37,8 @@ prove: smtbmc --nopresat bitwuzla
 bmc_more: smtbmc --nopresat bitwuzla
 cover: smtbmc yices
 
-# Six marks per input are as many as the rules' 256 here, because no input marks more tags
-# within the depth, which a_mark_room checks.
 [script]
-read_slang --top lcw_align_formal -G MARK_N=6 lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_rx.sv lcw_align_ch.sv lcw_align_apr.sv lcw_align.sv lcw_align_formal.sv
+read_slang --top lcw_align_formal -G MARK_N=4 lcw_pkg.sv lcw_align_match.sv lcw_align_tags.sv lcw_align_rx.sv lcw_align_ch.sv lcw_align_apr.sv lcw_align.sv lcw_align_formal.sv
 prep -top lcw_align_formal
 
 # The framing checks that take longest run as two more tasks at smaller depths, so that each task

@@ -21,8 +21,8 @@ module lcw_align_formal
     // Commit numbers, from whose difference the order of two held jobs follows. A job can stay
     // held while many later ones retire, so the simulation widens them.
     parameter int unsigned JOB_ID_W  = $clog2(2 * CTX_N),
-    // Marked tags that each input's model holds, one for each tag by the rules. The proof holds
-    // fewer, and a_mark_room shows that no input marks more tags within its depth.
+    // Tags whose marks each input's model keeps, a power of two, all 256 as in the rules. With
+    // fewer, the descriptors and the start beats carry only the tags kept (m_tags_kept).
     parameter int unsigned MARK_N    = 2 ** TAG_W,
     parameter int unsigned FLUSH_LEN = FLUSH_CYCLES
 ) (
@@ -65,6 +65,7 @@ module lcw_align_formal
   // MAX_JOBS held no higher one is ever used, and the reference logic leaves them out.
   localparam int unsigned CTX_M = MAX_JOBS < CTX_N ? MAX_JOBS : CTX_N;
   localparam int CREDIT_MAX = 200;
+  localparam int unsigned MARK_W = MARK_N > 1 ? $clog2(MARK_N) : 1;
 
   logic                                rx_tready;
   logic                                ch_tready;
@@ -616,13 +617,10 @@ module lcw_align_formal
     FRAME_DROP
   } frame_e;
 
-  // Tags an input has marked, a set of MARK_N entries. While unknown is set, a tag in no entry
-  // may be marked or not, and over records a mark that found no free entry.
+  // Marks of an input, one for each tag kept, and whether the model knows each one
   typedef struct packed {
-    logic [MARK_N-1:0][TAG_W-1:0] tags;
-    logic [MARK_N-1:0]            valid;
-    logic                         unknown;
-    logic                         over;
+    logic [MARK_N-1:0] marked;
+    logic [MARK_N-1:0] known;
   } marks_t;
 
   // Lowest context of a mask, and the queued jobs older than a context's
@@ -646,45 +644,25 @@ module lcw_align_formal
     return ahead;
   endfunction
 
-  function automatic logic is_marked(marks_t marks, logic [TAG_W-1:0] tag);
-    logic found;
-    found = 1'b0;
-    for (int i = 0; i < MARK_N; i++) begin
-      if (marks.valid[i] && marks.tags[i] == tag) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   // A beat marks the tags of a set of jobs, clears one tag's mark (a late start), or clears every
   // mark (a start of the oldest queued job that skipped none)
   function automatic marks_t update_marks(marks_t marks, logic [CTX_N-1:0] jobs, logic unmark,
                                           logic [TAG_W-1:0] tag, logic clear_all,
                                           ctx_view_t [CTX_N-1:0] view);
     marks_t result;
-    logic   placed;
     result = marks;
     if (clear_all) begin
-      result.valid   = '0;
-      result.unknown = 1'b0;
+      result.marked = '0;
+      result.known  = '1;
     end
-    for (int i = 0; i < MARK_N; i++) begin
-      if (unmark && marks.tags[i] == tag) begin
-        result.valid[i] = 1'b0;
-      end
+    if (unmark) begin
+      result.marked[MARK_W'(tag)] = 1'b0;
+      result.known[MARK_W'(tag)]  = 1'b1;
     end
     for (int c = 0; c < CTX_M; c++) begin
       if (jobs[c]) begin
-        placed = is_marked(result, view[c].tag);
-        for (int i = 0; i < MARK_N; i++) begin
-          if (!placed && !result.valid[i]) begin
-            result.tags[i]  = view[c].tag;
-            result.valid[i] = 1'b1;
-            placed          = 1'b1;
-          end
-        end
-        result.over = result.over || !placed;
+        result.marked[MARK_W'(view[c].tag)] = 1'b1;
+        result.known[MARK_W'(view[c].tag)]  = 1'b1;
       end
     end
     return result;
@@ -693,9 +671,8 @@ module lcw_align_formal
   // A lost model no longer knows which tags its input has marked
   function automatic marks_t forget_marks(marks_t marks);
     marks_t result;
-    result         = marks;
-    result.valid   = '0;
-    result.unknown = 1'b1;
+    result       = marks;
+    result.known = '0;
     return result;
   endfunction
 
@@ -727,6 +704,7 @@ module lcw_align_formal
   logic                 rx_beat_last;
   logic   [  CTX_N-1:0] rx_beat_hits;
   logic                 rx_beat_marked;
+  logic                 rx_beat_known;
   logic   [  CTX_N-1:0] rx_mark_set;
   logic                 rx_mark_clear;
   logic   [  RUN_W-1:0] rx_head_len;
@@ -766,7 +744,8 @@ module lcw_align_formal
   assign rx_beat_half = !rx_beat_start && i_rx_tuser[RX_USER_HALF];
   assign rx_beat_last = rx_pend_judge ? rx_pend_last_r : i_rx_tlast;
   assign rx_beat_hits = tag_hits(rx_queued_r, rx_beat_tag, ctx_view);
-  assign rx_beat_marked = is_marked(rx_marks_r, rx_beat_tag);
+  assign rx_beat_marked = rx_marks_r.marked[MARK_W'(rx_beat_tag)];
+  assign rx_beat_known = rx_marks_r.known[MARK_W'(rx_beat_tag)];
   assign rx_head_len = RUN_W'(ctx_view[rx_head_ctx].re_count) << ctx_view[rx_head_ctx].ant8;
 
   always_comb begin
@@ -846,7 +825,7 @@ module lcw_align_formal
           rx_in_job = 1'b1;
           rx_work_re = '0;
           rx_work_half = 1'b0;
-        end else if (!rx_beat_marked && rx_marks_r.unknown) begin
+        end else if (!rx_beat_known) begin
           rx_lost_nxt = 1'b1;
         end else if (rx_beat_marked) begin
           rx_ev_start   = 1;
@@ -938,7 +917,7 @@ module lcw_align_formal
       rx_unsure_r    <= 1'b0;
       rx_lost_r      <= 1'b0;
       rx_checked_r   <= 1'b1;
-      rx_marks_r     <= '{tags: '0, valid: '0, unknown: 1'b0, over: 1'b0};
+      rx_marks_r     <= '{marked: '0, known: '1};
       rx_pend_r      <= 1'b0;
       rx_held_r      <= 1'b0;
       rx_fill_due_r  <= '0;
@@ -1063,6 +1042,7 @@ module lcw_align_formal
   logic       [COUNT_W-1:0]              ch_head_len;
   logic       [        2:0]              ch_need;
   logic                                  ch_beat_marked;
+  logic                                  ch_beat_known;
   logic       [  CTX_N-1:0]              ch_mark_set;
   logic                                  ch_mark_clear;
 
@@ -1109,7 +1089,8 @@ module lcw_align_formal
   assign ch_head_ctx = first_index(ch_head);
   assign ch_head_len = group_counts[ch_head_ctx];
   assign ch_need = ctx_view[ch_job_ctx_r].ant8 ? 3'd5 : 3'd3;
-  assign ch_beat_marked = is_marked(ch_marks_r, ch_tag);
+  assign ch_beat_marked = ch_marks_r.marked[MARK_W'(ch_tag)];
+  assign ch_beat_known = ch_marks_r.known[MARK_W'(ch_tag)];
 
   always_comb begin
     ch_frame_nxt = ch_frame_r;
@@ -1212,7 +1193,7 @@ module lcw_align_formal
           ch_mark_clear = ch_skipped == '0;
           ch_in_job = 1'b1;
           ch_work_group = '0;
-        end else if (!ch_beat_marked && ch_marks_r.unknown) begin
+        end else if (!ch_beat_known) begin
           ch_lost_nxt = 1'b1;
         end else if (ch_beat_marked) begin
           ch_ev_start   = 1;
@@ -1305,7 +1286,7 @@ module lcw_align_formal
       ch_unsure_r         <= 1'b0;
       ch_lost_r           <= 1'b0;
       ch_checked_r        <= 1'b1;
-      ch_marks_r          <= '{tags: '0, valid: '0, unknown: 1'b0, over: 1'b0};
+      ch_marks_r          <= '{marked: '0, known: '1};
       ch_in_packet_r      <= 1'b0;
       ch_packet_unknown_r <= 1'b0;
       ch_zero_r           <= '0;
@@ -1392,6 +1373,7 @@ module lcw_align_formal
   logic                              apr_beat_last;
   logic   [  CTX_N-1:0]              apr_beat_hits;
   logic                              apr_beat_marked;
+  logic                              apr_beat_known;
   logic   [  CTX_N-1:0]              apr_mark_set;
   logic                              apr_mark_clear;
   logic   [  RUN_W-1:0]              apr_head_len;
@@ -1432,7 +1414,8 @@ module lcw_align_formal
   assign apr_beat_tag = apr_pend_judge ? apr_pend_tag_r : apr_tag;
   assign apr_beat_last = apr_pend_judge ? apr_pend_last_r : i_apr_tlast;
   assign apr_beat_hits = tag_hits(apr_queued_r, apr_beat_tag, ctx_view);
-  assign apr_beat_marked = is_marked(apr_marks_r, apr_beat_tag);
+  assign apr_beat_marked = apr_marks_r.marked[MARK_W'(apr_beat_tag)];
+  assign apr_beat_known = apr_marks_r.known[MARK_W'(apr_beat_tag)];
   assign apr_head_len = RUN_W'(job_beats(
       i_ctx[apr_head_ctx]
   )) * RUN_W'(ctx_view[apr_head_ctx].re_count);
@@ -1516,7 +1499,7 @@ module lcw_align_formal
           apr_in_job = 1'b1;
           apr_work_group = '0;
           apr_work_beat = '0;
-        end else if (!apr_beat_marked && apr_marks_r.unknown) begin
+        end else if (!apr_beat_known) begin
           apr_lost_nxt = 1'b1;
         end else if (apr_beat_marked) begin
           apr_ev_start   = 1;
@@ -1630,7 +1613,7 @@ module lcw_align_formal
       apr_lost_r      <= 1'b0;
       apr_checked_r   <= 1'b1;
       apr_took_r      <= 1'b0;
-      apr_marks_r     <= '{tags: '0, valid: '0, unknown: 1'b0, over: 1'b0};
+      apr_marks_r     <= '{marked: '0, known: '1};
       apr_pend_r      <= 1'b0;
       apr_zero_r      <= '0;
       apr_skip_r      <= '0;
@@ -1961,6 +1944,14 @@ module lcw_align_formal
   m_alloc_descriptor :
   assume property (@(posedge i_clk) !i_alloc_valid || descriptor_ok(ctx_view[i_alloc_ctx]));
 
+  // With fewer marks kept than tags, only the tags kept are used
+  m_tags_kept :
+  assume property (@(posedge i_clk) MARK_N >= 2 ** TAG_W || !i_rst_n ||
+    ((!i_alloc_valid || 32'(ctx_view[i_alloc_ctx].tag) < MARK_N) &&
+     (!i_rx_tvalid || !rx_start || 32'(rx_tag) < MARK_N) &&
+     (!i_ch_tvalid || !ch_start || 32'(ch_tag) < MARK_N) &&
+     (!i_apr_tvalid || !apr_start || 32'(apr_tag) < MARK_N)));
+
   // Tags of the jobs held are distinct, so that a start beat names one job
   m_alloc_tag :
   assume property (@(posedge i_clk) !i_alloc_valid || tag_hits(
@@ -2156,11 +2147,6 @@ module lcw_align_formal
         credit_r[b], events[b] > events_waiting_r[b] ? events[b] : events_waiting_r[b]
     ) > 0);
   end
-
-  // Every mark found a free entry, so that a list shorter than the rules' loses none
-  a_mark_room :
-  assert property (@(posedge i_clk) !i_rst_n ||
-    !(rx_marks_r.over || ch_marks_r.over || apr_marks_r.over));
 
   // Reachability
   c_watched_pair :

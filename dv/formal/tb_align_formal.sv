@@ -104,9 +104,7 @@ module tb_align_formal;
       .MAX_RES  (MAX_RES),
       .MAX_GROUP(MAX_GROUP),
       .MAX_JOBS (CTX_N),
-      .JOB_ID_W (16),
-      // Jobs carry tags below 16 and only jobs' tags are marked, so 16 marks lose none
-      .MARK_N   (16)
+      .JOB_ID_W (16)
   ) u_harness (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
