@@ -2364,6 +2364,9 @@ def prior_beats(spec, values, rng, commits):
                            for i in range(3)]
         elif name == "missing":
             beats = []
+        elif name == "after_next":
+            # the beats as they are, sent by prior_stream() behind the next job's
+            pass
         elif name == "stray":
             beats = [fr.AprBeat(data=beats[i].data, start=False, tag=j.tag, last=False,
                                 gate=commits) for i in range(fault[1])] + beats
@@ -2387,14 +2390,22 @@ def prior_stream(test, seed, jobs, out):
     rng = np.random.default_rng(seed + PRIOR_SEED_OFFSET)
     beats = [fr.AprBeat(data=int(rng.integers(0, 1 << 62)), start=False, tag=0, last=False,
                         early=True) for _ in range(test.apr_lead)]
+    held = []
     for index, spec in enumerate(test.specs):
         j = spec.job
         if not has_priors(j):
             continue
         taken = out.res[index]
         view = channel_view(j, taken, out.groups[index]) if taken else [None] * j.re_count
-        beats += gated(prior_beats(spec, prior_values(spec, view, rng), rng, index + 1),
-                       spec.apr_gate or spec.gate)
+        own = gated(prior_beats(spec, prior_values(spec, view, rng), rng, index + 1),
+                    spec.apr_gate or spec.gate)
+        if any(fault[0] == "after_next" for fault in spec.apr_fault):
+            held += own
+        else:
+            beats += own + held
+            held = []
+    if held:
+        raise ValueError(f"{test.name}: no job with priors follows a job sent after the next")
     return beats
 
 
@@ -3067,6 +3078,32 @@ def passed_job_tests():
         " behind a start with the lost job's tag",
         [spec(any_job(1, 4, 4), ch_fault=(("cut", 0, 0),)), spec(any_job(2, 4, 4)),
          spec(any_job(3, 4, 4), ch_fault=(("late_packet", 1), ("tag", 1)))], clean)
+
+    # The prior queue's sixteen entries are reused in commit order, so after the passed jobs
+    # the skipped jobs and the start that skips them sit on both sides of the wrap. The
+    # starting job has twice the skipped ones' length, so a start that misses it in the search
+    # begins a run that ends no job. These jobs are 16-QAM at rank 2, because at rank-1 QPSK
+    # no prior reaches the extrinsic LLRs. Twelve jobs without priors follow, so the last commit
+    # is accepted only once the skipped jobs are done and ERR_JOB can be read then.
+    def wrapped(name, passed, skipped, meta):
+        specs = [spec(apr_job(1 + i, 4, 4)) for i in range(passed)]
+        tag = 1 + passed
+        shape = {"rank": 2, "mods": (1, 1, 0, 0)}
+        specs += [spec(apr_job(tag + i, 4, 4, **shape), apr_fault=(("after_next",),))
+                  for i in range(skipped)]
+        tag += skipped
+        specs += [spec(apr_job(tag, 8, 4, **shape), apr_gate=len(specs) + 1),
+                  spec(apr_job(tag + 1, 4, 4, **shape))]
+        specs += [spec(any_job(tag + 2 + i, 4, 4)) for i in range(CONTEXTS)]
+        jobs = [s.job for s in specs]
+        lagging(name, f"{passed} jobs with priors pass, then the start of a job with priors"
+                f" skips the {skipped} committed ahead of it, whose own prior starts and beats"
+                " come behind its beats and are late, then a job with priors and twelve jobs"
+                " without", specs, meta, regs_lines(jobs) + error_reads("APR_START", tag - skipped))
+
+    wrapped("apr_wrap_14", 14, 2, first)
+    wrapped("apr_wrap_15", 15, 1, first)
+    wrapped("apr_wrap_15_two", 15, 2, busy)
     return out
 
 
