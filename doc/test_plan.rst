@@ -1199,6 +1199,19 @@ from reset only.
        ERR_JOB tag 6. The inputs have random valid. TREADY stays high,
        because the testbench finds the slot grid at the first RX admission,
        which comes after the eight fill REs
+   * - apr_wrap_14, apr_wrap_15, apr_wrap_15_two
+     - Fourteen or fifteen jobs with priors pass in order, so the prior
+       queue's entries wrap. Then one or two jobs with priors (tags 15 and
+       16, or 16, or 16 and 17) send their prior beats behind those of the
+       8-RE job committed after them, whose start sits past the wrap. These
+       jobs and the one behind them are 16-QAM at rank 2, where the priors
+       change the LLRs. That
+       start must skip them, so they leave with zero priors, flagged, and
+       APR_START, and their own starts that follow must be dropped as late
+       starts. A last job with priors and twelve jobs without priors run
+       bit-exact. The last commit is accepted only after the skipped jobs
+       are done, and then ERR_STATUS must read APR_START alone and ERR_JOB
+       the first skipped job's tag. apr_wrap_15_two has random valid
 
 Reset from unknown state
 ------------------------

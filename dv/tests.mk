@@ -307,8 +307,8 @@ $(call add_test,top_lost_ch_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_
 $(call add_test,top_lost_ch_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=lost_ch_full_behind)
 # Starts with the tag of a job that the input passed with its own start, a skipped job's late
 # start after thirteen other jobs, a damaged channel start with the tag of a late start before
-# it, and a prior stream held while the RX input ends jobs with priors, so that the prior queue
-# holds more jobs than contexts
+# it, a prior stream held while the RX input ends jobs with priors, so that the prior queue
+# holds more jobs than contexts, and prior starts that skip jobs across the queue's wrap
 $(call add_test,top_recent_apr_full,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=recent_apr_full)
 $(call add_test,top_recent_apr_full_behind,tb_top,dv/top/tb_top.f,1 2 3,+lcw_case=recent_apr_full_behind)
 $(call add_test,top_recent_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=recent_rx)
@@ -328,6 +328,9 @@ $(call add_test,top_skip_marks_started_rx,tb_top,dv/top/tb_top.f,1 2,+lcw_case=s
 $(call add_test,top_skip_marks_started_rx_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=skip_marks_started_rx_behind)
 $(call add_test,top_late_cleared_ch,tb_top,dv/top/tb_top.f,1 2,+lcw_case=late_cleared_ch)
 $(call add_test,top_late_cleared_ch_behind,tb_top,dv/top/tb_top.f,1 2,+lcw_case=late_cleared_ch_behind)
+$(call add_test,top_apr_wrap_14,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_wrap_14)
+$(call add_test,top_apr_wrap_15,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_wrap_15)
+$(call add_test,top_apr_wrap_15_two,tb_top,dv/top/tb_top.f,1 2,+lcw_case=apr_wrap_15_two)
 # Stray runs and late starts on the RX and prior inputs, silent drops through the end mark
 # behind RX_LONG, APR_LONG and CH_END_MISSING, runs longer than a job, the rest of a job behind
 # a spurious TLAST, a run behind RX_LONG's TLAST, and flushes followed at once by a commit
