@@ -131,7 +131,7 @@ module lcw_m80_miter
   a_same_outputs :
   assert property (@(posedge i_clk) gold == mutant);
 
-  // Helper invariants. The late-start bit differs only in the cycle after a reset or flush cycle,
+  // Supporting invariants. The late-start bit differs only in the cycle after a reset or flush cycle,
   // when no action is pending (act_r holds ACT_NONE, code 0) and the ready is low, so nothing
   // executes and its one reader, the mark clear, is idle.
   a_same_registers :
