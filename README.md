@@ -177,25 +177,22 @@ three cores each.
 
 The figures come from runs on the RTL of release 1.3, each named below with
 the make target that measured it. After 1.3 the input aligner's framing of
-lost and damaged job starts changed (`doc/interface.rst`, Jobs and framing),
-and only the aligner's RTL changed with it. On that RTL `make test`, `make
-synth` of the whole block, `make netlist-test`, `make netlist-reset`, `make
-boundary`, `make regress` and `make pnr JOB=lcw_align` ran, and the rows of
-those targets give their figures. The other units' layouts and `make ber` and
-`make accuracy`, which ran on the model alone (the RTL matches the model bit
-for bit on every top-level case), are from the 1.3 RTL. `make pnr-block` was
-not run for 1.3. `.ci/run` ran with an empty HOME in a fresh clone of c2dd905
-merged with a revision of the aligner's formal harness: lint, 661 of 661 test
-runs, elab and coverage passed, and that harness revision failed in formal.
-`make formal mutants` then ran in a fresh clone of c2dd905, which keeps the
-aligner harness of release 1.3, and passed in 28 minutes, with every formal
-task and '70 rows: 63 killed, 6 equivalent, 1 survived (0 waived, 1 listed as
-known issues, 0 unwaived), 0 errors'. The harness that now models the runs,
-late starts and silent drops, split into three proof tasks, passed `make
-formal` with an empty HOME in a fresh clone of the commit that adds it, in 15
-minutes. Later commits change only the README and move the testbench's poll
-of CTRL.FLUSH into one task, after which the flush tests passed again in the
-simulator and two of them in Verilator.
+lost and damaged job starts changed twice (`doc/interface.rst`, Jobs and
+framing): beats without a start of their own became runs, and then per-tag
+marks of passed jobs replaced the tags of the last twelve, and the prior queue
+got a bound of sixteen jobs with eviction. Only the aligner's RTL changed with
+them. On the current RTL `.ci/run` ran with an empty HOME in a fresh clone of
+8803c39 (lint, 711 of 711 test runs, elab, coverage, formal and '76 rows: 68
+killed, 7 equivalent, 1 survived (0 waived, 1 listed as known issues, 0
+unwaived), 0 errors' from mutants, in 56 minutes). Later commits change only
+the README and a comment in the m80 miter, and `make synth` of the whole block, `make netlist-test`,
+`make netlist-reset`, `make regress`, `make pnr JOB=lcw_align` and `make
+boundary PNR_PLAN=lcw_align` ran on commit 1367c67, which has the same RTL.
+The other eleven jobs of `make boundary` ran on the RTL of the first framing
+change, and their units have not changed since. The other units' layouts and
+`make ber` and `make accuracy`, which ran on the model alone (the RTL matches
+the model bit for bit on every top-level case), are from the 1.3 RTL. `make
+pnr-block` was not run for 1.3.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -210,7 +207,7 @@ simulator and two of them in Verilator.
 | Admission rate, jobs with and without priors back to back, every mode | 3 cycles per RE | 3.000 | `make test` (`top_apr_jobs`) |
 | Admission rate, jobs of eight, four and two antennas in turn, and 1024-QAM jobs of every antenna count | 3 cycles per RE | 3.000 and 3.000 | `make test` (`top_a8_changes`, `top_a8_q1024`) |
 | Admission rate, a job in groups of one RE whose records are all in the store | 3 cycles per RE while the QR unit writes no record (`doc/interface.rst`, Admission and latency) | 3.000 | `make test` (`top_groups_one`) |
-| Latency, handshake to last LLR beat, every RE and mode, at every antenna count, with and without priors | identical, at most 160 | 137 in all 182 runs that measure it | `make test` |
+| Latency, handshake to last LLR beat, every RE and mode, at every antenna count, with and without priors | identical, at most 160 | 137 in all 208 runs that measure it | `make test` |
 | REs admitted and slots lost per refused LLR beat, one, two and three beats per RE, one refusal pattern | no slot lost beyond the output bandwidth, at most one per refused beat at three beats | 54.5, 30.0 and 23.1 REs, 0, 0 and 0.5 slots, and every RE admitted 3 cycles after the last refusal left at 137 | `make test` (`top_lag_b1`, `top_lag_b2`, `top_lag_b3`) |
 | Output credits when refused beats keep pace with the free beat cycles (TREADY high one cycle in three) | every beat bit-exact with its tags | pass, all 64 credits taken | `make test` (`top_lag_fill`) |
 | Channel-group latency at the ports | at most 200 | 110 at two and four antennas, 112 at eight | `make test` (`top_rate`, `top_a8_rate`, `top_qr_x2`) |
@@ -227,21 +224,21 @@ simulator and two of them in Verilator.
 | Mean absolute LLR error against float, every mix without priors (the 1.0, 1.1 and 1.2 mixes) | 2% of clip | 0.04% to 0.46% on every mix apart from the two below | `make accuracy` |
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers (design review A1) | 2% of clip | 0.83% and 1.26%, 2 of 2 mixes | `make accuracy` |
 | Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45% on every prior mix, and 1.16% on the 12 dB mix of A1 | `make accuracy` |
-| Top-level and unit tests | all pass | 590 of 590 runs pass, no known failures | `make test` |
+| Top-level and unit tests | all pass | 711 of 711 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs and priors on about 40% | 20,000 | 24,615 REs and 13,637 prior beats, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule, prior gates included | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
-| Line and branch coverage of the RTL | 90% | 98.3% and 98.1%, 364 of 364 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.5% and 98.2%, 364 of 364 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
-| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), with a model of each input's runs, late starts and silent drops (groups and fills only for jobs an input started, skipped or ended by a run, replaced groups zero, no error bit beyond the rules, and a run-ended job's fill or zero group within two slots), one- and two-beat REs, twelve contexts | proved | passes, bounded at 18 cycles (`prove`, 894 s), 16 (`prove_frame`, 572 s) and 15 (`prove_errors`, 763 s) against a 1,200 s limit a task | `make formal` |
+| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), with a model of each input's runs, tag marks, late starts and silent drops (groups and fills only for jobs an input started, skipped or ended by a run, replaced groups zero, no error bit beyond the rules, and a run-ended job's fill or zero group within two slots), one- and two-beat REs, twelve contexts, four tags | proved | passes, bounded at 18 cycles (`prove`, 733 s), 16 (`prove_frame`, 492 s) and 15 (`prove_errors`, 542 s) in `.ci/run`, with every task at once, against a 1,200 s limit a task | `make formal` |
 | Mutants (76 one-line faults: 69 drawn, six of them over lines of release 1.3, six over the lines of the first framing change after it and six over the lines of the passed-job marks and prior queue change, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 68 killed, 7 proved equivalent (m04, m05, m21, m43 and m80 by miters of their own, m19 and m25 by the equivalence checker), none waived, m50 open (known issues). m06 lost its line to the runs and follows its fault to the RX receiver's run flag, where `top_r1_qpsk` kills it, and m68 follows the prior queue's tag match to its new AND of queued entries and tag compares | `make mutants` |
-| Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues) | `make boundary` |
+| Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues). `lcw_align` passes on the current RTL (`make boundary PNR_PLAN=lcw_align`), and the other jobs ran on the RTL before the marks, which left their units unchanged | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +15.0 ps (1,805,625 cells, 265,346 um2) | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -370.5 ps, inside units (below) | `make synth` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +33.0 ps (1,807,816 cells, 265,409 um2) | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -308.2 ps, inside units (below) | `make synth` |
 | Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 10 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps (known issues, table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
@@ -252,17 +249,19 @@ budget of 110 cycles at eight antennas by the two extra channel beats.
 
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, or runs from a block
-input into the aligner: the aligner's RX and prior receivers from the stream
-inputs (-370.5 and -238.8 ps in the netlist, +90.0 ps in the `lcw_align`
-layout), a lower stage's lane pipeline (-266.4, +267.9 in
-`lcw_lower:STAGE=2`), the counter-hypothesis unit's redetection lanes
-(-256.3), the QR unit's projection rows and pivot (-252.6 and -183.3), the top
-stage (-210.5, +234.4 in `lcw_top`), the LLR unit's combining path and its
-scaler (-183.3 and -92.6, +129.4 in `lcw_llr`) and the rotation unit's banks
-(-75.2, +265.5 in `lcw_rot`). The figures come from the last `make synth`, on
-commit 91accba, and the units other than the aligner move by up to 90 ps
-between synthesis runs of the same RTL. The `lcw_chyp` and `lcw_qr` layouts miss setup at WC on
-other paths (known issues). No path crosses from one unit into another.
+input into the aligner: the counter-hypothesis unit's redetection lanes
+(-308.2 and -255.1 ps in the netlist), a lower stage's lane pipeline (-260.0,
++267.9 in `lcw_lower:STAGE=2`), the aligner's prior and RX receivers from the
+stream inputs (-259.1 and -150.4, +100.1 in the `lcw_align` layout), the QR
+unit's projection rows and pivot (-225.1 and -202.6), the LLR unit's combining
+path and its scaler (-197.4 and -129.7, +129.4 in `lcw_llr`), the top stage
+(-146.5, +234.4 in `lcw_top`) and the rotation unit's banks (-99.8, +265.5 in
+`lcw_rot`). The `lcw_chyp` and `lcw_qr` layouts miss setup at WC on other paths
+(known issues). No path crosses from one unit into another. The figures come
+from `make synth` on commit 1367c67. Paths of units whose RTL did not change
+moved by up to 90 ps against the synthesis before the marks, and the aligner's
+RX path by 220 ps between two runs on nearly the same RTL, so one run's
+netlist figures are only a guide.
 
 ### Area per unit
 
@@ -282,11 +281,11 @@ packer).
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 17,531 | 13,268 | +32.1% |
 | `lcw_top` | 89,114 | 60,453 | 12,988 | 8,921 | +45.6% |
 | `lcw_rot` | 94,712 | 77,840 | 13,963 | 11,625 | +20.1% |
-| `lcw_align` | 28,030 | 12,585 | 4,076 | 1,858 | +119.4% |
+| `lcw_align` | 27,981 | 12,585 | 4,072 | 1,858 | +119.2% |
 | `lcw_pack` | 14,115 | 14,050 | 3,216 | 3,207 | +0.3% |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 2,942 | 2,202 | +33.6% |
 | `lcw_regs` | 3,702 | 3,664 | 504 | 498 | +1.2% |
-| Sum of the units | | | 266,802 | 206,506 | +29.2% |
+| Sum of the units | | | 266,798 | 206,506 | +29.2% |
 
 The lower stages and the counter-hypothesis unit grew by a third. Each lane
 now carries the penalty of its sliced values, and each flip lane scores a
@@ -297,7 +296,7 @@ sideband, and the rotation unit by 20% for the conversion multipliers. The
 aligner grew by 68% in 1.3 for its nine-beat prior buffer, and by 15% more
 (3,128 to 3,600 um2, `make pnr JOB=lcw_align` on the first framing change) for
 the run counts, the passed tags and the prior queue's copies of each job's
-framing, and by 13% more (4,076 um2) for the marks of every tag on each input
+framing, and by 13% more (4,072 um2) for the marks of every tag on each input
 (256 on the RX and channel inputs, 512 on the prior input) and the prior
 queue's ended bits and LLR counts. The LLR unit grew by 44% for
 the extrinsic stage of its search path, the penalty tables of its combining
@@ -351,7 +350,7 @@ constant changed after its layout and was not laid out again. The
 counter-hypothesis unit's prior line was changed after its layout missed setup,
 and its second layout stopped when the disk filled. The aligner was laid out
 again on the framing changes after 1.3, last with `make pnr JOB=lcw_align` on
-commit 91accba, and its row gives that run. The 1.2 columns give each job's
+commit 1367c67, and its row gives that run. The 1.2 columns give each job's
 cells and setup slack at WC in the release 1.2 sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
@@ -364,7 +363,7 @@ cells and setup slack at WC in the release 1.2 sign-off runs.
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
 | `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 438 | 3,816 | 251.2 |
 | `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 535 | 3,637 | 264.6 |
-| `lcw_align` | 28,030 | 12,585 | 90.0 | 48.3 | 313.0 | 20.4 | 0 | pass | 151 | 1,344 | 174.8 |
+| `lcw_align` | 27,981 | 12,585 | 100.1 | 45.7 | 319.4 | 16.3 | 0 | pass | 89 | 1,389 | 174.8 |
 | `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 102 | 881 | 104.7 |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 69 | 603 | 463.1 |
 | `lcw_regs` | 3,702 | 3,664 | 297.3 | 65.3 | 403.8 | 22.6 | 0 | pass | 59 | 398 | 285.6 |
@@ -472,10 +471,10 @@ is laid out only by `make pnr-block` (see the known issues).
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
   timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
-- Its worst paths in the whole-block synthesis's own timing (`make synth`) run
-  from the RX and prior stream inputs into the aligner (-370.5 and -238.8 ps),
-  where the RX decision now reads the tag marks. The aligner's layout meets
-  setup by 90.0 ps.
+- The whole-block synthesis's own timing (`make synth`) has paths from the
+  prior and RX stream inputs into the aligner at -259.1 and -150.4 ps, where
+  the decisions now read the tag marks. The aligner's layout meets setup by
+  100.1 ps.
 - `make pnr-block` was not run for 1.1, 1.2, the twelve contexts or 1.3. Its one try on release 1.0
   (942,612 cells) finished synthesis, floorplan and placement, then the kernel
   killed the layout in clock tree synthesis for lack of memory at 9,360 MB,
@@ -613,10 +612,19 @@ is laid out only by `make pnr-block` (see the known issues).
   RE always ends its job.
 - The aligner proof checks the framing rules of runs, late starts and silent
   drops only at its bounded depths (15 to 18 cycles from reset), which reach a
-  run that ends a job and a late start, with six passed tags per input in
-  place of the rules' twelve (no input passes more jobs within the depth).
-  Longer sequences are checked by the same properties in the simulation
-  harness and by the top-level tests. Where the rules leave an outcome to the
+  run that ends a job and a late start, and its model keeps a set of six
+  marked tags per input in place of a mark for each of the 256 tags (no input
+  marks more within the depth). The proof's sources send only four tags, so the
+  marks of the other tags are proved only at reset. The proof never checks the
+  tag that a start error reports (ERR_JOB), so a late start and a run that ends
+  no job look alike to it, and it still passed on a channel receiver that never
+  clears its marks. The prior queue's bound of sixteen jobs, its evictions and
+  quiet marks are outside the proof and its simulation harness, whose contexts
+  retire only after every input has passed their jobs, and only the top-level
+  tests check them. The simulation harness on seed 8, which `make formal` does
+  not run, ends with too little prior traffic (660 groups against its floor of
+  1,000). Longer sequences are checked by the same properties in the
+  simulation harness and by the top-level tests. Where the rules leave an outcome to the
   receivers' timing (a beat presented in a commit's cycle, a beat behind owed
   zero groups), the harness stops modelling that input until the next flush.
 - The aligner proof assumes that a context is not reused while the channel
