@@ -177,7 +177,6 @@ module lcw_align_apr
   logic                                         push_zero;
   logic                                         push_err;
   logic                                         drop;
-  logic         [     JOB_W-1:0]                head_age;
 
   assign commit      = i_job_alloc && ctx_desc(i_ctx, i_alloc_ctx).apr;
   assign head        = head_r[RING_W-1:0];
@@ -531,8 +530,7 @@ module lcw_align_apr
   // Buffer entries in order. The entry at the write index is assembled in place and counts
   // only once its group is complete, so a flush, a reset or a discard drops a partial group
   // whole.
-  assign head_age = i_rx_job - meta_r[rd_r].job;
-  assign drop     = (count_r != '0) && !i_grp_pop && (head_age != '0) && (head_age <= JOB_AGE_MAX);
+  assign drop = (count_r != '0) && !i_grp_pop && rx_done(i_rx_job, meta_r[rd_r].job);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

@@ -157,7 +157,7 @@ module lcw_align_rx
   logic                                                pass_nxt;
   logic                                                pass_mark_pend_r;
   logic                                                pass_mark_nxt;
-  logic                                                mark_clear;
+  logic                                                late_clear;
   logic                                                marks_clear;
   logic                                                tag_marked;
   logic                                                start_flag;
@@ -272,7 +272,7 @@ module lcw_align_rx
   // execution of a slot decided while idle, and a late start clears its mark at
   // its own execution, so the two never meet. A job started in order, with no
   // skip for its start, clears every mark instead of writing its own.
-  assign mark_clear = exec && late_pend_r;
+  assign late_clear = exec && late_pend_r;
   assign marks_clear = exec && pass_pend_r && !pass_mark_pend_r;
 
   lcw_align_tags #(
@@ -284,7 +284,7 @@ module lcw_align_rx
       .i_wr_a    (exec && pass_pend_r && pass_mark_pend_r),
       .i_wr_a_tag(pend_r.tag),
       .i_wr_a_val(1'b1),
-      .i_wr_b    (mark_clear),
+      .i_wr_b    (late_clear),
       .i_wr_b_tag(beat_tag_pend_r),
       .i_wr_b_val(1'b0),
       .i_rd_tag  (beat_user[RX_USER_TAG+:TAG_W]),
@@ -669,7 +669,7 @@ module lcw_align_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exec && late_pend_r |-> o_err_tag == beat_user[RX_USER_TAG+:TAG_W]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      mark_clear |-> !(exec && pass_pend_r) && !marks_clear);
+      late_clear |-> !(exec && pass_pend_r) && !marks_clear);
 
   // Only a slot decided while idle passes a job
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
