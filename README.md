@@ -181,13 +181,18 @@ lost and damaged job starts changed twice (`doc/interface.rst`, Jobs and
 framing): beats without a start of their own became runs, and then per-tag
 marks of passed jobs replaced the tags of the last twelve, and the prior queue
 got a bound of sixteen jobs with eviction. Only the aligner's RTL changed with
-them. On the current RTL `.ci/run` ran with an empty HOME in a fresh clone of
-8803c39 (lint, 711 of 711 test runs, elab, coverage, formal and '76 rows: 68
-killed, 7 equivalent, 1 survived (0 waived, 1 listed as known issues, 0
-unwaived), 0 errors' from mutants, in 56 minutes). Later commits change only
-the README and a comment in the m80 miter, and `make synth` of the whole block, `make netlist-test`,
-`make netlist-reset`, `make regress`, `make pnr JOB=lcw_align` and `make
-boundary PNR_PLAN=lcw_align` ran on commit 1367c67, which has the same RTL.
+them. `.ci/run` ran with an empty HOME in a fresh clone of 8803c39 (lint, 711
+of 711 test runs, elab, coverage, formal and '76 rows: 68 killed, 7
+equivalent, 1 survived (0 waived, 1 listed as known issues, 0 unwaived), 0
+errors' from mutants, in 56 minutes), and `make synth` of the whole block,
+`make netlist-test`, `make netlist-reset` and `make regress` ran on commit
+1367c67, which has the same RTL. A later commit (6bc4e49) only lets the prior
+receiver's buffer call the age test that its queue uses and renames a signal
+of the RX receiver, with the logic unchanged. On it `make test` passed 711 of
+711 runs, `make mutants UNITS=align` gave '30 rows: 27 killed, 3 equivalent, 0
+survived', the formal simulation harness passed on its three seeds, and `make
+pnr JOB=lcw_align` and `make boundary PNR_PLAN=lcw_align` ran, with the same
+cells and slacks as on 1367c67.
 The other eleven jobs of `make boundary` ran on the RTL of the first framing
 change, and their units have not changed since. The other units' layouts and
 `make ber` and `make accuracy`, which ran on the model alone (the RTL matches
@@ -350,7 +355,7 @@ constant changed after its layout and was not laid out again. The
 counter-hypothesis unit's prior line was changed after its layout missed setup,
 and its second layout stopped when the disk filled. The aligner was laid out
 again on the framing changes after 1.3, last with `make pnr JOB=lcw_align` on
-commit 1367c67, and its row gives that run. The 1.2 columns give each job's
+commit 6bc4e49, and its row gives that run. The 1.2 columns give each job's
 cells and setup slack at WC in the release 1.2 sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
@@ -363,7 +368,7 @@ cells and setup slack at WC in the release 1.2 sign-off runs.
 | `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
 | `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 438 | 3,816 | 251.2 |
 | `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 535 | 3,637 | 264.6 |
-| `lcw_align` | 27,981 | 12,585 | 100.1 | 45.7 | 319.4 | 16.3 | 0 | pass | 89 | 1,389 | 174.8 |
+| `lcw_align` | 27,981 | 12,585 | 100.1 | 45.7 | 319.4 | 16.3 | 0 | pass | 211 | 1,362 | 174.8 |
 | `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 102 | 881 | 104.7 |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 69 | 603 | 463.1 |
 | `lcw_regs` | 3,702 | 3,664 | 297.3 | 65.3 | 403.8 | 22.6 | 0 | pass | 59 | 398 | 285.6 |
