@@ -41,7 +41,8 @@ module lcw_qr
   logic          [           GAP_W-1:0]                gap_nxt;
   logic          [       REC_PTR_W-1:0]                taken_r;
   logic          [       REC_PTR_W-1:0]                taken_nxt;
-  logic          [       REC_PTR_W-1:0]                occupancy_nxt;
+  logic          [       REC_PTR_W-1:0]                occupancy;
+  logic                                                admit;
 
   // Group state at entry
   // Only the ordering fields and the LLR scale of the descriptor are read here
@@ -86,19 +87,24 @@ module lcw_qr
   logic                                                read_valid_r;
   logic          [          WORD_W-1:0]                read_data_r;
 
-  // Admission: one group every QR_II cycles while a record is free
+  // Admission: one group every QR_II cycles while a record is free. The
+  // counters see a take in a flush cycle too, because the flush clears them.
+  // A take restarts the gap, so the ready falls after it whatever the count.
+  // Reading the take straight into the ready keeps the stream inputs and their
+  // hold buffers off the count's adder.
   always_comb begin
-    grp_take  = i_grp_valid && ready_r && !i_flush;
-    taken_nxt = taken_r + REC_PTR_W'(grp_take);
-    if (grp_take) begin
+    admit     = i_grp_valid && ready_r;
+    grp_take  = admit && !i_flush;
+    taken_nxt = taken_r + REC_PTR_W'(admit);
+    if (admit) begin
       gap_nxt = GAP_W'(QR_II - 1);
     end else if (gap_r != '0) begin
       gap_nxt = gap_r - 1'b1;
     end else begin
       gap_nxt = '0;
     end
-    occupancy_nxt = taken_nxt - i_rec_rd;
-    ready_nxt = gap_nxt == '0 && occupancy_nxt < REC_PTR_W'(REC_N);
+    occupancy = taken_r - i_rec_rd;
+    ready_nxt = !admit && gap_r <= GAP_W'(1) && occupancy < REC_PTR_W'(REC_N);
   end
 
   // The flush clears the ready through the reset branch alone, which keeps the
