@@ -231,9 +231,10 @@ PNR_JOBS := $(or $(JOB),$(PNR_PLAN))
 # Jobs laid out at once, each on JOBS cores
 PNR_PARALLEL ?= 1
 
+# Remove the jobs' old folders first, because a job that fails to start would leave them behind.
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@rm -f $(PNR_DIR)/plan.txt
+	@rm -rf $(PNR_DIR)/plan.txt $(foreach job,$(PNR_JOBS),$(PNR_DIR)/$(call build_name,$(job)))
 	@$(foreach job,$(PNR_JOBS),echo "job $(job) $(call build_name,$(job))" >> $(PNR_DIR)/plan.txt;)
 	@start=$$(date +%s); \
 	  printf '%s\n' $(PNR_JOBS) | \
@@ -245,6 +246,7 @@ pnr:
 # reports its time, its peak memory and the last layout stage it finished.
 pnr-block:
 	@mkdir -p $(PNR_DIR)
+	@rm -rf $(PNR_DIR)/$(call build_name,$(PNR_BLOCK))
 	@$(MAKE) --no-print-directory pnr-job PNR_JOB=$(PNR_BLOCK) || true
 	@$(PYTHON) syn/pnr_report.py --job $(PNR_BLOCK) $(PNR_DIR)
 

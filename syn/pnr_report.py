@@ -7,6 +7,12 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CLOCK = ("i_clk", 2500.0)
+# Counts in lcw_signoff.txt, each required
+COUNTS = ("nets", "unrouted", "drc", "drc_final", "wiring", "clock_ports", "clock_ports_missing",
+          "no_input_delay", "no_output_delay", "unconstrained_endpoints", "no_clock", "loops")
+# Larger slacks than this are the timer's stand-in for no timed path, in ps
+SLACK_LIMIT = 1e6
 COLUMNS = ("job", "cells", "setup_wc", "hold_wc", "setup_bc", "hold_bc", "unrouted", "drc",
            "equiv", "stage", "seconds", "peak_mb", "result")
 
@@ -80,18 +86,29 @@ def last_stage(logs):
 
 
 def read_signoff(path):
-    figures = {}
+    """Figures of lcw_signoff.txt. A slack of none means no timed path, and the clocks are a list
+    of (name, period)."""
+    figures = {"clocks": []}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
-        if len(words) == 2 and words[0] in ("nets", "unrouted", "drc") and words[1].isdigit():
-            figures[words[0]] = int(words[1])
+        if len(words) == 2 and words[0] in COUNTS and words[1].isdigit():
+            key, value = words[0], int(words[1])
         elif (len(words) == 3 and words[0] in ("setup", "hold") and words[1] in CORNERS
-              and re.fullmatch(r"-?\d+(\.\d+)?", words[2])):
-            figures[f"{words[0]}_{words[1].lower()}"] = float(words[2])
+              and (words[2] == "none" or re.fullmatch(r"-?\d+(\.\d+)?", words[2]))):
+            key = f"{words[0]}_{words[1].lower()}"
+            value = None if words[2] == "none" else float(words[2])
+        elif len(words) == 3 and words[0] == "clock" and re.fullmatch(r"\d+(\.\d+)?", words[2]):
+            figures["clocks"].append((words[1], float(words[2])))
+            continue
+        elif words == ["clock", "none"]:
+            continue
         elif len(words) == 2 and words[0] == "result" and words[1] in ("pass", "fail"):
-            figures["result"] = words[1]
+            key, value = "result", words[1]
         else:
             raise ValueError(f"{path}:{number}: unparsed line '{line}'")
+        if key in figures:
+            raise ValueError(f"{path}:{number}: second {key} line")
+        figures[key] = value
     return figures
 
 
@@ -115,6 +132,8 @@ def check_job(run, job, folder):
         status = read_status(status_path)
     except ValueError as error:
         return row, faults + [str(error)]
+    if status.get("job") != job:
+        return row, faults + [f"status file of job {status.get('job', '-')}"]
     row["cells"] = status.get("cells", "-")
     if status.get("synthesis") != "pass":
         return row, faults + ["synthesis failed"]
@@ -141,10 +160,13 @@ def check_job(run, job, folder):
         if key not in signoff:
             faults.append(f"no {key} figure")
             continue
+        if signoff[key] is None or abs(signoff[key]) >= SLACK_LIMIT:
+            faults.append(f"no timed path for {key}")
+            continue
         row[key] = f"{signoff[key]:.1f}"
         if signoff[key] < 0:
             faults.append(f"negative {key} slack")
-    for key in ("nets", "unrouted", "drc", "result"):
+    for key in COUNTS + ("result",):
         if key not in signoff:
             faults.append(f"no {key} line")
     row["unrouted"] = signoff.get("unrouted", "-")
@@ -155,6 +177,24 @@ def check_job(run, job, folder):
         faults.append("unrouted nets")
     if signoff.get("drc", 0) != 0:
         faults.append("router DRC violations")
+    if signoff.get("drc_final", 0) != 0:
+        faults.append("DRC violations in the final layout")
+    if signoff.get("wiring", 0) != 0:
+        faults.append("opens or other wiring faults")
+    if signoff["clocks"] != [CLOCK]:
+        found = ", ".join(f"{name} {period:g} ps" for name, period in signoff["clocks"]) or "none"
+        faults.append(f"clocks are {found}, not {CLOCK[0]} at {CLOCK[1]:g} ps")
+    if signoff.get("clock_ports", 0) == 0:
+        faults.append("no port carries the clock")
+    if signoff.get("clock_ports_missing", 0) != 0:
+        faults.append("clock ports without the clock")
+    for key, fault in (("no_input_delay", "inputs without a min or max delay"),
+                       ("no_output_delay", "outputs without a min or max delay"),
+                       ("unconstrained_endpoints", "unconstrained endpoints"),
+                       ("no_clock", "registers without a clock"),
+                       ("loops", "combinational loops")):
+        if signoff.get(key, 0) != 0:
+            faults.append(f"{signoff[key]} {fault}")
     if signoff.get("result") != "pass" and not faults:
         faults.append("layout checks failed")
     return row, faults
