@@ -33,8 +33,10 @@ def read_plan(path):
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if len(words) == 3 and words[0] == "job":
+            if any(words[1] == job or words[2] == folder for job, folder in jobs):
+                raise ValueError(f"{path}:{number}: second line for job {words[1]} or folder {words[2]}")
             jobs.append((words[1], words[2]))
-        elif len(words) == 2 and words[0] == "total_seconds" and words[1].isdigit():
+        elif len(words) == 2 and words[0] == "total_seconds" and words[1].isdigit() and total is None:
             total = int(words[1])
         else:
             raise ValueError(f"{path}:{number}: unparsed line '{line}'")
@@ -55,6 +57,8 @@ def read_status(path):
         words = line.split()
         if len(words) != 2 or words[0] not in patterns or not re.fullmatch(patterns[words[0]], words[1]):
             raise ValueError(f"{path}:{number}: unparsed line '{line}'")
+        if words[0] in status:
+            raise ValueError(f"{path}:{number}: second {words[0]} line")
         status[words[0]] = words[1]
     return status
 
@@ -101,7 +105,7 @@ def read_signoff(path):
             figures["clocks"].append((words[1], float(words[2])))
             continue
         elif words == ["clock", "none"]:
-            continue
+            key, value = "clock_none", True
         elif len(words) == 2 and words[0] == "result" and words[1] in ("pass", "fail"):
             key, value = "result", words[1]
         else:
@@ -109,6 +113,8 @@ def read_signoff(path):
         if key in figures:
             raise ValueError(f"{path}:{number}: second {key} line")
         figures[key] = value
+    if "clock_none" in figures and figures["clocks"]:
+        raise ValueError(f"{path}: clock none beside a clock line")
     return figures
 
 
@@ -123,7 +129,8 @@ def check_job(run, job, folder):
     status_path = base / "status.txt"
     if not status_path.is_file():
         return row, ["no status file, the job did not run"]
-    row["stage"] = last_stage(base / "flow" / "logs" / "asap7" / module / "base")
+    logs = base / "flow" / "logs" / "asap7" / module / "base"
+    row["stage"] = last_stage(logs)
     try:
         row["seconds"], row["peak_mb"] = read_time(base / "time.txt")
     except (OSError, ValueError) as error:
@@ -141,6 +148,9 @@ def check_job(run, job, folder):
         return row, faults + [f"layout stopped at the time-out of {status.get('timeout', '?')} s"]
     if status.get("layout") != "pass":
         return row, faults + ["layout failed"]
+
+    if not (logs / "6_report.log").is_file() or any(logs.glob("[0-9]_*.tmp.log")):
+        faults.append(f"the flow's logs end at {row['stage']}, not at its final report")
 
     row["equiv"] = status.get("equivalence", "-")
     if row["equiv"] != "pass":
@@ -188,8 +198,8 @@ def check_job(run, job, folder):
         faults.append("no port carries the clock")
     if signoff.get("clock_ports_missing", 0) != 0:
         faults.append("clock ports without the clock")
-    for key, fault in (("no_input_delay", "inputs without a min or max delay"),
-                       ("no_output_delay", "outputs without a min or max delay"),
+    for key, fault in (("no_input_delay", "inputs without an input delay"),
+                       ("no_output_delay", "outputs without an output delay"),
                        ("unconstrained_endpoints", "unconstrained endpoints"),
                        ("no_clock", "registers without a clock"),
                        ("loops", "combinational loops")):
