@@ -106,8 +106,8 @@ def read_signoff(path):
             continue
         elif words == ["clock", "none"]:
             key, value = "clock_none", True
-        elif len(words) == 2 and words[0] == "result" and words[1] in ("pass", "fail"):
-            key, value = "result", words[1]
+        elif len(words) == 2 and words[0] in ("placement", "result") and words[1] in ("pass", "fail"):
+            key, value = words[0], words[1]
         else:
             raise ValueError(f"{path}:{number}: unparsed line '{line}'")
         if key in figures:
@@ -176,7 +176,7 @@ def check_job(run, job, folder):
         row[key] = f"{signoff[key]:.1f}"
         if signoff[key] < 0:
             faults.append(f"negative {key} slack")
-    for key in COUNTS + ("result",):
+    for key in COUNTS + ("placement", "result"):
         if key not in signoff:
             faults.append(f"no {key} line")
     row["unrouted"] = signoff.get("unrouted", "-")
@@ -191,6 +191,8 @@ def check_job(run, job, folder):
         faults.append("DRC violations in the final layout")
     if signoff.get("wiring", 0) != 0:
         faults.append("opens or other wiring faults")
+    if signoff.get("placement", "pass") != "pass":
+        faults.append("overlapping or misplaced cells")
     if signoff["clocks"] != [CLOCK]:
         found = ", ".join(f"{name} {period:g} ps" for name, period in signoff["clocks"]) or "none"
         faults.append(f"clocks are {found}, not {CLOCK[0]} at {CLOCK[1]:g} ps")

@@ -83,6 +83,14 @@ if {![string is integer -strict $wiring] || $wiring != 0} {
   set pass 0
 }
 
+# Overlapping cells and cells off their rows or sites
+if {[catch {check_placement} message]} {
+  lappend lines "placement fail"
+  set pass 0
+} else {
+  lappend lines "placement pass"
+}
+
 # Clock and period
 set clocks [all_clocks]
 if {[llength $clocks] == 0} {
@@ -117,7 +125,7 @@ if {$clock_ports == 0 || $clock_ports_missing != 0} {
   set pass 0
 }
 
-# Constraint gaps: ports without a min or max delay, untimed endpoints, unclocked registers
+# Constraint gaps: ports without an input or output delay, untimed endpoints, unclocked registers
 # and loops. A warning counts the listed objects, and a warning with none listed is unparsed.
 set listing $::env(REPORTS_DIR)/lcw_check_setup.txt
 foreach {key option} {
