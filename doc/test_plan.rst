@@ -99,15 +99,21 @@ flush_commit   The first job's commit and channel beats and ``flush_rx`` RX
                beats, the output drained, flush, then the later commits, and
                once they are copied the rest of both streams. After the flush
                only the later jobs' groups are expected
+flush_at       The FLUSH write taken ``+lcw_flush_at`` cycles after the TLAST
+               handshake of the first job's channel group 24
+               (``+lcw_flush_group``), once in each of ``+lcw_flush_count``
+               passes with the offset one cycle later each time, then the whole
+               case again
 =============  ==================================================================
 
 The flush_output, flush_gap, flush_channel and flush_half scenarios read
 ERR_STATUS before the FLUSH write and again once the beats that follow the flush
 have been dropped, and the two reads must agree, because an input drops beats
-silently after a flush. The other three flush scenarios leave this out, since
-flush_edge times the write to the cycle, the first pass of flush_random may
-still raise errors of its own and flush_commit clears nothing, so its final
-ERR_STATUS is the case's own.
+silently after a flush. The flush_edge, flush_random and flush_commit scenarios
+leave this out, since flush_edge times the write to the cycle, the first pass of
+flush_random may still raise errors of its own and flush_commit clears nothing,
+so its final ERR_STATUS is the case's own. The flush_at scenario takes only
+cases without errors, and ERR_STATUS must read 0 after each of its flushes.
 
 Every run checks the following.
 
@@ -663,6 +669,13 @@ the zero_a8 and zero_lag cases from ``dv/top/zero_cases.py``.
        every RE must leave at ``LAT``. The channel-group latency is that of the
        first group, the only one that no earlier RE's admission hides, and
        must be at most 200 cycles
+   * - flush_at_x2, flush_at_x8
+     - The qr_x2 and qr_x8 jobs under flush_at with offsets 1 to 20. The
+       channel port takes a group every 18 cycles there, so the flush's first
+       cycle meets every cycle of the QR unit's period, the cycle in which it
+       takes a group included. Each pass checks its LLR beats up to the flush
+       bit-exact and at ``LAT``, and the channel groups from the seventh to
+       the 24th at one every 18 cycles or faster. The last pass runs the whole job
    * - a8_jobs, a8_jobs_random
      - Twelve back-to-back eight-antenna jobs of 12 REs in every mode, held to
        3.000 cycles per RE with latency checked (D6), and the same case at 70%

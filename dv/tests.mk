@@ -175,6 +175,11 @@ $(call add_test,top_zero_a8_reset_half,tb_top,dv/top/tb_top.f,1 2,+lcw_case=zero
 $(call add_test,top_qr_x2,tb_top,dv/top/tb_top.f,1 2,+lcw_case=qr_x2)
 $(call add_test,top_qr_x4,tb_top,dv/top/tb_top.f,1 2,+lcw_case=qr_x4)
 $(call add_test,top_qr_x8,tb_top,dv/top/tb_top.f,1 2,+lcw_case=qr_x8)
+# Flush swept across a channel group: the FLUSH write taken 1 to 20 cycles after the TLAST of
+# group 24 at the QR rate, one pass per offset, so that the flush meets every cycle of the QR
+# unit's 18, at two and eight antennas
+$(call add_test,top_flush_at_x2,tb_top,dv/top/tb_top.f,1,+lcw_case=qr_x2 +lcw_scenario=flush_at +lcw_flush_at=1 +lcw_flush_count=20)
+$(call add_test,top_flush_at_x8,tb_top,dv/top/tb_top.f,1,+lcw_case=qr_x8 +lcw_scenario=flush_at +lcw_flush_at=1 +lcw_flush_count=20)
 # Job changes between two, four and eight antennas with the test enable high beside a block
 # with it low, both against the model
 $(call add_test,top_test_en_a8_changes,tb_top,dv/top/tb_top_twin.f,1,+lcw_case=a8_changes +lcw_test_en=1)

@@ -33,6 +33,12 @@ module tb_top;
   // long enough for a full output buffer of REs to be admitted behind it
   localparam int HOLD_AFTER_GROUPS = 8;
   localparam int HOLD_CYCLES = 400;
+  // The flush_at scenario counts its offsets from the TLAST of this channel group of the first
+  // job, late enough for the steady QR rate and for the first REs' groups to leave before the
+  // flush, and drains for fewer cycles than the other flush scenarios, since it flushes often
+  localparam int FLUSH_AT_GROUP = 24;
+  localparam int FLUSH_AT_DRAIN = 64;
+  localparam int QR_CYCLES = 18;
 
   // Clock, reset, test enable and cycle count
   logic clk;
@@ -546,6 +552,10 @@ module tb_top;
   // Tags whose starts wait for the descriptor to leave the shadow (meta gate_shadow)
   int shadow_tags[$];
   bit shadow_apr[$];
+
+  // QR unit's takes, recorded for the flush_at scenario
+  bit qr_watch;
+  int qr_takes[$];
 
   function automatic void fail(string message);
     errors++;
@@ -1091,7 +1101,6 @@ module tb_top;
                                  bit silent = 0, logic [31:0] errors_before = '0,
                                  int apr_rest = -1);
     logic [1:0] resp;
-    logic [31:0] ctrl;
     int id;
     @(negedge clk);
     u_sink.hold = 1;
@@ -1109,6 +1118,18 @@ module tb_top;
         fail($sformatf("FLUSH write taken in cycle %0d, not %0d", write_cycle, flush_write));
     end
     if (resp !== OKAY) fail($sformatf("flush write got BRESP %0d", resp));
+    flush_settle(ch_rest, rx_rest, silent, errors_before, apr_rest, DRAIN_CYCLES);
+
+    $display("good pass after the flush from cycle %0d", cycle);
+    u_score.restart();
+    run_case();
+  endtask
+
+  // After the FLUSH write: the beat on the bus leaves, the open packet is closed and the input
+  // beats the flush cut are dropped, drain cycles later the status is cleared
+  task automatic flush_settle(int ch_rest, int rx_rest, bit silent, logic [31:0] errors_before,
+                              int apr_rest, int drain);
+    logic [31:0] ctrl;
 
     // The block may present a beat up to the flush's first cycle, after the hold began, and
     // such a beat stays. The flush presents nothing new, so the bus now shows what may leave.
@@ -1138,7 +1159,7 @@ module tb_top;
     while (u_rx.pending() > 0 || u_ch.taken < ch_rest || (u_apr.pending() > 0 && apr_rest < 0) ||
            (apr_rest >= 0 && u_apr.taken < apr_rest))
       @(posedge clk);
-    wait_cycles(DRAIN_CYCLES);
+    wait_cycles(drain);
     u_score.flush_end();
     @(negedge clk);
     u_ch.clear();
@@ -1155,10 +1176,6 @@ module tb_top;
              ));
     end
     clear_status();
-
-    $display("good pass after the flush from cycle %0d", cycle);
-    u_score.restart();
-    run_case();
   endtask
 
   // Beats of the first job of a stream, up to the next job start
@@ -1472,6 +1489,115 @@ module tb_top;
     end
   endtask
 
+  // Flush timed against the channel stream: the FLUSH write is taken flush_at cycles after the
+  // TLAST handshake of the first job's channel group flush_group, counted from 1, then again
+  // at each later offset up to flush_count offsets, each in a pass of its own that runs up to
+  // its flush and is checked up to there. A last pass runs the whole case.
+  task automatic scenario_flush_at();
+    int first_offset;
+    int offsets;
+    int group;
+    real interval;
+    real interval_max;
+    bit phases[int];
+    int phase;
+    if (!$value$plusargs("lcw_flush_at=%d", first_offset)) first_offset = 0;
+    if (!$value$plusargs("lcw_flush_count=%d", offsets)) offsets = 1;
+    if (!$value$plusargs("lcw_flush_group=%d", group)) group = FLUSH_AT_GROUP;
+    if (first_offset < 1 || offsets < 1 || group < 8) begin
+      fail("flush_at needs offsets from 1 on, a count of 1 or more and a group from 8 on");
+      finish();
+    end
+    if (meta.err_status != 0) fail("flush_at needs a case without input errors");
+    interval_max = 0.0;
+    qr_watch = 1;
+    for (int offset = first_offset; offset < first_offset + offsets; offset++) begin
+      flush_at_group(group, offset, interval, phase);
+      if (interval > interval_max) interval_max = interval;
+      if (phase >= 0) phases[phase%QR_CYCLES] = 1;
+      u_score.restart();
+    end
+    qr_watch = 0;
+    $display("MEASURE flush_at_offsets=%0d..%0d", first_offset, first_offset + offsets - 1);
+    $display("MEASURE flush_at_qr_steady_max=%0.3f", interval_max);
+`ifndef LCW_NETLIST
+    $display("MEASURE flush_at_qr_phases=%0d", phases.num());
+`endif
+    $display("good pass after the last flush from cycle %0d", cycle);
+    run_case();
+  endtask
+
+  function automatic string relative_cycle(int at, int write);
+    return at < write ? $sformatf("W-%0d", write - at) : $sformatf("W+%0d", at - write);
+  endfunction
+
+  // One pass up to the TLAST handshake of the given channel group in cycle H, the FLUSH write
+  // taken in H + offset, and the channel groups' steady interval in the pass before it. Phase
+  // is the flush's first cycle less the QR unit's last take up to it, or -1 when not seen.
+  task automatic flush_at_group(int group, int offset, output real interval, output int phase);
+    int taken;
+    int reference;
+    int target;
+    int id;
+    int first;
+    string takes;
+    logic [1:0] resp;
+    start_first_job();
+    qr_takes.delete();
+    taken = 0;
+    while (taken < group) begin
+      @(posedge clk);
+      if (ch_tvalid && ch_tready && ch_tlast) taken++;
+    end
+
+    // Queued right after the edge that ends the cycle before the write's, as in flush_and_rerun
+    reference = cycle;
+    target = reference + offset;
+    if (host_busy) fail("register actions still running at the reference channel group");
+    u_sink.hold = 1;
+    while (cycle < target - 1) @(posedge clk);
+    id = u_host.write_nb(ADDR_CTRL, 32'h1, '1, 0, 0);
+
+    // The sources drop whatever they have not presented by the flush's first cycle
+    while (cycle < target + 1) @(negedge clk);
+    u_rx.keep_presented();
+    u_ch.keep_presented();
+    u_apr.keep_presented();
+    u_host.wait_write(id, resp);
+    if (write_cycle != target)
+      fail($sformatf("FLUSH write taken in cycle %0d, not %0d", write_cycle, target));
+    if (resp !== OKAY) fail($sformatf("flush write got BRESP %0d", resp));
+    if (u_score.beats_seen == 0)
+      fail($sformatf("no LLR beat left before the flush at offset %0d", offset));
+
+    // The pass's groups from the first quarter on, as the QR rate measurement takes them
+    first = group / 4;
+    interval = real'(u_score.ch_groups[group-1] - u_score.ch_groups[first]) /
+        real'(group - 1 - first);
+    if (interval > real'(QR_CYCLES))
+      fail($sformatf(
+           "channel groups every %0.3f cycles before the flush at offset %0d, target %0d",
+           interval,
+           offset,
+           QR_CYCLES
+           ));
+
+    // The QR unit's takes are internal, so they are only printed, to show which offset meets one
+    takes = "";
+    phase = -1;
+    foreach (qr_takes[i]) begin
+      if (qr_takes[i] <= target + 1) phase = target + 1 - qr_takes[i];
+      if (qr_takes[i] >= target - QR_CYCLES && qr_takes[i] <= target + 9)
+        takes = {takes, " ", relative_cycle(qr_takes[i], target)};
+    end
+    $display("flush_at %0d: group %0d TLAST in cycle %0d, FLUSH write W in %0d, channel %s,",
+             offset, group, reference, target,
+             u_score.ch_beat > 0 ? "inside a packet" : "between packets");
+    $display("  steady %0.3f cycles per group, QR takes at%s, last take %0d before the flush",
+             interval, takes.len() > 0 ? takes : " none seen", phase);
+    flush_settle(u_ch.limit, -1, 1, 32'h0, -1, FLUSH_AT_DRAIN);
+  endtask
+
   initial begin
     int test_en_value;
     rst_n   = 1'b0;
@@ -1518,6 +1644,7 @@ module tb_top;
       "flush_random": scenario_flush_random();
       "flush_edge": scenario_flush_edge();
       "flush_commit": scenario_flush_commit();
+      "flush_at": scenario_flush_at();
       default: fail({"unknown scenario ", scenario});
     endcase
     u_score.rate_tag   = meta.rate_tag;
@@ -1583,6 +1710,9 @@ module tb_top;
   always @(posedge clk) begin
     if ((awvalid && awready) || (wvalid && wready)) write_cycle <= cycle;
     if (llr_tvalid && !llr_tvalid_q && first_present < 0) first_present <= cycle;
+`ifndef LCW_NETLIST
+    if (qr_watch && u_dut.u_qr.i_grp_valid && u_dut.u_qr.o_grp_ready) qr_takes.push_back(cycle);
+`endif
     llr_tvalid_q <= llr_tvalid && rst_n;
 
     // Armed COMMIT queued at its last handshake
