@@ -152,7 +152,9 @@ test-info:
 .PHONY: formal formal-runs synth pnr pnr-job pnr-steps pnr-block boundary
 FORMAL_DIR := build/formal
 FORMAL_SEEDS := 1 2 3
-FORMAL_TIMEOUT ?= 1200
+# The aligner's longest proof took 733 s and then 951 s among the other tasks, so each task
+# gets 30 minutes
+FORMAL_TIMEOUT ?= 1800
 # Longest first, so that they start at once when jobs are few
 FORMAL_PROOFS := lcw_align.prove lcw_align.prove_frame lcw_align.prove_errors lcw_pack.prove_packet \
   lcw_align.cover lcw_pack.data \
