@@ -180,24 +180,18 @@ the make target that measured it. After 1.3 the input aligner's framing of
 lost and damaged job starts changed twice (`doc/interface.rst`, Jobs and
 framing): beats without a start of their own became runs, and then per-tag
 marks of passed jobs replaced the tags of the last twelve, and the prior queue
-got a bound of sixteen jobs with eviction. Only the aligner's RTL changed with
-them. `.ci/run` ran with an empty HOME in a fresh clone of 8803c39 (lint, 711
-of 711 test runs, elab, coverage, formal and '76 rows: 68 killed, 7
+got a bound of sixteen jobs with eviction. Later the QR unit's group ready was
+formed from the admission itself, with the same function, so that the stream
+inputs no longer reach it through the count's adder. `.ci/run` ran with an
+empty HOME in a fresh clone of a921390 (lint, 713
+of 713 test runs, elab, coverage, formal and '76 rows: 68 killed, 7
 equivalent, 1 survived (0 waived, 1 listed as known issues, 0 unwaived), 0
-errors' from mutants, in 56 minutes), and `make synth` of the whole block,
-`make netlist-test`, `make netlist-reset` and `make regress` ran on commit
-1367c67, which has the same RTL. A later commit (6bc4e49) only lets the prior
-receiver's buffer call the age test that its queue uses and renames a signal
-of the RX receiver, with the logic unchanged. On it `make test` passed 711 of
-711 runs, `make mutants UNITS=align` gave '30 rows: 27 killed, 3 equivalent, 0
-survived', the formal simulation harness passed on its three seeds, and `make
-pnr JOB=lcw_align` and `make boundary PNR_PLAN=lcw_align` ran, with the same
-cells and slacks as on 1367c67.
-The other eleven jobs of `make boundary` ran on the RTL of the first framing
-change, and their units have not changed since. The other units' layouts and
-`make ber` and `make accuracy`, which ran on the model alone (the RTL matches
-the model bit for bit on every top-level case), are from the 1.3 RTL. `make
-pnr-block` was not run for 1.3.
+errors' from mutants, in 74 minutes, with a formal limit of 1,200 s a task). `make synth` of the whole
+block, then `make pnr`, `make netlist-test` and `make netlist-reset` ran in a
+fresh clone of 7b82eb5 with an empty HOME, and so did `make boundary`.
+`make regress` ran on commit 1367c67, before the QR change. `make ber` and `make accuracy`, which ran on the model alone (the RTL
+matches the model bit for bit on every top-level case), are from the 1.3 RTL.
+`make pnr-block` was not run for 1.3.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -229,22 +223,23 @@ pnr-block` was not run for 1.3.
 | Mean absolute LLR error against float, every mix without priors (the 1.0, 1.1 and 1.2 mixes) | 2% of clip | 0.04% to 0.46% on every mix apart from the two below | `make accuracy` |
 | Mean absolute LLR error against float, multi-user 4x4 with a 1024-QAM wanted layer 6 and 12 dB below three QPSK interferers (design review A1) | 2% of clip | 0.83% and 1.26%, 2 of 2 mixes | `make accuracy` |
 | Mean absolute extrinsic error against float, prior mixes of every mode (single-user, multi-user with the wanted layer at each position, rank 1, SFBC, 2x2, eight antennas, 1024-QAM, saturated samples) at a mutual information of 0.5 | 2% of clip | 0.09% to 0.45% on every prior mix, and 1.16% on the 12 dB mix of A1 | `make accuracy` |
-| Top-level and unit tests | all pass | 711 of 711 runs pass, no known failures | `make test` |
+| Top-level and unit tests | all pass | 713 of 713 runs pass, no known failures | `make test` |
 | Constrained-random REs per `make test`, ten seeds, eight antennas on a third of the jobs and priors on about 40% | 20,000 | 24,615 REs and 13,637 prior beats, bit-exact | `make test` (`top_random_*`) |
 | Constrained-random regression outside CI, seeds 1001 to 1064 and 2001 to 2064 | all pass | 64 of 64 and 64 of 64, bit-exact | `make regress` |
+| Flush at each of the 18 cycles of the channel-group period, the QR unit's take included, at two and at eight antennas | every beat before the flush bit-exact, no hang, and the rate back after it | pass, 20 offsets each, 18.000 cycles per group after every flush | `make test` (`top_flush_at_x2`, `top_flush_at_x8`) |
 | Clock-gate open cycles, every gate and RE or channel group, against the gating rule, prior gates included | exact | exact in every top-level test | `make test` |
 | Test enable high: every gate open in every cycle, outputs as with it low | bit-exact | pass, eight antennas and changes of antenna count included | `make test` (`top_test_en_*`) |
 | Line and branch coverage of the RTL | 90% | 98.5% and 98.2%, 364 of 364 cover points | `make coverage` |
 | Controller ordering, output schedule, lag count and context allocation proof at small sizes, three contexts | proved | unbounded proof passes | `make formal` |
 | Packer order, framing, hold, schedule and credit proof at small sizes, twelve contexts | proved | passes, bounded at 24 cycles (18 with TDATA) | `make formal` |
-| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), with a model of each input's runs, tag marks, late starts and silent drops (groups and fills only for jobs an input started, skipped or ended by a run, replaced groups zero, no error bit beyond the rules, and a run-ended job's fill or zero group within two slots), one- and two-beat REs, twelve contexts, four tags | proved | passes, bounded at 18 cycles (`prove`, 733 s), 16 (`prove_frame`, 492 s) and 15 (`prove_errors`, 542 s) in `.ci/run`, with every task at once, against a 1,200 s limit a task | `make formal` |
+| Aligner framing, pairing, half-flag and prior-group proof at small sizes (one prior group for every admitted RE of a prior job, in order, none lost or duplicated, and progress), with a model of each input's runs, tag marks, late starts and silent drops (groups and fills only for jobs an input started, skipped or ended by a run, replaced groups zero, no error bit beyond the rules, and a run-ended job's fill or zero group within two slots), one- and two-beat REs, twelve contexts, four tags | proved | passes, bounded at 18 cycles (`prove`, 951 s), 16 (`prove_frame`, 557 s) and 15 (`prove_errors`, 666 s) in `.ci/run`, with every task at once, against the 1,200 s limit a task of that run, now 1,800 s | `make formal` |
 | Mutants (76 one-line faults: 69 drawn, six of them over lines of release 1.3, six over the lines of the first framing change after it and six over the lines of the passed-job marks and prior queue change, and m54 to m60, which bring back the faults of the seven rows that had left) | killed, proved equivalent, or at most two waived | 68 killed, 7 proved equivalent (m04, m05, m21, m43 and m80 by miters of their own, m19 and m25 by the equivalence checker), none waived, m50 open (known issues). m06 lost its line to the runs and follows its fault to the RX receiver's run flag, where `top_r1_qpsk` kills it, and m68 follows the prior queue's tag match to its new AND of queued entries and tag compares | `make mutants` |
-| Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues). `lcw_align` passes on the current RTL (`make boundary PNR_PLAN=lcw_align`), and the other jobs ran on the RTL before the marks, which left their units unchanged | `make boundary` |
+| Outputs between units straight from a register | every unit | 6 of 12 jobs: the prior sideband outputs (`o_apr`) of `lcw_rot`, `lcw_top`, the three `lcw_lower` jobs and `lcw_chyp` leave through a NOR2 after the register (known issues) | `make boundary` |
 | Synthesized netlist, back-to-back eight-antenna jobs at 70% valid and ready | bit-exact | bit-exact | `make netlist-test` |
 | Synthesized netlist from unknown registers, control outputs after reset | known on every cycle | all known | `make netlist-reset` |
-| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +33.0 ps (1,807,816 cells, 265,409 um2) | `make synth` |
-| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -308.2 ps, inside units (below) | `make synth` |
-| Every unit laid out whole on the 1.3 RTL: routed, no DRC, setup and hold at WC and BC, equivalent | every job | 10 of 12 jobs pass. `lcw_chyp` misses setup at WC by 80.2 ps and `lcw_qr` by 10.2 ps (known issues, table below) | `make pnr` |
+| Whole block at 2500 ps, slow corner, layout estimate | no negative slack | +26.0 ps (1,808,773 cells, 265,598 um2) | `make synth` |
+| Whole block at 2500 ps, slow corner, the netlist's own timing | no negative slack | -311.8 ps, inside units (below) | `make synth` |
+| Every unit laid out whole: routed, no DRC, wiring fault or overlap, setup and hold at WC and BC, equivalent | every job | 12 of 12 jobs pass, with at least 28.8 ps of setup slack at WC (`lcw_pack`, table below) | `make pnr` |
 | Whole block laid out | routed and equivalent | not run (known issues) | `make pnr-block` |
 
 The BER and accuracy figures come from the bit-exact model, which the RTL
@@ -255,31 +250,31 @@ budget of 110 cycles at eight antennas by the two extra channel beats.
 The netlist's own timing has ideal clocks and no buffers on its high-fanout
 nets. Every negative path in it lies inside one unit, or runs from a block
 input into the aligner: the counter-hypothesis unit's redetection lanes
-(-308.2 and -255.1 ps in the netlist), a lower stage's lane pipeline (-260.0,
-+267.9 in `lcw_lower:STAGE=2`), the aligner's prior and RX receivers from the
-stream inputs (-259.1 and -150.4, +100.1 in the `lcw_align` layout), the QR
-unit's projection rows and pivot (-225.1 and -202.6), the LLR unit's combining
-path and its scaler (-197.4 and -129.7, +129.4 in `lcw_llr`), the top stage
-(-146.5, +234.4 in `lcw_top`) and the rotation unit's banks (-99.8, +265.5 in
-`lcw_rot`). The `lcw_chyp` and `lcw_qr` layouts miss setup at WC on other paths
-(known issues). No path crosses from one unit into another. The figures come
-from `make synth` on commit 1367c67. Paths of units whose RTL did not change
-moved by up to 90 ps against the synthesis before the marks, and the aligner's
-RX path by 220 ps between two runs on nearly the same RTL, so one run's
-netlist figures are only a guide.
+(-311.8 and -276.2 ps in the netlist, +163.4 in the `lcw_chyp` layout), a
+lower stage's lane pipeline (-292.7, +267.9 in `lcw_lower:STAGE=2`), the LLR
+unit's combining path and its scaler (-260.9 and -203.3, +129.4 in
+`lcw_llr`), the aligner's RX and prior receivers from the stream inputs
+(-218.7 and -129.8, +100.1 in `lcw_align`), the QR unit's pivot and
+projection rows (-212.6 and -203.7, +167.6 in `lcw_qr`), the top stage
+(-115.4, +234.4 in `lcw_top`) and the rotation unit's banks (-75.2, +265.5 in
+`lcw_rot`). No path crosses from one unit into another. The figures come from
+`make synth` on commit 7b82eb5. Paths of units whose RTL did not change have
+moved by up to 90 ps between syntheses before, and the aligner's RX path by
+220 ps between two runs on nearly the same RTL, so one run's netlist figures
+are only a guide.
 
 ### Area per unit
 
-Each unit as synthesized by the first step of its `make pnr` job on the 1.3
-RTL (the aligner on the framing change after it), at the slow corner, against the synthesis of release 1.2 by `make
+Each unit as synthesized by the first step of its `make pnr` job on commit
+7b82eb5, at the slow corner, against the synthesis of release 1.2 by `make
 boundary` (the RTL of bdfd3f3 for the eight units of the accuracy change,
 9f42a93 for the register unit, the controller and the aligner, 1.1 for the
 packer).
 
 | Unit | Cells | 1.2 cells | Area (um2) | 1.2 area (um2) | Change of area |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| `lcw_chyp` | 600,262 | 451,531 | 87,300 | 65,220 | +33.9% |
-| `lcw_qr` | 256,679 | 252,201 | 38,525 | 37,929 | +1.6% |
+| `lcw_chyp` | 604,246 | 451,531 | 87,350 | 65,220 | +33.9% |
+| `lcw_qr` | 256,935 | 252,201 | 38,553 | 37,929 | +1.6% |
 | `lcw_llr` | 379,230 | 256,814 | 50,697 | 35,261 | +43.8% |
 | `lcw_lower:STAGE=1` | 121,556 | 92,273 | 17,527 | 13,259 | +32.2% |
 | `lcw_lower:STAGE=2` | 121,574 | 92,275 | 17,532 | 13,258 | +32.2% |
@@ -289,8 +284,8 @@ packer).
 | `lcw_align` | 27,981 | 12,585 | 4,072 | 1,858 | +119.2% |
 | `lcw_pack` | 14,115 | 14,050 | 3,216 | 3,207 | +0.3% |
 | `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 2,942 | 2,202 | +33.6% |
-| `lcw_regs` | 3,702 | 3,664 | 504 | 498 | +1.2% |
-| Sum of the units | | | 266,798 | 206,506 | +29.2% |
+| `lcw_regs` | 3,691 | 3,664 | 503 | 498 | +1.0% |
+| Sum of the units | | | 266,875 | 206,506 | +29.2% |
 
 The lower stages and the counter-hypothesis unit grew by a third. Each lane
 now carries the penalty of its sliced values, and each flip lane scores a
@@ -346,43 +341,45 @@ the current RTL. Slacks are in ps at 2,500 ps, at the slow (WC) and fast (BC)
 corners. Time is the wall time of the whole job (synthesis, layout, checks and
 equivalence), and memory is the peak of its largest process.
 
-The 1.3 RTL was laid out unit by unit with `make pnr JOB=...` on commit
-51bdf71, each job on two or three cores beside other runs, and the LLR unit on
-commit 92fce69 after its first layout stopped when the disk filled. The QR
-unit was laid out again on 92fce69, with the flush off its ready's data path,
-and gave the same cells and the same slacks. The register unit's VERSION
-constant changed after its layout and was not laid out again. The
-counter-hypothesis unit's prior line was changed after its layout missed setup,
-and its second layout stopped when the disk filled. The aligner was laid out
-again on the framing changes after 1.3, last with `make pnr JOB=lcw_align` on
-commit 6bc4e49, and its row gives that run. The 1.2 columns give each job's
-cells and setup slack at WC in the release 1.2 sign-off runs.
+A job passes when every net is routed without an open and no cell overlaps
+another or leaves its row, neither the router's report nor a DRC run on the
+final layout finds a violation, and the equivalence check proves the routed
+netlist. Its timing must use the one clock `i_clk` at 2,500 ps on every clock
+port and an input or output delay on every other port, with no untimed
+endpoint, unclocked register or loop, and it must show a timed path with no
+negative slack for setup and hold at both corners.
+
+Every job below comes from one `make pnr` run, one job at a time on eight
+cores, in a fresh clone of 7b82eb5 with an empty HOME, after `make synth` in
+the same folder. It took 86 minutes and left 52 GB in `build/syn/pnr`. The
+1.2 columns give each job's cells and setup slack at WC in the release 1.2
+sign-off runs.
 
 | Job | Cells | 1.2 cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Time (s) | Peak memory (MB) | 1.2 setup WC |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: | ---: |
-| `lcw_chyp` | 600,262 | 451,531 | -80.2 | 35.9 | 812.0 | 15.4 | 0 | pass | 3,162 | 12,864 | 215.2 |
-| `lcw_qr` | 256,679 | 252,201 | -10.2 | 58.6 | 818.7 | 11.8 | 0 | pass | 1,262 | 8,578 | 106.5 |
-| `lcw_llr` | 379,230 | 256,814 | 129.4 | 32.5 | 883.4 | 14.4 | 0 | pass | 1,833 | 11,948 | 196.7 |
-| `lcw_lower:STAGE=1` | 121,556 | 92,273 | 297.5 | 27.1 | 961.6 | 8.9 | 0 | pass | 651 | 4,886 | 518.2 |
-| `lcw_lower:STAGE=2` | 121,574 | 92,275 | 267.9 | 31.9 | 938.1 | 10.8 | 0 | pass | 881 | 4,906 | 252.1 |
-| `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 1,252 | 4,868 | 485.3 |
-| `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 438 | 3,816 | 251.2 |
-| `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 535 | 3,637 | 264.6 |
-| `lcw_align` | 27,981 | 12,585 | 100.1 | 45.7 | 319.4 | 16.3 | 0 | pass | 211 | 1,362 | 174.8 |
-| `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 102 | 881 | 104.7 |
-| `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 69 | 603 | 463.1 |
-| `lcw_regs` | 3,702 | 3,664 | 297.3 | 65.3 | 403.8 | 22.6 | 0 | pass | 59 | 398 | 285.6 |
+| `lcw_chyp` | 604,246 | 451,531 | 163.4 | 27.2 | 911.1 | 14.2 | 0 | pass | 1,240 | 12,874 | 215.2 |
+| `lcw_qr` | 256,935 | 252,201 | 167.6 | 59.2 | 886.3 | 20.4 | 0 | pass | 542 | 8,799 | 106.5 |
+| `lcw_llr` | 379,230 | 256,814 | 129.4 | 32.5 | 883.4 | 14.4 | 0 | pass | 1,732 | 12,721 | 196.7 |
+| `lcw_lower:STAGE=1` | 121,556 | 92,273 | 297.5 | 27.1 | 961.6 | 8.9 | 0 | pass | 433 | 4,970 | 518.2 |
+| `lcw_lower:STAGE=2` | 121,574 | 92,275 | 267.9 | 31.9 | 938.1 | 10.8 | 0 | pass | 290 | 5,032 | 252.1 |
+| `lcw_lower:STAGE=3` | 121,558 | 92,398 | 239.0 | 30.2 | 927.7 | 11.5 | 0 | pass | 292 | 5,013 | 485.3 |
+| `lcw_top` | 89,114 | 60,453 | 234.4 | 36.8 | 911.3 | 14.1 | 0 | pass | 207 | 3,900 | 251.2 |
+| `lcw_rot` | 94,712 | 77,840 | 265.5 | 48.0 | 924.9 | 24.3 | 0 | pass | 183 | 3,581 | 264.6 |
+| `lcw_align` | 27,981 | 12,585 | 100.1 | 45.7 | 319.4 | 16.3 | 0 | pass | 85 | 1,368 | 174.8 |
+| `lcw_pack` | 14,115 | 14,050 | 28.8 | 56.6 | 149.2 | 23.8 | 0 | pass | 68 | 832 | 104.7 |
+| `lcw_ctrl:TAP_LLR=116` | 19,748 | 14,797 | 483.3 | 61.0 | 819.5 | 25.4 | 0 | pass | 61 | 600 | 463.1 |
+| `lcw_regs` | 3,691 | 3,664 | 397.7 | 46.1 | 451.1 | 19.2 | 0 | pass | 43 | 398 | 285.6 |
 
-Every job that finished routes every net with no DRC violation, meets hold at
-both corners and is equivalent to its RTL. Two miss setup at WC. The
-counter-hypothesis unit misses by 80.2 ps on the path from its tap input
-through the context's prior bit to the 640 load enables of its prior line,
-which the RTL now loads on the line's valid alone. The QR unit misses by
-10.2 ps on the path from the flush input to the group ready, through a chain of
-hold buffers. Taking the flush off the ready's data path in the RTL left the
-netlist and the miss the same, because synthesis had already merged the
-redundant term. The counter-hypothesis unit's change has not been laid out. The top's own wiring between the units
-is laid out only by `make pnr-block` (see the known issues).
+Every job routes every net with no DRC violation, no wiring fault and no
+overlap, meets setup and hold at both corners and is equivalent to its RTL.
+The 1.3 layouts had missed setup at WC in two units. The counter-hypothesis
+unit missed by 80.2 ps from its tap input through the context's prior bit to
+the 640 load enables of its prior line, which now loads on the line's valid
+alone. The QR unit missed by 10.2 ps from the flush input to the group ready
+through a chain of hold buffers. Its ready now reads the admission and the
+count before it, so the stream inputs no longer reach the count's adder. The
+top's own wiring between the units is laid out only by `make pnr-block` (see
+the known issues).
 
 ## Known issues
 
@@ -417,16 +414,6 @@ is laid out only by `make pnr-block` (see the known issues).
   minutes, against a few minutes in 1.2, because the unit's search path gained
   the extrinsic stage. `make mutants` allows a proof task 45 minutes, and the
   CI run takes well over the half hour that it aims at.
-- Two unit layouts of the 1.3 RTL miss setup at WC (`make pnr`, Layout): the
-  counter-hypothesis unit by 80.2 ps, from its tap input through the
-  context's prior bit to the 640 load enables of its prior line, and the QR
-  unit by 10.2 ps, from the flush input to the group ready through hold
-  buffers. The RTL now loads the prior line on its valid alone, bit-exact in
-  every test, and that change has not been laid out (its layout stopped when
-  the disk filled), so that is one attempt. The QR unit's second attempt, the
-  flush off the ready's data path, gave the same netlist and the same
-  -10.2 ps, so after two attempts its best figure is -10.2 ps. The path is an
-  input port through a chain of hold buffers, and its fix is open.
 - `make boundary` fails 6 of its 12 jobs. In `lcw_rot`, `lcw_top`, the three
   `lcw_lower` jobs and `lcw_chyp`, the 640 bits of the prior sideband output
   (`o_apr`) leave through a NOR2 after the register, which forces the prior
@@ -475,9 +462,9 @@ is laid out only by `make pnr-block` (see the known issues).
   add) and the rotation unit's adds of 33 to 36 bits exceed the design's stage
   rules (`doc/design.rst`, Stage timing). Synthesis merges the QR unit's
   per-row copies of its operand selects back into one, so the netlist's own
-  timing misses by 206.0 ps there. The `lcw_qr` layout meets setup by 114.1 ps.
+  timing misses by 203.7 ps there. The `lcw_qr` layout meets setup by 167.6 ps.
 - The whole-block synthesis's own timing (`make synth`) has paths from the
-  prior and RX stream inputs into the aligner at -259.1 and -150.4 ps, where
+  RX and prior stream inputs into the aligner at -218.7 and -129.8 ps, where
   the decisions now read the tag marks. The aligner's layout meets setup by
   100.1 ps.
 - `make pnr-block` was not run for 1.1, 1.2, the twelve contexts or 1.3. Its one try on release 1.0
@@ -486,7 +473,15 @@ is laid out only by `make pnr-block` (see the known issues).
   5,614 s into the job, with -597 ps of hold left on the aligner's input
   registers. The twelve-context block is 1,392,418 cells. So the wiring between the units
   is not laid out, and no whole-block layout figure exists. The unit layouts
-  and the registered unit boundaries stand in for it.
+  and the registered unit boundaries stand in for it. `make pnr` passes with
+  its line "NOT LAID OUT lcw_top_mimo", which says so.
+- The layout's port check asks for an input or an output delay on every port,
+  not for both a min and a max. The constraints set both on every data port
+  (`syn/lcw_top_mimo.sdc`), but a constraint file that dropped one side would
+  still pass.
+- A full `make pnr` leaves about 52 GB in `build/syn/pnr`, and a job that runs
+  out of disk fails, so the run needs that much free space. Earlier layouts
+  of 1.3 stopped that way when other runs shared the disk.
 - The QR reconstruction bound of `doc/detection.rst` is 2.5 units of the scaled
   channel, where 1.0 stated 2, because the scaled channel has four times the
   range against the same Q1.15 columns. The model's self-check
@@ -497,7 +492,7 @@ is laid out only by `make pnr-block` (see the known issues).
 - The LLR unit's x2 decision compares two sums of two PEDs and ORs in a
   saturation flag in one stage, against the design's timing rules
   (`doc/design.rst`, stage timing). The `lcw_llr` layout meets setup by
-  107.4 ps.
+  129.4 ps.
 - Release 1.3 adds stages that break the design's timing rules
   (`doc/design.rst`, Stage timing): the lane's last stage adds both shifted
   PEDs and the penalty, the top stage's metric adds both shifted PEDs and both
@@ -608,8 +603,8 @@ is laid out only by `make pnr-block` (see the known issues).
   two-beat REs. Longer runs and context reuse are checked only by the same
   properties in simulation (`doc/test_plan.rst`, Formal proofs). The bounded
   proofs run on Bitwuzla, and the packer's assertions are split into three
-  tasks, so the longest proof task (the packer's `prove_packet`) takes about
-  two minutes against the 20-minute limit of `make formal`, where the
+  tasks, so the packer's longest proof task (`prove_packet`) takes about
+  two minutes against the 30-minute limit of `make formal`, where the
   packer's single ABC bmc3 task took about ten beside it (`doc/test_plan.rst`,
   Formal proofs). The aligner
   proof proves that no malformed pair is admitted and that RX_HALF comes only
