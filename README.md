@@ -183,14 +183,15 @@ marks of passed jobs replaced the tags of the last twelve, and the prior queue
 got a bound of sixteen jobs with eviction. Later the QR unit's group ready was
 formed from the admission itself, with the same function, so that the stream
 inputs no longer reach it through the count's adder. `.ci/run` ran with an
-empty HOME in a fresh clone of a921390 (lint, 713
-of 713 test runs, elab, coverage, formal and '76 rows: 68 killed, 7
-equivalent, 1 survived (0 waived, 1 listed as known issues, 0 unwaived), 0
-errors' from mutants, in 74 minutes, with a formal limit of 1,200 s a task). `make synth` of the whole
-block, then `make pnr`, `make netlist-test` and `make netlist-reset` ran in a
-fresh clone of 7b82eb5 with an empty HOME, and so did `make boundary`.
-`make regress` ran on commit 1367c67, before the QR change. `make ber` and `make accuracy`, which ran on the model alone (the RTL
-matches the model bit for bit on every top-level case), are from the 1.3 RTL.
+empty HOME in a fresh clone of a921390 (lint, 713 of 713 test runs, elab,
+coverage, formal and '76 rows: 68 killed, 7 equivalent, 1 survived (0 waived,
+1 listed as known issues, 0 unwaived), 0 errors' from mutants, in 74 minutes,
+with a formal limit of 1,200 s a task), and `make regress` on seeds 1001 to
+1064 and 2001 to 2064 ran in the same clone. `make synth` of the whole block,
+then `make pnr`, `make netlist-test` and `make netlist-reset` ran in a fresh
+clone of 7b82eb5 with an empty HOME, and so did `make boundary`. `make ber`
+and `make accuracy`, which ran on the model alone (the RTL matches the model
+bit for bit on every top-level case), are from the 1.3 RTL.
 `make pnr-block` was not run for 1.3.
 
 | Figure | Target | Measured | Make target (test) |
